@@ -1,0 +1,510 @@
+`include "ydm_assert.svh"
+
+module ydm_channel
+  import ydm_pkg::*;
+#(
+  parameter int unsigned CHANNEL_INDEX = 0,
+  parameter int unsigned NUM_PORTS = 6,
+  parameter int unsigned RDQ_DEPTH = 64,
+  parameter int unsigned WRQ_DEPTH = 48
+) (
+  input  logic                                   clk_i,
+  input  logic                                   rst_ni,
+
+  // configuration and control
+  input  ydm_cfg_t                               cfg_i,
+  input  logic      [SEQ_DEPTH-1:0][31:0]        seq_table_i,
+  input  logic                                   snapshot_i,
+  input  logic                                   counter_clear_i,
+  input  logic                                   seq_start_i,
+  input  seq_entry_e                             seq_entry_i,
+  input  logic      [POINT_W-1:0]                seq_point_i,
+  input  logic                                   join_release_i,
+  output logic                                   seq_busy_o,
+  output logic                                   seq_join_o,
+  output logic                                   empty_o,
+  output chan_status_t                           status_o,
+  output chan_counters_t                         counters_o,
+
+  // port streams
+  input  logic      [NUM_PORTS-1:0]              rd_req_valid_i,
+  input  rd_piece_t [NUM_PORTS-1:0]              rd_req_i,
+  output logic      [NUM_PORTS-1:0]              rd_gnt_o,
+  input  logic      [NUM_PORTS-1:0]              wr_req_valid_i,
+  input  wr_piece_t [NUM_PORTS-1:0]              wr_req_i,
+  output logic      [NUM_PORTS-1:0]              wr_gnt_o,
+  input  wr_line_t  [NUM_PORTS-1:0]              wr_line_i,
+
+  // return buffer to ports
+  output logic                                   rb_fill_valid_o,
+  output rb_owner_t                              rb_fill_o,
+  output logic      [PIECE_W-1:0]                rb_fill_data_o,
+  input  logic      [NUM_PORTS-1:0]              rb_rd_req_i,
+  input  logic      [NUM_PORTS-1:0][RB_IDX_W-1:0] rb_rd_line_i,
+  output logic      [NUM_PORTS-1:0]              rb_rd_gnt_o,
+  output logic      [NUM_PORTS-1:0]              rb_rd_valid_o,
+  output logic      [PIECE_W-1:0]                rb_rd_data_o,
+  input  logic      [NUM_PORTS-1:0]              rb_free_i,
+  input  logic      [NUM_PORTS-1:0][RB_IDX_W-1:0] rb_free_line_i,
+
+  // phy
+  output phy_cmd_t  [1:0]                        phy_cmd_o,
+  output logic                                   phy_wrdata_valid_o,
+  output logic      [PHY_DATA_W-1:0]             phy_wrdata_o,
+  output logic      [PHY_MASK_W-1:0]             phy_wrmask_o,
+  input  logic                                   phy_rddata_valid_i,
+  input  logic      [PHY_DATA_W-1:0]             phy_rddata_i,
+  output logic                                   phy_freq_req_o,
+  output logic      [POINT_W-1:0]                phy_freq_point_o,
+  output ratio_e                                 phy_freq_ratio_o,
+  input  logic                                   phy_freq_ack_i,
+  input  logic                                   phy_upd_req_i,
+  output logic                                   phy_upd_ack_o,
+  input  logic                                   phy_retrain_req_i,
+  output logic                                   phy_retrain_ack_o,
+  output logic                                   phy_init_start_o,
+  input  logic                                   phy_init_done_i
+);
+
+  localparam int unsigned RDQ_W = $clog2(RDQ_DEPTH);
+  localparam int unsigned WRQ_W = $clog2(WRQ_DEPTH);
+  localparam logic [CHAN_W-1:0] CHAN_ID = CHAN_W'(CHANNEL_INDEX);
+
+  // arbiter and insertion
+  logic                      intake_block;
+  logic                      rdq_ok;
+  logic                      wrq_ok;
+  logic                      rb_line_ok;
+  logic [RB_IDX_W-1:0]       rb_free_line;
+  logic [NUM_PORTS-1:0]      rb_quota_ok;
+  logic                      rb_alloc;
+  logic [PORT_W-1:0]         rb_alloc_port;
+  logic                      ins_valid;
+  ins_req_t                  ins;
+  logic                      fast_valid;
+  dram_addr_t                fast_addr;
+
+  // queue state seen by the scheduler
+  logic       [RDQ_DEPTH-1:0]                rd_valid;
+  logic       [RDQ_DEPTH-1:0]                rd_ready;
+  logic       [RDQ_DEPTH-1:0]                rd_hit;
+  logic       [RDQ_DEPTH-1:0]                rd_urgent;
+  dram_addr_t [RDQ_DEPTH-1:0]                rd_addr;
+  rb_owner_t  [RDQ_DEPTH-1:0]                rd_owner;
+  logic       [RDQ_DEPTH-1:0][SEQ_W-1:0]     rd_seq;
+  logic       [RDQ_DEPTH-1:0][RDQ_DEPTH-1:0] rd_older;
+  logic       [WRQ_DEPTH-1:0]                wr_valid;
+  logic       [WRQ_DEPTH-1:0]                wr_ready;
+  logic       [WRQ_DEPTH-1:0]                wr_hit;
+  logic       [WRQ_DEPTH-1:0]                wr_urgent;
+  dram_addr_t [WRQ_DEPTH-1:0]                wr_addr;
+  logic       [WRQ_DEPTH-1:0][SEQ_W-1:0]     wr_seq;
+  logic       [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_older;
+  logic       [WRQ_DEPTH-1:0]                wr_cas_block;
+  logic       [RDQ_W:0]                      rd_count;
+  logic       [WRQ_W:0]                      wr_count;
+
+  // scheduler picks and issued slots
+  logic                      rd_pick_valid;
+  logic [RDQ_W-1:0]          rd_pick_idx;
+  logic                      wr_pick_valid;
+  logic [WRQ_W-1:0]          wr_pick_idx;
+  slot_cmd_t [1:0]           slot;
+  logic [NUM_BANKS-1:0]      hit_pending;
+
+  // insertion into the write data buffer
+  logic                      ins_s1_valid;
+  logic [PORT_W-1:0]         ins_s1_port;
+  logic                      wb_we;
+  logic [WRQ_W-1:0]          wb_slot;
+  logic                      fwd_req_valid;
+  logic [WRQ_W-1:0]          fwd_req_slot;
+  rb_owner_t                 fwd_req_owner;
+  logic                      fwd_req_ready;
+  logic                      fwd_done;
+  logic [WRQ_W-1:0]          fwd_done_slot;
+
+  // timing engine
+  timing_set_t               tset;
+  logic [NUM_BANKS-1:0]      act_rdy;
+  logic [NUM_BANKS-1:0]      rd_rdy;
+  logic [NUM_BANKS-1:0]      wr_rdy;
+  logic [NUM_BANKS-1:0]      pre_rdy;
+  logic [NUM_BANKS-1:0]      refpb_rdy;
+  logic                      prea_rdy;
+  logic                      refab_rdy;
+  logic                      mr_rdy;
+  logic                      power_rdy;
+  logic [NUM_BANKS-1:0]      bank_open;
+  logic [NUM_BANKS-1:0][ROW_W-1:0] bank_row;
+  logic                      timing_idle;
+
+  // refresh and sequencer requests
+  logic                      maint_req;
+  phy_cmd_t                  maint_cmd;
+  logic                      maint_urgent;
+  logic                      maint_gnt;
+  logic [NUM_BANKS-1:0]      bank_block;
+  logic [7:0]                refresh_debt;
+  logic                      mrr_valid;
+  logic [MR_DATA_W-1:0]      mrr_data;
+  logic                      seq_cmd_req;
+  phy_cmd_t                  seq_cmd;
+  logic                      seq_cmd_gnt;
+  logic                      sched_hold;
+  logic                      sched_drain;
+  logic                      tset_load;
+  logic [POINT_W-1:0]        tset_point;
+  power_e                    power;
+  logic                      upd_hold;
+  logic                      upd_pending;
+  logic                      phy_idle;
+
+  // write data path to the phy interface
+  logic                      wd_start;
+  logic                      rd_fill_valid;
+  rb_owner_t                 rd_fill_owner;
+  logic [PIECE_W-1:0]        rd_fill_data;
+  logic                      fwd_fill_valid;
+  rb_owner_t                 fwd_fill_owner;
+  logic [PIECE_W-1:0]        fwd_fill_data;
+  logic                      fwd_fill_ready;
+
+  logic chan_idle;
+  logic req_pending;
+
+  always_comb begin
+    req_pending = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      req_pending |= rd_req_valid_i[p] && (rd_req_i[p].chan == CHAN_ID);
+      req_pending |= wr_req_valid_i[p] && (wr_req_i[p].chan == CHAN_ID);
+    end
+  end
+
+  assign chan_idle = (rd_count == '0) && (wr_count == '0) && !ins_valid;
+  assign empty_o = chan_idle && phy_idle;
+
+  ydm_port_arb #(
+    .NUM_PORTS(NUM_PORTS),
+    .CHANNEL_INDEX(CHANNEL_INDEX)
+  ) u_port_arb (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .port_cfg_i     (cfg_i.port),
+    .rd_req_valid_i (rd_req_valid_i),
+    .rd_req_i       (rd_req_i),
+    .rd_gnt_o       (rd_gnt_o),
+    .wr_req_valid_i (wr_req_valid_i),
+    .wr_req_i       (wr_req_i),
+    .wr_gnt_o       (wr_gnt_o),
+    .intake_block_i (intake_block),
+    .rdq_ok_i       (rdq_ok),
+    .wrq_ok_i       (wrq_ok),
+    .rb_line_ok_i   (rb_line_ok),
+    .rb_free_line_i (rb_free_line),
+    .rb_quota_ok_i  (rb_quota_ok),
+    .rb_alloc_o     (rb_alloc),
+    .rb_alloc_port_o(rb_alloc_port),
+    .ins_valid_o    (ins_valid),
+    .ins_o          (ins),
+    .fast_valid_o   (fast_valid),
+    .fast_addr_o    (fast_addr)
+  );
+
+  ydm_txq #(
+    .RDQ_DEPTH(RDQ_DEPTH),
+    .WRQ_DEPTH(WRQ_DEPTH)
+  ) u_txq (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .sched_cfg_i    (cfg_i.sched),
+    .ins_valid_i    (ins_valid),
+    .ins_i          (ins),
+    .rdq_ok_o       (rdq_ok),
+    .wrq_ok_o       (wrq_ok),
+    .bank_open_i    (bank_open),
+    .bank_row_i     (bank_row),
+    .slot_i         (slot),
+    .rd_pick_valid_i(rd_pick_valid),
+    .rd_pick_idx_i  (rd_pick_idx),
+    .wr_pick_valid_i(wr_pick_valid),
+    .wr_pick_idx_i  (wr_pick_idx),
+    .rd_valid_o     (rd_valid),
+    .rd_ready_o     (rd_ready),
+    .rd_hit_o       (rd_hit),
+    .rd_urgent_o    (rd_urgent),
+    .rd_addr_o      (rd_addr),
+    .rd_owner_o     (rd_owner),
+    .rd_seq_o       (rd_seq),
+    .rd_older_o     (rd_older),
+    .wr_valid_o     (wr_valid),
+    .wr_ready_o     (wr_ready),
+    .wr_hit_o       (wr_hit),
+    .wr_urgent_o    (wr_urgent),
+    .wr_addr_o      (wr_addr),
+    .wr_seq_o       (wr_seq),
+    .wr_older_o     (wr_older),
+    .wr_cas_block_o (wr_cas_block),
+    .rd_count_o     (rd_count),
+    .wr_count_o     (wr_count),
+    .ins_s1_valid_o (ins_s1_valid),
+    .ins_s1_port_o  (ins_s1_port),
+    .wb_we_o        (wb_we),
+    .wb_slot_o      (wb_slot),
+    .fwd_req_valid_o(fwd_req_valid),
+    .fwd_req_slot_o (fwd_req_slot),
+    .fwd_req_owner_o(fwd_req_owner),
+    .fwd_req_ready_i(fwd_req_ready),
+    .fwd_done_i     (fwd_done),
+    .fwd_done_slot_i(fwd_done_slot)
+  );
+
+  ydm_sched #(
+    .RDQ_DEPTH(RDQ_DEPTH),
+    .WRQ_DEPTH(WRQ_DEPTH)
+  ) u_sched (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .sched_cfg_i    (cfg_i.sched),
+    .tset_i         (tset),
+    .rd_valid_i     (rd_valid),
+    .rd_ready_i     (rd_ready),
+    .rd_hit_i       (rd_hit),
+    .rd_urgent_i    (rd_urgent),
+    .rd_addr_i      (rd_addr),
+    .rd_owner_i     (rd_owner),
+    .rd_seq_i       (rd_seq),
+    .rd_older_i     (rd_older),
+    .wr_valid_i     (wr_valid),
+    .wr_ready_i     (wr_ready),
+    .wr_hit_i       (wr_hit),
+    .wr_urgent_i    (wr_urgent),
+    .wr_addr_i      (wr_addr),
+    .wr_seq_i       (wr_seq),
+    .wr_older_i     (wr_older),
+    .wr_cas_block_i (wr_cas_block),
+    .rd_count_i     (rd_count),
+    .wr_count_i     (wr_count),
+    .fast_valid_i   (fast_valid),
+    .fast_addr_i    (fast_addr),
+    .act_rdy_i      (act_rdy),
+    .rd_rdy_i       (rd_rdy),
+    .wr_rdy_i       (wr_rdy),
+    .pre_rdy_i      (pre_rdy),
+    .refpb_rdy_i    (refpb_rdy),
+    .prea_rdy_i     (prea_rdy),
+    .refab_rdy_i    (refab_rdy),
+    .mr_rdy_i       (mr_rdy),
+    .power_rdy_i    (power_rdy),
+    .bank_open_i    (bank_open),
+    .bank_block_i   (bank_block),
+    .maint_req_i    (maint_req),
+    .maint_cmd_i    (maint_cmd),
+    .maint_urgent_i (maint_urgent),
+    .maint_gnt_o    (maint_gnt),
+    .seq_cmd_req_i  (seq_cmd_req),
+    .seq_cmd_i      (seq_cmd),
+    .seq_cmd_gnt_o  (seq_cmd_gnt),
+    .hold_i         (sched_hold),
+    .drain_i        (sched_drain),
+    .upd_hold_i     (upd_hold),
+    .rd_pick_valid_o(rd_pick_valid),
+    .rd_pick_idx_o  (rd_pick_idx),
+    .wr_pick_valid_o(wr_pick_valid),
+    .wr_pick_idx_o  (wr_pick_idx),
+    .slot_o         (slot),
+    .hit_pending_o  (hit_pending)
+  );
+
+  ydm_timing u_timing (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .tset_prog_i (cfg_i.tset),
+    .tset_load_i (tset_load),
+    .tset_point_i(tset_point),
+    .tset_o      (tset),
+    .slot_i      (slot),
+    .power_i     (power),
+    .seq_busy_i  (seq_busy_o),
+    .upd_hold_i  (upd_hold),
+    .act_rdy_o   (act_rdy),
+    .rd_rdy_o    (rd_rdy),
+    .wr_rdy_o    (wr_rdy),
+    .pre_rdy_o   (pre_rdy),
+    .refpb_rdy_o (refpb_rdy),
+    .prea_rdy_o  (prea_rdy),
+    .refab_rdy_o (refab_rdy),
+    .mr_rdy_o    (mr_rdy),
+    .power_rdy_o (power_rdy),
+    .bank_open_o (bank_open),
+    .bank_row_o  (bank_row),
+    .idle_o      (timing_idle)
+  );
+
+  ydm_refresh u_refresh (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .refresh_cfg_i (cfg_i.refresh),
+    .seq_table_i   (seq_table_i),
+    .tset_i        (tset),
+    .slot_i        (slot),
+    .hit_pending_i (hit_pending),
+    .bank_open_i   (bank_open),
+    .chan_idle_i   (chan_idle),
+    .power_i       (power),
+    .seq_busy_i    (seq_busy_o),
+    .mrr_valid_i   (mrr_valid),
+    .mrr_data_i    (mrr_data),
+    .maint_req_o   (maint_req),
+    .maint_cmd_o   (maint_cmd),
+    .maint_urgent_o(maint_urgent),
+    .maint_gnt_i   (maint_gnt),
+    .bank_block_o  (bank_block),
+    .debt_o        (refresh_debt)
+  );
+
+  ydm_seq #(
+    .CHANNEL_INDEX(CHANNEL_INDEX)
+  ) u_seq (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .seq_table_i     (seq_table_i),
+    .seq_entry_pc_i  (cfg_i.seq_entry),
+    .power_cfg_i     (cfg_i.power),
+    .refresh_cfg_i   (cfg_i.refresh),
+    .tset_i          (tset),
+    .start_i         (seq_start_i),
+    .entry_i         (seq_entry_i),
+    .point_i         (seq_point_i),
+    .join_release_i  (join_release_i),
+    .busy_o          (seq_busy_o),
+    .join_o          (seq_join_o),
+    .chan_idle_i     (chan_idle),
+    .req_pending_i   (req_pending),
+    .refresh_debt_i  (refresh_debt),
+    .maint_req_i     (maint_req),
+    .upd_pending_i   (upd_pending),
+    .timing_idle_i   (timing_idle),
+    .cmd_req_o       (seq_cmd_req),
+    .cmd_o           (seq_cmd),
+    .cmd_gnt_i       (seq_cmd_gnt),
+    .intake_block_o  (intake_block),
+    .sched_hold_o    (sched_hold),
+    .sched_drain_o   (sched_drain),
+    .tset_load_o     (tset_load),
+    .tset_point_o    (tset_point),
+    .power_o         (power),
+    .phy_freq_req_o  (phy_freq_req_o),
+    .phy_freq_point_o(phy_freq_point_o),
+    .phy_freq_ratio_o(phy_freq_ratio_o),
+    .phy_freq_ack_i  (phy_freq_ack_i),
+    .phy_init_start_o(phy_init_start_o),
+    .phy_init_done_i (phy_init_done_i),
+    .status_o        (status_o)
+  );
+
+  ydm_phy_if u_phy_if (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .phy_cfg_i         (cfg_i.phy),
+    .tset_i            (tset),
+    .slot_i            (slot),
+    .phy_cmd_o         (phy_cmd_o),
+    .wd_start_o        (wd_start),
+    .phy_rddata_valid_i(phy_rddata_valid_i),
+    .phy_rddata_i      (phy_rddata_i),
+    .rd_fill_valid_o   (rd_fill_valid),
+    .rd_fill_owner_o   (rd_fill_owner),
+    .rd_fill_data_o    (rd_fill_data),
+    .mrr_valid_o       (mrr_valid),
+    .mrr_data_o        (mrr_data),
+    .seq_busy_i        (seq_busy_o),
+    .power_i           (power),
+    .bank_open_i       (bank_open),
+    .timing_idle_i     (timing_idle),
+    .phy_upd_req_i     (phy_upd_req_i),
+    .phy_upd_ack_o     (phy_upd_ack_o),
+    .phy_retrain_req_i (phy_retrain_req_i),
+    .phy_retrain_ack_o (phy_retrain_ack_o),
+    .upd_hold_o        (upd_hold),
+    .upd_pending_o     (upd_pending),
+    .idle_o            (phy_idle)
+  );
+
+  ydm_rdret #(
+    .NUM_PORTS(NUM_PORTS)
+  ) u_rdret (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .port_cfg_i      (cfg_i.port),
+    .rb_alloc_i      (rb_alloc),
+    .rb_alloc_port_i (rb_alloc_port),
+    .rb_line_ok_o    (rb_line_ok),
+    .rb_free_line_o  (rb_free_line),
+    .rb_quota_ok_o   (rb_quota_ok),
+    .rd_fill_valid_i (rd_fill_valid),
+    .rd_fill_owner_i (rd_fill_owner),
+    .rd_fill_data_i  (rd_fill_data),
+    .fwd_fill_valid_i(fwd_fill_valid),
+    .fwd_fill_owner_i(fwd_fill_owner),
+    .fwd_fill_data_i (fwd_fill_data),
+    .fwd_fill_ready_o(fwd_fill_ready),
+    .fill_valid_o    (rb_fill_valid_o),
+    .fill_o          (rb_fill_o),
+    .fill_data_o     (rb_fill_data_o),
+    .rd_req_i        (rb_rd_req_i),
+    .rd_line_i       (rb_rd_line_i),
+    .rd_gnt_o        (rb_rd_gnt_o),
+    .rd_valid_o      (rb_rd_valid_o),
+    .rd_data_o       (rb_rd_data_o),
+    .free_i          (rb_free_i),
+    .free_line_i     (rb_free_line_i)
+  );
+
+  ydm_wrdata #(
+    .NUM_PORTS(NUM_PORTS),
+    .WRQ_DEPTH(WRQ_DEPTH)
+  ) u_wrdata (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .tset_i            (tset),
+    .wr_line_i         (wr_line_i),
+    .ins_s1_valid_i    (ins_s1_valid),
+    .ins_s1_port_i     (ins_s1_port),
+    .wb_we_i           (wb_we),
+    .wb_slot_i         (wb_slot),
+    .slot_i            (slot),
+    .wd_start_i        (wd_start),
+    .phy_wrdata_valid_o(phy_wrdata_valid_o),
+    .phy_wrdata_o      (phy_wrdata_o),
+    .phy_wrmask_o      (phy_wrmask_o),
+    .fwd_req_valid_i   (fwd_req_valid),
+    .fwd_req_slot_i    (fwd_req_slot),
+    .fwd_req_owner_i   (fwd_req_owner),
+    .fwd_req_ready_o   (fwd_req_ready),
+    .fwd_done_o        (fwd_done),
+    .fwd_done_slot_o   (fwd_done_slot),
+    .fwd_fill_valid_o  (fwd_fill_valid),
+    .fwd_fill_owner_o  (fwd_fill_owner),
+    .fwd_fill_data_o   (fwd_fill_data),
+    .fwd_fill_ready_i  (fwd_fill_ready)
+  );
+
+  ydm_counters #(
+    .RDQ_DEPTH(RDQ_DEPTH),
+    .WRQ_DEPTH(WRQ_DEPTH)
+  ) u_counters (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .snapshot_i     (snapshot_i),
+    .clear_i        (counter_clear_i),
+    .slot_i         (slot),
+    .tset_i         (tset),
+    .rd_count_i     (rd_count),
+    .wr_count_i     (wr_count),
+    .refresh_debt_i (refresh_debt),
+    .upd_ack_i      (phy_upd_ack_o || phy_retrain_ack_o),
+    .counters_o     (counters_o)
+  );
+
+endmodule

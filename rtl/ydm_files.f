@@ -1,0 +1,24 @@
++incdir+include
+pkg/ydm_pkg.sv
+prim/ydm_reset_sync.sv
+prim/ydm_fifo.sv
+prim/ydm_skid.sv
+prim/ydm_age_matrix.sv
+prim/ydm_rr_arb.sv
+prim/ydm_ram_1r1w.sv
+port/ydm_addr_map.sv
+port/ydm_port.sv
+chan/ydm_port_arb.sv
+chan/ydm_txq.sv
+chan/ydm_sched.sv
+chan/ydm_timing.sv
+chan/ydm_refresh.sv
+chan/ydm_seq.sv
+chan/ydm_phy_if.sv
+chan/ydm_rdret.sv
+chan/ydm_wrdata.sv
+chan/ydm_counters.sv
+chan/ydm_channel.sv
+regs/ydm_regs.sv
+regs/ydm_opctl.sv
+top/ydm_top.sv
