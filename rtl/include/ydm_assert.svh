@@ -11,14 +11,14 @@
 
 `define YDM_ASSERT_CLK(name, prop, clk, rst_n) \
   name: assert property (@(posedge clk) disable iff (!(rst_n)) (prop)) \
-    else $error("%m: assertion failed: %s", `"name`");
+    else $error("%m failed");
 
 `define YDM_ASSERT(name, prop) \
   `YDM_ASSERT_CLK(name, prop, clk_i, rst_ni)
 
 `define YDM_ASSUME(name, prop) \
   name: assume property (@(posedge clk_i) disable iff (!rst_ni) (prop)) \
-    else $error("%m: assumption failed: %s", `"name`");
+    else $error("%m failed");
 
 `define YDM_COVER(name, prop) \
   name: cover property (@(posedge clk_i) disable iff (!rst_ni) (prop));
@@ -29,7 +29,7 @@
 `define YDM_ASSERT_INIT(name, expr) \
   initial begin : name \
     assert (expr) \
-    else $fatal(1, "%m: parameter check failed: %s", `"name`"); \
+    else $fatal(1, "%m failed"); \
   end
 
 `else

@@ -4,16 +4,16 @@ module ydm_fifo #(
     parameter type data_t = logic [7:0],
     parameter int unsigned DEPTH = 2
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           flush_i,
-    input  logic                           push_i,
-    input  data_t                          data_i,
-    output logic                           full_o,
-    input  logic                           pop_i,
-    output data_t                          data_o,
-    output logic                           empty_o,
-    output logic [$clog2(DEPTH+1)-1:0]     count_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        flush_i,
+    input  logic                        push_i,
+    input  data_t                       data_i,
+    output logic                        full_o,
+    input  logic                        pop_i,
+    output data_t                       data_o,
+    output logic                        empty_o,
+    output logic  [$clog2(DEPTH+1)-1:0] count_o
 );
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;

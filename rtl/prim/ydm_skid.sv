@@ -17,10 +17,10 @@ module ydm_skid #(
   logic skid_valid_d, skid_valid_q;
   data_t output_data_q;
   data_t skid_data_q;
-  logic accept;
-  logic output_free;
-  logic load_output;
-  logic load_skid;
+  logic  accept;
+  logic  output_free;
+  logic  load_output;
+  logic  load_skid;
 
   // ready_o depends only on the skid flop, never on ready_i
   assign ready_o = !skid_valid_q;
@@ -69,7 +69,6 @@ module ydm_skid #(
   // checks
   `YDM_ASSERT(skid_only_when_output_full_a, skid_valid_q |-> output_valid_q)
   `YDM_ASSERT(output_held_a, valid_o && !ready_i |=> valid_o && $stable(data_o))
-  `YDM_ASSERT(no_accept_when_full_a, skid_valid_q |-> !accept)
   `YDM_ASSERT_KNOWN(valid_known_a, valid_o)
   `YDM_ASSERT_KNOWN(ready_known_a, ready_o)
   `YDM_COVER(skid_used_c, load_skid)

@@ -1,0 +1,132 @@
+Microarchitecture
+=================
+
+Yarker-DMC runs on one clock. Six AXI4 ports feed four independent channels, and each channel drives its own command-level PHY interface. Everything behind the port front ends works on 64-byte pieces. One BL32 column command on an x16 device moves one piece, so at 16 beats per cycle a piece occupies the data bus for two cycles, and 61.4 GB/s is one piece every two cycles on each of four channels.
+
+.. code-block:: text
+
+    AXI port 0..5                          channel 0..3
+    +-----------------+  pieces  +--------------------------------------------------+
+    | ydm_port        |--read--->| ydm_port_arb | ydm_txq      | ydm_sched | ydm_phy_if|--> PHY
+    |  AR/AW split    |--write-->|  1 grant     |  read CAM    | 2 slots   |  slots,   |<-- PHY
+    |  ydm_addr_map x2|          |  per cycle   |  write CAM   | ydm_timing|  RL, WL,  |
+    |  W staging      |          |              |  hazards     | ydm_refresh  update |
+    |  tags, R, B     |<-R lines-| ydm_rdret (64 x 512)  <-- read data               |
+    +-----------------+          | ydm_wrdata (WRQ x 576) --> write data            |
+                                 | ydm_seq, ydm_counters                            |
+                                 +--------------------------------------------------+
+    APB4 --> ydm_regs --> configuration, sequence table      ydm_opctl: global sequences
+
+Hierarchy
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Contents
+   * - ``ydm_top``
+     - 1
+     - Reset synchronizer, registers, global coordinator, ports, channels, grant fan-in
+   * - ``ydm_port``
+     - one per port
+     - AXI4 slave, burst queues, read and write splitters, two address maps, W staging lines, B response FIFO, port-tag table, R sequencer
+   * - ``ydm_addr_map``
+     - two per port
+     - Channel, bank group, bank, row and column bit selection, XOR bank hashing, range check
+   * - ``ydm_channel``
+     - one per channel
+     - The channel units below
+   * - ``ydm_port_arb``
+     - one per channel
+     - One grant per cycle among the read and write streams of every port, by QoS with aging, gated by queue room and return-buffer quota
+   * - ``ydm_txq``
+     - one per channel
+     - Read and write CAMs, sequence numbers, age matrices, row-hit bits, hazard tracking, the two insertion stages
+   * - ``ydm_sched``
+     - one per channel
+     - Two-stage pick pipeline, read and write modes, page policy, slot packing
+   * - ``ydm_timing``
+     - one per channel
+     - Open rows, per-bank and channel timing counters, the active timing set
+   * - ``ydm_refresh``
+     - one per channel
+     - Per-bank refresh rounds, debt, all-bank fallback, temperature derating, calibration
+   * - ``ydm_seq``
+     - one per channel
+     - Microcode engine, idle timers, power state
+   * - ``ydm_phy_if``
+     - one per channel
+     - Command slots, read-order FIFO, read data assembly, write data timing, update and retraining arbitration
+   * - ``ydm_rdret``
+     - one per channel
+     - 64-line return buffer, line free list and quotas, read-out to the ports
+   * - ``ydm_wrdata``
+     - one per channel
+     - Write data buffer, in-flight write FIFO, serializer, forward engine
+   * - ``ydm_counters``
+     - one per channel
+     - Performance counters and snapshot
+   * - ``ydm_regs``, ``ydm_opctl``
+     - 1 each
+     - APB4 register block, global coordinator of initialization, switches and drain
+
+Read path
+---------
+
+The front end accepts AR into a burst queue. The splitter emits one read piece per cycle in AR order and takes a port tag for each from a free list of 64. Each tag records its ID and the tag of the youngest outstanding piece of the same ID. The piece is mapped by ``ydm_addr_map`` and waits in the stream head register for its channel's arbiter.
+
+The arbiter grants a read only when the read queue has room and the port is under its return-buffer quota of that channel. The grant allocates a return-buffer line, so every queued read owns the line that its data will land in. The grant is registered and enters insertion stage 1 in the next cycle. When the piece's bank is closed and the timing engine allows it, the scheduler issues the piece's ACT straight from the arbitration cycle (the fast path).
+
+The scheduler issues the RD, and the PHY interface pushes the owner (port, tag, line) into an in-order FIFO. Read data returns in issue order. The PHY interface assembles a piece and presents it in the cycle that its last part arrives. The return buffer writes the line, and the same cycle broadcasts the owner and the data to the ports. The owner port records where its tag's data is. When its R channel is idle and the tag is the next one to send, it takes the data directly and frees the line (cut-through). Otherwise its R sequencer reads the line later through the channel's read port, which serves one port per cycle in round robin, into a double-buffered piece register. A tag can be read out once its predecessor of the same ID is in the piece register, so a full-width burst streams one beat per cycle.
+
+Write path
+----------
+
+W beats are written into one of four 64-byte staging lines of the port. A write piece is offered to its channel only when its line holds every beat that falls in it. When it is granted, the port drives the line's data and strobes in the next cycle, the write data buffer copies them into its insertion register, and the staging line is free. In insertion stage 2 the buffer writes the register into the slot of the new entry, or of the merge target, which is the write queue entry index. The B response of a burst is sent once its last piece has been granted. Pieces of one port enter the channel queues in AW order, so B responses leave in AW order.
+
+When a WR issues, the buffer reads its slot in the next cycle into the in-flight write FIFO, and the queue entry is free. The PHY interface signals the start of write data WL cycles after the WR, and the buffer serializes the piece at 256, 128 or 64 bits per cycle with the inverse of the strobes as the data mask.
+
+Queues and hazards
+------------------
+
+Each channel numbers the pieces that it inserts from one counter shared by the read and write queues. The arbiter inserts at most one piece per cycle, so the arrival order is total. Age matrices order the entries, and the sequence numbers are kept for assertions, for the proof and for comparing the ages of a read and a write. Insertion takes two stages. Stage 1 compares the piece's address with both queues and with the piece in stage 2. Stage 2 decides as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case at insertion
+     - Action
+   * - Write, no queued write to the address
+     - New entry, marked latest for the address. Its WAR vector holds every queued read to the address.
+   * - Write with a full mask, the latest write to the address is not pinned, was not picked in this or the previous cycle, and no queued read matches
+     - Merge: the new data overwrites the latest entry's slot, and the entry keeps its place.
+   * - Any other write to a queued address
+     - New entry chained behind the latest write (WAW predecessor), which loses its latest mark. Its WAR vector holds every queued read to the address, including held reads.
+   * - Read, no queued write to the address
+     - New read entry
+   * - Read, the latest matching write covers every byte the read needs
+     - Forward: no read entry. The write is pinned, and the forward engine copies its slot into the read's return line.
+   * - Read, the latest matching write does not cover it
+     - New read entry, held on the latest write, eligible when that write issues
+
+A write is eligible when its WAR vector is empty, its WAW predecessor has issued and it is not pinned. The RD of a read clears its bit in every WAR vector. Every dependency points at an older entry, so the oldest entry can always go. The scheduler changes the queues while a piece is between the two stages, so stage 2 also takes the scheduler's picks of the same and the previous cycle: a write picked in that window counts as gone, WAR bits of reads picked in the window are dropped, holds on writes picked in the window start released, and a pin or merge blocks the same cycle's pick of that write.
+
+An entry older than the programmed age cap is urgent. A held read makes its write urgent, and urgency passes from a write to the reads of its WAR vector and to its WAW predecessor, so an urgent entry never waits behind one that is not.
+
+Scheduler
+---------
+
+The scheduler is a two-stage pipeline. Stage 1 registers ready vectors from registered state: each entry's valid, eligible and row-hit bits, and the timing engine's bit for its command two cycles ahead. Stage 2 masks them with the commands on the slots in the current cycle (the entry just issued, its bank, every ACT candidate after an ACT or refresh, every CAS candidate after a CAS, and the bank of a PRE), picks the oldest ready entry through the age matrix and loads the slots. Every timing value is at least two cycles, so the one-cycle mask is exact.
+
+At most one CAS and up to two commands issue per cycle. The CAS comes from the queue of the current mode, urgent entries first, then row hits, then age. A slot without a CAS carries a second row command. Sequencer commands come before maintenance commands, and maintenance commands before row commands. ACT candidates and the hits that bar a PRE are taken per bank from the current mode's queue, and from the other queue only when the current one has no entry for that bank.
+
+Read mode changes to write mode at the write high watermark, when no read is eligible and writes wait, or when an eligible write is urgent. Write mode lasts at least the minimum batch and ends at the low watermark. It ends at once when no write is eligible, or when an eligible urgent read is older than every eligible urgent write. A mode entered for an urgent entry is kept until that entry's CAS issues.
+
+Verification access
+-------------------
+
+The top-level consistency check reads the write queue of every channel through these hierarchical names, and nothing else inside the design.
+
+.. include:: verification_access.inc

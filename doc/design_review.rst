@@ -1,0 +1,104 @@
+Design review
+=============
+
+The microarchitecture was reviewed before design work by reviewers who had no part in it and who were given only the requirements and the plan. They worked concrete cases through the plan and reported only faults they could show with a failing case. A second review of the plan reported six more cases. Every finding below was fixed in the plan or in the design, and each names the test or run that covers it. Tests named ``test_*`` are top-level tests in ``dv/tests``, run by ``make test``. The Murphi models are run by ``make model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 32 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - A read to A is in insertion stage 1 and finds write W to A as its forward source while the scheduler picks W in the same cycle. Next cycle the read pins W, but W's slot has been read out and freed, a new write to B takes the slot and the forward returns B's bytes. Variants: a WAR bit for a read issued in that window never clears, and a hold on a write issued in that window never releases.
+     - data corruption, hang
+     - Insertion stage 2 takes the scheduler's picks of the same and the previous cycle. A write picked in that window counts as gone, so the read enters clean and its RD follows the WR. WAR bits for reads picked in the window are dropped, holds on writes picked in the window start released, and a pin or merge blocks the same cycle's pick of that write.
+     - ``test_dr1_window``, the queue unit test, the scheduler-pipeline Murphi model
+   * - DR2
+     - Two full-mask writes to A. The second copies its data at the grant into a fresh slot, but the merge decided two stages later keeps the first entry, whose slot holds the old data, so a later read returns the first write's data. A copy in the grant cycle also misses the clock.
+     - data corruption, timing
+     - The grant is registered. The port presents the granted line in the next cycle, the write data buffer holds it in its own insertion register, and stage 2 writes it into the slot of the new entry or of the merge target.
+     - ``test_dr2_overwrite``, ``make synth``
+   * - DR3
+     - Read R0 to A waits on tRCD. Partial write W to A gets a WAR bit for R0. Read R1 to A is held on W, so W is urgent. Write mode starts, W cannot issue and the batch never ends.
+     - hang
+     - Urgency passes from a write to the reads of its WAR vector and to its WAW predecessor. Only an eligible urgent write starts write mode. Write mode ends at once when no write is eligible, and the batch counts writes issued.
+     - ``test_dr3_urgent_chain``, the scheduler-pipeline Murphi model
+   * - DR4
+     - With read interleaving off, burst B1 fills a channel's return-buffer quota and burst B2 starts returning from another channel. B2's second piece never gets a line, because B1's lines leave only behind B2.
+     - hang
+     - With interleaving off the port returns whole bursts in AR order.
+     - ``test_dr4_interleave_quota``
+   * - DR5
+     - ACT to bank 3 in cycle t. Stage one still shows bank 7 ready, so an ACT to bank 7 follows in t+1 against a tRRD of 3. A refresh PRE and a RD hit to the same bank can also meet in one cycle at the postpone limit.
+     - timing violation
+     - Stage two masks the ready vectors with the commands of the previous cycle, and a maintenance command removes its bank from the same cycle's CAS and ACT candidates.
+     - device-model timing checks in every top-level test, ``test_dr5_refresh_meets_hits``
+   * - DR6
+     - A write accepted in the first cycle after reset is mapped with the reset address map. Software then changes the map, and a read of the same address goes to another channel and returns stale data.
+     - data corruption
+     - The controller starts in the configuration state with the AXI ready signals low. Static settings can be written only there.
+     - ``test_dr6_first_cycle``, ``test_static_registers``
+   * - DR7
+     - Refresh debt is at the postpone limit when a PHY update or a frequency lock holds the command bus for longer than a refresh interval, so a bank misses its window.
+     - device-state violation
+     - The postpone limit leaves headroom below the device window for the longest PHY hold, and a refresh due at the limit issues before a grant or a handshake.
+     - ``test_update_at_refresh_limit``, ``test_switch_full_queues``
+   * - DR8
+     - The channel is in power-down and a read arrives. The fast path issues an ACT before the power-down exit. The same happens in self-refresh and during an update grant.
+     - device-state violation
+     - Every ACT source uses the ACT-ready vector, which includes the power state, its exit spacing, a running sequence and a granted update.
+     - ``test_power_wake``
+   * - DR9
+     - Sequential reads on one port. The next tag is read out only after the last beat of the previous one, so R runs at 50%.
+     - target miss
+     - A tag is eligible once its predecessor is in the piece register, and the next line is fetched during the current piece's beats.
+     - ``test_target_sequential``
+   * - DR10
+     - Uniform random traffic needs PRE, ACT and CAS for every piece. With one row command per cycle and cancelled stale picks, ACTs fall below one every tRRD and the bus cannot reach 65%.
+     - target miss
+     - Stale picks are masked rather than cancelled, and a slot without a CAS carries a second row command.
+     - ``test_target_random``
+   * - DR11
+     - An idle read arrives while a pull-in refresh is pending elsewhere in the channel. A channel-wide idle test fails and the read takes the normal path.
+     - target miss
+     - The fast-path ACT is decided per bank and takes the row slot ahead of a refresh below the postpone limit.
+     - ``test_target_idle_latency``
+   * - DR12
+     - A switch with full queues and debt at its limit pays the refreshes after the drain, so with a long PHY lock the overhead exceeds 150 cycles.
+     - target miss
+     - Refresh debt is paid during the drain, and the headroom of DR7 covers the lock.
+     - ``test_switch_full_queues``
+   * - R1
+     - Partial write W1 to A is queued. Read R needs all of A, so it is held on W1. Partial write W2 to A follows and is chained behind W1 with no WAR bit for R. When W1 issues, W2 can issue before R, which then returns W2's bytes.
+     - data corruption
+     - Every new write entry, chained or not, loads its WAR vector with all queued reads to its address, held reads and a read in the other insertion stage included.
+     - ``test_review_chained_write``, the queue unit test, the message-level Murphi model
+   * - R2
+     - Partial write W and read H held on it are both urgent after a long held switch, while another port streams row-hit reads. Write mode ends at once because H is urgent, H is not ready, a streaming RD restarts the read-to-write spacing, and W never issues.
+     - hang
+     - Only an eligible urgent read that is older than every eligible urgent write ends write mode, and a mode entered for an urgent entry is kept until that entry's CAS issues.
+     - ``test_review_urgent_mode``, the scheduler-pipeline Murphi model
+   * - R3
+     - A channel enters self-refresh owing 64 per-bank refreshes and leaves it 100 cycles later. The debt is reset and one all-bank refresh replaces sixteen, so the average refresh rate falls below the required one while every bank still meets its deadline.
+     - data loss in the device
+     - Positive debt is kept through self-refresh and repaid after exit. The device model also checks the number of refreshes of every bank over long intervals.
+     - ``test_review_sr_debt``
+   * - R4
+     - With a window of 144 intervals and a postpone limit of 128, a bank refreshed first in one round and last in the next waits 159 intervals.
+     - data loss in the device
+     - The refresh engine tracks the refresh age of every bank and forces a bank at its own deadline.
+     - ``test_review_refresh_age``, the refresh unit test
+   * - R5
+     - In read mode, an older write opens its row in bank 3, and a read to another row of bank 3 cannot precharge because the write is a pending hit. The read waits for the age cap, and under random traffic writes capture bank after bank.
+     - target miss
+     - ACT candidates and the hits that bar PRE are taken per bank from the current mode's queue, and from the other queue only when the current one has no entry for that bank.
+     - ``test_review_act_capture``, ``test_target_random``
+   * - R6
+     - A PHY update requested while the channel is in self-refresh with no traffic is never granted.
+     - hang
+     - A pending update or retraining request wakes the channel from self-refresh, and the exit time counts in the grant window.
+     - ``test_review_update_in_sr``

@@ -1,0 +1,71 @@
+"""Build and run one cocotb test module on Verilator with the project's RTL."""
+
+import os
+from pathlib import Path
+
+from cocotb_tools.runner import get_results, get_runner
+
+ROOT = Path(__file__).resolve().parents[2]
+RTL = ROOT / "rtl"
+BUILD = Path(os.environ.get("YDM_BUILD", ROOT / "build")) / "sim"
+
+LARGE = {"NUM_CHANNELS": 4, "NUM_PORTS": 6, "RDQ_DEPTH": 64, "WRQ_DEPTH": 48}
+SMALL = {"NUM_CHANNELS": 1, "NUM_PORTS": 2, "RDQ_DEPTH": 32, "WRQ_DEPTH": 24}
+
+
+def rtl_files(file_list=RTL / "ydm_files.f"):
+    files = []
+    for line in file_list.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith(("+", "-", "//")):
+            continue
+        files.append(RTL / line)
+    return files
+
+
+def run(name, toplevel, module, sources=None, parameters=None, defines=None,
+        testcase=None, seed=1, extra_build_args=(), test_dir=None, extra_env=None):
+    """Build `toplevel` into build/sim/<name> and run cocotb test module `module`.
+
+    Fails (assertion) unless at least one test ran and none failed.
+    """
+    runner = get_runner("verilator")
+    build_dir = BUILD / name
+    srcs = list(sources) if sources is not None else rtl_files()
+    build_args = [
+        "--assert",
+        "--x-assign", "unique",
+        "--x-initial", "unique",
+        "-Wno-fatal",
+        "-Wno-lint",
+        "-Wno-style",
+        "-O2",
+        str(RTL / "lint" / "ydm.vlt"),
+        *extra_build_args,
+    ]
+    runner.build(
+        sources=srcs,
+        includes=[RTL / "include"],
+        hdl_toplevel=toplevel,
+        parameters=parameters or {},
+        defines=defines or {},
+        build_args=build_args,
+        build_dir=build_dir,
+        timescale=("1ns", "1ps"),
+    )
+    env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(Path(test_dir or ".").resolve()),
+                                          os.environ.get("PYTHONPATH", "")])}
+    env.update(extra_env or {})
+    results = runner.test(
+        test_module=module,
+        hdl_toplevel=toplevel,
+        build_dir=build_dir,
+        test_dir=build_dir / (testcase or "all"),
+        testcase=testcase,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        extra_env=env,
+    )
+    num_tests, num_failed = get_results(results)
+    assert num_tests > 0, f"{name}: no test ran"
+    assert num_failed == 0, f"{name}: {num_failed} of {num_tests} failed"

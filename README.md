@@ -1,0 +1,57 @@
+# Yarker-DMC
+
+Yarker-DMC is a four-channel LPDDR5X-class memory controller for x16 devices, written in SystemVerilog for ASAP7 at 480 MHz. It has six 256-bit AXI4 ports, a reordering scheduler per channel, four operating points that can be switched at run time, and a command-level PHY interface of its own.
+
+```
+ AXI4 port 0..5                       channel 0..3
+ +----------------+  64-byte pieces  +-------------------------------------------+
+ | port front end |----------------->| arbiter -> read/write queues, hazards     |
+ |  split, map    |                  |         -> scheduler (2 slots) -> PHY if  |--> PHY
+ |  W staging     |<-- read lines ---| return buffer      write data buffer      |<-- PHY
+ |  tags, R, B    |                  | timing, refresh, sequencer, counters      |
+ +----------------+                  +-------------------------------------------+
+ APB4 -> registers (timing sets, map, sequence table, counters)
+```
+
+## Features
+
+- Six AXI4 slave ports with 8-bit IDs. INCR, WRAP and FIXED bursts of every size, unaligned and narrow, are split into 64-byte pieces.
+- Programmable address map with XOR bank hashing. QoS arbitration with an aging bound.
+- Per-channel read and write queues (64 and 48 entries in the large build) with hazard tracking, forwarding from queued writes, full-overwrite merging and arrival sequence numbers.
+- First-ready, first-come scheduling with bank-group interleaving, read and write modes, an adaptive page policy and two commands per cycle.
+- Per-bank refresh with postpone and pull-in, all-bank fallback, temperature derating and periodic calibration.
+- Microcoded initialization, operating-point switch, power-down and self-refresh.
+- Decoded command slots to the PHY with programmable RL, WL and 16, 8 or 4 beats per cycle.
+
+## Builds
+
+| build | channels | ports | read / write queue | file list |
+|---|---|---|---|---|
+| large | 4 | 6 | 64 / 48 | `rtl/ydm_large.f` |
+| small | 1 | 2 | 32 / 24 | `rtl/ydm_small.f` |
+
+## Build and test
+
+The tools are Verilator 5.052, slang, Yosys with read_slang, and Python 3 with cocotb 2.1, pyuvm, cocotbext-axi, cocotbext-apb and pytest. `.ci/run` installs the Python packages and runs the CI targets.
+
+| target | what it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make elab` | Yosys elaboration of both builds, failing on a latch, a combinational loop, or an undriven or multiply driven net |
+| `make test` | every unit and top-level test (`python3 -m pytest -n auto -q dv`) |
+| `make model` | the Murphi models of the queue ordering rules (needs rumur; not run in CI) |
+
+The test command is `make lint elab test`.
+
+## Documents
+
+- `doc/interface.rst`: ports, registers and protocol, the reference for verification
+- `doc/architecture.rst`: microarchitecture
+- `doc/verification.rst`: test plan and cover points
+- `doc/design_review.rst`: design review findings and their tests
+- `doc/known_issues.rst`: missing features, failing tests and missed targets
+- `sw/include/ydm_regs.h`: register header for software
+
+## Measured results
+
+No target has been measured yet. `doc/known_issues.rst` lists each target that is still open.
