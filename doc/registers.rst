@@ -286,7 +286,7 @@ requested while a sequence runs is ignored by the coordinator and reported in SW
      - SWITCH_BUSY
      - RO
      - 0
-     - An initialization or switch is running.
+     - An operating-point switch is running.
    * - 2
      - SWITCH_IGNORED
      - W1C
@@ -311,12 +311,12 @@ requested while a sequence runs is ignored by the coordinator and reported in SW
      - SWITCH_DONE
      - RW / W1C
      - 0
-     - Set when SWITCH_BUSY falls (an initialization or switch has ended).
+     - Set when SWITCH_BUSY falls, at the end of a switch.
    * - 1
      - SWITCH_IGNORED
      - RW / W1C
      - 0
-     - Set in every cycle in which the coordinator reports an ignored switch request.
+     - Set when the coordinator's switch-ignored flag rises.
 
 The interrupt output ``irq_o`` is the level OR of IRQ_STATUS and IRQ_ENABLE, bit by bit.
 
@@ -665,7 +665,8 @@ The PORT registers are static. There is one for each port.
    * - 15:8
      - AGE_LIMIT
      - 64
-     - Aging bound of the port's streams in the port arbiter.
+     - Cycles a stream head of the port may wait before it ranks above every QoS level. 0
+       disables aging.
    * - 16
      - INTERLEAVE_DIS
      - 0
@@ -782,7 +783,7 @@ Refresh is disabled after reset. Debt limits count per-bank refresh credits.
      - 15:0
      - FALLBACK_CYCLES
      - 4096
-     - Cycles at the postpone limit before the all-bank fallback.
+     - Cycles at the postpone limit before the all-bank fallback. 0 disables the fallback.
    * - REF_TEMP
      - 23:0
      - TEMP_INTERVAL
@@ -1014,11 +1015,11 @@ one cycle, slot 0 is taken first.
    * - 0x34
      - REFRESH_DEBT
      - 7:0
-     - Refresh debt at the snapshot, two's complement (negative when refreshes were pulled in).
+     - Refresh debt at the snapshot, in per-bank refresh credits. Pulled-in refreshes read as 0.
    * - 0x34
      - REFRESH_DEBT_PEAK
      - 15:8
-     - Largest refresh debt, never below zero.
+     - Largest refresh debt.
 
 Utilization over an interval is the difference of BUSY between two snapshots divided by the
 difference of CYCLES. The average queue occupancy is the difference of the accumulated value

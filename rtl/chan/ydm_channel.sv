@@ -11,8 +11,10 @@ module ydm_channel
   input  logic                                   clk_i,
   input  logic                                   rst_ni,
 
-  // configuration and control
+  // configuration and control, the address map fields are used by the ports only
+  /* verilator lint_off UNUSEDSIGNAL */
   input  ydm_cfg_t                               cfg_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic      [SEQ_DEPTH-1:0][31:0]        seq_table_i,
   input  logic                                   snapshot_i,
   input  logic                                   counter_clear_i,

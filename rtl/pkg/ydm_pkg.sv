@@ -386,9 +386,12 @@ package ydm_pkg;
     logic               wrq_empty;
   } chan_status_t;
 
+  // only the bank fields of the address are read
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [BANK_W-1:0] bank_of(dram_addr_t a);
     return {a.bg, a.ba};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [3:0] burst_cycles(ratio_e r);
     unique case (r)

@@ -60,6 +60,11 @@ module ydm_top
   input  logic     [NUM_CHANNELS-1:0]             phy_init_done_i
 );
 
+  `YDM_ASSERT_INIT(channels_a, NUM_CHANNELS >= 1 && NUM_CHANNELS <= MAX_CHANNELS)
+  `YDM_ASSERT_INIT(ports_a, NUM_PORTS >= 1 && NUM_PORTS <= MAX_PORTS)
+  `YDM_ASSERT_INIT(rdq_a, RDQ_DEPTH >= 4 && RDQ_DEPTH <= MAX_RDQ)
+  `YDM_ASSERT_INIT(wrq_a, WRQ_DEPTH >= 4 && WRQ_DEPTH <= MAX_WRQ)
+
   logic rst_n;
 
   ydm_reset_sync u_reset_sync (
