@@ -6,7 +6,7 @@ from pathlib import Path
 from cocotb_tools.runner import get_results, get_runner
 
 ROOT = Path(__file__).resolve().parents[2]
-RTL = ROOT / "rtl"
+RTL = Path(os.environ.get("YDM_RTL", ROOT / "rtl"))
 BUILD = Path(os.environ.get("YDM_BUILD", ROOT / "build")) / "sim"
 
 LARGE = {"NUM_CHANNELS": 4, "NUM_PORTS": 6, "RDQ_DEPTH": 64, "WRQ_DEPTH": 48}

@@ -159,6 +159,7 @@ module ydm_channel
   logic [POINT_W-1:0]        tset_point;
   power_e                    power;
   logic                      upd_hold;
+  logic                      seq_bus_own;
   logic                      upd_pending;
   logic                      phy_idle;
 
@@ -327,7 +328,7 @@ module ydm_channel
     .tset_o      (tset),
     .slot_i      (slot),
     .power_i     (power),
-    .seq_busy_i  (seq_busy_o),
+    .seq_busy_i  (seq_bus_own),
     .upd_hold_i  (upd_hold),
     .act_rdy_o   (act_rdy),
     .rd_rdy_o    (rd_rdy),
@@ -354,7 +355,7 @@ module ydm_channel
     .bank_open_i   (bank_open),
     .chan_idle_i   (chan_idle),
     .power_i       (power),
-    .seq_busy_i    (seq_busy_o),
+    .seq_busy_i    (seq_bus_own),
     .mrr_valid_i   (mrr_valid),
     .mrr_data_i    (mrr_data),
     .maint_req_o   (maint_req),
@@ -380,6 +381,7 @@ module ydm_channel
     .point_i         (seq_point_i),
     .join_release_i  (join_release_i),
     .busy_o          (seq_busy_o),
+    .bus_own_o       (seq_bus_own),
     .join_o          (seq_join_o),
     .chan_idle_i     (chan_idle),
     .req_pending_i   (req_pending),

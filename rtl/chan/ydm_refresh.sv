@@ -3,32 +3,606 @@
 module ydm_refresh
   import ydm_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
-  input refresh_cfg_t refresh_cfg_i,
-  input logic [SEQ_DEPTH-1:0][31:0] seq_table_i,
-  input timing_set_t tset_i,
-  input slot_cmd_t [1:0] slot_i,
-  input logic [NUM_BANKS-1:0] hit_pending_i,
-  input logic [NUM_BANKS-1:0] bank_open_i,
-  input logic chan_idle_i,
-  input power_e power_i,
-  input logic seq_busy_i,
-  input logic mrr_valid_i,
-  input logic [MR_DATA_W-1:0] mrr_data_i,
-  output logic maint_req_o,
-  output phy_cmd_t maint_cmd_o,
-  output logic maint_urgent_o,
-  input logic maint_gnt_i,
-  output logic [NUM_BANKS-1:0] bank_block_o,
-  output logic [7:0] debt_o
+    input logic clk_i,
+    input logic rst_ni,
+    input refresh_cfg_t refresh_cfg_i,
+    input logic [SEQ_DEPTH-1:0][31:0] seq_table_i,
+    input timing_set_t tset_i,
+    input slot_cmd_t [1:0] slot_i,
+    input logic [NUM_BANKS-1:0] hit_pending_i,
+    input logic [NUM_BANKS-1:0] bank_open_i,
+    input logic chan_idle_i,
+    input power_e power_i,
+    input logic seq_busy_i,
+    input logic mrr_valid_i,
+    input logic [MR_DATA_W-1:0] mrr_data_i,
+    output logic maint_req_o,
+    output phy_cmd_t maint_cmd_o,
+    output logic maint_urgent_o,
+    input logic maint_gnt_i,
+    output logic [NUM_BANKS-1:0] bank_block_o,
+    output logic [7:0] debt_o
 );
 
-  // placeholder until the unit body lands
-  assign maint_req_o = '0;
-  assign maint_cmd_o = '0;
-  assign maint_urgent_o = '0;
-  assign bank_block_o = '0;
-  assign debt_o = '0;
+  localparam int unsigned DEBT_W = 10;
+  localparam int unsigned AGE_W = 7;
+  localparam int unsigned REFI_W = 12;
+  localparam int unsigned RFC_W = 8;
+  localparam int unsigned MRR_CNT_W = 3;
+  localparam int unsigned TIMER_W = 24;
+  localparam int unsigned FALLBACK_W = 16;
+  localparam int unsigned GAP_CYCLES = 2;
+  localparam logic signed [DEBT_W-1:0] DEBT_MAX = 10'sd255;
+  localparam logic signed [DEBT_W-1:0] REFAB_CREDIT = 10'sd16;
+  localparam logic [AGE_W-1:0] AGE_MAX = '1;
+  localparam logic [AGE_W-1:0] ROUND_TICKS = AGE_W'(NUM_BANKS);
+
+  typedef enum logic [1:0] {
+    REQ_IDLE,
+    REQ_ON,
+    REQ_GAP
+  } req_state_e;
+
+  // settings
+  logic enable;
+  logic per_bank;
+  logic signed [DEBT_W-1:0] postpone_limit;
+  logic signed [DEBT_W-1:0] pullin_floor;
+  logic [AGE_W-1:0] deadline;
+
+  assign enable = refresh_cfg_i.enable;
+  assign per_bank = refresh_cfg_i.per_bank;
+  assign postpone_limit = DEBT_W'(refresh_cfg_i.postpone_limit);
+  assign pullin_floor = -DEBT_W'(refresh_cfg_i.pullin_limit);
+  assign deadline = AGE_W'(refresh_cfg_i.postpone_limit) + ROUND_TICKS;
+
+  // commands issued this cycle
+  logic [NUM_BANKS-1:0] refpb_seen;
+  logic [1:0] refpb_count;
+  logic [1:0] refab_count;
+  logic [1:0] mrr_count;
+
+  always_comb begin
+    refpb_seen  = '0;
+    refpb_count = '0;
+    refab_count = '0;
+    mrr_count   = '0;
+    for (int s = 0; s < 2; s++) begin
+      if (slot_i[s].cmd.valid) begin
+        unique case (slot_i[s].cmd.cmd)
+          CMD_REFPB: begin
+            refpb_seen[{slot_i[s].cmd.bg, slot_i[s].cmd.ba}] = 1'b1;
+            refpb_count += 2'd1;
+          end
+          CMD_REFAB: refab_count += 2'd1;
+          CMD_MRR:   mrr_count += 2'd1;
+          default:   ;
+        endcase
+      end
+    end
+  end
+
+  logic refab_seen;
+  assign refab_seen = (refab_count != '0);
+
+  // power transitions
+  power_e power_prev_q;
+  logic   sr_exit;
+  logic   accrue;
+
+  assign sr_exit = (power_prev_q == PWR_SR) && (power_i != PWR_SR);
+  assign accrue  = enable && (power_i != PWR_SR);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      power_prev_q <= PWR_ACTIVE;
+    end else begin
+      power_prev_q <= power_i;
+    end
+  end
+
+  // derated refresh interval
+  logic [2:0] derate_shift_q;
+  logic [REFI_W-1:0] refi_pb;
+  logic [REFI_W-1:0] period_last_q;
+  logic [REFI_W-1:0] interval_q;
+  logic tick;
+
+  assign refi_pb = tset_i.t_refi[15:4] >> derate_shift_q;
+  assign tick = accrue && (interval_q >= period_last_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      // all ones until the interval is first loaded, so no credit issues out of reset
+      period_last_q <= '1;
+      interval_q <= '0;
+    end else begin
+      period_last_q <= (refi_pb == '0) ? '0 : refi_pb - 1'b1;
+      if (!accrue) begin
+        interval_q <= interval_q;
+      end else if (tick) begin
+        interval_q <= '0;
+      end else begin
+        interval_q <= interval_q + 1'b1;
+      end
+    end
+  end
+
+  // debt
+  logic signed [DEBT_W-1:0] debt_q;
+  logic signed [DEBT_W-1:0] debt_d;
+  logic signed [DEBT_W-1:0] debt_sum;
+  logic signed [DEBT_W-1:0] payment;
+  logic at_limit;
+
+  assign payment  = DEBT_W'(refpb_count) + (DEBT_W'(refab_count) <<< 4);
+  assign debt_sum = debt_q + DEBT_W'(tick) - payment;
+  assign at_limit = enable && (debt_q >= postpone_limit);
+
+  always_comb begin
+    debt_d = debt_sum;
+    if (debt_d < pullin_floor) begin
+      debt_d = pullin_floor;
+    end
+    if (debt_d > DEBT_MAX) begin
+      debt_d = DEBT_MAX;
+    end
+    // pulled-in credit is not carried across self-refresh
+    if (sr_exit && (debt_d < 0)) begin
+      debt_d = '0;
+    end
+    if (!enable) begin
+      debt_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      debt_q <= '0;
+    end else begin
+      debt_q <= debt_d;
+    end
+  end
+
+  assign debt_o = (debt_q < 0) ? 8'd0 : debt_q[7:0];
+
+  // fallback to all-bank refresh
+  logic [FALLBACK_W-1:0] limit_cycles_q;
+  logic fallback_q;
+  logic fallback_due;
+
+  assign fallback_due = (refresh_cfg_i.fallback_cycles != '0)
+      && (limit_cycles_q >= refresh_cfg_i.fallback_cycles);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_cycles_q <= '0;
+      fallback_q <= 1'b0;
+    end else begin
+      if (!at_limit || refab_seen) begin
+        limit_cycles_q <= '0;
+      end else if (limit_cycles_q != '1) begin
+        limit_cycles_q <= limit_cycles_q + 1'b1;
+      end
+      if (!enable || refab_seen) begin
+        fallback_q <= 1'b0;
+      end else if (fallback_due || sr_exit) begin
+        fallback_q <= 1'b1;
+      end
+    end
+  end
+
+  // per-bank age, round and refresh busy
+  logic [NUM_BANKS-1:0][AGE_W-1:0] age_q;
+  logic [NUM_BANKS-1:0][RFC_W-1:0] rfc_q;
+  logic [NUM_BANKS-1:0] round_q;
+  logic [NUM_BANKS-1:0] round_d;
+  logic [NUM_BANKS-1:0] forced;
+  logic [NUM_BANKS-1:0] in_refresh;
+
+  always_comb begin
+    round_d = refab_seen ? '1 : (round_q | refpb_seen);
+    if (round_d == '1) begin
+      round_d = '0;
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    assign forced[b] = enable && per_bank && (age_q[b] >= deadline);
+    assign in_refresh[b] = (rfc_q[b] != '0);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        age_q[b] <= '0;
+        rfc_q[b] <= '0;
+      end else begin
+        if (refab_seen || refpb_seen[b] || !enable) begin
+          age_q[b] <= '0;
+        end else if (tick && (age_q[b] != AGE_MAX)) begin
+          age_q[b] <= age_q[b] + 1'b1;
+        end
+        if (refab_seen) begin
+          rfc_q[b] <= tset_i.t_rfcab;
+        end else if (refpb_seen[b]) begin
+          rfc_q[b] <= tset_i.t_rfcpb;
+        end else if (in_refresh[b]) begin
+          rfc_q[b] <= rfc_q[b] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_q <= '0;
+    end else begin
+      round_q <= round_d;
+    end
+  end
+
+  // periodic temperature read and calibration
+  logic [TIMER_W-1:0] temp_timer_q;
+  logic [TIMER_W-1:0] cal_timer_q;
+  logic temp_due_q;
+  logic cal_due_q;
+  logic temp_granted;
+  logic cal_granted;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      temp_timer_q <= '0;
+      cal_timer_q <= '0;
+      temp_due_q <= 1'b0;
+      cal_due_q <= 1'b0;
+    end else begin
+      if (!refresh_cfg_i.temp_enable) begin
+        temp_timer_q <= refresh_cfg_i.temp_interval;
+        temp_due_q   <= 1'b0;
+      end else if (temp_timer_q <= TIMER_W'(1)) begin
+        temp_timer_q <= refresh_cfg_i.temp_interval;
+        temp_due_q   <= 1'b1;
+      end else begin
+        temp_timer_q <= temp_timer_q - 1'b1;
+        if (temp_granted) begin
+          temp_due_q <= 1'b0;
+        end
+      end
+      if (!refresh_cfg_i.cal_enable) begin
+        cal_timer_q <= refresh_cfg_i.cal_interval;
+        cal_due_q   <= 1'b0;
+      end else if (cal_timer_q <= TIMER_W'(1)) begin
+        cal_timer_q <= refresh_cfg_i.cal_interval;
+        cal_due_q   <= 1'b1;
+      end else begin
+        cal_timer_q <= cal_timer_q - 1'b1;
+        if (cal_granted) begin
+          cal_due_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // temperature result, found by counting the mode-register reads ahead of ours
+  logic [MRR_CNT_W-1:0] mrr_inflight_q;
+  logic [MRR_CNT_W-1:0] mrr_inflight_d;
+  logic [MRR_CNT_W-1:0] temp_skip_q;
+  logic temp_wait_q;
+  logic [MR_DATA_W-1:0] temp_field;
+
+  assign mrr_inflight_d = mrr_inflight_q + MRR_CNT_W'(mrr_count) - MRR_CNT_W'(mrr_valid_i);
+  assign temp_field = (mrr_data_i & refresh_cfg_i.temp_mask) >> refresh_cfg_i.temp_shift;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mrr_inflight_q <= '0;
+      temp_skip_q <= '0;
+      temp_wait_q <= 1'b0;
+      derate_shift_q <= '0;
+    end else begin
+      mrr_inflight_q <= mrr_inflight_d;
+      if (temp_granted) begin
+        temp_wait_q <= 1'b1;
+        temp_skip_q <= mrr_inflight_d;
+      end else if (temp_wait_q && mrr_valid_i) begin
+        if (temp_skip_q == '0) begin
+          temp_wait_q <= 1'b0;
+          derate_shift_q <= refresh_cfg_i.derate[temp_field[2:0]];
+        end else begin
+          temp_skip_q <= temp_skip_q - 1'b1;
+        end
+      end
+      if (!refresh_cfg_i.temp_enable) begin
+        derate_shift_q <= '0;
+      end
+    end
+  end
+
+  // bank choice
+  function automatic logic [BANK_W:0] first_bank(logic [NUM_BANKS-1:0] pool);
+    logic [BANK_W:0] pick;
+    pick = '0;
+    for (int b = NUM_BANKS - 1; b >= 0; b--) begin
+      if (pool[b]) begin
+        pick = {1'b1, BANK_W'(b)};
+      end
+    end
+    return pick;
+  endfunction
+
+  logic [NUM_BANKS-1:0] closed_free;
+  logic [NUM_BANKS-1:0] open_free;
+  logic [NUM_BANKS-1:0] round_pool;
+  logic [NUM_BANKS-1:0] urgent_pool;
+  logic [BANK_W:0] urgent_pick;
+  logic [BANK_W:0] closed_pick;
+  logic [BANK_W:0] open_pick;
+
+  assign closed_free = ~bank_open_i & ~hit_pending_i & ~in_refresh;
+  assign open_free   = bank_open_i & ~hit_pending_i & ~in_refresh;
+  assign round_pool  = ~round_q & ~in_refresh;
+  assign urgent_pool = (forced != '0) ? forced : round_pool;
+  assign closed_pick = first_bank(round_pool & closed_free);
+  assign open_pick   = first_bank(round_pool & open_free);
+
+  // at the limit, banks older than a round go first, so fewer of them reach their deadline together
+  logic [NUM_BANKS-1:0] aged;
+  logic [NUM_BANKS-1:0] aged_pool;
+  logic [NUM_BANKS-1:0] limit_pool;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_aged
+    assign aged[b] = (age_q[b] >= ROUND_TICKS);
+  end
+
+  assign aged_pool  = urgent_pool & aged;
+  assign limit_pool = (aged_pool != '0) ? aged_pool : urgent_pool;
+
+  always_comb begin
+    urgent_pick = first_bank(limit_pool & closed_free);
+    if (!urgent_pick[BANK_W]) begin
+      urgent_pick = first_bank(limit_pool & open_free);
+    end
+    if (!urgent_pick[BANK_W]) begin
+      urgent_pick = first_bank(limit_pool & ~in_refresh);
+    end
+  end
+
+  // request decision
+  req_state_e req_state_q;
+  logic [1:0] gap_q;
+  logic req_q;
+  logic urgent_q;
+  phy_cmd_t cmd_q;
+  logic hold_valid_q;
+  logic [BANK_W-1:0] hold_bank_q;
+  logic all_block_q;
+
+  seq_instr_t cal_instr;
+  logic allowed;
+  logic in_pd;
+  logic urgent_all;
+  logic urgent_bank;
+  logic want_pb;
+  logic want_ab;
+  logic [BANK_W-1:0] urgent_target;
+  logic urgent_target_ok;
+
+  logic new_req;
+  logic new_urgent;
+  phy_cmd_t new_cmd;
+  logic new_hold;
+  logic new_all_block;
+
+  assign cal_instr = seq_instr_t'(seq_table_i[refresh_cfg_i.cal_seq_entry]);
+  assign allowed = !seq_busy_i && (power_i != PWR_SR);
+  assign in_pd = (power_i == PWR_PD);
+  assign urgent_all = enable && (fallback_q || (!per_bank && at_limit));
+  assign urgent_bank = enable && per_bank && ((forced != '0) || at_limit || hold_valid_q);
+  assign want_pb = enable && per_bank && ((debt_q > 0) || (chan_idle_i && (debt_q > pullin_floor)));
+  assign want_ab = enable && !per_bank
+      && ((debt_q >= REFAB_CREDIT)
+          || (chan_idle_i && ((debt_q - REFAB_CREDIT) >= pullin_floor)));
+  assign urgent_target = hold_valid_q ? hold_bank_q : urgent_pick[BANK_W-1:0];
+  assign urgent_target_ok = hold_valid_q || urgent_pick[BANK_W];
+
+  function automatic phy_cmd_t bank_cmd(cmd_e cmd, logic [BANK_W-1:0] bank);
+    phy_cmd_t c;
+    c = '0;
+    c.valid = 1'b1;
+    c.cmd = cmd;
+    c.bg = bank[BANK_W-1:BA_W];
+    c.ba = bank[BA_W-1:0];
+    return c;
+  endfunction
+
+  always_comb begin
+    new_req = 1'b0;
+    new_urgent = 1'b0;
+    new_cmd = '0;
+    new_hold = 1'b0;
+    new_all_block = 1'b0;
+    if (urgent_all) begin
+      new_urgent = 1'b1;
+      new_all_block = 1'b1;
+      if (bank_open_i != '0) begin
+        new_req = 1'b1;
+        new_cmd = bank_cmd(CMD_PREA, '0);
+      end else if (in_refresh == '0) begin
+        new_req = 1'b1;
+        new_cmd = bank_cmd(CMD_REFAB, '0);
+      end
+    end else if (urgent_bank) begin
+      new_urgent = 1'b1;
+      if (urgent_target_ok && !in_refresh[urgent_target]) begin
+        new_req  = 1'b1;
+        new_hold = 1'b1;
+        new_cmd  = bank_cmd(bank_open_i[urgent_target] ? CMD_PRE : CMD_REFPB, urgent_target);
+      end
+    end else if (temp_due_q) begin
+      new_req = 1'b1;
+      new_cmd = bank_cmd(CMD_MRR, '0);
+      new_cmd.mr_addr = refresh_cfg_i.temp_mr_addr;
+    end else if (cal_due_q) begin
+      new_req = 1'b1;
+      new_cmd = bank_cmd(CMD_MPC, '0);
+      new_cmd.mr_addr = cal_instr.mr_addr;
+      new_cmd.mr_data = cal_instr.mr_data;
+    end else if (!in_pd && want_pb) begin
+      if (closed_pick[BANK_W]) begin
+        new_req = 1'b1;
+        new_cmd = bank_cmd(CMD_REFPB, closed_pick[BANK_W-1:0]);
+      end else if (open_pick[BANK_W]) begin
+        new_req = 1'b1;
+        new_cmd = bank_cmd(CMD_PRE, open_pick[BANK_W-1:0]);
+      end
+    end else if (!in_pd && want_ab) begin
+      if ((bank_open_i == '0) && (in_refresh == '0)) begin
+        new_req = 1'b1;
+        new_cmd = bank_cmd(CMD_REFAB, '0);
+      end else if ((bank_open_i != '0) && chan_idle_i) begin
+        new_req = 1'b1;
+        new_cmd = bank_cmd(CMD_PREA, '0);
+      end
+    end
+  end
+
+  // withdraw a request the engine no longer wants as it stands
+  logic cmd_bank_open;
+  logic cmd_bank_hit;
+  logic withdraw;
+
+  assign cmd_bank_open = bank_open_i[{cmd_q.bg, cmd_q.ba}];
+  assign cmd_bank_hit  = hit_pending_i[{cmd_q.bg, cmd_q.ba}];
+
+  logic refresh_due;
+  logic cmd_is_refresh;
+
+  assign refresh_due = per_bank ? (debt_q > 0) : (debt_q >= REFAB_CREDIT);
+  assign cmd_is_refresh = cmd_q.cmd inside {CMD_REFPB, CMD_PRE, CMD_PREA, CMD_REFAB};
+
+  always_comb begin
+    withdraw = !allowed;
+    // the all-bank fallback takes over from a per-bank refresh still waiting for its grant
+    withdraw |= urgent_all && (cmd_q.cmd inside {CMD_PRE, CMD_REFPB});
+    if (!urgent_q) begin
+      withdraw |= urgent_all || urgent_bank;
+      // a pulled-in refresh gives way once traffic returns
+      withdraw |= cmd_is_refresh && !refresh_due && !chan_idle_i;
+      unique case (cmd_q.cmd)
+        CMD_REFPB: withdraw |= cmd_bank_open;
+        CMD_PRE:   withdraw |= cmd_bank_hit;
+        CMD_PREA:  withdraw |= !chan_idle_i;
+        CMD_REFAB: withdraw |= (bank_open_i != '0);
+        default:   ;
+      endcase
+    end
+  end
+
+  assign temp_granted = req_q && maint_gnt_i && (cmd_q.cmd == CMD_MRR);
+  assign cal_granted  = req_q && maint_gnt_i && (cmd_q.cmd == CMD_MPC);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_state_q <= REQ_IDLE;
+      gap_q <= '0;
+      req_q <= 1'b0;
+      urgent_q <= 1'b0;
+      cmd_q <= '0;
+    end else begin
+      unique case (req_state_q)
+        REQ_IDLE: begin
+          if (allowed && new_req) begin
+            req_state_q <= REQ_ON;
+            req_q <= 1'b1;
+            urgent_q <= new_urgent;
+            cmd_q <= new_cmd;
+          end
+        end
+        REQ_ON: begin
+          if (maint_gnt_i) begin
+            req_state_q <= REQ_GAP;
+            gap_q <= 2'(GAP_CYCLES - 1);
+            req_q <= 1'b0;
+            urgent_q <= 1'b0;
+          end else if (withdraw) begin
+            req_state_q <= REQ_IDLE;
+            req_q <= 1'b0;
+            urgent_q <= 1'b0;
+          end
+        end
+        default: begin
+          if (gap_q == '0) begin
+            req_state_q <= REQ_IDLE;
+          end else begin
+            gap_q <= gap_q - 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  // bank blocking for urgent refresh
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+      hold_bank_q  <= '0;
+      all_block_q  <= 1'b0;
+    end else begin
+      if (refab_seen || !enable || (hold_valid_q && refpb_seen[hold_bank_q])) begin
+        hold_valid_q <= 1'b0;
+      end else if ((req_state_q == REQ_IDLE) && allowed && new_req && new_hold) begin
+        hold_valid_q <= 1'b1;
+        hold_bank_q  <= {new_cmd.bg, new_cmd.ba};
+      end
+      if (refab_seen || !enable) begin
+        all_block_q <= 1'b0;
+      end else if ((req_state_q == REQ_IDLE) && allowed && new_req && new_all_block) begin
+        all_block_q <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    bank_block_o = '0;
+    if (hold_valid_q) begin
+      bank_block_o[hold_bank_q] = 1'b1;
+    end
+    if (all_block_q || fallback_q) begin
+      bank_block_o = '1;
+    end
+  end
+
+  assign maint_req_o = req_q;
+  assign maint_cmd_o = cmd_q;
+  assign maint_urgent_o = req_q && urgent_q;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{tset_i, cal_instr, seq_table_i, temp_field[MR_DATA_W-1:3], refresh_cfg_i.paydown_threshold};
+
+  // debt stays within its limits
+  `YDM_ASSERT(debt_above_floor_a, debt_q >= pullin_floor)
+  `YDM_ASSERT(
+      debt_served_at_limit_a,
+      (enable && (debt_q > postpone_limit) && (req_state_q == REQ_IDLE) && allowed && (in_refresh == '0)) |=> (maint_req_o && maint_urgent_o))
+
+  // no request for a bank in refresh
+  `YDM_ASSERT(no_req_bank_in_refresh_a,
+              (maint_req_o && (maint_cmd_o.cmd inside {CMD_REFPB, CMD_PRE})) |-> !in_refresh[{
+              maint_cmd_o.bg, maint_cmd_o.ba}])
+  `YDM_ASSERT(no_refab_in_refresh_a,
+              (maint_req_o && (maint_cmd_o.cmd == CMD_REFAB)) |-> (in_refresh == '0))
+
+  // urgency only at the limit
+  `YDM_ASSERT(urgent_at_limit_a,
+              maint_urgent_o |-> (at_limit || (forced != '0) || fallback_q || hold_valid_q))
+  `YDM_ASSERT(urgent_bank_blocked_a,
+              (maint_urgent_o && (maint_cmd_o.cmd inside {CMD_REFPB, CMD_PRE})) |-> bank_block_o[{
+              maint_cmd_o.bg, maint_cmd_o.ba}])
+
+  // handshake
+  `YDM_ASSERT(gnt_with_req_a, maint_gnt_i |-> maint_req_o)
+  `YDM_ASSERT(req_stable_a, (maint_req_o && !maint_gnt_i && !withdraw) |=> (maint_req_o && $stable
+                            (maint_cmd_o)))
+  `YDM_ASSERT(quiet_when_not_allowed_a, !allowed |=> !maint_req_o)
+  `YDM_ASSERT_KNOWN(req_known_a, maint_req_o)
 
 endmodule

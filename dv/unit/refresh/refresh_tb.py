@@ -1,0 +1,660 @@
+"""Refresh engine testbench: scheduler, bank and PHY models around ydm_refresh.
+
+The reference model below follows the written rules of the refresh engine
+(credit every derated tREFIpb, debt limits, rounds, per-bank deadlines,
+fallback, self-refresh hold). Expected values never come from the design.
+"""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import RisingEdge, Timer
+
+NUM_BANKS = 16
+
+CMD_NOP, CMD_ACT, CMD_RD, CMD_WR, CMD_PRE, CMD_PREA, CMD_REFPB, CMD_REFAB = range(8)
+CMD_MRW, CMD_MRR, CMD_MPC, CMD_PDE, CMD_PDX, CMD_SRE, CMD_SRX = range(8, 15)
+PWR_ACTIVE, PWR_PD, PWR_SR = 0, 1, 2
+REFRESH_CMDS = (CMD_PRE, CMD_PREA, CMD_REFPB, CMD_REFAB)
+
+# unit test timing, in controller cycles
+T_REFI = 640
+T_RFCPB = 20
+T_RFCAB = 40
+T_RP = 4
+T_RPAB = 6
+T_RAS = 4
+T_PBR2PBR = 6
+READ_LATENCY = 6
+# cycles allowed to bring the debt back under the limit after a hold
+RECOVERY_BASE = 160
+RECOVERY_PER_REFRESH = 40
+SEQ_TABLE_WORDS = 64
+WATCHDOG = 100000
+
+
+class Config:
+    def __init__(self, **kw):
+        self.enable = 1
+        self.per_bank = 1
+        self.postpone = 8
+        self.pullin = 4
+        self.fallback = 0
+        self.temp_enable = 1
+        self.temp_interval = 900
+        self.temp_mr_addr = 0x04
+        self.temp_mask = 0x1C
+        self.temp_shift = 2
+        self.derate = [0, 0, 0, 0, 1, 1, 1, 1]
+        self.cal_enable = 1
+        self.cal_interval = 1500
+        self.cal_entry = 37
+        self.cal_opcode = 0x4F
+        self.cal_mr_addr = 0x0B
+        self.__dict__.update(kw)
+
+    @property
+    def deadline(self):
+        return self.postpone + NUM_BANKS
+
+
+class Model:
+    """Debt, credit timer, rounds and per-bank age of the refresh engine."""
+
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.debt = 0
+        self.interval = 0
+        self.period_last = 4095
+        self.shift = 0
+        self.age = [0] * NUM_BANKS
+        self.excused = [0] * NUM_BANKS
+        self.round = [False] * NUM_BANKS
+        self.limit_cycles = 0
+        self.fallback = False
+        self.power_prev = PWR_ACTIVE
+        self.ticks = 0
+
+    def refi_pb(self):
+        return (T_REFI >> 4) >> self.shift
+
+    def step(self, slot_cmds, power, excused_now):
+        """Advance one cycle: slot_cmds are this cycle's commands."""
+        cfg = self.cfg
+        refpb = [bank for cmd, bank in slot_cmds if cmd == CMD_REFPB]
+        refab = sum(1 for cmd, _ in slot_cmds if cmd == CMD_REFAB)
+
+        accrue = cfg.enable and power != PWR_SR
+        tick = accrue and self.interval >= self.period_last
+        if accrue:
+            self.interval = 0 if tick else self.interval + 1
+        value = self.refi_pb()
+        self.period_last = max(value, 1) - 1
+
+        # fallback bookkeeping uses the debt held during this cycle
+        at_limit = cfg.enable and self.debt >= cfg.postpone
+        fallback_due = cfg.fallback and self.limit_cycles >= cfg.fallback
+        sr_exit = self.power_prev == PWR_SR and power != PWR_SR
+        if not at_limit or refab:
+            self.limit_cycles = 0
+        else:
+            self.limit_cycles = min(self.limit_cycles + 1, 0xFFFF)
+        if not cfg.enable or refab:
+            self.fallback = False
+        elif fallback_due or sr_exit:
+            self.fallback = True
+
+        debt = self.debt + int(tick) - len(refpb) - 16 * refab
+        debt = max(debt, -cfg.pullin)
+        debt = min(debt, 255)
+        if sr_exit and debt < 0:
+            debt = 0
+        if not cfg.enable:
+            debt = 0
+        self.debt = debt
+        self.ticks += int(tick)
+
+        for bank in range(NUM_BANKS):
+            if refab or bank in refpb or not cfg.enable:
+                self.age[bank] = 0
+                self.excused[bank] = 0
+            elif tick:
+                self.age[bank] = min(self.age[bank] + 1, 127)
+                if excused_now:
+                    self.excused[bank] += 1
+        if refab:
+            self.round = [True] * NUM_BANKS
+        for bank in refpb:
+            self.round[bank] = True
+        if all(self.round):
+            self.round = [False] * NUM_BANKS
+        self.power_prev = power
+        return tick
+
+
+class Banks:
+    """Bank state as the timing engine would report it, plus legality checks."""
+
+    def __init__(self):
+        self.open = [False] * NUM_BANKS
+        self.act_at = [0] * NUM_BANKS
+        self.act_ok_at = [0] * NUM_BANKS
+        self.rfc_end = [-1] * NUM_BANKS
+        self.last_refpb = -100
+
+    def in_refresh(self, bank, now):
+        return now <= self.rfc_end[bank]
+
+    def legal(self, cmd, bank, now):
+        if cmd == CMD_REFPB:
+            return (not self.open[bank] and now >= self.act_ok_at[bank]
+                    and not self.in_refresh(bank, now) and now - self.last_refpb >= T_PBR2PBR)
+        if cmd == CMD_PRE:
+            return self.open[bank] and now - self.act_at[bank] >= T_RAS
+        if cmd == CMD_PREA:
+            return all(now - self.act_at[b] >= T_RAS for b in range(NUM_BANKS) if self.open[b])
+        if cmd == CMD_REFAB:
+            return (not any(self.open) and all(now >= t for t in self.act_ok_at)
+                    and not any(self.in_refresh(b, now) for b in range(NUM_BANKS)))
+        if cmd == CMD_ACT:
+            return (not self.open[bank] and now >= self.act_ok_at[bank]
+                    and not self.in_refresh(bank, now))
+        return True
+
+    def apply(self, cmd, bank, now):
+        assert self.legal(cmd, bank, now), f"cycle {now}: illegal command {cmd} to bank {bank}"
+        if cmd == CMD_ACT:
+            self.open[bank] = True
+            self.act_at[bank] = now
+        elif cmd == CMD_PRE:
+            self.open[bank] = False
+            self.act_ok_at[bank] = now + T_RP
+        elif cmd == CMD_PREA:
+            for b in range(NUM_BANKS):
+                if self.open[b]:
+                    self.open[b] = False
+                    self.act_ok_at[b] = now + T_RPAB
+        elif cmd == CMD_REFPB:
+            self.rfc_end[bank] = now + T_RFCPB
+            self.last_refpb = now
+        elif cmd == CMD_REFAB:
+            for b in range(NUM_BANKS):
+                self.rfc_end[b] = now + T_RFCAB
+
+
+def table_word(op, cmd, mr_addr, mr_data, wait):
+    return (op << 28) | (cmd << 24) | (mr_addr << 16) | (mr_data << 8) | wait
+
+
+class Bench:
+    def __init__(self, dut, cfg, seed):
+        self.dut = dut
+        self.cfg = cfg
+        self.rng = random.Random(seed)
+        self.model = Model(cfg)
+        self.banks = Banks()
+        self.now = 0
+        self.pending = []          # (cmd, bank, source) for the next cycle's slots
+        self.mrr_returns = {}      # cycle -> (data, is_temperature)
+        self.hits = [False] * NUM_BANKS
+        self.power = PWR_ACTIVE
+        self.seq_busy = False
+        self.stall = False
+        self.chan_idle = True
+        self.traffic = "idle"
+        self.prev_chan_idle = True
+        self.prev_allowed = True
+        self.prev_power = PWR_ACTIVE
+        self.held_bank = None
+        self.stats = {"refpb": 0, "refab": 0, "mrr": 0, "mpc": 0, "urgent": 0, "forced": 0,
+                      "pullin": 0, "max_age": 0, "max_debt": 0, "fallback": 0, "seq_refab": 0}
+        self.expect_refab = False
+        self.max_age_excess = 0
+        self.debt_relax = 0
+
+    # ---- setup ----
+    def configure(self):
+        dut, cfg = self.dut, self.cfg
+        dut.enable_i.value = cfg.enable
+        dut.per_bank_i.value = cfg.per_bank
+        dut.postpone_limit_i.value = cfg.postpone
+        dut.pullin_limit_i.value = cfg.pullin
+        dut.fallback_cycles_i.value = cfg.fallback
+        dut.temp_enable_i.value = cfg.temp_enable
+        dut.temp_interval_i.value = cfg.temp_interval
+        dut.temp_mr_addr_i.value = cfg.temp_mr_addr
+        dut.temp_mask_i.value = cfg.temp_mask
+        dut.temp_shift_i.value = cfg.temp_shift
+        dut.derate_i.value = sum(v << (3 * i) for i, v in enumerate(cfg.derate))
+        dut.cal_enable_i.value = cfg.cal_enable
+        dut.cal_interval_i.value = cfg.cal_interval
+        dut.cal_seq_entry_i.value = cfg.cal_entry
+        table = 0
+        for index in range(SEQ_TABLE_WORDS):
+            word = self.rng.getrandbits(32)
+            if index == cfg.cal_entry:
+                word = table_word(0, CMD_MPC, cfg.cal_mr_addr, cfg.cal_opcode, 3)
+            table |= word << (32 * index)
+        dut.seq_table_i.value = table
+        dut.t_refi_i.value = T_REFI
+        dut.t_rfcpb_i.value = T_RFCPB
+        dut.t_rfcab_i.value = T_RFCAB
+        self.drive_slots([])
+        dut.hit_pending_i.value = 0
+        dut.bank_open_i.value = 0
+        dut.chan_idle_i.value = 1
+        dut.power_i.value = PWR_ACTIVE
+        dut.seq_busy_i.value = 0
+        dut.mrr_valid_i.value = 0
+        dut.mrr_data_i.value = 0
+        dut.maint_gnt_i.value = 0
+
+    async def reset(self):
+        dut = self.dut
+        dut.rst_ni.value = 0
+        cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start(start_high=False))
+        self.configure()
+        dut.rst_ni.value = 0
+        for _ in range(5):
+            await RisingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        # the cycle between reset release and the first sampled edge
+        self.model.step([], PWR_ACTIVE, False)
+
+    def drive_slots(self, cmds):
+        valid = cmd_bits = bank_bits = 0
+        for index, (cmd, bank, _) in enumerate(cmds):
+            valid |= 1 << index
+            cmd_bits |= cmd << (4 * index)
+            bank_bits |= bank << (4 * index)
+        self.dut.slot_valid_i.value = valid
+        self.dut.slot_cmd_i.value = cmd_bits
+        self.dut.slot_bank_i.value = bank_bits
+
+    # ---- per cycle ----
+    async def cycle(self):
+        dut, cfg, model, banks = self.dut, self.cfg, self.model, self.banks
+        await RisingEdge(dut.clk_i)
+        await Timer(100, unit="ps")
+        now = self.now
+        assert now < WATCHDOG, "watchdog"
+
+        req = int(dut.maint_req_o.value)
+        cmd = int(dut.maint_cmd_o.value)
+        bank = int(dut.maint_bank_o.value)
+        urgent = int(dut.maint_urgent_o.value)
+        block = int(dut.bank_block_o.value)
+        debt_o = int(dut.debt_o.value)
+
+        # debt seen at the port is the model debt held during this cycle
+        assert debt_o == max(model.debt, 0), \
+            f"cycle {now}: debt_o {debt_o}, model {model.debt}"
+        self.stats["max_debt"] = max(self.stats["max_debt"], model.debt)
+        # after a hold the debt must come back under the limit at the service rate
+        if self.debt_relax == 0 and cfg.enable:
+            if self.recover_from is not None:
+                if model.debt <= cfg.postpone:
+                    self.recover_from = None
+                else:
+                    excess, start = self.recover_from
+                    assert now - start <= RECOVERY_BASE + RECOVERY_PER_REFRESH * excess, \
+                        f"cycle {now}: debt {model.debt} not repaid after a hold"
+            else:
+                assert model.debt <= cfg.postpone + 1, \
+                    f"cycle {now}: debt {model.debt} beyond the postpone limit {cfg.postpone}"
+        elif self.debt_relax == 1:
+            self.recover_from = (max(model.debt - cfg.postpone, 0), now + 1)
+
+        # nothing requested while the engine is not allowed to act
+        if not self.prev_allowed:
+            assert not req, f"cycle {now}: request while a sequence runs or in self-refresh"
+        if req and self.prev_power == PWR_PD and self.power == PWR_PD:
+            assert urgent or cmd in (CMD_MRR, CMD_MPC), \
+                f"cycle {now}: non-urgent request in power-down"
+
+        forced_any = cfg.per_bank and any(a >= cfg.deadline for a in model.age)
+        if req and urgent:
+            limit_ok = (model.debt >= cfg.postpone or forced_any or model.fallback
+                        or self.held_bank is not None)
+            assert limit_ok, f"cycle {now}: urgent request below the limit"
+            if cmd in (CMD_PRE, CMD_REFPB):
+                assert (block >> bank) & 1, f"cycle {now}: urgent bank {bank} not blocked"
+                self.held_bank = bank
+        if req and cmd in (CMD_PRE, CMD_REFPB):
+            assert not banks.in_refresh(bank, now), f"cycle {now}: request for bank {bank} in refresh"
+        if model.fallback:
+            assert block == (1 << NUM_BANKS) - 1, f"cycle {now}: fallback without blocking every bank"
+        if req and not self.prev_req and self.prev_fallback_seen:
+            assert cmd in (CMD_PREA, CMD_REFAB), f"cycle {now}: per-bank request while falling back"
+        self.prev_fallback_seen = model.fallback
+        self.prev_req = req
+
+        # slot commands of this cycle (granted last cycle)
+        slot = self.pending
+        self.pending = []
+        for scmd, sbank, source in slot:
+            banks.apply(scmd, sbank, now)
+            if scmd == CMD_MRR:
+                is_temp = source == "maint"
+                data = self.rng.getrandbits(8)
+                self.mrr_returns[now + READ_LATENCY] = (data, is_temp)
+            if source == "maint":
+                self.check_maint_slot(scmd, sbank, now)
+            if scmd == CMD_REFAB:
+                self.held_bank = None
+            if scmd == CMD_REFPB and self.held_bank == sbank:
+                self.held_bank = None
+
+        # read data returning from the phy
+        if now in self.mrr_returns:
+            data, is_temp = self.mrr_returns.pop(now)
+            dut.mrr_valid_i.value = 1
+            dut.mrr_data_i.value = data
+            if is_temp:
+                self.pending_shift = cfg.derate[((data & cfg.temp_mask) >> cfg.temp_shift) & 7]
+        else:
+            dut.mrr_valid_i.value = 0
+
+        # scheduler decision for the next cycle's slots
+        gnt = 0
+        allowed_now = not self.seq_busy and self.power != PWR_SR
+        busy_banks = set()
+        if req and allowed_now and self.power == PWR_ACTIVE and not self.stall:
+            refused = self.refuse_per_bank and cmd in (CMD_PRE, CMD_REFPB)
+            if (self.rng.random() < self.grant_rate and not refused
+                    and banks.legal(cmd, bank, now + 1)):
+                gnt = 1
+                self.pending.append((cmd, bank, "maint"))
+                busy_banks.add(bank)
+                if cmd in (CMD_PREA, CMD_REFAB):
+                    busy_banks.update(range(NUM_BANKS))
+                if (not urgent and cmd in REFRESH_CMDS):
+                    due = model.debt > 0 if cfg.per_bank else model.debt >= 16
+                    if not due:
+                        assert self.chan_idle or self.prev_chan_idle, \
+                            f"cycle {now}: pull-in refresh granted with traffic queued"
+                        self.stats["pullin"] += 1
+                if urgent:
+                    self.stats["urgent"] += 1
+        dut.maint_gnt_i.value = gnt
+        self.traffic_commands(block, busy_banks, now)
+
+        # inputs describing the state after this cycle's slots
+        open_bits = sum(1 << b for b in range(NUM_BANKS) if banks.open[b])
+        for b in range(NUM_BANKS):
+            if not banks.open[b]:
+                self.hits[b] = False
+        hit_bits = sum(1 << b for b in range(NUM_BANKS) if self.hits[b])
+        dut.bank_open_i.value = open_bits
+        dut.hit_pending_i.value = hit_bits
+        dut.chan_idle_i.value = int(self.chan_idle)
+        dut.power_i.value = self.power
+        dut.seq_busy_i.value = int(self.seq_busy)
+        self.drive_slots(slot)
+
+        excused = self.seq_busy or self.stall or self.power != PWR_ACTIVE or self.refuse_per_bank
+        model.step([(c, b) for c, b, _ in slot], self.power, excused)
+        if self.pending_shift is not None:
+            model.shift = self.pending_shift
+            self.pending_shift = None
+
+        for b in range(NUM_BANKS):
+            limit = cfg.deadline + 1 + model.excused[b]
+            if cfg.per_bank and cfg.enable:
+                self.max_age_excess = max(self.max_age_excess,
+                                          model.age[b] - model.excused[b] - cfg.deadline)
+                assert model.age[b] <= limit, \
+                    f"cycle {now}: bank {b} unrefreshed for {model.age[b]} tREFIpb (bound {limit})"
+        self.stats["max_age"] = max(self.stats["max_age"], max(model.age))
+
+        self.prev_allowed = allowed_now
+        self.prev_chan_idle = self.chan_idle
+        self.prev_power = self.power
+        if self.debt_relax:
+            self.debt_relax -= 1
+        self.now += 1
+
+    def check_maint_slot(self, cmd, bank, now):
+        cfg, model = self.cfg, self.model
+        self.dut._log.debug("cycle %d: maint %d bank %d debt %d age %d ages %s", now, cmd, bank,
+                            model.debt, model.age[bank], model.age)
+        if cmd == CMD_REFPB:
+            assert cfg.per_bank, f"cycle {now}: per-bank refresh in all-bank mode"
+            self.stats["refpb"] += 1
+            if model.age[bank] >= cfg.deadline:
+                self.stats["forced"] += 1
+            else:
+                assert not model.round[bank], \
+                    f"cycle {now}: bank {bank} refreshed twice in one round"
+        elif cmd == CMD_REFAB:
+            self.stats["refab"] += 1
+            if cfg.per_bank:
+                assert model.fallback, f"cycle {now}: all-bank refresh without fallback"
+                self.stats["fallback"] += 1
+        elif cmd == CMD_MRR:
+            self.stats["mrr"] += 1
+        elif cmd == CMD_MPC:
+            self.stats["mpc"] += 1
+
+    def traffic_commands(self, block, busy_banks, now):
+        """Row commands of the queues, obeying bank blocking."""
+        banks, rng = self.banks, self.rng
+        if self.seq_busy or self.power != PWR_ACTIVE or self.stall:
+            return
+        mode = self.traffic
+        if mode == "idle":
+            open_banks = [b for b in range(NUM_BANKS) if banks.open[b]]
+            if open_banks and rng.random() < 0.05:
+                b = rng.choice(open_banks)
+                if b not in busy_banks and banks.legal(CMD_PRE, b, now + 1):
+                    self.pending.append((CMD_PRE, b, "traffic"))
+            return
+        act_rate = 0.3 if mode == "mixed" else 0.6
+        if rng.random() < act_rate:
+            closed = [b for b in range(NUM_BANKS) if not (block >> b) & 1 and b not in busy_banks
+                      and banks.legal(CMD_ACT, b, now + 1)]
+            if closed:
+                b = rng.choice(closed)
+                self.pending.append((CMD_ACT, b, "traffic"))
+                self.hits[b] = mode == "stream" or rng.random() < 0.5
+                return
+        if mode == "mixed" and rng.random() < 0.2:
+            idle_open = [b for b in range(NUM_BANKS) if banks.open[b] and b not in busy_banks
+                         and banks.legal(CMD_PRE, b, now + 1)]
+            if idle_open:
+                b = rng.choice(idle_open)
+                self.pending.append((CMD_PRE, b, "traffic"))
+        if mode == "mixed" and rng.random() < 0.05:
+            b = rng.randrange(NUM_BANKS)
+            self.hits[b] = banks.open[b] and not self.hits[b]
+        if mode == "stream":
+            for b in range(NUM_BANKS):
+                if banks.open[b]:
+                    self.hits[b] = True
+
+    # ---- phases ----
+    async def run_cycles(self, count):
+        for _ in range(count):
+            await self.cycle()
+
+    async def phase(self, kind, length):
+        period = T_REFI >> 4
+        self.dut._log.debug("cycle %d: phase %s for %d cycles", self.now, kind, length)
+        if kind in ("idle", "mixed", "stream"):
+            self.traffic = kind
+            self.chan_idle = kind == "idle"
+            await self.run_cycles(length)
+        elif kind == "seq":
+            # a sequence owns the bus, issues its own mode-register reads and an all-bank refresh
+            self.seq_busy = True
+            await self.run_cycles(2)
+            self.debt_relax = max(self.debt_relax, length + 3)
+            issued_refab = False
+            for step in range(length):
+                if step % 17 == 5 and not self.pending and step < length - 8:
+                    self.pending.append((CMD_MRR, 0, "seq"))
+                if (step == length // 2 and not issued_refab and not self.pending):
+                    if any(self.banks.open):
+                        if self.banks.legal(CMD_PREA, 0, self.now):
+                            self.pending.append((CMD_PREA, 0, "seq"))
+                await self.cycle()
+                if (not issued_refab and step > length // 2 and not self.pending
+                        and self.banks.legal(CMD_REFAB, 0, self.now)):
+                    self.pending.append((CMD_REFAB, 0, "seq"))
+                    self.stats["seq_refab"] += 1
+                    issued_refab = True
+            self.seq_busy = False
+        elif kind == "stall":
+            # a long phy hold, nothing is granted
+            self.stall = True
+            self.debt_relax = max(self.debt_relax, length + 1)
+            await self.run_cycles(length)
+            self.stall = False
+        elif kind == "pd":
+            await self.power_down(length)
+        elif kind == "sr":
+            await self.self_refresh(length)
+
+    async def power_down(self, length):
+        self.traffic = "idle"
+        self.chan_idle = True
+        self.seq_busy = True
+        await self.run_cycles(3)
+        self.power = PWR_PD
+        await self.run_cycles(2)
+        self.seq_busy = False
+        waited = 0
+        while waited < length and not int(self.dut.maint_req_o.value):
+            await self.cycle()
+            waited += 1
+        # exit sequence
+        self.seq_busy = True
+        await self.run_cycles(3)
+        self.power = PWR_ACTIVE
+        await self.run_cycles(3)
+        self.seq_busy = False
+
+    async def self_refresh(self, length):
+        self.traffic = "idle"
+        self.chan_idle = True
+        self.seq_busy = True
+        self.debt_relax = max(self.debt_relax, length + 2 * T_RPAB + 20)
+        await self.run_cycles(2)
+        while any(self.banks.open):
+            if not self.pending and self.banks.legal(CMD_PREA, 0, self.now):
+                self.pending.append((CMD_PREA, 0, "seq"))
+            await self.cycle()
+        await self.run_cycles(T_RPAB + 2)
+        self.power = PWR_SR
+        debt_at_entry = self.model.debt
+        await self.run_cycles(3)
+        self.seq_busy = False
+        await self.run_cycles(length)
+        assert self.model.debt == debt_at_entry, "debt moved in self-refresh"
+        self.seq_busy = True
+        await self.run_cycles(3)
+        self.power = PWR_ACTIVE
+        await self.run_cycles(3)
+        self.seq_busy = False
+        self.sr_exits += 1
+
+    async def start(self):
+        self.grant_rate = 0.7
+        self.refuse_per_bank = False
+        self.prev_req = 0
+        self.recover_from = None
+        self.pending_shift = None
+        self.prev_fallback_seen = False
+        self.sr_exits = 0
+        await self.reset()
+
+
+async def run_random(dut, cfg, seed, phases, cycles_per_phase=(150, 700)):
+    bench = Bench(dut, cfg, seed)
+    await bench.start()
+    rng = random.Random(seed * 7919)
+    for kind in phases:
+        low, high = cycles_per_phase
+        await bench.phase(kind, rng.randint(low, high))
+    return bench
+
+
+def random_phases(seed, count, kinds, weights):
+    rng = random.Random(seed)
+    return [rng.choices(kinds, weights)[0] for _ in range(count)]
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+@cocotb.parametrize(seed=[1, 2, 3])
+async def refresh_per_bank_random(dut, seed):
+    cfg = Config()
+    phases = random_phases(seed, 40, ["idle", "mixed", "stream", "seq", "stall", "pd", "sr"],
+                           [3, 4, 4, 1, 1, 1, 1])
+    bench = await run_random(dut, cfg, seed, phases)
+    stats = bench.stats
+    dut._log.info("stats %s, worst age beyond deadline %d", stats, bench.max_age_excess)
+    assert stats["refpb"] > bench.model.ticks // 2, "refresh fell behind"
+    assert stats["urgent"] > 0, "the postpone limit was never reached"
+    assert stats["pullin"] > 0, "no refresh was pulled in"
+    expected_mrr = bench.now // cfg.temp_interval
+    assert expected_mrr - 3 <= stats["mrr"] <= expected_mrr + 1, "temperature reads off interval"
+    expected_mpc = bench.now // cfg.cal_interval
+    assert expected_mpc - 3 <= stats["mpc"] <= expected_mpc + 1, "calibration off interval"
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def refresh_postpone_and_fallback(dut):
+    cfg = Config(postpone=6, pullin=2, fallback=120, temp_enable=0, cal_enable=0)
+    bench = Bench(dut, cfg, 11)
+    await bench.start()
+    bench.grant_rate = 1.0
+    await bench.phase("stream", 2500)
+    # hold the debt at the limit by refusing every grant except an all-bank refresh
+    assert bench.stats["urgent"] > 0, "stream never reached the limit"
+    bench.refuse_per_bank = True
+    bench.debt_relax = 4000
+    await bench.phase("stream", 1500)
+    bench.refuse_per_bank = False
+    await bench.phase("stream", 1500)
+    await bench.phase("idle", 1500)
+    dut._log.info("stats %s, worst age beyond deadline %d", bench.stats, bench.max_age_excess)
+    assert bench.stats["fallback"] > 0, "no fallback to all-bank refresh"
+    assert bench.model.debt <= 0, "debt not repaid while idle"
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def refresh_all_bank_mode(dut):
+    cfg = Config(per_bank=0, postpone=20, pullin=8, cal_enable=0)
+    phases = random_phases(5, 24, ["idle", "mixed", "stream", "seq", "pd", "sr"], [3, 3, 3, 1, 1, 1])
+    bench = await run_random(dut, cfg, 5, phases)
+    dut._log.info("stats %s", bench.stats)
+    assert bench.stats["refpb"] == 0
+    assert bench.stats["refab"] > 0
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def refresh_self_refresh_debt(dut):
+    cfg = Config(postpone=10, pullin=3, temp_enable=0, cal_enable=0)
+    bench = Bench(dut, cfg, 21)
+    await bench.start()
+    bench.grant_rate = 1.0
+    await bench.phase("stream", 3000)
+    debt_before = bench.model.debt
+    assert debt_before > 0, "no debt built before self-refresh"
+    refab_before = bench.stats["fallback"]
+    await bench.phase("sr", 2500)
+    # all-bank refresh first after exit, then the held debt is repaid
+    await bench.phase("idle", 1200)
+    assert bench.stats["fallback"] == refab_before + 1, "no all-bank refresh after exit"
+    assert bench.model.debt <= 0, f"held debt {debt_before} not repaid"
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def refresh_disabled(dut):
+    cfg = Config(enable=0, temp_enable=0, cal_enable=0)
+    bench = Bench(dut, cfg, 31)
+    await bench.start()
+    await bench.phase("mixed", 2000)
+    assert bench.stats["refpb"] == 0 and bench.stats["refab"] == 0
+    assert int(dut.debt_o.value) == 0
