@@ -6,11 +6,29 @@ prim/ydm_skid.sv
 prim/ydm_age_matrix.sv
 prim/ydm_rr_arb.sv
 prim/ydm_ram_1r1w.sv
+port/ydm_port_pkg.sv
 port/ydm_addr_map.sv
+port/ydm_port_split.sv
+port/ydm_port_tags.sv
+port/ydm_port_rseq.sv
+port/ydm_port_wstage.sv
+port/ydm_port_bresp.sv
 port/ydm_port.sv
 chan/ydm_port_arb.sv
+chan/ydm_txq_rowhit.sv
+chan/ydm_txq_rd.sv
+chan/ydm_txq_wr.sv
+chan/ydm_txq_urg.sv
+chan/ydm_txq_ins.sv
 chan/ydm_txq.sv
+chan/ydm_sched_pick.sv
+chan/ydm_sched_ready.sv
+chan/ydm_sched_mode.sv
+chan/ydm_sched_page.sv
 chan/ydm_sched.sv
+chan/ydm_timing_pkg.sv
+chan/ydm_timing_cnt.sv
+chan/ydm_timing_bank.sv
 chan/ydm_timing.sv
 chan/ydm_refresh.sv
 chan/ydm_seq.sv

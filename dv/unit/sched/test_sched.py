@@ -1,0 +1,28 @@
+"""Scheduler and timing engine unit tests on Verilator."""
+
+import subprocess
+from pathlib import Path
+
+from common.ydm_runner import RTL, run
+
+HERE = Path(__file__).resolve().parent
+SOURCES = [RTL / name for name in (
+    "pkg/ydm_pkg.sv", "prim/ydm_rr_arb.sv", "chan/ydm_sched_pick.sv", "chan/ydm_sched_ready.sv",
+    "chan/ydm_sched_mode.sv", "chan/ydm_sched_page.sv", "chan/ydm_sched.sv",
+    "chan/ydm_timing_pkg.sv", "chan/ydm_timing_cnt.sv", "chan/ydm_timing_bank.sv",
+    "chan/ydm_timing.sv")] + [HERE / "ydm_sched_tb.sv"]
+
+
+def test_sched():
+    run("sched", "ydm_sched_tb", "sched_tests",
+        sources=SOURCES, test_dir=HERE)
+
+
+def test_sched_formal_size():
+    """The scheduler and timing engine elaborate at the formal size of 4 entries."""
+    result = subprocess.run(
+        ["verilator", "--lint-only", "-Wall", f"-I{RTL / 'include'}", str(RTL / "lint" / "ydm.vlt"),
+         *map(str, SOURCES), "--top-module", "ydm_sched_tb", "-GRDQ_DEPTH=4", "-GWRQ_DEPTH=4",
+         "-Wno-UNUSEDPARAM"],
+        capture_output=True, text=True, check=False)
+    assert result.returncode == 0, result.stderr

@@ -1,0 +1,97 @@
+`include "ydm_assert.svh"
+
+module ydm_sched_ready
+  import ydm_pkg::*;
+#(
+    parameter int unsigned DEPTH = 64
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic       [    DEPTH-1:0] valid_i,
+    input  logic       [    DEPTH-1:0] ready_i,
+    input  logic       [    DEPTH-1:0] hit_i,
+    input  logic       [    DEPTH-1:0] urgent_i,
+    // only the bank of each entry is needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dram_addr_t [    DEPTH-1:0] addr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       [NUM_BANKS-1:0] cas_rdy_i,
+    input  logic       [NUM_BANKS-1:0] act_rdy_i,
+    input  logic       [NUM_BANKS-1:0] bank_open_i,
+    input  logic       [NUM_BANKS-1:0] bank_block_i,
+    input  logic       [NUM_BANKS-1:0] urgent_miss_i,
+    input  logic       [NUM_BANKS-1:0] other_has_i,
+    output logic       [NUM_BANKS-1:0] has_o,
+    output logic       [NUM_BANKS-1:0] hit_o,
+    output logic       [NUM_BANKS-1:0] miss_o,
+    output logic       [NUM_BANKS-1:0] urgent_miss_o,
+    output logic       [    DEPTH-1:0] cas_q_o,
+    output logic       [    DEPTH-1:0] act_q_o,
+    output logic       [    DEPTH-1:0] act_alt_q_o,
+    output logic       [    DEPTH-1:0] urgent_q_o
+);
+
+  logic [DEPTH-1:0] eligible;
+  logic [DEPTH-1:0][NUM_BANKS-1:0] bank_onehot;
+
+  assign eligible = valid_i & ready_i;
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_decode
+    assign bank_onehot[i] = NUM_BANKS'(1) << bank_of(addr_i[i]);
+  end
+
+  // per bank summaries of this cycle
+  always_comb begin
+    has_o = '0;
+    hit_o = '0;
+    miss_o = '0;
+    urgent_miss_o = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (eligible[i]) begin
+        has_o |= bank_onehot[i];
+        if (hit_i[i]) begin
+          hit_o |= bank_onehot[i];
+        end else begin
+          miss_o |= bank_onehot[i];
+          if (urgent_i[i]) urgent_miss_o |= bank_onehot[i];
+        end
+      end
+    end
+  end
+
+  // per entry ready vectors
+  logic [DEPTH-1:0] cas_d;
+  logic [DEPTH-1:0] act_d;
+  logic [DEPTH-1:0] act_alt_d;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      logic [BANK_W-1:0] bank;
+      bank = bank_of(addr_i[i]);
+      // a bank that holds an urgent miss takes no more non-urgent hits, so its precharge can go
+      cas_d[i] = eligible[i] && hit_i[i] && cas_rdy_i[bank] && !bank_block_i[bank] &&
+          !(urgent_miss_i[bank] && !urgent_i[i]);
+      act_d[i] = eligible[i] && !hit_i[i] && !bank_open_i[bank] && act_rdy_i[bank] &&
+          !bank_block_i[bank];
+      act_alt_d[i] = act_d[i] && !other_has_i[bank];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cas_q_o     <= '0;
+      act_q_o     <= '0;
+      act_alt_q_o <= '0;
+      urgent_q_o  <= '0;
+    end else begin
+      cas_q_o     <= cas_d;
+      act_q_o     <= act_d;
+      act_alt_q_o <= act_alt_d;
+      urgent_q_o  <= eligible & urgent_i;
+    end
+  end
+
+  // checks
+  `YDM_ASSERT(cas_only_hits_a, (cas_q_o & act_q_o) == '0)
+
+endmodule
