@@ -3,7 +3,7 @@
 import os
 from pathlib import Path
 
-from cocotb_tools.runner import get_results, get_runner
+from cocotb_tools.runner import Verilator, get_results
 
 ROOT = Path(__file__).resolve().parents[2]
 RTL = Path(os.environ.get("YDM_RTL", ROOT / "rtl"))
@@ -11,6 +11,24 @@ BUILD = Path(os.environ.get("YDM_BUILD", ROOT / "build")) / "sim"
 
 LARGE = {"NUM_CHANNELS": 4, "NUM_PORTS": 6, "RDQ_DEPTH": 64, "WRQ_DEPTH": 48}
 SMALL = {"NUM_CHANNELS": 1, "NUM_PORTS": 2, "RDQ_DEPTH": 32, "WRQ_DEPTH": 24}
+
+
+class _Verilator(Verilator):
+    """Verilator, optionally without --public-flat-rw.
+
+    Making every signal public slows the C++ build of the full controller several times over.
+    Top-level tests therefore keep only the ports visible, and the few signals that a testbench
+    reads inside the design are made public by dv/common/ydm_public.vlt.
+    """
+
+    public_all = True
+
+    def _build_command(self):
+        commands = super()._build_command()
+        if not self.public_all:
+            commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
+            commands[0].insert(1, str(Path(__file__).resolve().parent / "ydm_public.vlt"))
+        return commands
 
 
 def rtl_files(file_list=RTL / "ydm_files.f"):
@@ -24,12 +42,14 @@ def rtl_files(file_list=RTL / "ydm_files.f"):
 
 
 def run(name, toplevel, module, sources=None, parameters=None, defines=None,
-        testcase=None, seed=1, extra_build_args=(), test_dir=None, extra_env=None):
+        testcase=None, seed=1, extra_build_args=(), test_dir=None, extra_env=None,
+        public_all=True):
     """Build `toplevel` into build/sim/<name> and run cocotb test module `module`.
 
     Fails (assertion) unless at least one test ran and none failed.
     """
-    runner = get_runner("verilator")
+    runner = _Verilator()
+    runner.public_all = public_all
     build_dir = BUILD / name
     srcs = list(sources) if sources is not None else rtl_files()
     build_args = [

@@ -160,6 +160,7 @@ module ydm_channel
   power_e                    power;
   logic                      upd_hold;
   logic                      seq_bus_own;
+  logic                      refresh_quiet;
   logic                      upd_pending;
   logic                      phy_idle;
 
@@ -183,6 +184,9 @@ module ydm_channel
       req_pending |= wr_req_valid_i[p] && (wr_req_i[p].chan == CHAN_ID);
     end
   end
+
+  // no maintenance command may reach the device before it is initialized
+  assign refresh_quiet = seq_bus_own || !status_o.init_done;
 
   assign chan_idle = (rd_count == '0) && (wr_count == '0) && !ins_valid;
   assign empty_o = chan_idle && phy_idle;
@@ -355,7 +359,7 @@ module ydm_channel
     .bank_open_i   (bank_open),
     .chan_idle_i   (chan_idle),
     .power_i       (power),
-    .seq_busy_i    (seq_bus_own),
+    .seq_busy_i    (refresh_quiet),
     .mrr_valid_i   (mrr_valid),
     .mrr_data_i    (mrr_data),
     .maint_req_o   (maint_req),

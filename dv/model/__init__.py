@@ -1,0 +1,1 @@
+"""Device, PHY and consistency models for the top-level tests."""

@@ -1,0 +1,273 @@
+import pytest
+
+from model.addrmap import AddressMap
+from model.burst import DECERR, FIXED, INCR, OKAY, RESERVED, SLVERR, WRAP, Ax, beats, pieces
+from model.pattern import initial_piece
+from model.ref_model import RefModel, RefModelError
+
+BASE = 0x1000
+
+
+class Bench:
+    """Drives a RefModel with whole bursts, one handshake per cycle."""
+
+    def __init__(self, num_ports=2, **options):
+        self.map = AddressMap(num_channels=1)
+        self.model = RefModel(self.map, num_ports, **options)
+        self.cycle = 0
+
+    def tick(self, cycles=1):
+        self.cycle += cycles
+        return self.cycle
+
+    def initial(self, address):
+        return initial_piece(*self.map.to_device(address & ~63))
+
+    def write(self, port, address, data, strobes=None, ax=None, bresp=OKAY, respond=True):
+        """INCR full-width write of `data` (whole beats); returns the AW cycle."""
+        ax = ax or Ax(id=port, addr=address, len=len(data) // 32 - 1, size=5, burst=INCR)
+        t_aw = self.tick()
+        self.model.aw(t_aw, port, ax)
+        for k in range(ax.beats):
+            chunk = int.from_bytes(data[32 * k:32 * k + 32], "little")
+            strb = strobes[k] if strobes else (1 << 32) - 1
+            self.model.w(self.tick(), port, chunk, strb, k == ax.beats - 1)
+        if respond:
+            self.model.b(self.tick(), port, ax.id, bresp)
+        return t_aw
+
+    def ar(self, port, address, beats=2, rid=None, ax=None):
+        ax = ax or Ax(id=port if rid is None else rid, addr=address, len=beats - 1, size=5)
+        self.model.ar(self.tick(), port, ax)
+        return ax
+
+    def r(self, port, data, rid=None, resp=OKAY, first=0, count=None, total=None):
+        count = count if count is not None else len(data) // 32
+        total = total if total is not None else first + count
+        for k in range(first, first + count):
+            chunk = int.from_bytes(data[32 * k:32 * k + 32], "little")
+            self.model.r(self.tick(), port, port if rid is None else rid, chunk, resp,
+                         k == total - 1)
+
+
+def block(value):
+    return bytes([value]) * 64
+
+
+# burst arithmetic
+
+def test_incr_unaligned_narrow_lanes():
+    ax = Ax(id=0, addr=0x103, len=3, size=2, burst=INCR)
+    lanes = [(b.base, b.lower, b.upper) for b in beats(ax)]
+    assert lanes == [(0x100, 3, 3), (0x100, 4, 7), (0x100, 8, 11), (0x100, 12, 15)]
+
+
+def test_wrap_revisits_first_block():
+    ax = Ax(id=0, addr=0x1060, len=15, size=5, burst=WRAP)
+    found = pieces(ax)
+    assert [p.block for p in found] == [0x1040 + 64 * k for k in range(7)] + [0x1000, 0x1040]
+    assert found[0].need == ((1 << 32) - 1) << 32
+    assert found[-1].need == (1 << 32) - 1
+
+
+def test_narrow_wrap_below_bus_width():
+    ax = Ax(id=0, addr=0x10C, len=3, size=2, burst=WRAP)
+    assert [(b.base + b.lower) for b in beats(ax)] == [0x10C, 0x100, 0x104, 0x108]
+
+
+def test_fixed_beats_are_separate_pieces():
+    ax = Ax(id=0, addr=0x204, len=2, size=2, burst=FIXED)
+    assert [(p.block, p.need) for p in pieces(ax)] == [(0x200, 0xF0)] * 3
+
+
+# data outcomes
+
+def test_write_in_force_after_b():
+    bench = Bench()
+    bench.write(0, BASE, block(0x11))
+    bench.ar(1, BASE)
+    bench.r(1, block(0x11))
+    with pytest.raises(RefModelError, match="returned"):
+        bench.ar(1, BASE)
+        bench.r(1, bench.initial(BASE))
+
+
+def test_read_in_flight_sees_none_or_all():
+    old = None
+    for returned, ok in (("old", True), ("new", True), ("mixed", False)):
+        bench = Bench()
+        old = bench.initial(BASE)
+        bench.ar(1, BASE)
+        bench.write(0, BASE, block(0x22), respond=False)
+        data = {"old": old, "new": block(0x22), "mixed": old[:32] + block(0x22)[32:]}[returned]
+        if ok:
+            bench.r(1, data)
+            bench.model.b(bench.tick(), 0, 0, OKAY)
+        else:
+            with pytest.raises(RefModelError):
+                bench.r(1, data)
+
+
+def test_write_after_last_r_never_seen():
+    bench = Bench()
+    bench.ar(1, BASE)
+    bench.r(1, bench.initial(BASE))
+    bench.write(0, BASE, block(0x33))
+    bench.ar(1, BASE)
+    bench.r(1, block(0x33))
+
+
+def test_incomplete_write_data_not_seen():
+    bench = Bench()
+    ax = Ax(id=0, addr=BASE, len=1, size=5)
+    bench.model.aw(bench.tick(), 0, ax)
+    bench.model.w(bench.tick(), 0, int.from_bytes(block(0x44)[:32], "little"), (1 << 32) - 1, 0)
+    bench.ar(1, BASE)
+    with pytest.raises(RefModelError):
+        bench.r(1, block(0x44)[:32] + bench.initial(BASE)[32:])
+
+
+def test_same_port_writes_land_in_aw_order():
+    bench = Bench()
+    bench.write(0, BASE, block(0x01))
+    bench.write(0, BASE, block(0x02))
+    bench.ar(1, BASE)
+    with pytest.raises(RefModelError):
+        bench.r(1, block(0x01))
+
+
+def test_same_port_prefix_rule():
+    bench = Bench()
+    bench.ar(1, BASE)
+    bench.write(0, BASE, block(0x01), respond=False)
+    bench.write(0, BASE + 32, block(0x02)[:32], respond=False)
+    # seeing the second write piece implies seeing the first
+    half = block(0x01)[:32] + block(0x02)[:32]
+    bench.r(1, half)
+    bench = Bench()
+    bench.ar(1, BASE)
+    bench.write(0, BASE, block(0x01), respond=False)
+    bench.write(0, BASE + 32, block(0x02)[:32], respond=False)
+    with pytest.raises(RefModelError):
+        bench.r(1, bench.initial(BASE)[:32] + block(0x02)[:32])
+
+
+def test_cross_port_writes_either_order_then_consistent():
+    bench = Bench(num_ports=3)
+    ax0 = Ax(id=0, addr=BASE, len=1, size=5)
+    ax1 = Ax(id=1, addr=BASE, len=1, size=5)
+    bench.write(0, BASE, block(0xA0), ax=ax0, respond=False)
+    bench.write(1, BASE, block(0xB1), ax=ax1, respond=False)
+    bench.model.b(bench.tick(), 0, 0, OKAY)
+    bench.model.b(bench.tick(), 1, 1, OKAY)
+    bench.ar(2, BASE)
+    bench.r(2, block(0xA0))
+    # the first read fixed the order, so a second read must agree
+    bench.ar(2, BASE)
+    with pytest.raises(RefModelError):
+        bench.r(2, block(0xB1))
+
+
+def test_later_read_of_same_port_sees_what_earlier_saw():
+    bench = Bench()
+    bench.ar(1, BASE, rid=1)
+    bench.ar(1, BASE, rid=2)
+    bench.write(0, BASE, block(0x55), respond=False)
+    bench.r(1, block(0x55), rid=1)
+    with pytest.raises(RefModelError):
+        bench.r(1, bench.initial(BASE), rid=2)
+
+
+def test_masked_write_merges_bytes():
+    bench = Bench()
+    strobes = [0x0000FFFF, 0]
+    bench.write(0, BASE, block(0x66), strobes=strobes)
+    bench.ar(1, BASE)
+    expected = block(0x66)[:16] + bench.initial(BASE)[16:]
+    bench.r(1, expected)
+
+
+# ordering and responses
+
+def test_r_order_per_id():
+    bench = Bench()
+    bench.write(0, BASE, block(0x01))
+    bench.write(0, BASE + 64, block(0x02))
+    bench.ar(1, BASE, rid=7)
+    bench.ar(1, BASE + 64, rid=7)
+    with pytest.raises(RefModelError):
+        bench.r(1, block(0x02), rid=7)
+
+
+def test_rlast_and_beat_count():
+    bench = Bench()
+    bench.ar(1, BASE, beats=2)
+    with pytest.raises(RefModelError, match="RLAST"):
+        bench.r(1, bench.initial(BASE), count=1, total=1)
+
+
+def test_interleave_inside_piece_fails():
+    bench = Bench()
+    bench.ar(1, BASE, beats=2, rid=1)
+    bench.ar(1, BASE + 64, beats=2, rid=2)
+    bench.r(1, bench.initial(BASE), rid=1, count=1, total=2)
+    with pytest.raises(RefModelError, match="inside a piece"):
+        bench.r(1, bench.initial(BASE + 64), rid=2)
+
+
+def test_interleave_disabled_keeps_ar_order():
+    bench = Bench(interleave_disabled={1})
+    bench.ar(1, BASE, rid=1)
+    bench.ar(1, BASE + 64, rid=2)
+    with pytest.raises(RefModelError, match="interleaving disabled"):
+        bench.r(1, bench.initial(BASE + 64), rid=2)
+
+
+def test_b_in_aw_order():
+    bench = Bench()
+    bench.write(0, BASE, block(1), ax=Ax(id=3, addr=BASE, len=1, size=5), respond=False)
+    bench.write(0, BASE + 64, block(2), ax=Ax(id=4, addr=BASE + 64, len=1, size=5),
+                respond=False)
+    with pytest.raises(RefModelError, match="oldest burst"):
+        bench.model.b(bench.tick(), 0, 4, OKAY)
+
+
+def test_decerr_and_slverr():
+    bench = Bench()
+    top = bench.map.mem_size_mb << 20
+    ax = Ax(id=0, addr=top - 64, len=3, size=5)
+    bench.write(0, top - 64, block(9) * 2, ax=ax, bresp=DECERR)
+    bench.ar(1, 0, ax=Ax(id=1, addr=top - 64, len=3, size=5))
+    bench.r(1, block(9), rid=1, count=2, total=4)
+    bench.r(1, bytes(128), rid=1, resp=DECERR, first=0, count=2, total=2)
+    bench.ar(1, 0, ax=Ax(id=1, addr=BASE, len=2, size=5, burst=RESERVED))
+    bench.r(1, bytes(96), rid=1, resp=SLVERR)
+    bench.write(0, BASE, block(1) + bytes(32),
+                ax=Ax(id=0, addr=BASE, len=2, size=5, burst=WRAP), bresp=SLVERR)
+    bench.model.finish(bench.tick())
+
+
+def test_lost_burst_found_at_finish():
+    bench = Bench()
+    bench.ar(1, BASE)
+    with pytest.raises(RefModelError, match="answered with 0"):
+        bench.model.finish(bench.tick())
+
+
+def test_reset_makes_written_bytes_undefined():
+    bench = Bench()
+    bench.write(0, BASE, block(0x77), strobes=[0xFF, 0])
+    bench.model.reset(bench.tick())
+    bench.ar(1, BASE)
+    anything = block(0xEE)[:8] + bench.initial(BASE)[8:]
+    bench.r(1, anything)
+    bench.ar(1, BASE)
+    with pytest.raises(RefModelError):
+        bench.r(1, block(0xEE))
+
+
+def test_read_piece_lists_allowed_contents():
+    bench = Bench()
+    bench.write(0, BASE, block(0x10))
+    bench.write(1, BASE, block(0x20), ax=Ax(id=1, addr=BASE, len=1, size=5), respond=False)
+    assert sorted(bench.model.read_piece(BASE)) == sorted([block(0x10), block(0x20)])
