@@ -15,6 +15,7 @@ module ydm_port
     input port_cfg_t port_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic cfg_state_i,
+    input logic intake_stop_i,
     input axi_ax_t aw_i,
     input logic awvalid_i,
     output logic awready_o,
@@ -64,7 +65,7 @@ module ydm_port
   logic [AX_COUNT_W-1:0] ar_count_next;
   logic ar_ready_q;
 
-  assign arready_o = ar_ready_q && !cfg_state_i;
+  assign arready_o = ar_ready_q && !cfg_state_i && !intake_stop_i;
   assign ar_push   = arvalid_i && arready_o;
 
   ydm_fifo #(
@@ -272,7 +273,7 @@ module ydm_port
   logic [AX_COUNT_W-1:0] aw_count_next;
   logic aw_ready_q;
 
-  assign awready_o = aw_ready_q && !cfg_state_i;
+  assign awready_o = aw_ready_q && !cfg_state_i && !intake_stop_i;
   assign aw_push   = awvalid_i && awready_o;
 
   ydm_fifo #(

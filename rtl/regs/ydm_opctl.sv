@@ -21,6 +21,7 @@ module ydm_opctl
     output logic [POINT_W-1:0] seq_point_o,
     output logic join_release_o,
     output logic cfg_state_o,
+    output logic intake_stop_o,
     output logic switch_busy_o,
     output logic switch_ignored_o,
     output logic [POINT_W-1:0] cur_point_o
@@ -127,6 +128,7 @@ module ydm_opctl
   assign seq_point_o = point_q;
   assign join_release_o = ((state_q == ST_INIT) || (state_q == ST_SWITCH)) && (seq_join_i == '1);
   assign cfg_state_o = (state_q == ST_CONFIG) || (state_q == ST_INIT);
+  assign intake_stop_o = (state_q == ST_DRAIN);
   assign switch_busy_o = (state_q == ST_SWITCH);
   assign switch_ignored_o = ignored_q;
   assign cur_point_o = cur_point_q;

@@ -77,6 +77,7 @@ module ydm_top
   ydm_cfg_t                                cfg;
   logic           [SEQ_DEPTH-1:0][31:0]    seq_table;
   logic                                    cfg_state;
+  logic                                    intake_stop;
   logic                                    init_req;
   logic                                    switch_req;
   logic           [POINT_W-1:0]            switch_point;
@@ -153,6 +154,7 @@ module ydm_top
     .seq_point_o     (seq_point),
     .join_release_o  (join_release),
     .cfg_state_o     (cfg_state),
+    .intake_stop_o   (intake_stop),
     .switch_busy_o   (switch_busy),
     .switch_ignored_o(switch_ignored),
     .cur_point_o     (cur_point)
@@ -217,6 +219,7 @@ module ydm_top
       .map_cfg_i      (cfg.map),
       .port_cfg_i     (cfg.port[p]),
       .cfg_state_i    (cfg_state),
+      .intake_stop_i  (intake_stop),
       .aw_i           (s_axi_aw_i[p]),
       .awvalid_i      (s_axi_awvalid_i[p]),
       .awready_o      (s_axi_awready_o[p]),

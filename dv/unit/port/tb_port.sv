@@ -209,6 +209,7 @@ module tb_port
       .map_cfg_i      (map_cfg),
       .port_cfg_i     (port_cfg),
       .cfg_state_i    (cfg_state),
+      .intake_stop_i  (1'b0),
       .aw_i           (aw),
       .awvalid_i      (s_axi_awvalid),
       .awready_o      (s_axi_awready),

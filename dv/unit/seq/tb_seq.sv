@@ -29,6 +29,7 @@ module tb_seq
     input  logic                                 drain_req_i,
     input  logic [                NUM_PORTS-1:0] port_idle_i,
     output logic                                 cfg_state_o,
+    output logic                                 intake_stop_o,
     output logic                                 switch_busy_o,
     output logic                                 switch_ignored_o,
     output logic [                  POINT_W-1:0] cur_point_o,
@@ -110,6 +111,7 @@ module tb_seq
       .seq_point_o     (seq_point),
       .join_release_o  (join_release),
       .cfg_state_o     (cfg_state_o),
+      .intake_stop_o   (intake_stop_o),
       .switch_busy_o   (switch_busy_o),
       .switch_ignored_o(switch_ignored_o),
       .cur_point_o     (cur_point_o)
