@@ -3,45 +3,315 @@
 module ydm_phy_if
   import ydm_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
-  input phy_cfg_t phy_cfg_i,
-  input timing_set_t tset_i,
-  input slot_cmd_t [1:0] slot_i,
-  output phy_cmd_t [1:0] phy_cmd_o,
-  output logic wd_start_o,
-  input logic phy_rddata_valid_i,
-  input logic [PHY_DATA_W-1:0] phy_rddata_i,
-  output logic rd_fill_valid_o,
-  output rb_owner_t rd_fill_owner_o,
-  output logic [PIECE_W-1:0] rd_fill_data_o,
-  output logic mrr_valid_o,
-  output logic [MR_DATA_W-1:0] mrr_data_o,
-  input logic seq_busy_i,
-  input power_e power_i,
-  input logic [NUM_BANKS-1:0] bank_open_i,
-  input logic timing_idle_i,
-  input logic phy_upd_req_i,
-  output logic phy_upd_ack_o,
-  input logic phy_retrain_req_i,
-  output logic phy_retrain_ack_o,
-  output logic upd_hold_o,
-  output logic upd_pending_o,
-  output logic idle_o
+    input logic clk_i,
+    input logic rst_ni,
+    // the window is checked by an assertion, the lock timeout and most timings belong elsewhere
+    /* verilator lint_off UNUSEDSIGNAL */
+    input phy_cfg_t phy_cfg_i,
+    input timing_set_t tset_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input slot_cmd_t [1:0] slot_i,
+    output phy_cmd_t [1:0] phy_cmd_o,
+    output logic wd_start_o,
+    input logic phy_rddata_valid_i,
+    input logic [PHY_DATA_W-1:0] phy_rddata_i,
+    output logic rd_fill_valid_o,
+    output rb_owner_t rd_fill_owner_o,
+    output logic [PIECE_W-1:0] rd_fill_data_o,
+    output logic mrr_valid_o,
+    output logic [MR_DATA_W-1:0] mrr_data_o,
+    input logic seq_busy_i,
+    input power_e power_i,
+    input logic [NUM_BANKS-1:0] bank_open_i,
+    input logic timing_idle_i,
+    input logic phy_upd_req_i,
+    output logic phy_upd_ack_o,
+    input logic phy_retrain_req_i,
+    output logic phy_retrain_ack_o,
+    output logic upd_hold_o,
+    output logic upd_pending_o,
+    output logic idle_o
 );
 
-  // placeholder until the unit body lands
-  assign phy_cmd_o = '0;
-  assign wd_start_o = '0;
-  assign rd_fill_valid_o = '0;
-  assign rd_fill_owner_o = '0;
-  assign rd_fill_data_o = '0;
-  assign mrr_valid_o = '0;
-  assign mrr_data_o = '0;
-  assign phy_upd_ack_o = '0;
-  assign phy_retrain_ack_o = '0;
-  assign upd_hold_o = '0;
-  assign upd_pending_o = '0;
-  assign idle_o = '0;
+  localparam int unsigned ORDER_DEPTH = 64;
+  localparam int unsigned LAT_W = $bits(tset_i.wl);
+  localparam int unsigned LINE_LEN = 2 ** LAT_W - 1;
+  localparam int unsigned SEG_W = 64;
+  localparam int unsigned NUM_SEGS = PIECE_W / SEG_W;
+  localparam int unsigned PHY_SEGS = PHY_DATA_W / SEG_W;
+  localparam int unsigned HALF_SEGS = PHY_SEGS / 2;
+  localparam int unsigned GROUP_W = 3;
+  localparam int unsigned WINDOW_W = $bits(phy_cfg_i.upd_window);
+
+  typedef struct packed {
+    logic      mrr;
+    rb_owner_t owner;
+  } rd_order_t;
+
+  typedef enum logic [1:0] {
+    UPD_IDLE = 2'd0,
+    UPD_HOLD = 2'd1,
+    UPD_ACK  = 2'd2
+  } upd_state_e;
+
+  // issued commands
+  logic [1:0] rd_on_slot;
+  logic [1:0] wr_on_slot;
+  logic any_cmd;
+  logic order_push;
+  rd_order_t order_in;
+  rd_order_t order_head;
+  logic order_empty;
+  logic order_pop;
+
+  // read data alignment
+  logic [GROUP_W-1:0] group_q;
+  logic [GROUP_W-1:0] last_group;
+  logic last_data;
+  logic [NUM_SEGS-2:0][SEG_W-1:0] assembly_q;
+  logic [NUM_SEGS-1:0] seg_load;
+  logic [NUM_SEGS-1:0][SEG_W-1:0] seg_lane;
+  logic [NUM_SEGS-1:0] seg_from_phy;
+  logic mrr_valid_q;
+  logic [MR_DATA_W-1:0] mrr_data_q;
+
+  // write latency
+  logic [LINE_LEN-1:0] wr_line_q;
+  logic [GROUP_W-1:0] wr_burst_q;
+  logic [LINE_LEN-1:0] wr_line_live;
+  logic wr_in_flight;
+
+  // update arbiter
+  upd_state_e upd_state_d, upd_state_q;
+  logic retrain_d, retrain_q;
+  logic req_any;
+  logic can_hold;
+  logic quiet;
+  logic kind_req;
+  logic other_req;
+
+  assign phy_cmd_o[0] = slot_i[0].cmd;
+  assign phy_cmd_o[1] = slot_i[1].cmd;
+
+  for (genvar k = 0; k < 2; k++) begin : g_slot
+    assign rd_on_slot[k] = slot_i[k].cmd.valid &&
+        ((slot_i[k].cmd.cmd == CMD_RD) || (slot_i[k].cmd.cmd == CMD_MRR));
+    assign wr_on_slot[k] = slot_i[k].cmd.valid && (slot_i[k].cmd.cmd == CMD_WR);
+  end
+
+  assign any_cmd = slot_i[0].cmd.valid || slot_i[1].cmd.valid;
+
+  // read order, owner or mrr marker per read command
+  assign order_push = |rd_on_slot;
+  assign order_in.mrr = rd_on_slot[0] ? (slot_i[0].cmd.cmd == CMD_MRR) :
+      (slot_i[1].cmd.cmd == CMD_MRR);
+  assign order_in.owner = rd_on_slot[0] ? slot_i[0].owner : slot_i[1].owner;
+
+  ydm_fifo #(
+      .data_t(rd_order_t),
+      .DEPTH (ORDER_DEPTH)
+  ) u_order (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .push_i (order_push),
+      .data_i (order_in),
+      // every read command in flight fits, which the prim checks
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full_o (),
+      .pop_i  (order_pop),
+      .data_o (order_head),
+      .empty_o(order_empty),
+      .count_o()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // read data groups of a piece
+  assign last_group = GROUP_W'(burst_cycles(tset_i.ratio) - 1'b1);
+  assign last_data  = phy_rddata_valid_i && (group_q == last_group);
+  assign order_pop  = last_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_q <= '0;
+    end else if (phy_rddata_valid_i) begin
+      group_q <= last_data ? '0 : group_q + 1'b1;
+    end
+  end
+
+  // Segment placement. A group carries PHY_SEGS, HALF_SEGS or one 64-bit
+  // segment, and the last group is never stored.
+  always_comb begin
+    for (int s = 0; s < NUM_SEGS; s++) begin
+      unique case (tset_i.ratio)
+        RATIO_16: begin
+          seg_lane[s] = phy_rddata_i[(s%PHY_SEGS)*SEG_W+:SEG_W];
+          seg_from_phy[s] = (s >= NUM_SEGS - PHY_SEGS);
+          seg_load[s] = (group_q == GROUP_W'(s / PHY_SEGS));
+        end
+        RATIO_8: begin
+          seg_lane[s] = phy_rddata_i[(s%HALF_SEGS)*SEG_W+:SEG_W];
+          seg_from_phy[s] = (s >= NUM_SEGS - HALF_SEGS);
+          seg_load[s] = (group_q == GROUP_W'(s / HALF_SEGS));
+        end
+        default: begin
+          seg_lane[s] = phy_rddata_i[SEG_W-1:0];
+          seg_from_phy[s] = (s == NUM_SEGS - 1);
+          seg_load[s] = (group_q == GROUP_W'(s));
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < NUM_SEGS - 1; s++) begin
+      if (phy_rddata_valid_i && !last_data && seg_load[s]) begin
+        assembly_q[s] <= seg_lane[s];
+      end
+    end
+  end
+
+  // The fill leaves in the cycle of the last group, combinational from the
+  // phy input, to keep the cut-through latency at one cycle.
+  always_comb begin
+    for (int s = 0; s < NUM_SEGS - 1; s++) begin
+      rd_fill_data_o[s*SEG_W+:SEG_W] = seg_from_phy[s] ? seg_lane[s] : assembly_q[s];
+    end
+    rd_fill_data_o[(NUM_SEGS-1)*SEG_W+:SEG_W] = seg_lane[NUM_SEGS-1];
+  end
+
+  assign rd_fill_valid_o = last_data && !order_head.mrr;
+  assign rd_fill_owner_o = order_head.owner;
+
+  // mode register data sits in the low byte of the first group
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mrr_valid_q <= 1'b0;
+      mrr_data_q  <= '0;
+    end else begin
+      mrr_valid_q <= last_data && order_head.mrr;
+      if (last_data && order_head.mrr) begin
+        mrr_data_q <= assembly_q[0][MR_DATA_W-1:0];
+      end
+    end
+  end
+
+  assign mrr_valid_o = mrr_valid_q;
+  assign mrr_data_o  = mrr_data_q;
+
+  // write latency line, bit i set means a write issued i + 1 cycles ago
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_line_q <= '0;
+    end else begin
+      wr_line_q <= {wr_line_q[LINE_LEN-2:0], |wr_on_slot};
+    end
+  end
+
+  assign wd_start_o = (tset_i.wl == '0) ? (|wr_on_slot) : wr_line_q[tset_i.wl-1'b1];
+
+  // data cycles left of the current write burst
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_burst_q <= '0;
+    end else if (wd_start_o) begin
+      wr_burst_q <= last_group;
+    end else if (wr_burst_q != '0) begin
+      wr_burst_q <= wr_burst_q - 1'b1;
+    end
+  end
+
+  assign wr_line_live = wr_line_q & ~({LINE_LEN{1'b1}} << tset_i.wl);
+  assign wr_in_flight = (|wr_line_live) || (wr_burst_q != '0) || (|wr_on_slot);
+  assign idle_o = order_empty && !order_push && (group_q == '0) && !wr_in_flight;
+
+  // update and retraining arbiter
+  assign req_any = phy_upd_req_i || phy_retrain_req_i;
+  assign can_hold = !seq_busy_i && (power_i != PWR_SR);
+  assign kind_req = retrain_q ? phy_retrain_req_i : phy_upd_req_i;
+  assign other_req = retrain_q ? phy_upd_req_i : phy_retrain_req_i;
+  assign quiet = timing_idle_i && idle_o && !any_cmd && (!retrain_q || (bank_open_i == '0));
+
+  always_comb begin
+    upd_state_d = upd_state_q;
+    retrain_d   = retrain_q;
+    unique case (upd_state_q)
+      UPD_IDLE: begin
+        if (req_any && can_hold) begin
+          upd_state_d = UPD_HOLD;
+          retrain_d   = !phy_upd_req_i;
+        end
+      end
+      UPD_HOLD: begin
+        if (!kind_req) begin
+          upd_state_d = UPD_IDLE;
+        end else if (quiet) begin
+          upd_state_d = UPD_ACK;
+        end
+      end
+      UPD_ACK: begin
+        if (!kind_req) begin
+          if (other_req) begin
+            upd_state_d = UPD_HOLD;
+            retrain_d   = !retrain_q;
+          end else begin
+            upd_state_d = UPD_IDLE;
+          end
+        end
+      end
+      default: upd_state_d = UPD_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upd_state_q <= UPD_IDLE;
+      retrain_q   <= 1'b0;
+    end else begin
+      upd_state_q <= upd_state_d;
+      retrain_q   <= retrain_d;
+    end
+  end
+
+  assign upd_hold_o = (upd_state_q != UPD_IDLE);
+  assign phy_upd_ack_o = (upd_state_q == UPD_ACK) && !retrain_q && phy_upd_req_i;
+  assign phy_retrain_ack_o = (upd_state_q == UPD_ACK) && retrain_q && phy_retrain_req_i;
+  assign upd_pending_o = (phy_upd_req_i && !phy_upd_ack_o) ||
+      (phy_retrain_req_i && !phy_retrain_ack_o);
+
+  // checks
+`ifdef YDM_ASSERT_ON
+  logic [LINE_LEN-1:0] rd_line_q;
+  logic [WINDOW_W-1:0] hold_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_line_q     <= '0;
+      hold_cycles_q <= '0;
+    end else begin
+      rd_line_q <= {rd_line_q[LINE_LEN-2:0], order_push};
+      if (upd_state_q != UPD_HOLD) begin
+        hold_cycles_q <= '0;
+      end else if (hold_cycles_q != '1) begin
+        hold_cycles_q <= hold_cycles_q + 1'b1;
+      end
+    end
+  end
+
+  `YDM_ASSERT(one_read_cmd_a, !(&rd_on_slot))
+  `YDM_ASSERT(one_write_cmd_a, !(&wr_on_slot))
+  `YDM_ASSERT(rddata_expected_a, phy_rddata_valid_i |-> !order_empty)
+  `YDM_ASSERT(
+      rddata_at_rl_a,
+      (tset_i.rl != '0) && rd_line_q[tset_i.rl-1'b1] |-> phy_rddata_valid_i && (group_q == '0))
+  `YDM_ASSERT(upd_ack_with_req_a, phy_upd_ack_o |-> phy_upd_req_i)
+  `YDM_ASSERT(retrain_ack_with_req_a, phy_retrain_ack_o |-> phy_retrain_req_i)
+  `YDM_ASSERT(quiet_during_ack_a, (phy_upd_ack_o || phy_retrain_ack_o) |-> !any_cmd)
+  `YDM_ASSERT(retrain_banks_closed_a, phy_retrain_ack_o |-> (bank_open_i == '0))
+  `YDM_ASSERT(upd_window_a,
+              (phy_cfg_i.upd_window != '0) |-> (hold_cycles_q <= phy_cfg_i.upd_window))
+  `YDM_ASSERT_KNOWN(rd_fill_valid_known_a, rd_fill_valid_o)
+  `YDM_ASSERT_KNOWN(wd_start_known_a, wd_start_o)
+`endif
 
 endmodule

@@ -3,45 +3,283 @@
 module ydm_rdret
   import ydm_pkg::*;
 #(
-  parameter int unsigned NUM_PORTS = 6
+    parameter int unsigned NUM_PORTS = 6
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input port_cfg_t [MAX_PORTS-1:0] port_cfg_i,
-  input logic rb_alloc_i,
-  input logic [PORT_W-1:0] rb_alloc_port_i,
-  output logic rb_line_ok_o,
-  output logic [RB_IDX_W-1:0] rb_free_line_o,
-  output logic [NUM_PORTS-1:0] rb_quota_ok_o,
-  input logic rd_fill_valid_i,
-  input rb_owner_t rd_fill_owner_i,
-  input logic [PIECE_W-1:0] rd_fill_data_i,
-  input logic fwd_fill_valid_i,
-  input rb_owner_t fwd_fill_owner_i,
-  input logic [PIECE_W-1:0] fwd_fill_data_i,
-  output logic fwd_fill_ready_o,
-  output logic fill_valid_o,
-  output rb_owner_t fill_o,
-  output logic [PIECE_W-1:0] fill_data_o,
-  input logic [NUM_PORTS-1:0] rd_req_i,
-  input logic [NUM_PORTS-1:0][RB_IDX_W-1:0] rd_line_i,
-  output logic [NUM_PORTS-1:0] rd_gnt_o,
-  output logic [NUM_PORTS-1:0] rd_valid_o,
-  output logic [PIECE_W-1:0] rd_data_o,
-  input logic [NUM_PORTS-1:0] free_i,
-  input logic [NUM_PORTS-1:0][RB_IDX_W-1:0] free_line_i
+    input logic clk_i,
+    input logic rst_ni,
+    // only the quotas of the ports of this build are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input port_cfg_t [MAX_PORTS-1:0] port_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic rb_alloc_i,
+    input logic [PORT_W-1:0] rb_alloc_port_i,
+    output logic rb_line_ok_o,
+    output logic [RB_IDX_W-1:0] rb_free_line_o,
+    output logic [NUM_PORTS-1:0] rb_quota_ok_o,
+    input logic rd_fill_valid_i,
+    input rb_owner_t rd_fill_owner_i,
+    input logic [PIECE_W-1:0] rd_fill_data_i,
+    input logic fwd_fill_valid_i,
+    input rb_owner_t fwd_fill_owner_i,
+    input logic [PIECE_W-1:0] fwd_fill_data_i,
+    output logic fwd_fill_ready_o,
+    output logic fill_valid_o,
+    output rb_owner_t fill_o,
+    output logic [PIECE_W-1:0] fill_data_o,
+    input logic [NUM_PORTS-1:0] rd_req_i,
+    input logic [NUM_PORTS-1:0][RB_IDX_W-1:0] rd_line_i,
+    output logic [NUM_PORTS-1:0] rd_gnt_o,
+    output logic [NUM_PORTS-1:0] rd_valid_o,
+    output logic [PIECE_W-1:0] rd_data_o,
+    input logic [NUM_PORTS-1:0] free_i,
+    input logic [NUM_PORTS-1:0][RB_IDX_W-1:0] free_line_i
 );
 
-  // placeholder until the unit body lands
-  assign rb_line_ok_o = '0;
-  assign rb_free_line_o = '0;
-  assign rb_quota_ok_o = '0;
-  assign fwd_fill_ready_o = '0;
-  assign fill_valid_o = '0;
-  assign fill_o = '0;
-  assign fill_data_o = '0;
-  assign rd_gnt_o = '0;
-  assign rd_valid_o = '0;
-  assign rd_data_o = '0;
+  localparam int unsigned COUNT_W = RB_IDX_W + 1;
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned NUM_GROUPS = RB_DEPTH / GROUP;
+  localparam int unsigned GROUP_W = $clog2(GROUP);
+
+  // lowest set bit of an 8-bit group
+  function automatic logic [GROUP_W-1:0] lowest_in_group(logic [GROUP-1:0] bits);
+    logic [  GROUP-1:0] below;
+    logic [GROUP_W-1:0] index;
+    below[0] = 1'b0;
+    for (int i = 1; i < GROUP; i++) begin
+      below[i] = below[i-1] || bits[i-1];
+    end
+    index = '0;
+    for (int i = 0; i < GROUP; i++) begin
+      if (bits[i] && !below[i]) begin
+        index |= GROUP_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  // lowest set bit of the line vector, two levels of eight
+  function automatic logic [RB_IDX_W-1:0] lowest_line(logic [RB_DEPTH-1:0] lines);
+    logic [NUM_GROUPS-1:0] group_any;
+    logic [NUM_GROUPS-1:0][GROUP_W-1:0] group_low;
+    logic [GROUP_W-1:0] group;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      group_any[g] = |lines[g*GROUP+:GROUP];
+      group_low[g] = lowest_in_group(lines[g*GROUP+:GROUP]);
+    end
+    group = lowest_in_group(group_any);
+    return {group, group_low[group]};
+  endfunction
+
+  logic [RB_DEPTH-1:0] free_d, free_q;
+  logic [RB_DEPTH-1:0] free_others;
+  logic [RB_DEPTH-1:0] release_lines;
+  logic [RB_IDX_W-1:0] next_line_d, next_line_q;
+  logic next_ok_d, next_ok_q;
+  logic [NUM_PORTS-1:0][COUNT_W-1:0] count_d, count_q;
+
+  logic ram_we;
+  logic ram_re;
+  logic [RB_IDX_W-1:0] read_line;
+  logic [NUM_PORTS-1:0] rd_valid_q;
+
+  // line offered to the next read grant
+  assign rb_line_ok_o   = next_ok_q;
+  assign rb_free_line_o = next_line_q;
+
+  // A grant takes the offered line, so the following offer is picked from the
+  // other free lines and two grants in a row never share a line.
+  always_comb begin
+    free_others = free_q;
+    free_others[next_line_q] = 1'b0;
+    next_line_d = next_line_q;
+    next_ok_d = next_ok_q;
+    if (rb_alloc_i) begin
+      next_line_d = lowest_line(free_others);
+      next_ok_d   = |free_others;
+    end else if (!next_ok_q) begin
+      next_line_d = lowest_line(free_q);
+      next_ok_d   = |free_q;
+    end
+  end
+
+  // lines released by read-out and cut-through
+  always_comb begin
+    release_lines = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (free_i[p]) begin
+        release_lines[free_line_i[p]] = 1'b1;
+      end
+    end
+    if (ram_re) begin
+      release_lines[read_line] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    free_d = free_q;
+    if (rb_alloc_i) begin
+      free_d[next_line_q] = 1'b0;
+    end
+    free_d = free_d | release_lines;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q      <= '1;
+      next_line_q <= '0;
+      next_ok_q   <= 1'b1;
+    end else begin
+      free_q      <= free_d;
+      next_line_q <= next_line_d;
+      next_ok_q   <= next_ok_d;
+    end
+  end
+
+  // lines held per port against the quota
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      count_d[p] = count_q[p];
+      if (rb_alloc_i && (rb_alloc_port_i == PORT_W'(p))) begin
+        count_d[p] = count_d[p] + 1'b1;
+      end
+      if (rd_gnt_o[p]) begin
+        count_d[p] = count_d[p] - 1'b1;
+      end
+      if (free_i[p]) begin
+        count_d[p] = count_d[p] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count_d;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_quota
+    assign rb_quota_ok_o[p] = (port_cfg_i[p].rb_quota == '0) ||
+        (count_q[p] < COUNT_W'(port_cfg_i[p].rb_quota));
+  end
+
+  // fills, dram data ahead of forward copies
+  assign fwd_fill_ready_o = !rd_fill_valid_i;
+  assign fill_valid_o = rd_fill_valid_i || fwd_fill_valid_i;
+  assign fill_o = rd_fill_valid_i ? rd_fill_owner_i : fwd_fill_owner_i;
+  assign fill_data_o = rd_fill_valid_i ? rd_fill_data_i : fwd_fill_data_i;
+  assign ram_we = fill_valid_o;
+
+  // read-out to the ports
+  ydm_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_rr_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (rd_req_i),
+      .advance_i(1'b1),
+      .gnt_o    (rd_gnt_o),
+      // the one-hot grant is all that is needed
+      /* verilator lint_off PINCONNECTEMPTY */
+      .gnt_idx_o()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  always_comb begin
+    read_line = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rd_gnt_o[p]) begin
+        read_line |= rd_line_i[p];
+      end
+    end
+  end
+
+  assign ram_re = |rd_gnt_o;
+
+  ydm_ram_1r1w #(
+      .DEPTH(RB_DEPTH),
+      .WIDTH(PIECE_W)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .we_i   (ram_we),
+      .waddr_i(fill_o.line),
+      .wdata_i(fill_data_o),
+      .re_i   (ram_re),
+      .raddr_i(read_line),
+      .rdata_o(rd_data_o)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= '0;
+    end else begin
+      rd_valid_q <= rd_gnt_o;
+    end
+  end
+
+  assign rd_valid_o = rd_valid_q;
+
+  // checks
+`ifdef YDM_ASSERT_ON
+  logic [RB_DEPTH-1:0] filled_q;
+  logic [RB_DEPTH-1:0] release_count_ok;
+  logic release_of_free;
+  logic release_unfilled;
+  logic [NUM_PORTS-1:0] count_underflow;
+
+  // a line is released by at most one source in a cycle
+  always_comb begin
+    int unsigned sources;
+    release_of_free  = 1'b0;
+    release_unfilled = 1'b0;
+    for (int line = 0; line < RB_DEPTH; line++) begin
+      sources = 0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (free_i[p] && (free_line_i[p] == RB_IDX_W'(line))) begin
+          sources++;
+        end
+      end
+      if (ram_re && (read_line == RB_IDX_W'(line))) begin
+        sources++;
+      end
+      release_count_ok[line] = (sources <= 1);
+      if ((sources != 0) && free_q[line]) begin
+        release_of_free = 1'b1;
+      end
+      if ((sources != 0) && !filled_q[line] && !(ram_we && (fill_o.line == RB_IDX_W'(line)))) begin
+        release_unfilled = 1'b1;
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      count_underflow[p] = ({1'b0, count_q[p]} + (COUNT_W + 1)'(rb_alloc_i &&
+          (rb_alloc_port_i == PORT_W'(p)))) < ((COUNT_W + 1)'(rd_gnt_o[p]) +
+          (COUNT_W + 1)'(free_i[p]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filled_q <= '0;
+    end else begin
+      filled_q <= (filled_q | (ram_we ? (RB_DEPTH'(1) << fill_o.line) : '0)) & ~release_lines;
+    end
+  end
+
+  `YDM_ASSERT(alloc_with_line_a, rb_alloc_i |-> next_ok_q)
+  `YDM_ASSERT(alloc_port_range_a, rb_alloc_i |-> rb_alloc_port_i < PORT_W'(NUM_PORTS))
+  `YDM_ASSERT(offered_line_free_a, next_ok_q |-> free_q[next_line_q])
+  `YDM_ASSERT(no_double_free_a, &release_count_ok && !release_of_free)
+  `YDM_ASSERT(release_filled_a, !release_unfilled)
+  `YDM_ASSERT(fill_owned_line_a, fill_valid_o |-> !free_q[fill_o.line])
+  `YDM_ASSERT(fill_once_a, fill_valid_o |-> !filled_q[fill_o.line])
+  `YDM_ASSERT(read_not_written_a, !(ram_re && ram_we && (read_line == fill_o.line)))
+  `YDM_ASSERT(count_underflow_a, count_underflow == '0)
+  `YDM_ASSERT(fwd_fill_stable_a,
+              fwd_fill_valid_i && !fwd_fill_ready_o |=> fwd_fill_valid_i && ($stable
+              (fwd_fill_owner_i)))
+  `YDM_ASSERT(rd_valid_onehot_a, $onehot0(rd_valid_o))
+  `YDM_ASSERT_KNOWN(fill_valid_known_a, fill_valid_o)
+`endif
 
 endmodule

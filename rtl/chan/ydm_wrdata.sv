@@ -3,45 +3,352 @@
 module ydm_wrdata
   import ydm_pkg::*;
 #(
-  parameter int unsigned NUM_PORTS = 6,
-  parameter int unsigned WRQ_DEPTH = 48
+    parameter int unsigned NUM_PORTS = 6,
+    parameter int unsigned WRQ_DEPTH = 48,
+    localparam int unsigned WRQ_W = $clog2(WRQ_DEPTH)
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input timing_set_t tset_i,
-  input wr_line_t [NUM_PORTS-1:0] wr_line_i,
-  input logic ins_s1_valid_i,
-  input logic [PORT_W-1:0] ins_s1_port_i,
-  input logic wb_we_i,
-  input logic [WRQ_W-1:0] wb_slot_i,
-  input slot_cmd_t [1:0] slot_i,
-  input logic wd_start_i,
-  output logic phy_wrdata_valid_o,
-  output logic [PHY_DATA_W-1:0] phy_wrdata_o,
-  output logic [PHY_MASK_W-1:0] phy_wrmask_o,
-  input logic fwd_req_valid_i,
-  input logic [WRQ_W-1:0] fwd_req_slot_i,
-  input rb_owner_t fwd_req_owner_i,
-  output logic fwd_req_ready_o,
-  output logic fwd_done_o,
-  output logic [WRQ_W-1:0] fwd_done_slot_o,
-  output logic fwd_fill_valid_o,
-  output rb_owner_t fwd_fill_owner_o,
-  output logic [PIECE_W-1:0] fwd_fill_data_o,
-  input logic fwd_fill_ready_i
+    input logic clk_i,
+    input logic rst_ni,
+    // only the ratio is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input timing_set_t tset_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wr_line_t [NUM_PORTS-1:0] wr_line_i,
+    input logic ins_s1_valid_i,
+    input logic [PORT_W-1:0] ins_s1_port_i,
+    input logic wb_we_i,
+    input logic [WRQ_W-1:0] wb_slot_i,
+    input slot_cmd_t [1:0] slot_i,
+    input logic wd_start_i,
+    output logic phy_wrdata_valid_o,
+    output logic [PHY_DATA_W-1:0] phy_wrdata_o,
+    output logic [PHY_MASK_W-1:0] phy_wrmask_o,
+    input logic fwd_req_valid_i,
+    input logic [WRQ_W-1:0] fwd_req_slot_i,
+    input rb_owner_t fwd_req_owner_i,
+    output logic fwd_req_ready_o,
+    output logic fwd_done_o,
+    output logic [WRQ_W-1:0] fwd_done_slot_o,
+    output logic fwd_fill_valid_o,
+    output rb_owner_t fwd_fill_owner_o,
+    output logic [PIECE_W-1:0] fwd_fill_data_o,
+    input logic fwd_fill_ready_i
 );
 
-  localparam int unsigned WRQ_W = $clog2(WRQ_DEPTH);
+  localparam int unsigned LINE_W = $bits(wr_line_t);
 
-  // placeholder until the unit body lands
-  assign phy_wrdata_valid_o = '0;
-  assign phy_wrdata_o = '0;
-  assign phy_wrmask_o = '0;
-  assign fwd_req_ready_o = '0;
-  assign fwd_done_o = '0;
-  assign fwd_done_slot_o = '0;
-  assign fwd_fill_valid_o = '0;
-  assign fwd_fill_owner_o = '0;
-  assign fwd_fill_data_o = '0;
+  // Writes issue at most once every two cycles and WL is below 64, so at most
+  // 32 pieces wait between the write command and their data.
+  localparam int unsigned FLIGHT_DEPTH = 32;
+  localparam int unsigned FLIGHT_W = $clog2(FLIGHT_DEPTH);
+  localparam int unsigned OUT_DEPTH = 2;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned FWD_DEPTH = 4;
+  localparam int unsigned BEAT_W = 3;
+
+  typedef struct packed {
+    logic [WRQ_W-1:0] slot;
+    rb_owner_t        owner;
+  } fwd_req_t;
+
+  // insertion stage 2
+  wr_line_t stage_q;
+  logic stage_valid_q;
+
+  // write data buffer
+  logic wr_fetch;
+  logic [WRQ_W-1:0] wr_fetch_slot;
+  logic fwd_read;
+  logic buffer_re;
+  logic [WRQ_W-1:0] buffer_raddr;
+  wr_line_t buffer_rdata;
+  logic fetch_q;
+
+  // in-flight queue
+  logic [FLIGHT_W:0] flight_wptr_q, flight_rptr_q;
+  logic flight_empty;
+  logic flight_full;
+  logic flight_push;
+  logic flight_read;
+  logic flight_read_q;
+  wr_line_t flight_rdata;
+  logic bypass;
+  logic out_push;
+  wr_line_t out_data_in;
+  wr_line_t out_head;
+  logic out_full;
+  logic out_empty;
+  logic [OUT_COUNT_W-1:0] out_count;
+  logic out_room;
+
+  // serializer
+  logic active_q;
+  logic [BEAT_W-1:0] beat_q;
+  logic [BEAT_W-1:0] last_beat;
+  wr_line_t burst_q;
+  wr_line_t beat_src;
+  wr_line_t beat_rest;
+
+  // forward engine
+  fwd_req_t fwd_head;
+  logic fwd_empty;
+  logic fwd_full;
+  logic fwd_read_q;
+  logic fwd_hold_q;
+  fwd_req_t fwd_cur_q;
+  logic [PIECE_W-1:0] fwd_data_q;
+  logic fwd_accept;
+  logic fwd_done_q;
+  logic [WRQ_W-1:0] fwd_done_slot_q;
+
+  // insertion stage 2
+  always_ff @(posedge clk_i) begin
+    if (ins_s1_valid_i) begin
+      stage_q <= wr_line_i[ins_s1_port_i];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= ins_s1_valid_i;
+    end
+  end
+
+  // write command fetch, at most one write per cycle
+  always_comb begin
+    wr_fetch = 1'b0;
+    wr_fetch_slot = '0;
+    for (int k = 0; k < 2; k++) begin
+      if (slot_i[k].cmd.valid && (slot_i[k].cmd.cmd == CMD_WR)) begin
+        wr_fetch = 1'b1;
+        wr_fetch_slot |= WRQ_W'(slot_i[k].slot);
+      end
+    end
+  end
+
+  // forwards take the read port in cycles without a write fetch
+  assign fwd_read = !fwd_empty && !wr_fetch && !fwd_read_q && !fwd_hold_q;
+  assign buffer_re = wr_fetch || fwd_read;
+  assign buffer_raddr = wr_fetch ? wr_fetch_slot : fwd_head.slot;
+
+  ydm_ram_1r1w #(
+      .DEPTH(WRQ_DEPTH),
+      .WIDTH(LINE_W)
+  ) u_buffer (
+      .clk_i  (clk_i),
+      .we_i   (wb_we_i),
+      .waddr_i(wb_slot_i),
+      .wdata_i(stage_q),
+      .re_i   (buffer_re),
+      .raddr_i(buffer_raddr),
+      .rdata_o(buffer_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_q <= 1'b0;
+    end else begin
+      fetch_q <= wr_fetch;
+    end
+  end
+
+  // In-flight queue: a ram with a two-entry flop queue in front. A fetched
+  // piece goes straight to the flop queue when nothing older waits in the ram,
+  // so a WL of two cycles is enough.
+  assign flight_empty = (flight_wptr_q == flight_rptr_q);
+  assign flight_full = (flight_wptr_q[FLIGHT_W] != flight_rptr_q[FLIGHT_W]) &&
+      (flight_wptr_q[FLIGHT_W-1:0] == flight_rptr_q[FLIGHT_W-1:0]);
+  assign bypass = fetch_q && flight_empty && !flight_read_q && (!out_full || wd_start_i);
+  assign flight_push = fetch_q && !bypass;
+  assign out_push = flight_read_q || bypass;
+  assign out_data_in = flight_read_q ? flight_rdata : buffer_rdata;
+
+  // a ram read is issued only when its data will find room next cycle
+  always_comb begin
+    unique case (out_count)
+      OUT_COUNT_W'(0): out_room = 1'b1;
+      OUT_COUNT_W'(1): out_room = !out_push || wd_start_i;
+      default: out_room = wd_start_i && !out_push;
+    endcase
+  end
+
+  assign flight_read = !flight_empty && out_room;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_wptr_q <= '0;
+      flight_rptr_q <= '0;
+      flight_read_q <= 1'b0;
+    end else begin
+      flight_read_q <= flight_read;
+      if (flight_push) begin
+        flight_wptr_q <= flight_wptr_q + 1'b1;
+      end
+      if (flight_read) begin
+        flight_rptr_q <= flight_rptr_q + 1'b1;
+      end
+    end
+  end
+
+  ydm_ram_1r1w #(
+      .DEPTH(FLIGHT_DEPTH),
+      .WIDTH(LINE_W)
+  ) u_flight (
+      .clk_i  (clk_i),
+      .we_i   (flight_push),
+      .waddr_i(flight_wptr_q[FLIGHT_W-1:0]),
+      .wdata_i(buffer_rdata),
+      .re_i   (flight_read),
+      .raddr_i(flight_rptr_q[FLIGHT_W-1:0]),
+      .rdata_o(flight_rdata)
+  );
+
+  ydm_fifo #(
+      .data_t(wr_line_t),
+      .DEPTH (OUT_DEPTH)
+  ) u_out (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .push_i (out_push),
+      .data_i (out_data_in),
+      .full_o (out_full),
+      .pop_i  (wd_start_i),
+      .data_o (out_head),
+      .empty_o(out_empty),
+      .count_o(out_count)
+  );
+
+  // serializer, the first beat leaves in the start cycle
+  assign last_beat = BEAT_W'(burst_cycles(tset_i.ratio) - 1'b1);
+  assign beat_src  = wd_start_i ? out_head : burst_q;
+
+  always_comb begin
+    phy_wrdata_o = '0;
+    phy_wrmask_o = '1;
+    beat_rest = '0;
+    unique case (tset_i.ratio)
+      RATIO_16: begin
+        phy_wrdata_o   = beat_src.data[255:0];
+        phy_wrmask_o   = ~beat_src.strb[31:0];
+        beat_rest.data = beat_src.data >> 256;
+        beat_rest.strb = beat_src.strb >> 32;
+      end
+      RATIO_8: begin
+        phy_wrdata_o[127:0] = beat_src.data[127:0];
+        phy_wrmask_o[15:0] = ~beat_src.strb[15:0];
+        beat_rest.data = beat_src.data >> 128;
+        beat_rest.strb = beat_src.strb >> 16;
+      end
+      default: begin
+        phy_wrdata_o[63:0] = beat_src.data[63:0];
+        phy_wrmask_o[7:0] = ~beat_src.strb[7:0];
+        beat_rest.data = beat_src.data >> 64;
+        beat_rest.strb = beat_src.strb >> 8;
+      end
+    endcase
+  end
+
+  assign phy_wrdata_valid_o = wd_start_i || active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      beat_q   <= '0;
+    end else if (wd_start_i) begin
+      active_q <= 1'b1;
+      beat_q   <= BEAT_W'(1);
+    end else if (active_q) begin
+      active_q <= (beat_q != last_beat);
+      beat_q   <= beat_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wd_start_i || active_q) begin
+      burst_q <= beat_rest;
+    end
+  end
+
+  // forward requests
+  ydm_fifo #(
+      .data_t(fwd_req_t),
+      .DEPTH (FWD_DEPTH)
+  ) u_fwd (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .push_i (fwd_req_valid_i && !fwd_full),
+      .data_i ({fwd_req_slot_i, fwd_req_owner_i}),
+      .full_o (fwd_full),
+      .pop_i  (fwd_read),
+      .data_o (fwd_head),
+      .empty_o(fwd_empty),
+      // the depth is only compared with full
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign fwd_req_ready_o = !fwd_full;
+
+  // The copy is offered straight from the buffer output and held in a flop
+  // only while the return buffer is busy with dram data.
+  assign fwd_fill_valid_o = fwd_read_q || fwd_hold_q;
+  assign fwd_fill_owner_o = fwd_cur_q.owner;
+  assign fwd_fill_data_o = fwd_hold_q ? fwd_data_q : buffer_rdata.data;
+  assign fwd_accept = fwd_fill_valid_o && fwd_fill_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_read_q      <= 1'b0;
+      fwd_hold_q      <= 1'b0;
+      fwd_cur_q       <= '0;
+      fwd_done_q      <= 1'b0;
+      fwd_done_slot_q <= '0;
+    end else begin
+      fwd_read_q <= fwd_read;
+      fwd_hold_q <= fwd_fill_valid_o && !fwd_fill_ready_i;
+      fwd_done_q <= fwd_accept;
+      if (fwd_read) begin
+        fwd_cur_q <= fwd_head;
+      end
+      if (fwd_accept) begin
+        fwd_done_slot_q <= fwd_cur_q.slot;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fwd_read_q) begin
+      fwd_data_q <= buffer_rdata.data;
+    end
+  end
+
+  assign fwd_done_o = fwd_done_q;
+  assign fwd_done_slot_o = fwd_done_slot_q;
+
+  // checks
+  logic [1:0] wr_on_slot;
+  assign wr_on_slot[0] = slot_i[0].cmd.valid && (slot_i[0].cmd.cmd == CMD_WR);
+  assign wr_on_slot[1] = slot_i[1].cmd.valid && (slot_i[1].cmd.cmd == CMD_WR);
+
+  `YDM_ASSERT_INIT(depth_valid_a, WRQ_DEPTH >= 2)
+  `YDM_ASSERT(one_wr_per_cycle_a, !(&wr_on_slot))
+  `YDM_ASSERT(start_with_data_a, wd_start_i |-> !out_empty)
+  `YDM_ASSERT(start_after_burst_a, wd_start_i |-> !active_q)
+  `YDM_ASSERT(flight_overflow_a, flight_push |-> !flight_full)
+  `YDM_ASSERT(out_overflow_a, out_push |-> (!out_full || wd_start_i))
+  `YDM_ASSERT(buffer_rw_slot_a, !(buffer_re && wb_we_i && (buffer_raddr == wb_slot_i)))
+  if (2 ** WRQ_W > WRQ_DEPTH) begin : g_slot_check
+    `YDM_ASSERT(buffer_slot_range_a, wb_we_i |-> (wb_slot_i < WRQ_W'(WRQ_DEPTH)))
+  end
+  `YDM_ASSERT(buffer_write_staged_a, wb_we_i |-> stage_valid_q)
+  `YDM_ASSERT(fwd_fill_stable_a,
+              fwd_fill_valid_o && !fwd_fill_ready_i |=> fwd_fill_valid_o && $stable
+              (fwd_fill_owner_o))
+  `YDM_ASSERT_KNOWN(wrdata_valid_known_a, phy_wrdata_valid_o)
 
 endmodule
