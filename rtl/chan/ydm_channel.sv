@@ -162,6 +162,7 @@ module ydm_channel
   logic                      seq_bus_own;
   logic                      refresh_quiet;
   logic                      upd_pending;
+  logic                      upd_prea;
   logic                      phy_idle;
 
   // write data path to the phy interface
@@ -315,6 +316,7 @@ module ydm_channel
     .hold_i         (sched_hold),
     .drain_i        (sched_drain),
     .upd_hold_i     (upd_hold),
+    .upd_prea_i     (upd_prea),
     .rd_pick_valid_o(rd_pick_valid),
     .rd_pick_idx_o  (rd_pick_idx),
     .wr_pick_valid_o(wr_pick_valid),
@@ -436,6 +438,7 @@ module ydm_channel
     .phy_retrain_ack_o (phy_retrain_ack_o),
     .upd_hold_o        (upd_hold),
     .upd_pending_o     (upd_pending),
+    .upd_prea_o        (upd_prea),
     .idle_o            (phy_idle)
   );
 

@@ -30,6 +30,7 @@ module ydm_phy_if
     output logic phy_retrain_ack_o,
     output logic upd_hold_o,
     output logic upd_pending_o,
+    output logic upd_prea_o,
     output logic idle_o
 );
 
@@ -274,6 +275,7 @@ module ydm_phy_if
   end
 
   assign upd_hold_o = (upd_state_q != UPD_IDLE);
+  assign upd_prea_o = (upd_state_q == UPD_HOLD) && retrain_q && (bank_open_i != '0) && idle_o;
   assign phy_upd_ack_o = (upd_state_q == UPD_ACK) && !retrain_q && phy_upd_req_i;
   assign phy_retrain_ack_o = (upd_state_q == UPD_ACK) && retrain_q && phy_retrain_req_i;
   assign upd_pending_o = (phy_upd_req_i && !phy_upd_ack_o) ||

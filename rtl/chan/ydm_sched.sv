@@ -56,6 +56,7 @@ module ydm_sched
     input logic hold_i,
     input logic drain_i,
     input logic upd_hold_i,
+    input logic upd_prea_i,
     output logic rd_pick_valid_o,
     output logic [RDQ_W-1:0] rd_pick_idx_o,
     output logic wr_pick_valid_o,
@@ -286,6 +287,18 @@ module ydm_sched
   logic [NUM_BANKS-1:0] maint_bank_onehot;
 
   assign seq_ok = seq_cmd_req_i && cmd_ready(seq_cmd_i) && !upd_hold_i;
+
+  // a retraining hold closes the open banks itself, because nothing else may issue under it
+  phy_cmd_t upd_prea_cmd;
+  logic upd_prea_ok;
+
+  always_comb begin
+    upd_prea_cmd = '0;
+    upd_prea_cmd.valid = 1'b1;
+    upd_prea_cmd.cmd = CMD_PREA;
+  end
+
+  assign upd_prea_ok = upd_hold_i && upd_prea_i && cmd_ready(upd_prea_cmd);
   assign maint_ok = maint_req_i && cmd_ready(maint_cmd_i) && !upd_hold_i && !seq_ok;
   assign maint_refpb = maint_cmd_i.cmd == CMD_REFPB;
   assign maint_pre = maint_cmd_i.cmd == CMD_PRE;
@@ -534,6 +547,8 @@ module ydm_sched
     used   = '0;
     if (seq_ok) begin
       slot_d[0] = seq_slot;
+    end else if (upd_prea_ok) begin
+      slot_d[0] = passed_cmd(upd_prea_cmd);
     end else begin
       // a granted NOP takes no slot
       if (maint_go && maint_slot.cmd.valid) begin
@@ -674,7 +689,8 @@ module ydm_sched
   `YDM_ASSERT(rd_pick_onehot_a, $onehot0(rd_cas_onehot))
   `YDM_ASSERT(wr_pick_onehot_a, $onehot0(wr_cas_onehot))
   `YDM_ASSERT(no_command_in_update_a, (slot_q[0].cmd.valid || slot_q[1].cmd.valid) |-> !$past
-                                      (upd_hold_i))
+                                      (upd_hold_i) || ($past(upd_prea_i) &&
+                                      (slot_q[0].cmd.cmd == CMD_PREA) && !slot_q[1].cmd.valid))
   `YDM_ASSERT(no_traffic_in_hold_a, $past(hold_i) |-> !(slot_cas[0] || slot_cas[1]) || $past
                                     (seq_ok || maint_go))
   `YDM_ASSERT(fast_bank_free_a, use_fast |-> !bank_block_i[fast_bank])

@@ -92,7 +92,7 @@ package ydm_pkg;
   localparam int unsigned MAX_WRQ = 48;
   localparam int unsigned RDQ_IDX_W = 6;
   localparam int unsigned WRQ_IDX_W = 6;
-  localparam int unsigned SEQ_W = 8;
+  localparam int unsigned SEQ_W = 14;
   localparam int unsigned NUM_POINTS = 4;
   localparam int unsigned POINT_W = 2;
 

@@ -78,6 +78,7 @@ module ydm_datapath_harness
     input logic phy_retrain_req_i,
     output logic phy_retrain_ack_o,
     output logic upd_hold_o,
+    output logic upd_prea_o,
     output logic upd_pending_o,
     output logic idle_o
 );
@@ -166,6 +167,7 @@ module ydm_datapath_harness
       .phy_retrain_req_i (phy_retrain_req_i),
       .phy_retrain_ack_o (phy_retrain_ack_o),
       .upd_hold_o        (upd_hold_o),
+      .upd_prea_o        (upd_prea_o),
       .upd_pending_o     (upd_pending_o),
       .idle_o            (idle_o)
   );

@@ -127,6 +127,7 @@ module ydm_sched_tb
       .hold_i         (hold_i),
       .drain_i        (drain_i),
       .upd_hold_i     (upd_hold_i),
+      .upd_prea_i     (1'b0),
       .rd_pick_valid_o(rd_pick_valid_o),
       .rd_pick_idx_o  (rd_pick_idx_o),
       .wr_pick_valid_o(wr_pick_valid_o),
