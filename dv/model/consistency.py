@@ -21,7 +21,7 @@ from dataclasses import dataclass
 from cocotb.handle import ArrayObject
 from cocotb.triggers import FallingEdge, ReadOnly
 
-SEQ_MODULUS = 256
+SEQ_MODULUS = 1 << 14
 
 WRITE_QUEUE_NAMES = {
     "chan": "g_chan[{channel}].u_channel",
@@ -40,7 +40,7 @@ WRITE_QUEUE_NAMES = {
 ADDR_FIELDS = [("row", 18), ("bg", 2), ("ba", 2), ("col", 6)]
 ADDR_W = sum(width for _, width in ADDR_FIELDS)
 MASK_W = 64
-SEQ_W = 8
+SEQ_W = 14
 
 
 class ConsistencyError(AssertionError):

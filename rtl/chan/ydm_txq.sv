@@ -3,83 +3,338 @@
 module ydm_txq
   import ydm_pkg::*;
 #(
-  parameter int unsigned RDQ_DEPTH = 64,
-  parameter int unsigned WRQ_DEPTH = 48
+    parameter int unsigned RDQ_DEPTH = 64,
+    parameter int unsigned WRQ_DEPTH = 48,
+    localparam int unsigned RDQ_W = $clog2(RDQ_DEPTH),
+    localparam int unsigned WRQ_W = $clog2(WRQ_DEPTH)
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input sched_cfg_t sched_cfg_i,
-  input logic ins_valid_i,
-  input ins_req_t ins_i,
-  output logic rdq_ok_o,
-  output logic wrq_ok_o,
-  input logic [NUM_BANKS-1:0] bank_open_i,
-  input logic [NUM_BANKS-1:0][ROW_W-1:0] bank_row_i,
-  input slot_cmd_t [1:0] slot_i,
-  input logic rd_pick_valid_i,
-  input logic [RDQ_W-1:0] rd_pick_idx_i,
-  input logic wr_pick_valid_i,
-  input logic [WRQ_W-1:0] wr_pick_idx_i,
-  output logic [RDQ_DEPTH-1:0] rd_valid_o,
-  output logic [RDQ_DEPTH-1:0] rd_ready_o,
-  output logic [RDQ_DEPTH-1:0] rd_hit_o,
-  output logic [RDQ_DEPTH-1:0] rd_urgent_o,
-  output dram_addr_t [RDQ_DEPTH-1:0] rd_addr_o,
-  output rb_owner_t [RDQ_DEPTH-1:0] rd_owner_o,
-  output logic [RDQ_DEPTH-1:0][SEQ_W-1:0] rd_seq_o,
-  output logic [RDQ_DEPTH-1:0][RDQ_DEPTH-1:0] rd_older_o,
-  output logic [WRQ_DEPTH-1:0] wr_valid_o,
-  output logic [WRQ_DEPTH-1:0] wr_ready_o,
-  output logic [WRQ_DEPTH-1:0] wr_hit_o,
-  output logic [WRQ_DEPTH-1:0] wr_urgent_o,
-  output dram_addr_t [WRQ_DEPTH-1:0] wr_addr_o,
-  output logic [WRQ_DEPTH-1:0][SEQ_W-1:0] wr_seq_o,
-  output logic [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_older_o,
-  output logic [WRQ_DEPTH-1:0] wr_cas_block_o,
-  output logic [RDQ_W:0] rd_count_o,
-  output logic [WRQ_W:0] wr_count_o,
-  output logic ins_s1_valid_o,
-  output logic [PORT_W-1:0] ins_s1_port_o,
-  output logic wb_we_o,
-  output logic [WRQ_W-1:0] wb_slot_o,
-  output logic fwd_req_valid_o,
-  output logic [WRQ_W-1:0] fwd_req_slot_o,
-  output rb_owner_t fwd_req_owner_o,
-  input logic fwd_req_ready_i,
-  input logic fwd_done_i,
-  input logic [WRQ_W-1:0] fwd_done_slot_i
+    input logic clk_i,
+    input logic rst_ni,
+    // only the age cap is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sched_cfg_t sched_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic ins_valid_i,
+    input ins_req_t ins_i,
+    output logic rdq_ok_o,
+    output logic wrq_ok_o,
+    input logic [NUM_BANKS-1:0] bank_open_i,
+    input logic [NUM_BANKS-1:0][ROW_W-1:0] bank_row_i,
+    input slot_cmd_t [1:0] slot_i,
+    input logic rd_pick_valid_i,
+    input logic [RDQ_W-1:0] rd_pick_idx_i,
+    input logic wr_pick_valid_i,
+    input logic [WRQ_W-1:0] wr_pick_idx_i,
+    output logic [RDQ_DEPTH-1:0] rd_valid_o,
+    output logic [RDQ_DEPTH-1:0] rd_ready_o,
+    output logic [RDQ_DEPTH-1:0] rd_hit_o,
+    output logic [RDQ_DEPTH-1:0] rd_urgent_o,
+    output dram_addr_t [RDQ_DEPTH-1:0] rd_addr_o,
+    output rb_owner_t [RDQ_DEPTH-1:0] rd_owner_o,
+    output logic [RDQ_DEPTH-1:0][SEQ_W-1:0] rd_seq_o,
+    output logic [RDQ_DEPTH-1:0][RDQ_DEPTH-1:0] rd_older_o,
+    output logic [WRQ_DEPTH-1:0] wr_valid_o,
+    output logic [WRQ_DEPTH-1:0] wr_ready_o,
+    output logic [WRQ_DEPTH-1:0] wr_hit_o,
+    output logic [WRQ_DEPTH-1:0] wr_urgent_o,
+    output dram_addr_t [WRQ_DEPTH-1:0] wr_addr_o,
+    output logic [WRQ_DEPTH-1:0][SEQ_W-1:0] wr_seq_o,
+    output logic [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_older_o,
+    output logic [WRQ_DEPTH-1:0] wr_cas_block_o,
+    output logic [RDQ_W:0] rd_count_o,
+    output logic [WRQ_W:0] wr_count_o,
+    output logic ins_s1_valid_o,
+    output logic [PORT_W-1:0] ins_s1_port_o,
+    output logic wb_we_o,
+    output logic [WRQ_W-1:0] wb_slot_o,
+    output logic fwd_req_valid_o,
+    output logic [WRQ_W-1:0] fwd_req_slot_o,
+    output rb_owner_t fwd_req_owner_o,
+    input logic fwd_req_ready_i,
+    input logic fwd_done_i,
+    input logic [WRQ_W-1:0] fwd_done_slot_i
 );
 
-  localparam int unsigned RDQ_W = $clog2(RDQ_DEPTH);
-  localparam int unsigned WRQ_W = $clog2(WRQ_DEPTH);
+  localparam int unsigned AGE_W = $bits(sched_cfg_i.age_cap);
 
-  // placeholder until the unit body lands
-  assign rdq_ok_o = '0;
-  assign wrq_ok_o = '0;
-  assign rd_valid_o = '0;
-  assign rd_ready_o = '0;
-  assign rd_hit_o = '0;
-  assign rd_urgent_o = '0;
-  assign rd_addr_o = '0;
-  assign rd_owner_o = '0;
-  assign rd_seq_o = '0;
-  assign rd_older_o = '0;
-  assign wr_valid_o = '0;
-  assign wr_ready_o = '0;
-  assign wr_hit_o = '0;
-  assign wr_urgent_o = '0;
-  assign wr_addr_o = '0;
-  assign wr_seq_o = '0;
-  assign wr_older_o = '0;
-  assign wr_cas_block_o = '0;
-  assign rd_count_o = '0;
-  assign wr_count_o = '0;
-  assign ins_s1_valid_o = '0;
-  assign ins_s1_port_o = '0;
-  assign wb_we_o = '0;
-  assign wb_slot_o = '0;
-  assign fwd_req_valid_o = '0;
-  assign fwd_req_slot_o = '0;
-  assign fwd_req_owner_o = '0;
+  logic [AGE_W-1:0] now;
+  logic [RDQ_DEPTH-1:0] rd_match;
+  logic [RDQ_DEPTH-1:0] rd_free;
+  logic [RDQ_DEPTH-1:0] rd_hold;
+  logic [RDQ_DEPTH-1:0][WRQ_W-1:0] rd_hold_idx;
+  logic [RDQ_DEPTH-1:0] rd_age_urgent;
+  logic rd_alloc;
+  logic [RDQ_W-1:0] rd_alloc_idx;
+  rb_owner_t rd_alloc_owner;
+  logic rd_alloc_hold;
+  logic [WRQ_DEPTH-1:0] wr_match;
+  logic [WRQ_DEPTH-1:0] wr_cover;
+  logic [WRQ_DEPTH-1:0] wr_latest;
+  logic [WRQ_DEPTH-1:0] wr_pinned;
+  logic [WRQ_DEPTH-1:0] wr_pin_full;
+  logic [WRQ_DEPTH-1:0] wr_free;
+  logic [WRQ_DEPTH-1:0][RDQ_DEPTH-1:0] wr_war;
+  logic [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_waw;
+  logic [WRQ_DEPTH-1:0] wr_age_urgent;
+  logic wr_alloc;
+  logic [WRQ_W-1:0] wr_alloc_idx;
+  logic [RDQ_DEPTH-1:0] wr_alloc_war;
+  logic [WRQ_DEPTH-1:0] wr_alloc_waw;
+  logic wr_merge;
+  logic wr_pin;
+  logic [WRQ_W-1:0] latest_idx;
+  dram_addr_t new_addr;
+  logic [PIECE_BYTES-1:0] new_mask;
+  logic [SEQ_W-1:0] new_seq;
+  logic new_hit;
+  logic [AGE_W-1:0] new_deadline;
+  logic new_urgent;
+
+  // insertion pipeline
+  ydm_txq_ins #(
+      .RDQ_DEPTH(RDQ_DEPTH),
+      .WRQ_DEPTH(WRQ_DEPTH),
+      .AGE_W    (AGE_W)
+  ) u_ins (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .age_cap_i      (sched_cfg_i.age_cap),
+      .ins_valid_i    (ins_valid_i),
+      .ins_i          (ins_i),
+      .rdq_ok_o       (rdq_ok_o),
+      .wrq_ok_o       (wrq_ok_o),
+      .bank_open_i    (bank_open_i),
+      .bank_row_i     (bank_row_i),
+      .slot_i         (slot_i),
+      .rd_pick_valid_i(rd_pick_valid_i),
+      .rd_pick_idx_i  (rd_pick_idx_i),
+      .wr_pick_valid_i(wr_pick_valid_i),
+      .wr_pick_idx_i  (wr_pick_idx_i),
+      .fwd_req_ready_i(fwd_req_ready_i),
+      .now_o          (now),
+      .rd_valid_i     (rd_valid_o),
+      .rd_match_i     (rd_match),
+      .rd_free_i      (rd_free),
+      .rd_count_i     (rd_count_o),
+      .rd_alloc_o     (rd_alloc),
+      .rd_alloc_idx_o (rd_alloc_idx),
+      .rd_owner_o     (rd_alloc_owner),
+      .rd_hold_o      (rd_alloc_hold),
+      .wr_valid_i     (wr_valid_o),
+      .wr_match_i     (wr_match),
+      .wr_cover_i     (wr_cover),
+      .wr_latest_i    (wr_latest),
+      .wr_pinned_i    (wr_pinned),
+      .wr_pin_full_i  (wr_pin_full),
+      .wr_free_i      (wr_free),
+      .wr_count_i     (wr_count_o),
+      .wr_alloc_o     (wr_alloc),
+      .wr_alloc_idx_o (wr_alloc_idx),
+      .wr_war_o       (wr_alloc_war),
+      .wr_waw_o       (wr_alloc_waw),
+      .wr_merge_o     (wr_merge),
+      .wr_pin_o       (wr_pin),
+      .latest_idx_o   (latest_idx),
+      .wr_cas_block_o (wr_cas_block_o),
+      .new_addr_o     (new_addr),
+      .new_mask_o     (new_mask),
+      .new_seq_o      (new_seq),
+      .new_hit_o      (new_hit),
+      .new_deadline_o (new_deadline),
+      .new_urgent_o   (new_urgent),
+      .ins_s1_valid_o (ins_s1_valid_o),
+      .ins_s1_port_o  (ins_s1_port_o),
+      .wb_we_o        (wb_we_o),
+      .wb_slot_o      (wb_slot_o),
+      .fwd_req_valid_o(fwd_req_valid_o),
+      .fwd_req_slot_o (fwd_req_slot_o),
+      .fwd_req_owner_o(fwd_req_owner_o)
+  );
+
+  // read queue
+  ydm_txq_rd #(
+      .DEPTH   (RDQ_DEPTH),
+      .WR_DEPTH(WRQ_DEPTH),
+      .AGE_W   (AGE_W)
+  ) u_rd (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .now_i           (now),
+      .slot_i          (slot_i),
+      .cam_addr_i      (ins_i.addr),
+      .match_o         (rd_match),
+      .alloc_i         (rd_alloc),
+      .alloc_idx_i     (rd_alloc_idx),
+      .alloc_addr_i    (new_addr),
+      .alloc_owner_i   (rd_alloc_owner),
+      .alloc_seq_i     (new_seq),
+      .alloc_hit_i     (new_hit),
+      .alloc_hold_i    (rd_alloc_hold),
+      .alloc_hold_idx_i(latest_idx),
+      .alloc_deadline_i(new_deadline),
+      .alloc_urgent_i  (new_urgent),
+      .pick_valid_i    (rd_pick_valid_i),
+      .pick_idx_i      (rd_pick_idx_i),
+      .wr_pick_valid_i (wr_pick_valid_i),
+      .wr_pick_idx_i   (wr_pick_idx_i),
+      .valid_o         (rd_valid_o),
+      .ready_o         (rd_ready_o),
+      .hit_o           (rd_hit_o),
+      .addr_o          (rd_addr_o),
+      .owner_o         (rd_owner_o),
+      .seq_o           (rd_seq_o),
+      .older_o         (rd_older_o),
+      .count_o         (rd_count_o),
+      .hold_o          (rd_hold),
+      .hold_idx_o      (rd_hold_idx),
+      .age_urgent_o    (rd_age_urgent),
+      .free_o          (rd_free)
+  );
+
+  // write queue
+  ydm_txq_wr #(
+      .DEPTH   (WRQ_DEPTH),
+      .RD_DEPTH(RDQ_DEPTH),
+      .AGE_W   (AGE_W)
+  ) u_wr (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .now_i           (now),
+      .slot_i          (slot_i),
+      .cam_addr_i      (ins_i.addr),
+      .cam_need_i      (ins_i.mask),
+      .match_o         (wr_match),
+      .cover_o         (wr_cover),
+      .alloc_i         (wr_alloc),
+      .alloc_idx_i     (wr_alloc_idx),
+      .alloc_addr_i    (new_addr),
+      .alloc_mask_i    (new_mask),
+      .alloc_seq_i     (new_seq),
+      .alloc_hit_i     (new_hit),
+      .alloc_war_i     (wr_alloc_war),
+      .alloc_waw_i     (wr_alloc_waw),
+      .alloc_deadline_i(new_deadline),
+      .alloc_urgent_i  (new_urgent),
+      .merge_i         (wr_merge),
+      .merge_idx_i     (latest_idx),
+      .pin_i           (wr_pin),
+      .pin_idx_i       (latest_idx),
+      .unpin_i         (fwd_done_i),
+      .unpin_idx_i     (fwd_done_slot_i),
+      .rd_pick_valid_i (rd_pick_valid_i),
+      .rd_pick_idx_i   (rd_pick_idx_i),
+      .pick_valid_i    (wr_pick_valid_i),
+      .pick_idx_i      (wr_pick_idx_i),
+      .valid_o         (wr_valid_o),
+      .ready_o         (wr_ready_o),
+      .hit_o           (wr_hit_o),
+      .addr_o          (wr_addr_o),
+      .seq_o           (wr_seq_o),
+      .older_o         (wr_older_o),
+      .count_o         (wr_count_o),
+      .latest_o        (wr_latest),
+      .pinned_o        (wr_pinned),
+      .pin_full_o      (wr_pin_full),
+      .free_o          (wr_free),
+      .war_o           (wr_war),
+      .waw_o           (wr_waw),
+      .age_urgent_o    (wr_age_urgent)
+  );
+
+  // urgency
+  ydm_txq_urg #(
+      .RDQ_DEPTH(RDQ_DEPTH),
+      .WRQ_DEPTH(WRQ_DEPTH)
+  ) u_urg (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rd_valid_i     (rd_valid_o),
+      .rd_age_urgent_i(rd_age_urgent),
+      .rd_hold_i      (rd_hold),
+      .rd_hold_idx_i  (rd_hold_idx),
+      .wr_valid_i     (wr_valid_o),
+      .wr_age_urgent_i(wr_age_urgent),
+      .wr_war_i       (wr_war),
+      .wr_waw_i       (wr_waw),
+      .rd_urgent_o    (rd_urgent_o),
+      .wr_urgent_o    (wr_urgent_o)
+  );
+
+  // checks
+`ifdef YDM_ASSERT_ON
+  logic [WRQ_DEPTH-1:0] war_bad;
+  logic [RDQ_DEPTH-1:0] hold_bad;
+
+  // Arrival tags for the checks only. They count pieces like the sequence numbers but do
+  // not wrap within a run, so the order checks hold however long an entry waits.
+  localparam int unsigned TAG_W = 32;
+
+  logic [TAG_W-1:0] arrival_q;
+  logic [RDQ_DEPTH-1:0][TAG_W-1:0] rd_tag_q;
+  logic [WRQ_DEPTH-1:0][TAG_W-1:0] wr_tag_q;
+  logic [RDQ_DEPTH-1:0] rd_seq_bad;
+  logic [WRQ_DEPTH-1:0] wr_seq_bad;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrival_q <= '0;
+      rd_tag_q  <= '0;
+      wr_tag_q  <= '0;
+    end else begin
+      if (rd_alloc || wr_alloc || wr_merge || wr_pin) begin
+        arrival_q <= arrival_q + 1'b1;
+      end
+      if (rd_alloc) begin
+        rd_tag_q[rd_alloc_idx] <= arrival_q;
+      end
+      if (wr_alloc) begin
+        wr_tag_q[wr_alloc_idx] <= arrival_q;
+      end
+    end
+  end
+
+  for (genvar read = 0; read < RDQ_DEPTH; read++) begin : g_rd_seq
+    assign rd_seq_bad[read] = rd_valid_o[read] && (rd_seq_o[read] != rd_tag_q[read][SEQ_W-1:0]);
+  end
+
+  for (genvar write = 0; write < WRQ_DEPTH; write++) begin : g_wr_seq
+    assign wr_seq_bad[write] = wr_valid_o[write] && (wr_seq_o[write] != wr_tag_q[write][SEQ_W-1:0]);
+  end
+
+  // every dependency names a valid, older entry to the same address
+  always_comb begin
+    war_bad  = '0;
+    hold_bad = '0;
+    for (int write = 0; write < WRQ_DEPTH; write++) begin
+      for (int read = 0; read < RDQ_DEPTH; read++) begin
+        if (wr_valid_o[write] && wr_war[write][read] && (!rd_valid_o[read]
+            || rd_addr_o[read] != wr_addr_o[write] || rd_tag_q[read] >= wr_tag_q[write])) begin
+          war_bad[write] = 1'b1;
+        end
+      end
+    end
+    for (int read = 0; read < RDQ_DEPTH; read++) begin
+      if (rd_hold[read] && (!wr_valid_o[rd_hold_idx[read]]
+          || wr_addr_o[rd_hold_idx[read]] != rd_addr_o[read]
+          || wr_tag_q[rd_hold_idx[read]] >= rd_tag_q[read])) begin
+        hold_bad[read] = 1'b1;
+      end
+    end
+  end
+`endif
+
+  `YDM_ASSERT(rd_seq_a, rd_seq_bad == '0)
+  `YDM_ASSERT(wr_seq_a, wr_seq_bad == '0)
+  `YDM_ASSERT(war_older_a, war_bad == '0)
+  `YDM_ASSERT(hold_older_a, hold_bad == '0)
+  `YDM_ASSERT(rd_pick_ready_a,
+              !rd_pick_valid_i || (rd_valid_o[rd_pick_idx_i] && rd_ready_o[rd_pick_idx_i]))
+  `YDM_ASSERT(wr_pick_ready_a,
+              !wr_pick_valid_i || (wr_valid_o[wr_pick_idx_i] && wr_ready_o[wr_pick_idx_i]))
+  `YDM_ASSERT(wr_pick_unblocked_a, !wr_pick_valid_i || (!wr_cas_block_o[wr_pick_idx_i]))
+  `YDM_ASSERT(block_count_a, $countones(wr_cas_block_o) <= 2)
+  `YDM_ASSERT(fwd_valid_a, !fwd_req_valid_o || (fwd_req_ready_i))
+  `YDM_ASSERT_KNOWN(rdq_ok_known_a, rdq_ok_o)
+  `YDM_ASSERT_KNOWN(wrq_ok_known_a, wrq_ok_o)
 
 endmodule

@@ -1,0 +1,69 @@
+module tb_txq
+  import ydm_pkg::*;
+#(
+    parameter int unsigned RDQ_DEPTH = 64,
+    parameter int unsigned WRQ_DEPTH = 48,
+    localparam int unsigned RDQ_W = $clog2(RDQ_DEPTH),
+    localparam int unsigned WRQ_W = $clog2(WRQ_DEPTH)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input sched_cfg_t sched_cfg_i,
+    input logic ins_valid_i,
+    input ins_req_t ins_i,
+    output logic rdq_ok_o,
+    output logic wrq_ok_o,
+    input logic [NUM_BANKS-1:0] bank_open_i,
+    input logic [NUM_BANKS-1:0][ROW_W-1:0] bank_row_i,
+    input slot_cmd_t [1:0] slot_i,
+    input logic rd_pick_valid_i,
+    input logic [RDQ_W-1:0] rd_pick_idx_i,
+    input logic wr_pick_valid_i,
+    input logic [WRQ_W-1:0] wr_pick_idx_i,
+    output logic [RDQ_DEPTH-1:0] rd_valid_o,
+    output logic [RDQ_DEPTH-1:0] rd_ready_o,
+    output logic [RDQ_DEPTH-1:0] rd_hit_o,
+    output logic [RDQ_DEPTH-1:0] rd_urgent_o,
+    output dram_addr_t [RDQ_DEPTH-1:0] rd_addr_o,
+    output rb_owner_t [RDQ_DEPTH-1:0] rd_owner_o,
+    output logic [RDQ_DEPTH-1:0][SEQ_W-1:0] rd_seq_o,
+    output logic [RDQ_DEPTH-1:0][RDQ_DEPTH-1:0] rd_older_o,
+    output logic [WRQ_DEPTH-1:0] wr_valid_o,
+    output logic [WRQ_DEPTH-1:0] wr_ready_o,
+    output logic [WRQ_DEPTH-1:0] wr_hit_o,
+    output logic [WRQ_DEPTH-1:0] wr_urgent_o,
+    output dram_addr_t [WRQ_DEPTH-1:0] wr_addr_o,
+    output logic [WRQ_DEPTH-1:0][SEQ_W-1:0] wr_seq_o,
+    output logic [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_older_o,
+    output logic [WRQ_DEPTH-1:0] wr_cas_block_o,
+    output logic [RDQ_W:0] rd_count_o,
+    output logic [WRQ_W:0] wr_count_o,
+    output logic ins_s1_valid_o,
+    output logic [PORT_W-1:0] ins_s1_port_o,
+    output logic wb_we_o,
+    output logic [WRQ_W-1:0] wb_slot_o,
+    output logic fwd_req_valid_o,
+    output logic [WRQ_W-1:0] fwd_req_slot_o,
+    output rb_owner_t fwd_req_owner_o,
+    input logic fwd_req_ready_i,
+    input logic fwd_done_i,
+    input logic [WRQ_W-1:0] fwd_done_slot_i
+);
+
+  // Hold the queues in reset until the first falling clock edge. Verilator may see a rising
+  // edge at time zero from the random initial clock, before cocotb can drive the reset.
+  /* verilator lint_off PROCASSINIT */
+  logic armed = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(negedge clk_i) armed <= 1'b1;
+
+  ydm_txq #(
+      .RDQ_DEPTH(RDQ_DEPTH),
+      .WRQ_DEPTH(WRQ_DEPTH)
+  ) u_dut (
+      .rst_ni(rst_ni && armed),
+      .*
+  );
+
+endmodule

@@ -1,0 +1,230 @@
+"""Reference model of the transaction queues and hazard rules, written from the insertion table."""
+
+from dataclasses import dataclass, field
+
+PIECE_BYTES = 64
+FULL = (1 << PIECE_BYTES) - 1
+SEQ_W = 8
+PIN_MAX = 127
+
+# packed layouts, most significant field first
+DRAM_ADDR = [("row", 18), ("bg", 2), ("ba", 2), ("col", 6)]
+ADDR_W = 28
+INS_REQ = [("is_write", 1), ("port", 3), ("addr", ADDR_W), ("mask", 64), ("ptag", 6),
+           ("line", 6), ("qos", 4)]
+PHY_CMD = [("valid", 1), ("cmd", 4), ("bg", 2), ("ba", 2), ("row", 18), ("col", 6),
+           ("mr_addr", 8), ("mr_data", 8)]
+PHY_CMD_W = 49
+OWNER = [("port", 3), ("ptag", 6), ("line", 6)]
+OWNER_W = 15
+SLOT_CMD = [("cmd", PHY_CMD_W), ("owner", OWNER_W), ("slot", 6)]
+SLOT_W = PHY_CMD_W + OWNER_W + 6
+SCHED_CFG = [("wr_high_wm", 7), ("wr_low_wm", 7), ("min_batch", 6), ("age_cap", 12),
+             ("page_policy", 2), ("page_timeout", 8), ("page_timeout_min", 8),
+             ("page_timeout_max", 8), ("fast_act_en", 1)]
+
+CMD_ACT, CMD_RD, CMD_WR, CMD_PRE, CMD_PREA, CMD_REFPB, CMD_REFAB = 1, 2, 3, 4, 5, 6, 7
+
+
+def pack(layout, **values):
+    word = 0
+    for name, width in layout:
+        word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
+    return word
+
+
+def unpack(layout, word):
+    out = {}
+    for name, width in reversed(layout):
+        out[name] = word & ((1 << width) - 1)
+        word >>= width
+    return out
+
+
+def make_addr(bank, row, col):
+    return pack(DRAM_ADDR, row=row, bg=bank >> 2, ba=bank & 3, col=col)
+
+
+def addr_bank(addr):
+    return (addr >> 6) & 0xF
+
+
+def addr_row(addr):
+    return addr >> 10
+
+
+def seq_of(serial):
+    return serial & ((1 << SEQ_W) - 1)
+
+
+def initial_bytes(addr):
+    return bytes(((addr * 131 + k * 29 + 7) ^ (addr >> 3)) & 0xFF for k in range(PIECE_BYTES))
+
+
+def merge_bytes(old, new, mask):
+    return bytes(new[k] if (mask >> k) & 1 else old[k] for k in range(PIECE_BYTES))
+
+
+@dataclass(eq=False)
+class Piece:
+    is_write: bool
+    addr: int
+    mask: int
+    port: int
+    ptag: int = 0
+    line: int = 0
+    data: bytes = b""
+    serial: int = -1
+    expected: bytes = b""
+    done: bool = False
+    outcome: str = ""
+
+    def owner(self):
+        return pack(OWNER, port=self.port, ptag=self.ptag, line=self.line)
+
+
+@dataclass(eq=False)
+class ReadEntry:
+    piece: Piece
+    born: int
+    held_on: object = None
+    history: list = field(default_factory=list)
+
+
+@dataclass(eq=False)
+class WriteEntry:
+    piece: Piece
+    born: int
+    mask: int
+    data: bytes
+    latest: bool = True
+    war: set = field(default_factory=set)
+    pred: object = None
+    pins: int = 0
+    history: list = field(default_factory=list)
+
+
+class QueueModel:
+    """Queue contents after each clock edge, and the stage 2 decision of the insertion table.
+
+    A stage 2 decision sees every pick of earlier cycles as done. A write picked in the
+    same cycle counts as gone and a read picked in the same cycle leaves no WAR bit.
+    """
+
+    def __init__(self, rdq_depth, wrq_depth):
+        self.rdq_depth = rdq_depth
+        self.wrq_depth = wrq_depth
+        self.rdq = {}
+        self.wrq = {}
+        self.serial = 0
+
+    def latest_for(self, addr):
+        found = [w for w in self.wrq.values() if w.latest and w.piece.addr == addr]
+        assert len(found) <= 1, f"two latest writes to {addr:#x} in the model"
+        return found[0] if found else None
+
+    def reads_to(self, addr):
+        return [r for r in self.rdq.values() if r.piece.addr == addr]
+
+    def writes_to(self, addr):
+        return [w for w in self.wrq.values() if w.piece.addr == addr]
+
+    def block_target(self, piece, fwd_ready):
+        """Entry that stage 2 pins or merges into, decided before the picks of the cycle."""
+        latest = self.latest_for(piece.addr)
+        if latest is None:
+            return None
+        if piece.is_write:
+            if piece.mask == FULL and latest.pins == 0 and not self.reads_to(piece.addr):
+                return latest
+            return None
+        covered = (piece.mask & ~latest.mask) == 0
+        if covered and fwd_ready and latest.pins < PIN_MAX:
+            return latest
+        return None
+
+    def decide(self, piece, rd_pick, wr_pick, fwd_ready):
+        latest = self.latest_for(piece.addr)
+        gone = latest is not None and wr_pick is latest
+        target = self.block_target(piece, fwd_ready)
+        live = latest if (latest is not None and not gone) else None
+        decision = {"latest": latest, "gone": gone, "block": target}
+        if piece.is_write:
+            if target is not None and not gone:
+                decision["kind"] = "merge"
+            else:
+                decision["kind"] = "chain" if live is not None else "new"
+                decision["pred"] = live
+                decision["war"] = {r for r in self.reads_to(piece.addr) if r is not rd_pick}
+        else:
+            if target is not None and not gone:
+                decision["kind"] = "forward"
+            elif live is not None:
+                decision["kind"] = "held"
+            else:
+                decision["kind"] = "clean"
+            decision["hold"] = live
+        return decision
+
+    def pick_read(self, idx):
+        entry = self.rdq.pop(idx)
+        for write in self.wrq.values():
+            write.war.discard(entry)
+        return entry
+
+    def pick_write(self, idx):
+        entry = self.wrq.pop(idx)
+        for read in self.rdq.values():
+            if read.held_on is entry:
+                read.held_on = None
+        for write in self.wrq.values():
+            if write.pred is entry:
+                write.pred = None
+        return entry
+
+    def insert(self, piece, decision, cycle, write_idx=None):
+        if piece.is_write:
+            if decision["kind"] == "merge":
+                target = decision["latest"]
+                target.mask = FULL
+                target.data = piece.data
+                return target
+            if decision["pred"] is not None:
+                decision["pred"].latest = False
+            entry = WriteEntry(piece=piece, born=cycle, mask=piece.mask, data=piece.data,
+                               war=set(decision["war"]), pred=decision["pred"])
+            assert write_idx not in self.wrq
+            self.wrq[write_idx] = entry
+            return entry
+        if decision["kind"] == "forward":
+            decision["latest"].pins += 1
+            return None
+        return ReadEntry(piece=piece, born=cycle, held_on=decision["hold"])
+
+    @staticmethod
+    def read_ready(entry):
+        return entry.held_on is None
+
+    @staticmethod
+    def write_ready(entry):
+        return not entry.war and entry.pred is None and entry.pins == 0
+
+    def ideal_urgency(self, cycle, age_cap):
+        """Urgency with every dependency level applied at once."""
+        def aged(entry):
+            return cycle - entry.born - 1 >= age_cap
+
+        held = {r.held_on for r in self.rdq.values() if r.held_on is not None}
+        direct_w = {w for w in self.wrq.values() if aged(w) or w in held}
+        urgent_w = set(direct_w)
+        frontier = list(direct_w)
+        while frontier:
+            write = frontier.pop()
+            if write.pred is not None and write.pred not in urgent_w:
+                urgent_w.add(write.pred)
+                frontier.append(write.pred)
+        direct_r = {r for r in self.rdq.values() if aged(r)}
+        urgent_r = set(direct_r)
+        for write in urgent_w:
+            urgent_r |= write.war
+        return direct_r, urgent_r, direct_w, urgent_w

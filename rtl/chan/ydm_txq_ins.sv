@@ -1,0 +1,340 @@
+`include "ydm_assert.svh"
+
+module ydm_txq_ins
+  import ydm_pkg::*;
+#(
+    parameter int unsigned RDQ_DEPTH = 64,
+    parameter int unsigned WRQ_DEPTH = 48,
+    parameter int unsigned AGE_W = 12,
+    localparam int unsigned RDQ_W = $clog2(RDQ_DEPTH),
+    localparam int unsigned WRQ_W = $clog2(WRQ_DEPTH)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [AGE_W-1:0] age_cap_i,
+    input logic ins_valid_i,
+    input ins_req_t ins_i,
+    output logic rdq_ok_o,
+    output logic wrq_ok_o,
+    input logic [NUM_BANKS-1:0] bank_open_i,
+    input logic [NUM_BANKS-1:0][ROW_W-1:0] bank_row_i,
+    input slot_cmd_t [1:0] slot_i,
+    input logic rd_pick_valid_i,
+    input logic [RDQ_W-1:0] rd_pick_idx_i,
+    input logic wr_pick_valid_i,
+    input logic [WRQ_W-1:0] wr_pick_idx_i,
+    input logic fwd_req_ready_i,
+    output logic [AGE_W-1:0] now_o,
+
+    // read queue
+    input logic [RDQ_DEPTH-1:0] rd_valid_i,
+    input logic [RDQ_DEPTH-1:0] rd_match_i,
+    input logic [RDQ_DEPTH-1:0] rd_free_i,
+    input logic [RDQ_W:0] rd_count_i,
+    output logic rd_alloc_o,
+    output logic [RDQ_W-1:0] rd_alloc_idx_o,
+    output rb_owner_t rd_owner_o,
+    output logic rd_hold_o,
+
+    // write queue
+    input logic [WRQ_DEPTH-1:0] wr_valid_i,
+    input logic [WRQ_DEPTH-1:0] wr_match_i,
+    input logic [WRQ_DEPTH-1:0] wr_cover_i,
+    input logic [WRQ_DEPTH-1:0] wr_latest_i,
+    input logic [WRQ_DEPTH-1:0] wr_pinned_i,
+    input logic [WRQ_DEPTH-1:0] wr_pin_full_i,
+    input logic [WRQ_DEPTH-1:0] wr_free_i,
+    input logic [WRQ_W:0] wr_count_i,
+    output logic wr_alloc_o,
+    output logic [WRQ_W-1:0] wr_alloc_idx_o,
+    output logic [RDQ_DEPTH-1:0] wr_war_o,
+    output logic [WRQ_DEPTH-1:0] wr_waw_o,
+    output logic wr_merge_o,
+    output logic wr_pin_o,
+    output logic [WRQ_W-1:0] latest_idx_o,
+    output logic [WRQ_DEPTH-1:0] wr_cas_block_o,
+
+    // fields of the new entry
+    output dram_addr_t new_addr_o,
+    output logic [PIECE_BYTES-1:0] new_mask_o,
+    output logic [SEQ_W-1:0] new_seq_o,
+    output logic new_hit_o,
+    output logic [AGE_W-1:0] new_deadline_o,
+    output logic new_urgent_o,
+
+    // write data buffer
+    output logic ins_s1_valid_o,
+    output logic [PORT_W-1:0] ins_s1_port_o,
+    output logic wb_we_o,
+    output logic [WRQ_W-1:0] wb_slot_o,
+    output logic fwd_req_valid_o,
+    output logic [WRQ_W-1:0] fwd_req_slot_o,
+    output rb_owner_t fwd_req_owner_o
+);
+
+  // stage 1 results, registered for stage 2
+  logic s2_valid_q;
+  // qos is for the arbiter only
+  /* verilator lint_off UNUSEDSIGNAL */
+  ins_req_t s2_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [WRQ_DEPTH-1:0] s2_wr_match_q;
+  logic [WRQ_DEPTH-1:0] s2_wr_cover_q;
+  logic [RDQ_DEPTH-1:0] s2_rd_match_q;
+  logic s2_ahead_same_q;
+  logic s2_ahead_cover_q;
+  logic s2_hit_q;
+
+  // what stage 2 did in the previous cycle
+  logic prev_rd_alloc_q;
+  logic [RDQ_W-1:0] prev_rd_idx_q;
+  logic prev_wr_alloc_q;
+  logic prev_wr_merge_q;
+  logic [WRQ_W-1:0] prev_wr_idx_q;
+
+  logic [SEQ_W-1:0] seq_q;
+  logic [AGE_W-1:0] now_q;
+
+  // stage 1
+  logic s1_rd;
+  logic s1_wr;
+  logic [BANK_W-1:0] s1_bank;
+  logic [0:0] s1_open_hit;
+  logic [0:0] s1_hit;
+  logic ahead_same;
+  logic ahead_cover;
+
+  assign s1_rd = ins_valid_i && !ins_i.is_write;
+  assign s1_wr = ins_valid_i && ins_i.is_write;
+  assign s1_bank = bank_of(ins_i.addr);
+  assign s1_open_hit[0] = bank_open_i[s1_bank] && (bank_row_i[s1_bank] == ins_i.addr.row);
+  assign ahead_same = s2_valid_q && (s2_q.addr == ins_i.addr);
+  assign ahead_cover = (ins_i.mask & ~s2_q.mask) == '0;
+
+  ydm_txq_rowhit #(
+      .DEPTH(1)
+  ) u_s1_rowhit (
+      .addr_i(ins_i.addr),
+      .hit_i (s1_open_hit),
+      .slot_i(slot_i),
+      .hit_o (s1_hit)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s2_q <= '0;
+      s2_wr_match_q <= '0;
+      s2_wr_cover_q <= '0;
+      s2_rd_match_q <= '0;
+      s2_ahead_same_q <= 1'b0;
+      s2_ahead_cover_q <= 1'b0;
+      s2_hit_q <= 1'b0;
+    end else begin
+      s2_valid_q <= ins_valid_i;
+      if (ins_valid_i) begin
+        s2_q <= ins_i;
+        s2_wr_match_q <= wr_match_i;
+        s2_wr_cover_q <= wr_cover_i;
+        s2_rd_match_q <= rd_match_i;
+        s2_ahead_same_q <= ahead_same;
+        s2_ahead_cover_q <= ahead_cover;
+        s2_hit_q <= s1_hit[0];
+      end
+    end
+  end
+
+  assign ins_s1_valid_o = s1_wr;
+  assign ins_s1_port_o  = ins_i.port;
+
+  // stage 2: picks of this cycle and of the previous one count as issued
+  logic s2_rd;
+  logic s2_wr;
+  logic [RDQ_DEPTH-1:0] rd_pick_onehot;
+  logic [WRQ_DEPTH-1:0] wr_pick_onehot;
+  logic [RDQ_DEPTH-1:0] rd_ahead;
+  logic [WRQ_DEPTH-1:0] wr_ahead;
+  logic [RDQ_DEPTH-1:0] rd_match;
+  logic [WRQ_DEPTH-1:0] latest;
+  logic [WRQ_W-1:0] latest_idx;
+  logic has_latest;
+  logic latest_gone;
+  logic live;
+  logic covered;
+  logic full_mask;
+  logic merge_ok;
+  logic fwd_ok;
+  logic merge;
+  logic fwd;
+  logic [RDQ_W-1:0] rd_free_idx;
+  logic [WRQ_W-1:0] wr_free_idx;
+
+  assign s2_rd = s2_valid_q && !s2_q.is_write;
+  assign s2_wr = s2_valid_q && s2_q.is_write;
+
+  for (genvar read = 0; read < RDQ_DEPTH; read++) begin : g_rd_decode
+    assign rd_pick_onehot[read] = rd_pick_valid_i && (rd_pick_idx_i == RDQ_W'(read));
+    assign rd_ahead[read] = s2_ahead_same_q && prev_rd_alloc_q && (prev_rd_idx_q == RDQ_W'(read));
+  end
+
+  for (genvar write = 0; write < WRQ_DEPTH; write++) begin : g_wr_decode
+    assign wr_pick_onehot[write] = wr_pick_valid_i && (wr_pick_idx_i == WRQ_W'(write));
+    assign wr_ahead[write] = s2_ahead_same_q && prev_wr_alloc_q && (prev_wr_idx_q == WRQ_W'(write));
+  end
+
+  // the piece ahead may have made a new entry to the same address
+  assign rd_match = (s2_rd_match_q | rd_ahead) & rd_valid_i;
+  assign latest = (s2_wr_match_q | wr_ahead) & wr_valid_i & wr_latest_i;
+  assign has_latest = |latest;
+
+  always_comb begin
+    latest_idx = '0;
+    for (int write = 0; write < WRQ_DEPTH; write++) begin
+      if (latest[write]) begin
+        latest_idx |= WRQ_W'(write);
+      end
+    end
+  end
+
+  // a write ahead to the same address now holds the latest bytes
+  assign covered = (s2_ahead_same_q && (prev_wr_alloc_q || prev_wr_merge_q)) ? s2_ahead_cover_q
+      : |(latest & s2_wr_cover_q);
+  assign full_mask = &s2_q.mask;
+
+  // pin and merge are decided from registered state only, so the block has no path from the pick
+  assign merge_ok = s2_wr && has_latest && full_mask && !(|(latest & wr_pinned_i)) && !(|rd_match);
+  assign fwd_ok = s2_rd && has_latest && covered && !(|(latest & wr_pin_full_i)) && fwd_req_ready_i;
+
+  // A scheduler that registers ready vectors still sees last cycle's pin target as ready, so
+  // that write stays blocked one more cycle. A merge target may issue, its data is written.
+  logic [WRQ_DEPTH-1:0] pinned_prev_q;
+
+  assign wr_cas_block_o = ((merge_ok || fwd_ok) ? latest : '0) | pinned_prev_q;
+
+  // A blocked write picked anyway still counts as gone, so the data stays right. The pick
+  // arrives late in the cycle, so it is compared as an index.
+  assign latest_gone = wr_pick_valid_i && has_latest && (wr_pick_idx_i == latest_idx);
+  assign live = has_latest && !latest_gone;
+  assign merge = merge_ok && !latest_gone;
+  assign fwd = fwd_ok && !latest_gone;
+
+  // free entries
+  always_comb begin
+    rd_free_idx = '0;
+    for (int read = RDQ_DEPTH - 1; read >= 0; read--) begin
+      if (rd_free_i[read]) begin
+        rd_free_idx = RDQ_W'(read);
+      end
+    end
+    wr_free_idx = '0;
+    for (int write = WRQ_DEPTH - 1; write >= 0; write--) begin
+      if (wr_free_i[write]) begin
+        wr_free_idx = WRQ_W'(write);
+      end
+    end
+  end
+
+  // decision
+  assign rd_alloc_o = s2_rd && !fwd;
+  assign rd_alloc_idx_o = rd_free_idx;
+  assign rd_owner_o = '{port: s2_q.port, ptag: s2_q.ptag, line: s2_q.line};
+  assign rd_hold_o = live;
+
+  assign wr_alloc_o = s2_wr && !merge;
+  assign wr_alloc_idx_o = wr_free_idx;
+  assign wr_war_o = rd_match & ~rd_pick_onehot;
+  assign wr_waw_o = live ? latest : '0;
+  assign wr_merge_o = s2_wr && merge;
+  assign wr_pin_o = fwd;
+  assign latest_idx_o = latest_idx;
+
+  assign wb_we_o = s2_wr;
+  assign wb_slot_o = merge ? latest_idx : wr_free_idx;
+  assign fwd_req_valid_o = fwd;
+  assign fwd_req_slot_o = latest_idx;
+  assign fwd_req_owner_o = rd_owner_o;
+
+  // new entry fields
+  logic [0:0] s2_hit;
+  logic [0:0] new_hit;
+
+  assign s2_hit[0] = s2_hit_q;
+
+  ydm_txq_rowhit #(
+      .DEPTH(1)
+  ) u_s2_rowhit (
+      .addr_i(s2_q.addr),
+      .hit_i (s2_hit),
+      .slot_i(slot_i),
+      .hit_o (new_hit)
+  );
+
+  assign new_addr_o = s2_q.addr;
+  assign new_mask_o = s2_q.mask;
+  assign new_seq_o = seq_q;
+  assign new_hit_o = new_hit[0];
+  assign new_deadline_o = now_q + age_cap_i;
+  assign new_urgent_o = age_cap_i == '0;
+  assign now_o = now_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pinned_prev_q <= '0;
+      prev_rd_alloc_q <= 1'b0;
+      prev_rd_idx_q <= '0;
+      prev_wr_alloc_q <= 1'b0;
+      prev_wr_merge_q <= 1'b0;
+      prev_wr_idx_q <= '0;
+      seq_q <= '0;
+      now_q <= '0;
+    end else begin
+      pinned_prev_q <= fwd ? latest : '0;
+      prev_rd_alloc_q <= rd_alloc_o;
+      prev_rd_idx_q <= rd_alloc_idx_o;
+      prev_wr_alloc_q <= wr_alloc_o;
+      prev_wr_merge_q <= wr_merge_o;
+      prev_wr_idx_q <= wr_alloc_idx_o;
+      now_q <= now_q + 1'b1;
+      if (s2_valid_q) begin
+        seq_q <= seq_q + 1'b1;
+      end
+    end
+  end
+
+  // Room for a grant in this cycle: entries plus the pieces in both stages. A piece
+  // that merges or forwards hands its place back once stage 2 has decided.
+  logic [RDQ_W+1:0] rd_claim;
+  logic [WRQ_W+1:0] wr_claim;
+
+  assign rd_claim = (RDQ_W + 2)'(rd_count_i) + (RDQ_W + 2)'(s1_rd) + (RDQ_W + 2)'(s2_rd);
+  assign wr_claim = (WRQ_W + 2)'(wr_count_i) + (WRQ_W + 2)'(s1_wr) + (WRQ_W + 2)'(s2_wr);
+  assign rdq_ok_o = rd_claim < (RDQ_W + 2)'(RDQ_DEPTH);
+  assign wrq_ok_o = wr_claim < (WRQ_W + 2)'(WRQ_DEPTH);
+
+  // checks
+  logic wr_picked_q;
+  logic [WRQ_W-1:0] wr_picked_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_picked_q <= 1'b0;
+      wr_picked_idx_q <= '0;
+    end else begin
+      wr_picked_q <= wr_pick_valid_i;
+      wr_picked_idx_q <= wr_pick_idx_i;
+    end
+  end
+
+  `YDM_ASSERT(latest_onehot_a, $onehot0(latest))
+  `YDM_ASSERT(rd_room_a, !rd_alloc_o || (|rd_free_i))
+  `YDM_ASSERT(wr_room_a, !wr_alloc_o || (|wr_free_i))
+  `YDM_ASSERT(block_honoured_a, !(|(wr_cas_block_o & wr_pick_onehot)))
+  `YDM_ASSERT(wb_slot_not_read_a, !(wb_we_o && wr_picked_q && (wb_slot_o == wr_picked_idx_q)))
+  `YDM_ASSERT(merge_not_picked_a, !wr_merge_o || (!(|(latest & wr_pick_onehot))))
+  `YDM_ASSERT(rd_grant_room_a,
+              !s1_rd || ((rd_count_i + (RDQ_W + 1)'(s2_rd)) < (RDQ_W + 1)'(RDQ_DEPTH)))
+  `YDM_ASSERT(wr_grant_room_a,
+              !s1_wr || ((wr_count_i + (WRQ_W + 1)'(s2_wr)) < (WRQ_W + 1)'(WRQ_DEPTH)))
+  `YDM_ASSERT_KNOWN(s2_valid_known_a, s2_valid_q)
+
+endmodule

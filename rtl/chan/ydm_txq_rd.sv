@@ -1,0 +1,174 @@
+`include "ydm_assert.svh"
+
+module ydm_txq_rd
+  import ydm_pkg::*;
+#(
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WR_DEPTH = 48,
+    parameter int unsigned AGE_W = 12,
+    localparam int unsigned IDX_W = $clog2(DEPTH),
+    localparam int unsigned WR_IDX_W = $clog2(WR_DEPTH)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [AGE_W-1:0] now_i,
+    input slot_cmd_t [1:0] slot_i,
+
+    // insertion stage 1 compare
+    input dram_addr_t cam_addr_i,
+    output logic [DEPTH-1:0] match_o,
+
+    // insertion stage 2 write
+    input logic alloc_i,
+    input logic [IDX_W-1:0] alloc_idx_i,
+    input dram_addr_t alloc_addr_i,
+    input rb_owner_t alloc_owner_i,
+    input logic [SEQ_W-1:0] alloc_seq_i,
+    input logic alloc_hit_i,
+    input logic alloc_hold_i,
+    input logic [WR_IDX_W-1:0] alloc_hold_idx_i,
+    input logic [AGE_W-1:0] alloc_deadline_i,
+    input logic alloc_urgent_i,
+
+    // picks
+    input logic pick_valid_i,
+    input logic [IDX_W-1:0] pick_idx_i,
+    input logic wr_pick_valid_i,
+    input logic [WR_IDX_W-1:0] wr_pick_idx_i,
+
+    // entry state
+    output logic [DEPTH-1:0] valid_o,
+    output logic [DEPTH-1:0] ready_o,
+    output logic [DEPTH-1:0] hit_o,
+    output dram_addr_t [DEPTH-1:0] addr_o,
+    output rb_owner_t [DEPTH-1:0] owner_o,
+    output logic [DEPTH-1:0][SEQ_W-1:0] seq_o,
+    output logic [DEPTH-1:0][DEPTH-1:0] older_o,
+    output logic [IDX_W:0] count_o,
+    output logic [DEPTH-1:0] hold_o,
+    output logic [DEPTH-1:0][WR_IDX_W-1:0] hold_idx_o,
+    output logic [DEPTH-1:0] age_urgent_o,
+    output logic [DEPTH-1:0] free_o
+);
+
+  logic [DEPTH-1:0] rd_valid_q;
+  dram_addr_t [DEPTH-1:0] rd_addr_q;
+  rb_owner_t [DEPTH-1:0] rd_owner_q;
+  logic [DEPTH-1:0][SEQ_W-1:0] rd_seq_q;
+  logic [DEPTH-1:0] rd_hit_q;
+  logic [DEPTH-1:0] rd_hold_q;
+  logic [DEPTH-1:0][WR_IDX_W-1:0] rd_hold_idx_q;
+  logic [DEPTH-1:0][AGE_W-1:0] rd_deadline_q;
+  logic [DEPTH-1:0] rd_age_urgent_q;
+  logic [IDX_W:0] rd_count_q;
+
+  logic [DEPTH-1:0] alloc_onehot;
+  logic [DEPTH-1:0] pick_onehot;
+  logic [DEPTH-1:0] release_hold;
+  logic [DEPTH-1:0] hit_next;
+
+  // decode
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_decode
+    assign alloc_onehot[entry] = alloc_i && (alloc_idx_i == IDX_W'(entry));
+    assign pick_onehot[entry] = pick_valid_i && (pick_idx_i == IDX_W'(entry));
+    assign release_hold[entry] = wr_pick_valid_i && rd_hold_q[entry]
+        && (rd_hold_idx_q[entry] == wr_pick_idx_i);
+    assign match_o[entry] = rd_valid_q[entry] && (rd_addr_q[entry] == cam_addr_i);
+  end
+
+  // row hits follow the issued slots
+  ydm_txq_rowhit #(
+      .DEPTH(DEPTH)
+  ) u_rowhit (
+      .addr_i(rd_addr_q),
+      .hit_i (rd_hit_q),
+      .slot_i(slot_i),
+      .hit_o (hit_next)
+  );
+
+  // entries
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rd_valid_q[entry] <= 1'b0;
+        rd_addr_q[entry] <= '0;
+        rd_owner_q[entry] <= '0;
+        rd_seq_q[entry] <= '0;
+        rd_hit_q[entry] <= 1'b0;
+        rd_hold_q[entry] <= 1'b0;
+        rd_hold_idx_q[entry] <= '0;
+        rd_deadline_q[entry] <= '0;
+        rd_age_urgent_q[entry] <= 1'b0;
+      end else if (alloc_onehot[entry]) begin
+        rd_valid_q[entry] <= 1'b1;
+        rd_addr_q[entry] <= alloc_addr_i;
+        rd_owner_q[entry] <= alloc_owner_i;
+        rd_seq_q[entry] <= alloc_seq_i;
+        rd_hit_q[entry] <= alloc_hit_i;
+        rd_hold_q[entry] <= alloc_hold_i;
+        rd_hold_idx_q[entry] <= alloc_hold_idx_i;
+        rd_deadline_q[entry] <= alloc_deadline_i;
+        rd_age_urgent_q[entry] <= alloc_urgent_i;
+      end else begin
+        if (pick_onehot[entry]) begin
+          rd_valid_q[entry] <= 1'b0;
+        end
+        rd_hit_q[entry] <= hit_next[entry];
+        if (release_hold[entry]) begin
+          rd_hold_q[entry] <= 1'b0;
+        end
+        if (rd_valid_q[entry] && (now_i == rd_deadline_q[entry])) begin
+          rd_age_urgent_q[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_count_q <= '0;
+    end else if (alloc_i && !pick_valid_i) begin
+      rd_count_q <= rd_count_q + 1'b1;
+    end else if (!alloc_i && pick_valid_i) begin
+      rd_count_q <= rd_count_q - 1'b1;
+    end
+  end
+
+  // age order, the scheduler does its own oldest pick
+  /* verilator lint_off PINCONNECTEMPTY */
+  ydm_age_matrix #(
+      .DEPTH(DEPTH)
+  ) u_age (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .alloc_i    (alloc_i),
+      .alloc_idx_i(alloc_idx_i),
+      .req_i      (rd_valid_q),
+      .oldest_o   (),
+      .older_o    (older_o)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // outputs
+  assign valid_o = rd_valid_q;
+  assign ready_o = rd_valid_q & ~rd_hold_q;
+  assign hit_o = rd_valid_q & rd_hit_q;
+  assign addr_o = rd_addr_q;
+  assign owner_o = rd_owner_q;
+  assign seq_o = rd_seq_q;
+  assign count_o = rd_count_q;
+  assign hold_o = rd_valid_q & rd_hold_q;
+  assign hold_idx_o = rd_hold_idx_q;
+  assign age_urgent_o = rd_valid_q & rd_age_urgent_q;
+  assign free_o = ~rd_valid_q;
+
+  // checks
+  if (2 ** IDX_W > DEPTH) begin : g_idx_check
+    `YDM_ASSERT(pick_idx_range_a, !pick_valid_i || (pick_idx_i < IDX_W'(DEPTH)))
+    `YDM_ASSERT(alloc_idx_range_a, !alloc_i || (alloc_idx_i < IDX_W'(DEPTH)))
+  end
+  `YDM_ASSERT(alloc_free_a, (alloc_onehot & rd_valid_q) == '0)
+  `YDM_ASSERT(pick_valid_a, (pick_onehot & ~rd_valid_q) == '0)
+  `YDM_ASSERT(count_matches_a, rd_count_q == ($countones(rd_valid_q)))
+
+endmodule

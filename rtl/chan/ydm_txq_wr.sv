@@ -1,0 +1,267 @@
+`include "ydm_assert.svh"
+
+module ydm_txq_wr
+  import ydm_pkg::*;
+#(
+    parameter int unsigned DEPTH = 48,
+    parameter int unsigned RD_DEPTH = 64,
+    parameter int unsigned AGE_W = 12,
+    parameter int unsigned PIN_W = RB_IDX_W + 1,
+    localparam int unsigned IDX_W = $clog2(DEPTH),
+    localparam int unsigned RD_IDX_W = $clog2(RD_DEPTH)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [AGE_W-1:0] now_i,
+    input slot_cmd_t [1:0] slot_i,
+
+    // insertion stage 1 compare
+    input dram_addr_t cam_addr_i,
+    input logic [PIECE_BYTES-1:0] cam_need_i,
+    output logic [DEPTH-1:0] match_o,
+    output logic [DEPTH-1:0] cover_o,
+
+    // insertion stage 2 write
+    input logic alloc_i,
+    input logic [IDX_W-1:0] alloc_idx_i,
+    input dram_addr_t alloc_addr_i,
+    input logic [PIECE_BYTES-1:0] alloc_mask_i,
+    input logic [SEQ_W-1:0] alloc_seq_i,
+    input logic alloc_hit_i,
+    input logic [RD_DEPTH-1:0] alloc_war_i,
+    input logic [DEPTH-1:0] alloc_waw_i,
+    input logic [AGE_W-1:0] alloc_deadline_i,
+    input logic alloc_urgent_i,
+    input logic merge_i,
+    input logic [IDX_W-1:0] merge_idx_i,
+    input logic pin_i,
+    input logic [IDX_W-1:0] pin_idx_i,
+    input logic unpin_i,
+    input logic [IDX_W-1:0] unpin_idx_i,
+
+    // picks
+    input logic rd_pick_valid_i,
+    input logic [RD_IDX_W-1:0] rd_pick_idx_i,
+    input logic pick_valid_i,
+    input logic [IDX_W-1:0] pick_idx_i,
+
+    // entry state
+    output logic [DEPTH-1:0] valid_o,
+    output logic [DEPTH-1:0] ready_o,
+    output logic [DEPTH-1:0] hit_o,
+    output dram_addr_t [DEPTH-1:0] addr_o,
+    output logic [DEPTH-1:0][SEQ_W-1:0] seq_o,
+    output logic [DEPTH-1:0][DEPTH-1:0] older_o,
+    output logic [IDX_W:0] count_o,
+    output logic [DEPTH-1:0] latest_o,
+    output logic [DEPTH-1:0] pinned_o,
+    output logic [DEPTH-1:0] pin_full_o,
+    output logic [DEPTH-1:0] free_o,
+    output logic [DEPTH-1:0][RD_DEPTH-1:0] war_o,
+    output logic [DEPTH-1:0][DEPTH-1:0] waw_o,
+    output logic [DEPTH-1:0] age_urgent_o
+);
+
+  // the testbench reads these four arrays by name
+  logic [DEPTH-1:0] wr_valid_q;
+  dram_addr_t [DEPTH-1:0] wr_addr_q;
+  logic [DEPTH-1:0][PIECE_BYTES-1:0] wr_mask_q;
+  logic [DEPTH-1:0][SEQ_W-1:0] wr_seq_q;
+
+  logic [DEPTH-1:0] wr_hit_q;
+  logic [DEPTH-1:0] wr_latest_q;
+  logic [DEPTH-1:0][RD_DEPTH-1:0] wr_war_q;
+  logic [DEPTH-1:0][DEPTH-1:0] wr_waw_q;
+  logic [DEPTH-1:0][PIN_W-1:0] wr_pins_q;
+  logic [DEPTH-1:0][AGE_W-1:0] wr_deadline_q;
+  logic [DEPTH-1:0] wr_age_urgent_q;
+  logic [DEPTH-1:0] wr_picked_q;
+  logic [IDX_W:0] wr_count_q;
+
+  logic [DEPTH-1:0] alloc_onehot;
+  logic [DEPTH-1:0] merge_onehot;
+  logic [DEPTH-1:0] pin_onehot;
+  logic [DEPTH-1:0] unpin_onehot;
+  logic [DEPTH-1:0] pick_onehot;
+  logic [RD_DEPTH-1:0] rd_pick_onehot;
+  logic [DEPTH-1:0] chained;
+  logic [DEPTH-1:0] hit_next;
+  logic [DEPTH-1:0] oldest;
+
+  // decode
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_decode
+    assign alloc_onehot[entry] = alloc_i && (alloc_idx_i == IDX_W'(entry));
+    assign merge_onehot[entry] = merge_i && (merge_idx_i == IDX_W'(entry));
+    assign pin_onehot[entry] = pin_i && (pin_idx_i == IDX_W'(entry));
+    assign unpin_onehot[entry] = unpin_i && (unpin_idx_i == IDX_W'(entry));
+    assign pick_onehot[entry] = pick_valid_i && (pick_idx_i == IDX_W'(entry));
+    assign chained[entry] = |wr_waw_q[entry];
+    assign match_o[entry] = wr_valid_q[entry] && (wr_addr_q[entry] == cam_addr_i);
+    assign cover_o[entry] = (cam_need_i & ~wr_mask_q[entry]) == '0;
+  end
+
+  for (genvar read = 0; read < RD_DEPTH; read++) begin : g_rd_decode
+    assign rd_pick_onehot[read] = rd_pick_valid_i && (rd_pick_idx_i == RD_IDX_W'(read));
+  end
+
+  // row hits follow the issued slots
+  ydm_txq_rowhit #(
+      .DEPTH(DEPTH)
+  ) u_rowhit (
+      .addr_i(wr_addr_q),
+      .hit_i (wr_hit_q),
+      .slot_i(slot_i),
+      .hit_o (hit_next)
+  );
+
+  // entries
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wr_valid_q[entry] <= 1'b0;
+        wr_addr_q[entry] <= '0;
+        wr_mask_q[entry] <= '0;
+        wr_seq_q[entry] <= '0;
+        wr_hit_q[entry] <= 1'b0;
+        wr_latest_q[entry] <= 1'b0;
+        wr_war_q[entry] <= '0;
+        wr_waw_q[entry] <= '0;
+        wr_deadline_q[entry] <= '0;
+        wr_age_urgent_q[entry] <= 1'b0;
+      end else if (alloc_onehot[entry]) begin
+        wr_valid_q[entry] <= 1'b1;
+        wr_addr_q[entry] <= alloc_addr_i;
+        wr_mask_q[entry] <= alloc_mask_i;
+        wr_seq_q[entry] <= alloc_seq_i;
+        wr_hit_q[entry] <= alloc_hit_i;
+        wr_latest_q[entry] <= 1'b1;
+        wr_war_q[entry] <= alloc_war_i;
+        wr_waw_q[entry] <= alloc_waw_i;
+        wr_deadline_q[entry] <= alloc_deadline_i;
+        wr_age_urgent_q[entry] <= alloc_urgent_i;
+      end else begin
+        if (pick_onehot[entry]) begin
+          wr_valid_q[entry]  <= 1'b0;
+          wr_latest_q[entry] <= 1'b0;
+        end else if (alloc_i && alloc_waw_i[entry]) begin
+          wr_latest_q[entry] <= 1'b0;
+        end
+        if (merge_onehot[entry]) begin
+          wr_mask_q[entry] <= alloc_mask_i;
+        end
+        wr_hit_q[entry] <= hit_next[entry];
+        wr_war_q[entry] <= wr_war_q[entry] & ~rd_pick_onehot;
+        wr_waw_q[entry] <= wr_waw_q[entry] & ~pick_onehot;
+        if (wr_valid_q[entry] && (now_i == wr_deadline_q[entry])) begin
+          wr_age_urgent_q[entry] <= 1'b1;
+        end
+      end
+    end
+
+    // several forwards can be pending on one write
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wr_pins_q[entry] <= '0;
+      end else if (pin_onehot[entry] && !unpin_onehot[entry]) begin
+        wr_pins_q[entry] <= wr_pins_q[entry] + 1'b1;
+      end else if (!pin_onehot[entry] && unpin_onehot[entry]) begin
+        wr_pins_q[entry] <= wr_pins_q[entry] - 1'b1;
+      end
+    end
+  end
+
+  // a slot freed by a pick is read out in the next cycle, so it is not handed out before then
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_picked_q <= '0;
+    end else begin
+      wr_picked_q <= pick_onehot;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_count_q <= '0;
+    end else if (alloc_i && !pick_valid_i) begin
+      wr_count_q <= wr_count_q + 1'b1;
+    end else if (!alloc_i && pick_valid_i) begin
+      wr_count_q <= wr_count_q - 1'b1;
+    end
+  end
+
+  // age order
+  ydm_age_matrix #(
+      .DEPTH(DEPTH)
+  ) u_age (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .alloc_i    (alloc_i),
+      .alloc_idx_i(alloc_idx_i),
+      .req_i      (wr_valid_q),
+      .oldest_o   (oldest),
+      .older_o    (older_o)
+  );
+
+  // outputs
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_out
+    assign pinned_o[entry] = wr_pins_q[entry] != '0;
+    assign pin_full_o[entry] = &wr_pins_q[entry];
+    assign ready_o[entry] = wr_valid_q[entry] && (wr_war_q[entry] == '0) && !chained[entry]
+        && !pinned_o[entry];
+  end
+
+  assign valid_o = wr_valid_q;
+  assign hit_o = wr_valid_q & wr_hit_q;
+  assign addr_o = wr_addr_q;
+  assign seq_o = wr_seq_q;
+  assign count_o = wr_count_q;
+  assign latest_o = wr_latest_q;
+  assign free_o = ~wr_valid_q & ~wr_picked_q;
+  assign war_o = wr_war_q;
+  assign waw_o = wr_waw_q;
+  assign age_urgent_o = wr_valid_q & wr_age_urgent_q;
+
+  // checks
+`ifdef YDM_ASSERT_ON
+  logic [DEPTH-1:0] latest_twice;
+  logic [DEPTH-1:0] chain_bad;
+
+  always_comb begin
+    latest_twice = '0;
+    chain_bad = '0;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      for (int other = 0; other < DEPTH; other++) begin
+        if (other != entry && wr_valid_q[entry] && wr_valid_q[other] && wr_latest_q[entry]
+            && wr_latest_q[other] && wr_addr_q[entry] == wr_addr_q[other]) begin
+          latest_twice[entry] = 1'b1;
+        end
+        if (wr_valid_q[entry] && wr_waw_q[entry][other] && (other == entry || !wr_valid_q[other]
+            || wr_latest_q[other] || wr_addr_q[other] != wr_addr_q[entry]
+            || !older_o[entry][other])) begin
+          chain_bad[entry] = 1'b1;
+        end
+      end
+    end
+  end
+`endif
+
+  if (2 ** IDX_W > DEPTH) begin : g_idx_check
+    `YDM_ASSERT(pick_idx_range_a, !pick_valid_i || (pick_idx_i < IDX_W'(DEPTH)))
+    `YDM_ASSERT(alloc_idx_range_a, !alloc_i || (alloc_idx_i < IDX_W'(DEPTH)))
+  end
+  `YDM_ASSERT(latest_unique_a, latest_twice == '0)
+  `YDM_ASSERT(chain_older_a, chain_bad == '0)
+  `YDM_ASSERT(latest_valid_a, (wr_latest_q & ~wr_valid_q) == '0)
+  `YDM_ASSERT(oldest_unchained_a, (oldest & chained) == '0)
+  `YDM_ASSERT(count_matches_a, wr_count_q == ($countones(wr_valid_q)))
+  `YDM_ASSERT(alloc_free_a, (alloc_onehot & ~free_o) == '0)
+  `YDM_ASSERT(alloc_or_merge_a, !(alloc_i && merge_i))
+  `YDM_ASSERT(merge_full_a, !merge_i || (&alloc_mask_i))
+  `YDM_ASSERT(merge_target_a,
+              (merge_onehot & ~(wr_valid_q & wr_latest_q & ~pinned_o & ~pick_onehot)) == '0)
+  `YDM_ASSERT(pin_target_a, (pin_onehot & ~(wr_valid_q & ~pin_full_o & ~pick_onehot)) == '0)
+  `YDM_ASSERT(unpin_target_a, (unpin_onehot & ~pinned_o) == '0)
+  `YDM_ASSERT(pinned_valid_a, (pinned_o & ~wr_valid_q) == '0)
+  `YDM_ASSERT(pick_ready_a, (pick_onehot & ~ready_o) == '0)
+
+endmodule
