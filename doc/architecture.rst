@@ -129,4 +129,29 @@ Verification access
 
 The top-level consistency check reads the write queue of every channel through these hierarchical names, and nothing else inside the design.
 
-.. include:: verification_access.inc
+.. list-table::
+   :header-rows: 1
+
+   * - Name below ``ydm_top.g_chan[c].u_channel``
+     - Type
+     - Meaning
+   * - ``u_txq.u_wr.wr_valid_q``
+     - ``logic [WRQ_DEPTH-1:0]``
+     - Write queue entry valid
+   * - ``u_txq.u_wr.wr_addr_q``
+     - ``dram_addr_t [WRQ_DEPTH-1:0]``
+     - Entry address (row, bank group, bank, column)
+   * - ``u_txq.u_wr.wr_mask_q``
+     - ``logic [WRQ_DEPTH-1:0][63:0]``
+     - Entry byte mask, 1 = byte written
+   * - ``u_txq.u_wr.wr_seq_q``
+     - ``logic [WRQ_DEPTH-1:0][13:0]``
+     - Arrival sequence number, modulo 2\ :sup:`14`
+   * - ``u_wrdata.u_buffer.g_flops.memory_q``
+     - ``logic [575:0] [WRQ_DEPTH]``
+     - Write data buffer, indexed by entry. Bits 575:64 hold the data (byte k in bits 64 + 8k + 7 to 64 + 8k), bits 63:0 the strobes.
+   * - ``ins_valid``, ``u_txq.u_ins.s2_valid_q``
+     - ``logic``
+     - A piece is in insertion stage 1 or 2. The queue contents are complete only while both are low.
+
+The data slot of a write is its entry index. A merge keeps the entry's sequence number and position. Sequence numbers order the entries exactly while the queued entries span fewer than 8,192 arrivals, which the age cap guarantees.

@@ -25,15 +25,15 @@ SEQ_MODULUS = 1 << 14
 
 WRITE_QUEUE_NAMES = {
     "chan": "g_chan[{channel}].u_channel",
-    "valid": "{chan}.u_txq.wq_valid_q",
-    "addr": "{chan}.u_txq.wq_addr_q",
-    "mask": "{chan}.u_txq.wq_mask_q",
-    "seq": "{chan}.u_txq.wq_seq_q",
+    "valid": "{chan}.u_txq.u_wr.wr_valid_q",
+    "addr": "{chan}.u_txq.u_wr.wr_addr_q",
+    "mask": "{chan}.u_txq.u_wr.wr_mask_q",
+    "seq": "{chan}.u_txq.u_wr.wr_seq_q",
     "slot": None,
-    "data": "{chan}.u_wrdata.u_buf.mem_q",
-    "data_lsb": 0,
+    "data": "{chan}.u_wrdata.u_buffer.g_flops.memory_q",
+    "data_lsb": 64,
     # every name here must read zero for the check to be exact
-    "quiet": ["{chan}.u_txq.ins_s1_valid_q", "{chan}.u_txq.ins_s2_valid_q"],
+    "quiet": ["{chan}.ins_valid", "{chan}.u_txq.u_ins.s2_valid_q"],
 }
 
 # dram_addr_t, first member most significant

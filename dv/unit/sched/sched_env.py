@@ -7,7 +7,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 NUM_BANKS = 16
 NUM_BG = 4
-SEQ_MOD = 256
+SEQ_MOD = 1 << 14
 NEVER = -(10**9)
 # cycles from a queue condition to the last CAS of the old mode (summary, mode, stage 2, slot)
 MODE_LAG = 6

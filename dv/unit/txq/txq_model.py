@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 PIECE_BYTES = 64
 FULL = (1 << PIECE_BYTES) - 1
-SEQ_W = 8
+SEQ_W = 14
 PIN_MAX = 127
 
 # packed layouts, most significant field first
