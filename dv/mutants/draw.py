@@ -59,8 +59,14 @@ def candidates():
     rows = []
     for unit, (pattern, test) in UNITS.items():
         for name in expand(pattern):
+            checks = False
             for number, text in enumerate((ROOT / name).read_text().splitlines(), 1):
-                if SKIP.match(text) or "YDM_" in text:
+                # assertion-only code is not product logic
+                if re.match(r"\s*`ifdef YDM_ASSERT_ON", text):
+                    checks = True
+                elif checks and re.match(r"\s*`endif", text):
+                    checks = False
+                if checks or SKIP.match(text) or "YDM_" in text or re.search(r": g_\w*check", text):
                     continue
                 for old, new in OPERATORS:
                     if re.search(old, text):

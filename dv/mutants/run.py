@@ -24,7 +24,11 @@ def apply(row, rtl):
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
+        # the line may have moved: take it only if its text is unique in the file
+        found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(found) != 1:
+            return False
+        index = found[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
