@@ -7,7 +7,8 @@ from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 NUM_BANKS = 16
 NUM_BG = 4
-SEQ_MOD = 1 << 14
+SEQ_W = 14
+SEQ_MOD = 1 << SEQ_W
 NEVER = -(10**9)
 # cycles from a queue condition to the last CAS of the old mode (summary, mode, stage 2, slot)
 MODE_LAG = 6
@@ -496,7 +497,7 @@ class Harness:
                 addr = seqs = owners = older = 0
                 for index, entry in queue.entries.items():
                     addr |= pack_addr(entry.bank, entry.row, entry.col) << (index * ADDR_W)
-                    seqs |= entry.seq << (index * 8)
+                    seqs |= entry.seq << (index * SEQ_W)
                     owners |= entry.owner << (index * OWNER_W)
                 for index in range(queue.depth):
                     older |= queue.older[index] << (index * queue.depth)
