@@ -23,7 +23,7 @@ test:
 	python3 -m pytest -n $(PYTEST_JOBS) -q dv
 
 model:
-	bash model/run.sh
+	bash model/run.sh $(BUILD_DIR)/model
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,0 +1,291 @@
+Protocol models
+===============
+
+The ordering rules of the transaction queues and hazard tracker are checked
+by two Murphi models before the queue RTL is written. Both are run with
+Rumur (v2025.02.02) by ``model/run.sh``, which compiles each generated
+verifier with ``cc -O2 -mcx16`` and fails on any error or on a run longer
+than 300 s. Both models work at the smallest size at which requests
+collide, one channel with a single 64-byte address reduced to a two-byte
+piece, so every read and write meets every other. Idle fields are
+undefined so that equal queue contents give equal states.
+
+Message model
+-------------
+
+``msg.m`` treats every step as one atomic message and lets them happen in
+any order. Two ports send read pieces (byte-need mask, AXI ID) and write
+pieces (byte mask, data) to the channel. Insertion applies the table of
+the hazard tracker in one step: a new write is marked latest and loads its
+WAR vector, a full-mask write merges into the latest entry under the
+stated conditions, any other write is chained behind the latest (WAW), a
+read with no queued write enters clean, a read covered by the latest write
+pins it and is forwarded, and any other read is held on the latest write.
+Read commands, write commands and forward copies then fire in any order
+that the eligibility rules allow, so every scheduler policy that obeys
+them is covered. Each port tag records the youngest outstanding tag of the
+same ID, and the R sequencer reads a tag out only when it is filled and
+that predecessor has gone.
+
+The model checks the following:
+
+* Every byte a read needs equals the reference memory at the read's
+  insertion, whether it comes from the device or from a forward copy. The
+  reference is the in-order specification machine, updated when a piece
+  enters the queue.
+* The device memory with every queued write applied in age order equals
+  the reference (the flushing check).
+* No command passes an older write to its address, and no write passes an
+  older read to its address.
+* Each address has exactly one latest write, the youngest.
+* Every dependency (WAW predecessor, WAR read, write named by a held read)
+  points at an older queued entry.
+* Read data leaves a port in AR order within each ID.
+* A message that the receiver does not expect is an error. These are data
+  for a tag that is not outstanding or already filled, and a forward copy
+  from a write that has left the queue.
+* Some command or forward copy can fire in every state that holds work.
+  Each of them removes work and none adds any, so this invariant shows
+  that the queues drain from every reachable state once the ports stop
+  sending. It is the deadlock check.
+
+Pipeline model
+--------------
+
+``sched.m`` advances one controller cycle per step and holds every
+register between the stages. Insertion stage 1 compares the piece with
+the registered queue (latest unissued write, queued reads). Insertion
+stage 2 decides from those results, from the outcome of the piece one
+cycle ahead (the bypass) and from the scheduler's picks of the same and
+the previous cycle, then writes the queue and the reference. Scheduler
+stage 1 registers the ready vectors from the queue state of the cycle.
+Stage 2 masks the entry picked in the previous cycle, picks from the
+queue of the current mode (urgent first, then oldest) and applies the
+command. A read grant frees the entry, clears its WAR bits and reads the
+device. A write grant marks the entry issued, releases its held reads and
+its WAW successor, and in the next cycle the data slot is fetched, the
+device is written and the entry is freed. The forward engine copies
+pending forwards in order, in a cycle in which no write data fetch uses
+the buffer read port.
+
+The windows of the first design review finding are modelled as the plan
+states them. A write picked in the previous cycle is gone, so a read
+enters clean and a write enters unchained with no merge. A pin or merge
+cancels the same cycle's pick of its write, and otherwise a write picked
+in the same cycle also counts as gone (a hold starts released and the new
+write is not chained). WAR bits for reads granted in either cycle are
+dropped. Urgency follows the third finding: the age cap, a held read on
+its write, and from an urgent write down to its WAR reads and WAW
+predecessor. Read mode switches to write mode at the high watermark, when
+no read is eligible and writes wait, or for an eligible urgent write.
+Write mode ends after its batch at the low watermark, and at once when no
+write is eligible.
+
+The model checks the same data, flushing, ordering and dependency
+properties as the message model. It also asserts that a pinned write is
+never picked and that a write data fetch finds an issued entry. Deadlock
+freedom is a Rumur liveness property: from every reachable state, a state
+with empty queues, empty insertion stages and no pending forward can be
+reached.
+
+Sizes and results
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - size
+     - states
+     - time
+   * - ``msg.m``
+     - 2 ports, 2 read tags and 2 IDs per port, 1 address of 2 bytes,
+       read queue 2, write queue 2
+     - 1,888,140
+     - 58 s (8 cores), 73 s (2 cores)
+   * - ``sched.m``
+     - 1 address of 2 bytes, read queue 2, write queue 2, 2 return lines,
+       high watermark 2, low watermark 0, minimum batch 1
+     - 152,038
+     - 33 s (8 cores and 2 cores)
+
+Both fixed models pass. ``run.sh`` also rebuilds each model with the
+constant of one fix set false and requires the recorded counterexample to
+be reached again, so that the checks behind each counterexample cannot
+silently stop firing.
+
+Runs at a write queue of 3 exceed the time limit. The message model had
+explored 8.7 million states without an error when it was stopped at
+290 s. The pipeline model (high watermark 3) explored all of its
+1,344,790 reachable states in about 195 s on four cores with every safety
+check passing, but its liveness proof did not finish in 290 s. Neither
+run is part of ``run.sh``.
+
+To show that the checks can fail, single rules were removed from the
+models in separate runs, and each of the following was caught by one of
+the checks above:
+
+* dropping the gone rule for the previous cycle's pick
+* keeping the WAR bits of reads granted in the window
+* holding a read on a write picked in the same cycle
+* letting a pin leave the same cycle's pick in place
+* leaving the bypassed read out of a new write's WAR vector
+* merging while a read to the address is queued
+* merging into a pinned write
+* issuing a pinned write (message model)
+* entering every read clean instead of holding it
+* reading a port tag out before its predecessor
+* a write mode that ends only at the low watermark after its batch (with
+  the plan's mode rules, as a deadlock)
+
+Two removals were not caught: passing no urgency to WAR reads, and keeping
+write mode when no write is eligible (leaving it only for an urgent read).
+The queues still drain in both, because at this size urgency only changes
+priority and the liveness property does not bound waiting time.
+
+Counterexamples and fixes
+-------------------------
+
+Chained write without WAR bits
+  The insertion table gives the WAR vector only to the first write to an
+  address, so a chained write was modelled with an empty vector. The
+  message model found this sequence: write W1 to byte 0, read R of byte 1
+  held on W1, write W2 to byte 0 chained behind W1, W1 issues and releases
+  R, and W2 then issues ahead of R. With the order check removed, the same
+  model shows the corruption: W1 to byte 1, R of byte 0 held on W1, W2 of
+  value 1 to byte 0, W1 and W2 issue, and R returns 1 where the reference
+  holds 0. The pipeline model reaches it with W1, R and W2 granted in
+  consecutive cycles, where R reaches W2 only through the bypass, and W2
+  picked two cycles after W1. Fix: every new write that does not merge,
+  chained or not, loads its WAR vector with every queued read to its
+  address, held reads included, and with the read that insertion stage 2
+  wrote in the previous cycle, less the reads granted in the previous or
+  the same cycle (``CHAIN_LOADS_WAR``).
+
+Pin against a stale ready vector
+  The plan cancels only the same cycle's pick of a pinned write, but
+  scheduler stage 1 registers its ready vector from the state before the
+  pin is written, and stage 2 uses it one cycle later. In the pipeline
+  model: write W to byte 0 is granted in cycle 1 and read R of byte 0 in
+  cycle 2. In cycle 4, R's insertion stage 2 finds W through the bypass
+  and pins it, while scheduler stage 1 registers W as ready and write mode
+  is entered because no read is eligible. In cycle 5 stage 2 picks W while
+  its forward copy is still waiting for the buffer port. The data fetch in
+  cycle 6 frees the slot, and the copy then reads a freed slot that a new
+  write can own, which is the failure of the first design review finding
+  by another path. Fix: a write pinned in a cycle is also cleared from the
+  ready vector registered in that cycle, so neither that cycle's pick nor
+  the next one can take it (``PIN_MASKS_NEXT_PICK``). A merge needs no such
+  mask, because a write picked after its merge carries the merged data.
+
+Urgent held read ends write mode
+  The second review expected a livelock: an urgent read H held on an
+  urgent write W ends write mode at once, so W never issues. The model
+  reaches the toggling state, in which write mode is entered for W and
+  left in the next cycle because H is urgent, but the liveness property
+  holds. The mode register changes at the end of a cycle and the ready
+  vector is not qualified by mode, so each toggle gives W one write-mode
+  cycle, and W issues in the first one in which the timing engine allows
+  a write. A livelock needs read commands in every read-mode cycle in
+  between, so that the read-to-write turnaround blocks every write-mode
+  cycle. With a single address every other read is held on W or
+  forwarded, so the model cannot produce that stream, and it neither shows
+  nor excludes the starvation. The fix was applied because the toggling
+  halves the command rate and, with reads to other banks, can starve W
+  past the age cap: write mode ends early only for an eligible urgent read
+  older than every eligible urgent write, and a mode entered for an urgent
+  entry is kept until that entry's CAS is picked (``KEEP_URGENT_MODE``).
+  The model passes with it. The mode is entered for the oldest eligible
+  urgent entry.
+
+Rules for the RTL
+-----------------
+
+The queue and scheduler RTL must follow these rules, which the fixed
+models assume:
+
+* A write that does not merge loads its WAR vector with every queued read
+  to its address (clean or held), plus the read written by insertion
+  stage 2 in the previous cycle, less the reads granted in the previous or
+  the current cycle.
+* A forward pin decided in a cycle cancels that cycle's pick of the write
+  and clears the write from the ready vector registered in the same cycle.
+* A merge decided in a cycle cancels that cycle's pick of its target.
+* A write picked in the previous cycle is gone for insertion stage 2: a
+  covered or held read enters clean, and a write neither merges into it
+  nor chains behind it.
+* A write picked in the current cycle, when the piece does not pin or
+  merge it, also counts as gone: a hold on it starts released and a new
+  write is not chained behind it.
+* An issued write does not match the insertion compare, keeps its entry
+  and slot until the data fetch in the next cycle, and only then is freed.
+* A merge requires a full mask, a latest write with no pending forward
+  and not picked in the previous cycle, and no queued read to the address,
+  the bypassed read included.
+* A write with a pending forward copy is never picked.
+* When a port tag is read out, the predecessor link of the tag that names
+  it is cleared, so that a reused tag index is never taken as a
+  predecessor.
+* Write mode ends before its batch only when no write is eligible or an
+  eligible urgent read is older than every eligible urgent write. A mode
+  entered for an urgent entry is kept until that entry's CAS is picked.
+
+Modelling decisions
+-------------------
+
+* One address of two bytes. A second address adds only compares that miss,
+  which the SymbiYosys proof at 3 address bits covers.
+* Write data is one bit per write, copied to every byte of its mask. The
+  checker chooses the bit freely, so any two writes that a wrong rule could
+  confuse carry different data in some run, and the design never moves
+  bytes between lanes.
+* The message model uses all three byte masks for reads and writes. The
+  pipeline model uses the low byte and the full piece, which still covers
+  forward, hold and merge, and keeps the cycle step small.
+* The device is written in command order: a read command reads it when it
+  is granted, and a write command writes it at the data fetch in the next
+  cycle, ahead of any read granted in that cycle.
+* The arbiter grants a read only with a free return line, counting queued
+  reads, pending forwards and reads in the insertion stages, and a write
+  only with a free write entry, counting writes in the insertion stages.
+  In the message model a read needs a free read queue entry even when it is
+  then forwarded. These are the only stalls.
+* Timing is one free choice per cycle that allows or blocks the CAS, which
+  covers any timing set. Rows, refresh, row commands and the second
+  command slot are not modelled (one bank, row always open).
+* The forward engine may also be blocked in any cycle, standing for read
+  data that uses the return buffer write port.
+* The age cap is reached by entries in age order, so the model lets the
+  next oldest entry become urgent in any cycle. Urgency is computed from
+  the registered state of the cycle in which it is used.
+* Read data is consumed with RREADY always high. A stalled RREADY only
+  delays new reads, which the ports in the model may withhold anyway.
+* B responses are not modelled, because they follow insertion in AW order.
+* "A read is urgent" in the plan's rule for ending write mode is taken to
+  include held reads, as the second review read it.
+
+What the models leave out
+-------------------------
+
+The models do not cover more than one channel, a second bank or address,
+write queues deeper than two, row and refresh commands, operating-point
+switches, errors, reset, and the read return buffer quota per port. They
+check that the queues can always drain, not that an urgent entry issues
+within the age cap, so the starvation bound is left to the simulation
+tests.
+
+Tests from the models
+---------------------
+
+Each counterexample is also a directed test of the queue RTL:
+
+* A partial write W1, a read that needs a byte W1 does not write (held on
+  W1), and a write W2 to a needed byte, granted in consecutive cycles and
+  also spaced apart. The read data is compared with the reference.
+* A write followed in the next cycle by a read that it covers, with write
+  mode entered at once and the forward copy delayed by write data fetches.
+  The write command must follow the forward copy and the read data must be
+  the write's.
+* An urgent read held on an urgent eligible write, with reads to another
+  bank issuing. The write must issue within the age cap, and write mode
+  must not be left before its CAS.

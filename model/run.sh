@@ -1,0 +1,79 @@
+#!/bin/sh
+# usage: model/run.sh [build directory]
+set -u
+
+here=$(cd "$(dirname "$0")" && pwd)
+build=${1:-$here/../build/model}
+limit=300
+status=0
+
+if ! command -v rumur > /dev/null 2>&1; then
+  echo "model: rumur not found (apt package rumur)"
+  exit 1
+fi
+mkdir -p "$build" || exit 1
+
+# check NAME MODEL EXPECTED [FLAG]
+# An empty EXPECTED means the run must find no error. Otherwise FLAG is set
+# false to restore the rule of the plan as first written, and the run must
+# stop on the EXPECTED message, so that the recorded counterexample stays
+# reachable.
+check() {
+  name=$1
+  model=$2
+  expected=$3
+  flag=${4:-}
+
+  if [ -n "$flag" ]; then
+    sed "s/^  $flag: true;/  $flag: false;/" "$here/$model" > "$build/$name.m"
+    if ! grep -q "^  $flag: false;" "$build/$name.m"; then
+      echo "$name: FAIL, no constant $flag in $model"
+      status=1
+      return
+    fi
+  else
+    cp "$here/$model" "$build/$name.m"
+  fi
+
+  if ! rumur --output "$build/$name.c" "$build/$name.m" > "$build/$name.rumur.log" 2>&1 \
+     || ! cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread; then
+    echo "$name: FAIL, verifier did not build"
+    status=1
+    return
+  fi
+
+  start=$(date +%s)
+  timeout $limit "$build/$name" > "$build/$name.log" 2>&1
+  result=$?
+  seconds=$(( $(date +%s) - start ))
+  states=$(sed -n 's/^[[:space:]]*\([0-9]* states\), .*/\1/p' "$build/$name.log")
+
+  if [ $result -eq 124 ]; then
+    echo "$name: FAIL, still running after $limit s"
+    status=1
+  elif [ -z "$expected" ]; then
+    if [ $result -eq 0 ] && grep -q "No error found" "$build/$name.log"; then
+      echo "$name: pass, $states, $seconds s"
+    else
+      echo "$name: FAIL, see $build/$name.log"
+      grep -E "failed|violated|deadlock" "$build/$name.log" | head -1
+      status=1
+    fi
+  else
+    if [ $result -ne 0 ] && grep -qF "$expected" "$build/$name.log"; then
+      echo "$name: counterexample reached ($expected), $states, $seconds s"
+    else
+      echo "$name: FAIL, counterexample \"$expected\" not reached, see $build/$name.log"
+      status=1
+    fi
+  fi
+}
+
+check msg msg.m ""
+check sched sched.m ""
+
+check msg_chain_war msg.m "write passes an older read to its address" CHAIN_LOADS_WAR
+check sched_chain_war sched.m "write passes an older read" CHAIN_LOADS_WAR
+check sched_pin_mask sched.m "pinned write issues before its forward copy" PIN_MASKS_NEXT_PICK
+
+exit $status
