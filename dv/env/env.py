@@ -1,0 +1,282 @@
+"""Top-level environment: clock and reset, PHY and device models, agents and scoreboard."""
+
+import json
+import random
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from pyuvm import ConfigDB, uvm_env
+
+from env.apb_agent import ApbAgent
+from env.axi_agent import AxiAgent
+from env.config import configure, initialize
+from env.monitor import AxiPortsMonitor, read_int
+from env.scoreboard import Scoreboard
+from model.consistency import check_when_quiet
+from model.device import DeviceModel
+from model.phy import PhyModel
+
+CLOCK_NS = 2
+RESULTS = Path(__file__).resolve().parents[2] / "build" / "results"
+REFRESH_WINDOW = 144
+
+# outputs that must be low while the controller is in reset
+RESET_LOW = ("awready", "wready", "bvalid", "arready", "rvalid", "apb_pready")
+
+
+# the consistency check's names, relative to ydm_top inside the wrapper
+QUEUE_NAMES = {"chan": "g_chan[{channel}].u_channel"}
+
+
+class EnvError(AssertionError):
+    pass
+
+
+class YdmEnv(uvm_env):
+    def build_phase(self):
+        self.settings = ConfigDB().get(self, "", "settings")
+        self.apb = ApbAgent("apb", self)
+        self.monitor = AxiPortsMonitor("monitor", self)
+        self.scoreboard = Scoreboard("scoreboard", self)
+        self.agents = [AxiAgent(f"port{port}", self, port)
+                       for port in range(self.settings.num_ports)]
+
+    def connect_phase(self):
+        self.monitor.ap.connect(self.scoreboard.analysis_export)
+
+    # bring-up
+
+    async def start(self, seed=1, upd_schedule=None, reset_cycles=8, max_cycles=200_000,
+                    stall_limit=20_000, read_delay=0, during_reset=None):
+        """Start the clock with reset asserted, build the models and release reset.
+
+        `during_reset` runs while reset is still asserted, so what it queues is presented
+        from the first cycle after reset ends."""
+        settings = self.settings
+        self.dut = dut = cocotb.top
+        self.rng = random.Random(seed)
+        self.cycle = 0
+        self.max_cycles = max_cycles
+        self.stall_limit = stall_limit
+        self.in_reset = True
+        self.reset_tail = 0
+        self.failures = []
+
+        dut.rst_ni.value = 1
+        cocotb.start_soon(self._power_on(dut))
+        self.devices = []
+        self.phys = []
+        for channel in range(settings.num_channels):
+            device = DeviceModel(channel, settings.timing, point=settings.init_point,
+                                 refresh_window=REFRESH_WINDOW,
+                                 postpone_intervals=-(-settings.postpone_limit // 16),
+                                 temp_mr_addr=settings.field_value("REF_TEMP_MR",
+                                                                   "temp_mr_addr"))
+            schedule = (upd_schedule or {}).get(channel)
+            phy = PhyModel(dut, channel, device, settings.lock_cycles, schedule,
+                           upd_window=settings.field_value("PHY_UPD", "upd_window"),
+                           read_delay=read_delay)
+            self.devices.append(device)
+            self.phys.append(phy)
+        self.commands = [[] for _ in range(settings.num_channels)]
+        for channel, phy in enumerate(self.phys):
+            phy.listeners.append(self._recorder(channel))
+            phy.step = self._logged(channel, phy.step)
+        self.apb.attach(dut, dut.clk_i, settings.regmap)
+        for agent in self.agents:
+            agent.attach(dut, dut.clk_i, dut.rst_ni, random.Random(self.rng.random()))
+        self.monitor.attach(dut, settings.num_ports)
+        self.scoreboard.start(settings.address_map(), settings.num_ports,
+                              settings.interleave_disabled)
+        self.reset_handles = [getattr(dut, name) for name in RESET_LOW]
+
+        await RisingEdge(dut.clk_i)
+        for phy in self.phys:
+            phy.start()
+        cocotb.start_soon(self._ticker())
+        await self.clocks(reset_cycles)
+        if during_reset is not None:
+            await during_reset()
+        dut.rst_ni.value = 1
+        await RisingEdge(dut.clk_i)
+
+    def _recorder(self, channel):
+        log = self.commands[channel]
+
+        def record(cycle, slot, command):
+            log.append((cycle, slot, command))
+        return record
+
+    def _logged(self, channel, step):
+        # on a device-model error, show the commands that led to it
+        def run(cycle):
+            try:
+                step(cycle)
+            except Exception:
+                history = "\n".join(f"  {c} slot {s}: {cmd}"
+                                    for c, s, cmd in self.commands[channel][-24:])
+                self.logger.error(f"channel {channel} commands before cycle {cycle}:\n{history}")
+                raise
+        return run
+
+    async def _ticker(self):
+        clock = self.dut.clk_i
+        while True:
+            await FallingEdge(clock)
+            self.cycle += 1
+            self._check_reset()
+            self.monitor.sample(self.cycle)
+            if self.cycle > self.max_cycles:
+                self.fail(f"watchdog: test still running after {self.max_cycles} cycles")
+            if (not self.scoreboard.model.idle()
+                    and self.cycle - self.scoreboard.last_activity > self.stall_limit):
+                self.fail(f"watchdog: no AXI handshake for {self.stall_limit} cycles with "
+                          f"bursts outstanding {self.scoreboard.model.outstanding()}")
+
+    def _check_reset(self):
+        # in reset, and for two rising edges after it ends, every output is low
+        if not read_int(self.dut.rst_ni):
+            self.in_reset = True
+            self.reset_tail = 2
+        elif self.in_reset:
+            self.reset_tail -= 1
+            self.in_reset = self.reset_tail > 0
+        if self.in_reset:
+            for handle in self.reset_handles:
+                if read_int(handle):
+                    self.fail(f"{handle._name} is high in reset")
+
+    def fail(self, text):
+        message = f"cycle {self.cycle}: {text}"
+        self.failures.append(message)
+        raise EnvError(message)
+
+    async def clocks(self, count=1):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk_i)
+
+    async def configure(self, initialize_now=True):
+        await configure(self.apb, self.settings)
+        if initialize_now:
+            await initialize(self.apb, self.settings)
+
+    # traffic helpers
+
+    def agent(self, port):
+        return self.agents[port]
+
+    def backpressure(self, rready=0.2, bready=0.2, wgap=0.2, longest=4):
+        for agent in self.agents:
+            agent.backpressure(rready, bready, wgap, longest)
+
+    async def quiesce(self, timeout=50_000):
+        """Wait until every accepted burst is answered and every master is idle."""
+        start = self.cycle
+        while not (self.scoreboard.model.idle() and all(a.idle() for a in self.agents)):
+            if self.cycle - start > timeout:
+                self.fail(f"not idle {timeout} cycles after the end of traffic, outstanding "
+                          f"per port {self.scoreboard.model.outstanding()}")
+            await RisingEdge(self.dut.clk_i)
+
+    @staticmethod
+    async def _power_on(dut):
+        # a falling reset edge before the first clock edge resets every asynchronous flop, so no
+        # assertion samples the random initial state
+        await Timer(1, unit="ns")
+        dut.rst_ni.value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start(start_high=False))
+
+    async def reset(self, cycles=6, during_reset=None):
+        """Assert reset in the middle of whatever runs, then release it."""
+        self.dut.rst_ni.value = 0
+        await FallingEdge(self.dut.clk_i)
+        self.scoreboard.model.reset(self.cycle)
+        for agent in self.agents:
+            agent.driver.flush()
+        await self.clocks(cycles)
+        if during_reset is not None:
+            await during_reset()
+        self.dut.rst_ni.value = 1
+        await RisingEdge(self.dut.clk_i)
+
+    def launch(self, per_port):
+        """Start items straight on the masters, bypassing the sequencers, and return the
+        tasks, which a test may cancel before a reset."""
+        tasks = []
+        for port, items in per_port.items():
+            agent = self.agents[port]
+            for item in items:
+                if item.write:
+                    tasks.append(cocotb.start_soon(agent.write(item.ax, item.beats,
+                                                               item.w_lead)))
+                else:
+                    tasks.append(cocotb.start_soon(agent.read(item.ax)))
+        return tasks
+
+    async def consistency(self):
+        """Complete the queued writes in arrival order on a copy of the device memory and
+        compare every touched piece with the reference model."""
+        result = await check_when_quiet(self.dut.u_top, self.devices, self.scoreboard.model,
+                                        self.scoreboard.model.map, clock=self.dut.clk_i,
+                                        names=QUEUE_NAMES)
+        await RisingEdge(self.dut.clk_i)
+        return result
+
+    async def finish(self, drain=True, consistency=True):
+        """End of test: traffic answered, queued writes consistent with the reference
+        model, device models clean, nothing lost."""
+        if drain:
+            await self.quiesce()
+        if consistency:
+            result = await self.consistency()
+            self.logger.info(f"consistency check: {result.entries} queued writes, "
+                             f"{result.compared} pieces compared")
+        await self.clocks(4)
+        await FallingEdge(self.dut.clk_i)
+        for device, phy in zip(self.devices, self.phys):
+            device.check_end(phy.cycle)
+        self.scoreboard.model.finish(self.cycle)
+        for phy in self.phys:
+            phy.stop()
+
+    # measurements
+
+    async def counters(self, channel):
+        """Counter registers of a channel after a new SNAPSHOT, as field values."""
+        regmap = self.settings.regmap
+        await self.apb.write("CTRL", regmap["CTRL"].pack(snapshot=1))
+        await self.clocks(2)
+        words = {}
+        for reg in regmap:
+            if reg.name.startswith(f"CNT{channel}_"):
+                words[reg.offset] = await self.apb.read(reg.offset)
+        return regmap.counter_fields(channel, words)
+
+    async def snapshot_counters(self):
+        """SNAPSHOT once, then read the counters of every channel."""
+        regmap = self.settings.regmap
+        await self.apb.write("CTRL", regmap["CTRL"].pack(snapshot=1))
+        cycle = self.cycle
+        await self.clocks(2)
+        result = []
+        for channel in range(self.settings.num_channels):
+            words = {}
+            for reg in regmap:
+                if reg.name.startswith(f"CNT{channel}_"):
+                    words[reg.offset] = await self.apb.read(reg.offset)
+            result.append(regmap.counter_fields(channel, words))
+        return cycle, result
+
+    def device_stats(self):
+        return [dict(device.stats) for device in self.devices]
+
+    @staticmethod
+    def record(test, **figures):
+        """Write a test's measured figures to build/results/<test>.json."""
+        RESULTS.mkdir(parents=True, exist_ok=True)
+        path = RESULTS / f"{test}.json"
+        path.write_text(json.dumps(figures, indent=2, sort_keys=True) + "\n")
+        return path

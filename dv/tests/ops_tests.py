@@ -1,0 +1,373 @@
+"""Operating-point switches, PHY updates, power-down and self-refresh at the top level."""
+
+import cocotb
+import pyuvm
+
+from env.base_test import YdmTest
+from env.config import Program
+from env.sequences import Traffic, play, read_item, write_item
+from model.burst import Ax
+
+FULL = (1 << 32) - 1
+UPDATE_AT = 3000
+
+
+async def switch(env, point, polls=20_000):
+    """Request a switch to `point`; returns the cycle of the request and of its end."""
+    regmap = env.settings.regmap
+    await env.apb.write("CTRL", regmap["CTRL"].pack(switch=1, switch_point=point))
+    requested = env.cycle
+    for _ in range(polls):
+        status = await env.apb.read_fields("STATUS")
+        if not status["switch_busy"] and status["cur_point"] == point:
+            return requested, env.cycle
+    raise AssertionError(f"switch to point {point} did not complete")
+
+
+async def wait_grants(env, count, limit=40_000):
+    start = env.cycle
+    while not all(len(phy.grant_log) >= count for phy in env.phys):
+        if env.cycle - start > limit:
+            raise AssertionError(f"PHY requests not granted: {[p.grant_log for p in env.phys]}")
+        await env.clocks(16)
+
+
+def cas_before(commands, cycle):
+    cycles = [c for c, _, cmd in commands if cmd.name in ("RD", "WR") and c < cycle]
+    return max(cycles) if cycles else None
+
+
+def hot_writes(test, rng, count, banks=(0, 1)):
+    """Writes to a few rows of a few banks of every channel, so they queue up."""
+    amap = test.cfg.address_map()
+    items = []
+    for index in range(count):
+        channel = index % test.cfg.num_channels
+        bank = banks[index % len(banks)]
+        address = amap.to_addr(channel, bank, 40 + index % 3, index % 64)
+        items.append(write_item(rng, Ax(id=index % 8, addr=address, len=1, size=5)))
+    return items
+
+
+@pyuvm.test()
+class SwitchFullQueues(YdmTest):
+    """An operating-point switch requested with full write queues and refresh debt at its
+    limit, the debt built up behind a PHY update that holds the command bus. From the
+    request to the first command at the new point at most 150 cycles beyond the drain and
+    the PHY lock time, and nothing lost."""
+
+    max_cycles = 120_000
+    lock = 300
+    postpone = 8
+
+    def settings(self):
+        settings = super().settings()
+        settings.lock_cycles = self.lock
+        settings.fields["REF_CTRL"] = {"enable": 1, "per_bank": 1,
+                                       "postpone_limit": self.postpone, "pullin_limit": 2,
+                                       "paydown_threshold": 2}
+        refi = settings.timing[0].t_refi // 16
+        hold = self.postpone * refi + refi // 2
+        self.upd_schedule = {c: [(UPDATE_AT, "update", hold)]
+                             for c in range(settings.num_channels)}
+        return settings
+
+    async def body(self):
+        env = self.env
+        ports = self.cfg.num_ports
+        await env.clocks(max(0, UPDATE_AT - 400 - env.cycle))
+        filler = {p: hot_writes(self, self.rng, 160 // ports + 40) for p in range(ports)}
+        traffic = cocotb.start_soon(play(env, filler))
+
+        # reads keep coming through the switch, so the new point has work at once
+        blocks = self.blocks(64)
+        self.running = True
+
+        def reads(rng):
+            while self.running:
+                yield read_item(Ax(id=9, addr=rng.choice(blocks), len=1, size=5))
+        stream = cocotb.start_soon(play(env, {0: reads(self.rng)}))
+        await wait_grants(env, 1)
+
+        _, before = await env.snapshot_counters()
+        requested, finished = await switch(env, 1)
+        await env.clocks(200)
+        self.running = False
+        await stream
+        await traffic
+
+        figures = []
+        for channel, phy in enumerate(env.phys):
+            freq = phy.freq_log[-1]
+            drain_end = cas_before(env.commands[channel], freq["request"]) or requested
+            start = max(drain_end, requested)
+            lock = freq["ack"] - freq["request"]
+            overhead = freq["first_command"] - start - lock
+            figures.append({"channel": channel, "request": requested, "drain_end": drain_end,
+                            "freq_request": freq["request"], "ack": freq["ack"],
+                            "first_command": freq["first_command"], "lock": lock,
+                            "overhead": overhead, "wrq_peak": before[channel]["wrq_occ_peak"],
+                            "debt_at_request": before[channel]["refresh_debt"],
+                            "debt_peak": before[channel]["refresh_debt_peak"]})
+        worst = max(f["overhead"] for f in figures)
+        env.record("test_switch_full_queues", overhead_max=worst, target=150,
+                   channels=figures, build=self.build)
+        self.logger.info(f"switch overhead beyond drain and lock: {worst} cycles, target 150")
+
+        # traffic at the new point
+        traffic = Traffic(self.rng, self.blocks(32), ids=4, read_share=0.5)
+        await play(env, {p: traffic.items(20) for p in range(ports)})
+
+        for figure in figures:
+            assert figure["debt_peak"] >= self.postpone, \
+                f"precondition: refresh debt peak {figure['debt_peak']} below the limit"
+        assert worst <= 150, f"switch overhead {worst} cycles beyond drain and lock, target 150"
+
+
+@pyuvm.test()
+class UpdateAtRefreshLimit(YdmTest):
+    """A PHY update holds the command bus until refresh debt reaches its limit, and a second
+    update and a retraining request follow at once. Every bank must still be refreshed in its
+    window, and every request granted within the window."""
+
+    max_cycles = 100_000
+    postpone = 16
+
+    def settings(self):
+        settings = super().settings()
+        settings.fields["REF_CTRL"] = {"enable": 1, "per_bank": 1,
+                                       "postpone_limit": self.postpone, "pullin_limit": 4}
+        refi = settings.timing[0].t_refi // 16
+        first = self.postpone * refi
+        self.upd_schedule = {c: [(UPDATE_AT, "update", first),
+                                 (UPDATE_AT + first + 40, "update", 3 * refi),
+                                 (UPDATE_AT + first + 60, "retrain", 2 * refi)]
+                             for c in range(settings.num_channels)}
+        return settings
+
+    async def body(self):
+        env = self.env
+        ports = self.cfg.num_ports
+        traffic = Traffic(self.rng, self.blocks(64), ids=4, read_share=0.6)
+        running = cocotb.start_soon(play(env, {p: traffic.items(150) for p in range(ports)}))
+        await wait_grants(env, 3)
+        await running
+        await env.clocks(4 * self.cfg.timing[0].t_refi)
+        for phy in env.phys:
+            assert len(phy.grant_log) == 3, phy.grant_log
+
+
+class PowerTest(YdmTest):
+    pd_idle = 64
+    sr_idle = 3000
+
+    def settings(self):
+        settings = super().settings()
+        settings.fields["POWER_CTRL"] = {"pd_enable": 1, "sr_enable": 1}
+        settings.fields["POWER_PD_IDLE"] = {"pd_idle": self.pd_idle}
+        settings.fields["POWER_SR_IDLE"] = {"sr_idle": self.sr_idle}
+        return settings
+
+    async def power_states(self):
+        return [(await self.env.apb.read_fields(f"CHAN_STATUS{c}"))["power"]
+                for c in range(self.cfg.num_channels)]
+
+
+@pyuvm.test()
+class PowerWake(PowerTest):
+    """Channels enter power-down and self-refresh on their idle timers and are woken by
+    reads, writes, refresh and a PHY update. No command may reach a device in power-down or
+    self-refresh other than the exit, which the device model checks."""
+
+    max_cycles = 120_000
+
+    def settings(self):
+        settings = super().settings()
+        self.upd_schedule = {c: [(UPDATE_AT + 2500, "update", 20)]
+                             for c in range(settings.num_channels)}
+        return settings
+
+    async def body(self):
+        env = self.env
+        blocks = self.blocks(16)
+        a = env.agent(0)
+        for block in blocks[:4]:
+            await a.write(Ax(id=0, addr=block, len=1, size=5), [(self.rng.getrandbits(256),
+                                                                 FULL)] * 2)
+        await env.clocks(self.pd_idle + 300)
+        states = await self.power_states()
+        assert all(state == 1 for state in states), f"not in power-down: {states}"
+        await a.read(Ax(id=1, addr=blocks[0], len=1, size=5))
+
+        await env.clocks(self.sr_idle + 800)
+        states = await self.power_states()
+        assert all(state == 2 for state in states), f"not in self-refresh: {states}"
+        await play(env, {0: [read_item(Ax(id=2, addr=b, len=1, size=5)) for b in blocks[:4]],
+                         1: [write_item(self.rng, Ax(id=3, addr=b, len=1, size=5))
+                             for b in blocks[4:8]]})
+
+        await wait_grants(env, 1)
+        await env.clocks(self.pd_idle + 200)
+        await a.read(Ax(id=4, addr=blocks[5], len=1, size=5))
+        for device in env.devices:
+            assert device.stats["PDE"] >= 2 and device.stats["SRE"] >= 1, dict(device.stats)
+
+
+@pyuvm.test()
+class ReviewUpdateInSr(PowerTest):
+    """A PHY update and a retraining request arrive while the channels are in self-refresh
+    with no traffic. Both must be granted, the window counting from the self-refresh exit."""
+
+    pd_idle = 32
+    sr_idle = 200
+    max_cycles = 40_000
+
+    def settings(self):
+        settings = super().settings()
+        self.upd_schedule = {c: [(UPDATE_AT, "update", 30), (UPDATE_AT + 3000, "retrain", 30)]
+                             for c in range(settings.num_channels)}
+        return settings
+
+    async def body(self):
+        env = self.env
+        await env.clocks(max(0, UPDATE_AT - 100 - env.cycle))
+        states = await self.power_states()
+        assert all(state == 2 for state in states), f"not in self-refresh: {states}"
+        await wait_grants(env, 2)
+        await play(env, {0: [read_item(Ax(id=1, addr=b, len=1, size=5))
+                             for b in self.blocks(4)]})
+
+
+@pyuvm.test()
+class ReviewSrDebt(PowerTest):
+    """A channel enters self-refresh owing refreshes (built up behind a PHY update) and
+    leaves it about 100 cycles later. The debt must be repaid after the exit, which the
+    device model's refresh count shows once a second update builds debt again."""
+
+    pd_idle = 16
+    sr_idle = 48
+    max_cycles = 80_000
+    postpone = 48
+
+    def settings(self):
+        settings = super().settings()
+        settings.fields["REF_CTRL"] = {"enable": 1, "per_bank": 1,
+                                       "postpone_limit": self.postpone, "pullin_limit": 0}
+        refi = settings.timing[0].t_refi // 16
+        hold = 40 * refi
+        self.second = UPDATE_AT + hold + 2000
+        self.upd_schedule = {c: [(UPDATE_AT, "update", hold), (self.second, "update", hold)]
+                             for c in range(settings.num_channels)}
+        return settings
+
+    async def body(self):
+        env = self.env
+        amap = self.cfg.address_map()
+        self.running = True
+
+        # traffic keeps the channel awake until the update holds the bus
+        def stream():
+            index = 0
+            while self.running:
+                yield read_item(Ax(id=index % 4, addr=amap.to_addr(0, index % 16, 9, index % 64),
+                                   len=1, size=5))
+                index += 1
+        traffic = cocotb.start_soon(play(env, {0: stream()}))
+        while not env.phys[0].grant_log and not env.phys[0]._requests:
+            await env.clocks(8)
+        self.running = False
+        await traffic
+        await wait_grants(env, 1)
+        hold_end = env.phys[0].grant_log[0]["fall"]
+
+        # idle into self-refresh, then woken about 100 cycles later
+        while env.devices[0].power != "self-refresh":
+            await env.clocks(4)
+        entry = env.cycle
+        refreshes = [c for c, _, cmd in env.commands[0]
+                     if cmd.name in ("REFPB", "REFAB") and hold_end <= c <= entry]
+        await env.clocks(100)
+        await play(env, {0: [read_item(Ax(id=1, addr=b, len=1, size=5))
+                             for b in self.blocks(4)]})
+        await wait_grants(env, 2)
+        await env.clocks(3 * self.cfg.timing[0].t_refi)
+        self.logger.info(f"self-refresh entered in cycle {entry} after {len(refreshes)} "
+                         f"refreshes since the hold ended in cycle {hold_end}")
+
+
+@pyuvm.test()
+class ReviewRefreshAge(YdmTest):
+    """Refresh debt held near the largest postpone limit for several refresh rounds while
+    row-hit streams keep some banks busy, so the refresh order favours the others. Every
+    bank must still be refreshed within the device window."""
+
+    max_cycles = 80_000
+
+    def settings(self):
+        settings = super().settings()
+        settings.fields["REF_CTRL"] = {"enable": 1, "per_bank": 1, "postpone_limit": 63,
+                                       "pullin_limit": 0}
+        return settings
+
+    async def body(self):
+        env = self.env
+        amap = self.cfg.address_map()
+        timing = self.cfg.timing[0]
+        self.running = True
+
+        def stream(bank):
+            index = 0
+            while self.running:
+                address = amap.to_addr(0, bank, 7, index % 64)
+                yield read_item(Ax(id=index % 4, addr=address, len=1, size=5))
+                index += 1
+        ports = self.cfg.num_ports
+        traffic = cocotb.start_soon(play(env, {p: stream(p % 4) for p in range(ports)}))
+        await env.clocks(6 * timing.t_refi)
+        self.running = False
+        await traffic
+
+
+@pyuvm.test()
+class ReviewUrgentMode(YdmTest):
+    """A partial write and a read held on it become urgent during a long held switch while
+    another port streams row-hit reads. After the switch both must complete."""
+
+    max_cycles = 60_000
+    stall_limit = 6000
+
+    def settings(self):
+        settings = super().settings()
+        settings.program = Program.build(switch="switch_hold")
+        settings.lock_cycles = 800
+        settings.fields["SCHED_AGE"] = {"age_cap": 128}
+        return settings
+
+    async def body(self):
+        env = self.env
+        amap = self.cfg.address_map()
+        a, b = env.agent(0), env.agent(self.cfg.num_ports - 1)
+        self.running = True
+
+        def stream():
+            index = 0
+            while self.running:
+                yield read_item(Ax(id=index % 4, addr=amap.to_addr(0, 9, 3, index % 64), len=1,
+                                   size=5))
+                index += 1
+        streaming = cocotb.start_soon(play(env, {0: stream()}))
+        await env.clocks(200)
+        target = amap.to_addr(0, 2, 6, 5)
+        ax = Ax(id=5, addr=target, len=1, size=5)
+        write = cocotb.start_soon(b.write(ax, [(self.rng.getrandbits(256), 0x00FF00FF),
+                                               (0, 0)]))
+        read = cocotb.start_soon(self.later(2, b.read(ax)))
+        await env.clocks(4)
+        requested, _ = await switch(env, 2)
+        start = env.cycle
+        await write
+        await read
+        waited = env.cycle - start
+        self.running = False
+        await streaming
+        assert waited < 4000, f"held write and read took {waited} cycles after the switch"

@@ -1,0 +1,178 @@
+"""Performance targets, measured from the PHY side (device-model statistics) and from the
+counters. Each test writes its figures to build/results/<test>.json and fails if its target
+is missed."""
+
+import random
+
+import cocotb
+import pyuvm
+
+from env.base_test import YdmTest
+from env.sequences import play, read_item, write_item
+from model.burst import Ax
+
+
+class Window:
+    """Device busy cycles of every channel between two cycles, and the counters' view."""
+
+    def __init__(self, env):
+        self.env = env
+
+    def take(self):
+        return self.env.cycle, [device.stats["busy"] for device in self.env.devices]
+
+    @staticmethod
+    def utilization(start, end):
+        cycles = end[0] - start[0]
+        return [(b - a) / cycles for a, b in zip(start[1], end[1])]
+
+
+def counter_utilization(first, second):
+    result = []
+    for before, after in zip(first, second):
+        cycles = after["cycles"] - before["cycles"]
+        result.append((after["busy"] - before["busy"]) / cycles if cycles else 0.0)
+    return result
+
+
+@pyuvm.test()
+class TargetIdleLatency(YdmTest):
+    """Idle reads to closed banks that are not being refreshed, with refresh running: AR
+    handshake to the first R beat at most RL + 14 cycles."""
+
+    max_cycles = 60_000
+    samples = 24
+
+    async def body(self):
+        env = self.env
+        timing = self.cfg.timing[self.cfg.init_point]
+        target = timing.rl + 14
+        amap = self.cfg.address_map()
+        agent = env.agent(0)
+        firsts = {}
+
+        def watch(event):
+            if event.kind == "ar" and event.port == 0:
+                firsts[event.fields["ax"].addr] = [event.cycle, None]
+            elif event.kind == "r" and event.port == 0:
+                for entry in firsts.values():
+                    if entry[1] is None:
+                        entry[1] = event.cycle
+        env.monitor.listeners.append(watch)
+
+        latencies = []
+        skipped = 0
+        for sample in range(self.samples):
+            channel = sample % self.cfg.num_channels
+            bank = (5 * sample) % 16
+            address = amap.to_addr(channel, bank, 100 + sample, sample % 64)
+            await env.clocks(200)
+            device = env.devices[channel]
+            refreshing = any(cmd.name in ("REFPB", "REFAB") and env.cycle - cycle
+                             < timing.t_rfcab and (cmd.name == "REFAB" or cmd.bank == bank)
+                             for cycle, _, cmd in env.commands[channel][-8:])
+            closed = device.open_row[bank] is None
+            await agent.read(Ax(id=1, addr=address, len=1, size=5))
+            ar, first = firsts.pop(address)
+            if refreshing or not closed:
+                skipped += 1
+                continue
+            latencies.append(first - ar)
+
+        worst = max(latencies)
+        env.record("test_target_idle_latency", latency_max=worst, latency_min=min(latencies),
+                   samples=len(latencies), skipped=skipped, target=target, rl=timing.rl,
+                   build=self.build)
+        self.logger.info(f"idle read latency {min(latencies)} to {worst} cycles, target "
+                         f"{target}")
+        assert len(latencies) >= self.samples // 2, f"only {len(latencies)} valid samples"
+        assert worst <= target, f"idle read latency {worst} cycles, target RL + 14 = {target}"
+
+
+@pyuvm.test()
+class TargetSequential(YdmTest):
+    """One port, sequential 64-byte reads on one channel with refresh running: data-bus
+    utilization over 20,000 cycles at least 90%."""
+
+    max_cycles = 80_000
+    window = 20_000
+    warmup = 2_000
+
+    async def body(self):
+        env = self.env
+        amap = self.cfg.address_map()
+        agent = env.agent(0)
+        agent.driver.limit = 64
+        self.running = True
+
+        def stream():
+            index = 0
+            while self.running:
+                col, bank, row = index % 64, (index // 64) % 16, index // 1024
+                yield read_item(Ax(id=index % 8, addr=amap.to_addr(0, bank, row, col), len=1,
+                                   size=5))
+                index += 1
+        traffic = cocotb.start_soon(play(env, {0: stream()}))
+        await env.clocks(self.warmup)
+        window = Window(env)
+        snapshot_start, counters_start = await env.snapshot_counters()
+        start = window.take()
+        await env.clocks(self.window)
+        snapshot_end, counters_end = await env.snapshot_counters()
+        end = window.take()
+        utilization = Window.utilization(start, end)[0]
+        counted = counter_utilization(counters_start, counters_end)[0]
+        self.running = False
+        await traffic
+        refreshes = env.devices[0].stats["refreshes"]
+        env.record("test_target_sequential", utilization=round(utilization, 4),
+                   counter_utilization=round(counted, 4), cycles=end[0] - start[0],
+                   refreshes=refreshes, target=0.90, build=self.build)
+        self.logger.info(f"sequential read utilization {utilization:.3f} (counters "
+                         f"{counted:.3f}), target 0.90")
+        assert refreshes > 0, "no refresh ran during the measurement"
+        assert utilization >= 0.90, f"utilization {utilization:.3f}, target 0.90"
+
+
+@pyuvm.test()
+class TargetRandom(YdmTest):
+    """Six ports, uniform random 64-byte accesses over every bank of every channel, two
+    reads per write: data-bus utilization of every channel at least 65% at the top point."""
+
+    max_cycles = 80_000
+    window = 20_000
+    warmup = 2_000
+
+    async def body(self):
+        env = self.env
+        amap = self.cfg.address_map()
+        size = amap.mem_size_mb << 20
+        self.running = True
+
+        def stream(rng):
+            index = 0
+            while self.running:
+                ax = Ax(id=index % 16, addr=rng.randrange(size // 64) * 64, len=1, size=5)
+                yield write_item(rng, ax) if index % 3 == 2 else read_item(ax)
+                index += 1
+        per_port = {}
+        for port in range(self.cfg.num_ports):
+            env.agent(port).driver.limit = 48
+            per_port[port] = stream(random.Random(self.rng.random()))
+        traffic = cocotb.start_soon(play(env, per_port))
+        await env.clocks(self.warmup)
+        window = Window(env)
+        _, counters_start = await env.snapshot_counters()
+        start = window.take()
+        await env.clocks(self.window)
+        _, counters_end = await env.snapshot_counters()
+        end = window.take()
+        utilization = Window.utilization(start, end)
+        counted = counter_utilization(counters_start, counters_end)
+        self.running = False
+        await traffic
+        env.record("test_target_random", utilization=[round(u, 4) for u in utilization],
+                   counter_utilization=[round(u, 4) for u in counted],
+                   cycles=end[0] - start[0], target=0.65, build=self.build)
+        self.logger.info(f"random utilization per channel {utilization}, target 0.65")
+        assert min(utilization) >= 0.65, f"utilization {utilization}, target 0.65 per channel"
