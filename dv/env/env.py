@@ -132,8 +132,13 @@ class YdmEnv(uvm_env):
                 self.fail(f"watchdog: test still running after {self.max_cycles} cycles")
             if (not self.scoreboard.model.idle()
                     and self.cycle - self.scoreboard.last_activity > self.stall_limit):
+                model = self.scoreboard.model
+                last = "\n".join(f"channel {c}: " + ", ".join(
+                    f"{cycle} {cmd}" for cycle, _, cmd in log[-16:])
+                    for c, log in enumerate(self.commands))
                 self.fail(f"watchdog: no AXI handshake for {self.stall_limit} cycles with "
-                          f"bursts outstanding {self.scoreboard.model.outstanding()}")
+                          f"bursts outstanding {model.outstanding()}\n"
+                          f"{model.describe_outstanding()}\nlast commands:\n{last}")
 
     def _check_reset(self):
         # in reset, and for two rising edges after it ends, every output is low
@@ -148,7 +153,14 @@ class YdmEnv(uvm_env):
                 if read_int(handle):
                     self.fail(f"{handle._name} is high in reset")
 
+    def dump_commands(self):
+        """Write every channel's command log to the test's folder, for debugging."""
+        for channel, log in enumerate(self.commands):
+            Path(f"commands{channel}.txt").write_text(
+                "".join(f"{cycle} {slot} {cmd}\n" for cycle, slot, cmd in log))
+
     def fail(self, text):
+        self.dump_commands()
         message = f"cycle {self.cycle}: {text}"
         self.failures.append(message)
         raise EnvError(message)

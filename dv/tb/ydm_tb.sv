@@ -168,13 +168,22 @@ module ydm_tb
   `YDM_TB_AXI_CONNECT(4)
   `YDM_TB_AXI_CONNECT(5)
 
+  // the random initial value of clk_i can look like a rising edge at time 0, before any reset
+  // edge, so the core clock is held low until clk_i has fallen once
+  logic clk_run = 1'b0;
+  logic core_clk;
+
+  always @(negedge clk_i) clk_run <= 1'b1;
+
+  assign core_clk = clk_i & clk_run;
+
   ydm_top #(
     .NUM_CHANNELS(NUM_CHANNELS),
     .NUM_PORTS   (NUM_PORTS),
     .RDQ_DEPTH   (RDQ_DEPTH),
     .WRQ_DEPTH   (WRQ_DEPTH)
   ) u_top (
-    .clk_i             (clk_i),
+    .clk_i             (core_clk),
     .rst_ni            (rst_ni),
     .s_axi_aw_i        (aw),
     .s_axi_awvalid_i   (awvalid),

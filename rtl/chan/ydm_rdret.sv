@@ -202,6 +202,7 @@ module ydm_rdret
       .WIDTH(PIECE_W)
   ) u_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (ram_we),
       .waddr_i(fill_o.line),
       .wdata_i(fill_data_o),

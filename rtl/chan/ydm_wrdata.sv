@@ -138,6 +138,7 @@ module ydm_wrdata
       .WIDTH(LINE_W)
   ) u_buffer (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (wb_we_i),
       .waddr_i(wb_slot_i),
       .wdata_i(stage_q),
@@ -197,6 +198,7 @@ module ydm_wrdata
       .WIDTH(LINE_W)
   ) u_flight (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (flight_push),
       .waddr_i(flight_wptr_q[FLIGHT_W-1:0]),
       .wdata_i(buffer_rdata),

@@ -5,6 +5,7 @@ module ydm_ram_1r1w #(
     parameter int unsigned WIDTH = 512
 ) (
     input  logic                     clk_i,
+    input  logic                     rst_ni,
     input  logic                     we_i,
     input  logic [$clog2(DEPTH)-1:0] waddr_i,
     input  logic [        WIDTH-1:0] wdata_i,
@@ -52,14 +53,14 @@ module ydm_ram_1r1w #(
     assign rdata_o = rdata_q;
   end
 
-  // checks
+  // checks, the reset input only disables them while the caller is in reset
   `YDM_ASSERT_INIT(depth_valid_a, DEPTH >= 2)
   `YDM_ASSERT_INIT(width_valid_a, WIDTH >= 1)
   if (2 ** ADDR_W > DEPTH) begin : g_addr_check
-    `YDM_ASSERT_CLK(write_addr_range_a, we_i |-> waddr_i < ADDR_W'(DEPTH), clk_i, 1'b1)
-    `YDM_ASSERT_CLK(read_addr_range_a, re_i |-> raddr_i < ADDR_W'(DEPTH), clk_i, 1'b1)
+    `YDM_ASSERT_CLK(write_addr_range_a, we_i |-> waddr_i < ADDR_W'(DEPTH), clk_i, rst_ni)
+    `YDM_ASSERT_CLK(read_addr_range_a, re_i |-> raddr_i < ADDR_W'(DEPTH), clk_i, rst_ni)
   end
-  `YDM_ASSERT_CLK(write_known_a, !$isunknown(we_i), clk_i, 1'b1)
-  `YDM_ASSERT_CLK(read_known_a, !$isunknown(re_i), clk_i, 1'b1)
+  `YDM_ASSERT_CLK(write_known_a, !$isunknown(we_i), clk_i, rst_ni)
+  `YDM_ASSERT_CLK(read_known_a, !$isunknown(re_i), clk_i, rst_ni)
 
 endmodule

@@ -38,6 +38,7 @@ async def ram_random(dut, seed):
     dut.waddr_i.value = 0
     dut.raddr_i.value = 0
     dut.wdata_i.value = 0
+    dut.rst_ni.value = 1
     start_clock(dut)
 
     for cycle in range(CYCLES):

@@ -1,0 +1,76 @@
+Known issues
+============
+
+This list holds every missing feature, failing test, missed target and known weakness of the current state, one line each with its reason. A failing test stays in the suite. It is marked as an expected failure that names its line here, so ``make test`` still runs it and reports it without failing.
+
+Features not built yet
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - Id
+     - Item
+     - Reason
+   * - K1
+     - ``make coverage`` (90% of lines and branches, cover points of the verification plan)
+     - Not built. Coverage comes once every unit runs at the top level.
+   * - K2
+     - ``make formal`` (SymbiYosys proof of the queues and hazard tracker at 4 entries, 2 banks and 3 address bits with shadow arrival tags)
+     - Not built. The queue RTL is parameterized to the formal size and its properties are written as single-expression assertions for the proof.
+   * - K3
+     - ``make mutants`` in CI
+     - The table of 30 deliberate test bugs is drawn and committed (``dv/mutants/table.csv``), and ``dv/mutants/run.py`` applies them. They are not yet run in CI.
+   * - K4
+     - ``make pnr`` and timing sign-off
+     - Synthesis and layout are set up in ``syn/`` but not signed off. No timing figure is claimed.
+
+Design weaknesses
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - Id
+     - Item
+     - Reason
+   * - K10
+     - Write latency (WL) must be at least 2 cycles
+     - The write data of a WR is fetched from the write data buffer in the cycle after the WR.
+   * - K11
+     - Arrival order from sequence numbers is exact only while the queued entries span fewer than 8,192 arrivals
+     - Sequence numbers are 14 bits and wrap. The age cap keeps the span far below that limit, but no assertion bounds it in the product.
+   * - K12
+     - Refreshes forced at a bank's own deadline are served one bank at a time
+     - Several banks falling due in one interval take about tRP + tPBR2PBR + 3 cycles each.
+   * - K13
+     - The port arbiter is about 34 gate levels deep before synthesis
+     - Above the budget of one 32-bit add and a mux per stage. It has not been timed.
+   * - K14
+     - Each channel has a 32 x 576 in-flight write RAM in addition to the two RAMs of the architecture's RAM table
+     - It holds write data between the buffer read and the serializer for write latencies up to 63 cycles.
+   * - K15
+     - The simulation models of the ASAP7 register-file macros take the enables and mask bits as active high and the read data as held while the read enable is low
+     - The platform's Verilog models do not match their own LEF and Liberty pin names, and the Liberty files give no polarity.
+   * - K16
+     - ``ydm_regs.sv`` and ``ydm_sched.sv`` are longer than about 600 lines of logic
+     - The register field functions and the slot packing can move into modules of their own.
+
+Model checking
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - Id
+     - Item
+     - Reason
+   * - K20
+     - The Murphi models check that the queues always drain, not that an urgent entry issues within the age cap
+     - The starvation bound of the second review's case R2 is left to simulation. The models do not reach a livelock for it at their size.
+   * - K21
+     - The Murphi models stop at a write queue of two entries
+     - A write queue of three does not finish within five minutes (``doc/protocol_models.rst``).
