@@ -210,7 +210,7 @@ APB4 register port
    * - ``pready_o``
      - out
      - 1
-     - High in the access phase. Every access completes in its first access cycle.
+     - High when an access completes, in its first access cycle. An access started in reset has one wait state (see "APB access").
    * - ``pslverr_o``
      - out
      - 1
@@ -573,10 +573,10 @@ a read-back window onto the per-channel counters.
 APB access
 ~~~~~~~~~~
 
-Every transfer completes in its access phase: PREADY is asserted in the access phase and never
-outside it, so there are no wait states. Read data and the error response are formed in the
-setup phase, and a write takes effect at the end of the access phase. Address bits [1:0] are
-ignored. PPROT is ignored.
+A transfer completes in the first cycle of its access phase, with no wait state. Read data and
+the error response are formed in the setup phase, and a write takes effect at the end of the
+cycle in which PREADY is asserted. PREADY is asserted only in the access phase and is low in
+reset. Address bits [1:0] are ignored. PPROT is ignored.
 
 PSTRB is honoured on writes. A byte lane whose strobe is low keeps its old value, and a pulse or
 write-1-to-clear bit acts only when its byte lane is strobed.
@@ -588,8 +588,14 @@ PSLVERR is asserted, and the transfer has no effect, for:
 * a write to a static register (the MAP and PORT registers) while the controller is not in the
   configuration state.
 
-The configuration state is sampled in the access phase. Reserved bits read as zero and ignore
-writes. Reads have no side effects.
+The configuration state is sampled in the cycle in which PREADY is asserted. Reserved bits read
+as zero and ignore writes. Reads have no side effects.
+
+A transfer whose setup phase falls in reset, or whose access phase is reached by a reset, waits
+with PREADY low until reset ends. Its first access cycle after reset takes the place of the
+setup phase and is one wait state, and PREADY is asserted in the next cycle. A read started in
+reset therefore returns the value that a read started in the first cycle after reset would
+return, and a write started in reset takes effect after reset.
 
 .. list-table:: Access types
    :header-rows: 1

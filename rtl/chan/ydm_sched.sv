@@ -269,7 +269,9 @@ module ydm_sched
       CMD_REFPB: result = refpb_rdy_q[bank] && !prev_act_q && !prev_close_q[bank] && !prev_global_q;
       CMD_REFAB: result = refab_rdy_q && !prev_any_q;
       CMD_MRW, CMD_MRR, CMD_MPC: result = mr_rdy_q && !prev_any_q;
-      CMD_PDE, CMD_PDX, CMD_SRE, CMD_SRX: result = power_rdy_q && !prev_any_q;
+      // self-refresh entry also waits for tRP or tRPab, which the all-bank refresh bit carries
+      CMD_SRE: result = power_rdy_q && refab_rdy_q && !prev_any_q;
+      CMD_PDE, CMD_PDX, CMD_SRX: result = power_rdy_q && !prev_any_q;
       default: result = 1'b0;
     endcase
     return result;
@@ -689,8 +691,8 @@ module ydm_sched
   `YDM_ASSERT(rd_pick_onehot_a, $onehot0(rd_cas_onehot))
   `YDM_ASSERT(wr_pick_onehot_a, $onehot0(wr_cas_onehot))
   `YDM_ASSERT(no_command_in_update_a, (slot_q[0].cmd.valid || slot_q[1].cmd.valid) |-> !$past
-                                      (upd_hold_i) || ($past(upd_prea_i) &&
-                                      (slot_q[0].cmd.cmd == CMD_PREA) && !slot_q[1].cmd.valid))
+                                      (upd_hold_i) || ($past(upd_prea_i)
+                                      && (slot_q[0].cmd.cmd == CMD_PREA) && !slot_q[1].cmd.valid))
   `YDM_ASSERT(no_traffic_in_hold_a, $past(hold_i) |-> !(slot_cas[0] || slot_cas[1]) || $past
                                     (seq_ok || maint_go))
   `YDM_ASSERT(fast_bank_free_a, use_fast |-> !bank_block_i[fast_bank])

@@ -94,6 +94,7 @@ module ydm_seq
   power_e power_q;
   logic [POINT_W-1:0] cur_point_q;
   logic init_done_q;
+  logic phy_ready_q;
   logic ignored_q;
   logic [IDLE_W-1:0] idle_q;
 
@@ -142,7 +143,7 @@ module ydm_seq
     unique case (op)
       OP_CMD, OP_PREA, OP_REFAB: begin
         // the slot cycle of the command counts as one wait cycle
-        done = cmd_gnt_i;
+        done = cmd_gnt_i || !phy_ready_q;
         done_wait = WAIT_W'(instr_q.wait_cycles) + 1'b1;
       end
       OP_WAIT_T: done_wait = WAIT_W'(instr_q.wait_cycles) + wait_param;
@@ -335,6 +336,7 @@ module ydm_seq
       power_q <= PWR_ACTIVE;
       cur_point_q <= '0;
       init_done_q <= 1'b0;
+      phy_ready_q <= 1'b0;
     end else begin
       if (exec) begin
         unique case (op)
@@ -359,6 +361,7 @@ module ydm_seq
               init_start_q <= 1'b1;
             end else if (done) begin
               init_start_q <= 1'b0;
+              phy_ready_q  <= 1'b1;
             end
           end
           OP_LOAD:  cur_point_q <= point_q;
@@ -395,7 +398,9 @@ module ydm_seq
     endcase
   end
 
-  assign cmd_req_o = exec && is_cmd;
+  // The device takes no command before its first PHY initialization handshake, so a table
+  // that places one ahead of OP_PHYINIT has it skipped rather than issued.
+  assign cmd_req_o = exec && is_cmd && phy_ready_q;
 
   // outputs
   assign bus_own_o = running && !(exec && ((op == OP_DRAIN) || (op == OP_HOLD)));

@@ -131,33 +131,35 @@ module ydm_timing
   logic [NUM_BANKS-1:0] bank_pre_legal;
   logic [NUM_BANKS-1:0] bank_refresh_legal;
   logic [NUM_BANKS-1:0] bank_refresh_idle;
+  logic [NUM_BANKS-1:0] bank_precharge_idle;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     ydm_timing_bank u_bank (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .spacing_i      (spacing_q),
-        .act_i          (act_bank[b]),
-        .act_row_i      (act_row[b]),
-        .rd_i           (rd_bank[b]),
-        .wr_i           (wr_bank[b]),
-        .pre_i          (pre_bank[b]),
-        .prea_i         (prea),
-        .refpb_i        (refpb_bank[b]),
-        .refab_i        (refab),
-        .open_o         (bank_open_o[b]),
-        .row_o          (bank_row_o[b]),
-        .act_ok_o       (bank_act_ok[b]),
-        .cas_ok_o       (bank_cas_ok[b]),
-        .pre_ok_o       (bank_pre_ok[b]),
-        .refresh_ok_o   (bank_refresh_ok[b]),
-        .refresh_done_o (bank_refresh_done[b]),
-        .open_now_o     (bank_open_now[b]),
-        .act_legal_o    (bank_act_legal[b]),
-        .cas_legal_o    (bank_cas_legal[b]),
-        .pre_legal_o    (bank_pre_legal[b]),
-        .refresh_legal_o(bank_refresh_legal[b]),
-        .refresh_idle_o (bank_refresh_idle[b])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .spacing_i       (spacing_q),
+        .act_i           (act_bank[b]),
+        .act_row_i       (act_row[b]),
+        .rd_i            (rd_bank[b]),
+        .wr_i            (wr_bank[b]),
+        .pre_i           (pre_bank[b]),
+        .prea_i          (prea),
+        .refpb_i         (refpb_bank[b]),
+        .refab_i         (refab),
+        .open_o          (bank_open_o[b]),
+        .row_o           (bank_row_o[b]),
+        .act_ok_o        (bank_act_ok[b]),
+        .cas_ok_o        (bank_cas_ok[b]),
+        .pre_ok_o        (bank_pre_ok[b]),
+        .refresh_ok_o    (bank_refresh_ok[b]),
+        .refresh_done_o  (bank_refresh_done[b]),
+        .open_now_o      (bank_open_now[b]),
+        .act_legal_o     (bank_act_legal[b]),
+        .cas_legal_o     (bank_cas_legal[b]),
+        .pre_legal_o     (bank_pre_legal[b]),
+        .refresh_legal_o (bank_refresh_legal[b]),
+        .refresh_idle_o  (bank_refresh_idle[b]),
+        .precharge_idle_o(bank_precharge_idle[b])
     );
   end
 
@@ -165,13 +167,14 @@ module ydm_timing
   logic [NUM_BG-1:0] ccd_l_ok, ccd_l_zero;
   logic [NUM_BG-1:0] wtr_l_ok, wtr_l_zero;
 
+  // an MRR names no bank group, so it spaces the column commands of every group
   for (genvar g = 0; g < NUM_BG; g++) begin : g_group
     ydm_timing_cnt #(
         .WIDTH(SPACE_W)
     ) u_ccd_l (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .load_i (cas_group[g]),
+        .load_i (cas_group[g] || any_mrr),
         .value_i(spacing_q.ccd_l.value),
         .blocks_i (spacing_q.ccd_l.blocks),
         .ok_o   (ccd_l_ok[g]),
@@ -193,9 +196,9 @@ module ydm_timing
 
   // channel spacings
   logic ccd_s_ok, wtr_s_ok, rtw_ok, rrd_ok, ppd_ok, pbr2act_ok, pbr2pbr_ok;
-  logic mr_ok, mrd_ok, power_ok, data_ok;
+  logic mr_ok, mrd_ok, mrr_ok, rfcab_ok, power_ok, data_ok;
   logic ccd_s_zero, wtr_s_zero, rtw_zero, rrd_zero, ppd_zero, pbr2act_zero, pbr2pbr_zero;
-  logic mr_zero, mrd_zero, power_zero, data_zero;
+  logic mr_zero, mrd_zero, mrr_zero, rfcab_zero, power_zero, data_zero;
   spacing_t power_space;
   spacing_t data_space;
 
@@ -284,16 +287,40 @@ module ydm_timing
   );
 
   ydm_timing_cnt #(
-      .WIDTH   (SPACE_W),
-      .KEEP_MAX(1'b1)
+      .WIDTH(SPACE_W)
   ) u_mr (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .load_i (any_mrw || any_mrr),
-      .value_i(any_mrr ? spacing_q.mrr.value : spacing_q.mrw.value),
-      .blocks_i (spacing_q.mrr.blocks || spacing_q.mrw.blocks),
+      .load_i (any_mrw),
+      .value_i(spacing_q.mrw.value),
+      .blocks_i (spacing_q.mrw.blocks),
       .ok_o   (mr_ok),
       .zero_o (mr_zero)
+  );
+
+  // mode-register read and all-bank refresh to any command
+  ydm_timing_cnt #(
+      .WIDTH(SPACE_W)
+  ) u_mrr (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (any_mrr),
+      .value_i(spacing_q.mrr.value),
+      .blocks_i (spacing_q.mrr.blocks),
+      .ok_o   (mrr_ok),
+      .zero_o (mrr_zero)
+  );
+
+  ydm_timing_cnt #(
+      .WIDTH(SPACE_W)
+  ) u_rfcab (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .load_i (refab),
+      .value_i(spacing_q.rfcab.value),
+      .blocks_i (spacing_q.rfcab.blocks),
+      .ok_o   (rfcab_ok),
+      .zero_o (rfcab_zero)
   );
 
   ydm_timing_cnt #(
@@ -394,8 +421,9 @@ module ydm_timing
   logic act_allowed;
   logic cas_data_idle;
   logic all_refresh_done;
+  logic mrr_cas_ok;
 
-  assign awake_ok = power_ok && !powered_down && mrd_ok;
+  assign awake_ok = power_ok && !powered_down && mrd_ok && mrr_ok && rfcab_ok;
   assign act_allowed = awake_ok && (power_i == PWR_ACTIVE) && !seq_busy_i && !upd_hold_i;
   assign all_refresh_done = &bank_refresh_done;
   assign cas_data_idle = data_ok;
@@ -418,8 +446,12 @@ module ydm_timing
 
   assign prea_rdy_o = awake_ok && (&bank_pre_ok) && ppd_ok;
   assign refab_rdy_o = awake_ok && (bank_open_o == '0) && (&bank_refresh_ok);
-  assign mr_rdy_o = power_ok && !powered_down && mr_ok && ccd_s_ok && wtr_s_ok;
-  assign power_rdy_o = power_ok && (powered_down || (cas_data_idle && all_refresh_done && mrd_ok));
+  // One bit serves MRW, MRR and MPC, so it waits for the MRR's column spacings in every
+  // bank group and for tMRD after an MRW, even where only tMRW would bind an MRW.
+  assign mrr_cas_ok = ccd_s_ok && wtr_s_ok && (&ccd_l_ok) && (&wtr_l_ok);
+  assign mr_rdy_o = awake_ok && mr_ok && mrr_cas_ok;
+  assign power_rdy_o = power_ok && (powered_down || (cas_data_idle && all_refresh_done && mrd_ok &&
+      mrr_ok && rfcab_ok));
 
   // idle
   assign idle_o = data_zero && (&bank_refresh_idle) && !(any_rd || any_wr || any_mrr ||
@@ -438,7 +470,7 @@ module ydm_timing
       logic awake;
       bank = {slot_i[s].cmd.bg, slot_i[s].cmd.ba};
       group = slot_i[s].cmd.bg;
-      awake = power_zero && !powered_down_q;
+      awake = power_zero && !powered_down_q && mrr_zero && rfcab_zero;
       legal[s] = 1'b1;
       alone[s] = 1'b0;
       command_class[s] = 3'd0;
@@ -475,12 +507,16 @@ module ydm_timing
           legal[s] = awake && mrd_zero && (bank_open_now == '0) && (&bank_refresh_legal);
           alone[s] = 1'b1;
         end
-        CMD_MRW, CMD_MPC: begin
+        CMD_MRW: begin
           legal[s] = awake && mr_zero;
           alone[s] = 1'b1;
         end
+        CMD_MPC: begin
+          legal[s] = awake && mrd_zero;
+          alone[s] = 1'b1;
+        end
         CMD_MRR: begin
-          legal[s] = awake && mr_zero && ccd_s_zero && wtr_s_zero;
+          legal[s] = awake && mrd_zero && ccd_s_zero && wtr_s_zero;
           alone[s] = 1'b1;
         end
         CMD_PDE: begin
@@ -489,7 +525,7 @@ module ydm_timing
         end
         CMD_SRE: begin
           legal[s] = awake && mrd_zero && data_zero && (&bank_refresh_idle) &&
-              (bank_open_now == '0);
+              (bank_open_now == '0) && (&bank_precharge_idle);
           alone[s] = 1'b1;
         end
         CMD_PDX, CMD_SRX: begin

@@ -30,7 +30,8 @@ module ydm_timing_bank
     output logic                     cas_legal_o,
     output logic                     pre_legal_o,
     output logic                     refresh_legal_o,
-    output logic                     refresh_idle_o
+    output logic                     refresh_idle_o,
+    output logic                     precharge_idle_o
 );
 
   logic             open_q;
@@ -144,19 +145,20 @@ module ydm_timing_bank
   );
 
   // two cycles ahead
-  assign act_ok_o        = rp_ok && rc_ok && rfc_ok;
-  assign cas_ok_o        = rcd_ok;
-  assign pre_ok_o        = ras_ok && rtp_ok && wr_ok;
-  assign refresh_ok_o    = rp_ok && rc_ok && rfc_ok;
-  assign refresh_done_o  = rfc_ok;
+  assign act_ok_o         = rp_ok && rc_ok && rfc_ok;
+  assign cas_ok_o         = rcd_ok;
+  assign pre_ok_o         = ras_ok && rtp_ok && wr_ok;
+  assign refresh_ok_o     = rp_ok && rc_ok && rfc_ok;
+  assign refresh_done_o   = rfc_ok;
 
   // this cycle, from registered state only
-  assign open_now_o      = open_q;
-  assign act_legal_o     = !open_q && rp_zero && rc_zero && rfc_zero;
-  assign cas_legal_o     = open_q && rcd_zero;
-  assign pre_legal_o     = ras_zero && rtp_zero && wr_zero;
-  assign refresh_legal_o = !open_q && rp_zero && rc_zero && rfc_zero;
-  assign refresh_idle_o  = rfc_zero;
+  assign open_now_o       = open_q;
+  assign act_legal_o      = !open_q && rp_zero && rc_zero && rfc_zero;
+  assign cas_legal_o      = open_q && rcd_zero;
+  assign pre_legal_o      = ras_zero && rtp_zero && wr_zero;
+  assign refresh_legal_o  = !open_q && rp_zero && rc_zero && rfc_zero;
+  assign refresh_idle_o   = rfc_zero;
+  assign precharge_idle_o = rp_zero;
 
   // checks
   `YDM_ASSERT(one_row_command_a, $onehot0({act_i, close, refpb_i || refab_i}))

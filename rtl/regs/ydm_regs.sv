@@ -673,6 +673,9 @@ module ydm_regs
   // apb phases
   logic setup;
   logic access;
+  logic capture;
+  logic formed_q;
+  logic complete;
   logic locked;
   logic write_en;
   decode_t decode_q;
@@ -682,20 +685,33 @@ module ydm_regs
   assign setup = psel_i && !penable_i;
   assign access = psel_i && penable_i;
 
+  // an access phase whose setup phase fell in reset waits one cycle, in which the response
+  // is formed from the access-phase address as a setup phase would have formed it
+  assign capture = setup || (access && !formed_q);
+  assign complete = access && formed_q;
+
   // the lock is taken in the access phase, so a write never lands after the state ends
   assign locked = pwrite_i && decode_q.static_reg && !cfg_state_i;
-  assign write_en = access && pwrite_i && !error_q && !locked;
+  assign write_en = complete && pwrite_i && !error_q && !locked;
 
-  assign pready_o = access;
-  assign pslverr_o = access && (error_q || locked);
+  assign pready_o = complete;
+  assign pslverr_o = complete && (error_q || locked);
   assign prdata_o = rdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      formed_q <= 1'b0;
+    end else begin
+      formed_q <= capture;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       decode_q <= '0;
       rdata_q  <= '0;
       error_q  <= 1'b0;
-    end else if (setup) begin
+    end else if (capture) begin
       decode_q <= decode;
       rdata_q  <= read_word;
       error_q  <= (decode.block == RB_NONE) || (pwrite_i && read_only);
@@ -832,14 +848,20 @@ module ydm_regs
   assign irq_o           = |(irq_status_q & irq_enable_q);
 
   // apb protocol
-  `YDM_ASSERT(a_enable_after_setup, (psel_i && penable_i) |-> $past(psel_i && !penable_i))
+  `YDM_ASSERT(a_enable_after_select, (psel_i && penable_i) |-> $past(psel_i))
   `YDM_ASSERT(a_setup_then_access, (psel_i && !penable_i) |=> (psel_i && penable_i))
+  `YDM_ASSERT(a_wait_held, (access && !pready_o) |=> (psel_i && penable_i))
+  `YDM_ASSERT(a_enable_drops, (access && pready_o) |=> !penable_i)
   `YDM_ASSERT(a_enable_needs_select, penable_i |-> psel_i)
   `YDM_ASSERT(a_access_stable, (psel_i && penable_i) |-> ($stable(paddr_i) && $stable(pwrite_i)
                                && $stable(pwdata_i) && $stable(pstrb_i)))
   `YDM_ASSERT(a_ready_in_access, pready_o |-> (psel_i && penable_i))
   `YDM_ASSERT(a_error_in_access, pslverr_o |-> pready_o)
   `YDM_ASSERT_KNOWN(a_apb_known, {psel_i, penable_i})
+
+  // one wait state at most, and none after a setup phase seen out of reset
+  `YDM_ASSERT(a_ready_after_setup, (psel_i && !penable_i) |=> pready_o)
+  `YDM_ASSERT(a_single_wait, (access && !pready_o) |=> pready_o)
 
   // control pulses last one cycle
   `YDM_ASSERT(a_pulses_single, (|pulses_q) |=> !(|pulses_q))

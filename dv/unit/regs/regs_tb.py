@@ -6,7 +6,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotbext.apb import Apb4Bus, ApbMaster
 
 import pkg_layout as layout
@@ -35,8 +35,10 @@ class Scoreboard:
         self.failures = []
         self.expected_pulses = 0
         self.setup = None
+        self.selected_in_reset = False
         self.stats = dict.fromkeys(
-            ["reads", "writes", "errors", "pulses", "set_clear_collisions", "irq_high"], 0)
+            ["reads", "writes", "errors", "pulses", "set_clear_collisions", "irq_high",
+             "waits"], 0)
 
     def check(self, ok, message):
         if not ok:
@@ -79,6 +81,9 @@ class Scoreboard:
                 model.reset()
                 self.expected_pulses = 0
                 self.setup = None
+                self.check(not int(dut.pready_o.value) and not int(dut.pslverr_o.value),
+                           "pready_o or pslverr_o in reset")
+                self.selected_in_reset = bool(int(dut.psel_i.value))
                 continue
 
             psel = int(dut.psel_i.value)
@@ -96,13 +101,19 @@ class Scoreboard:
             self.check(int(dut.switch_point_o.value) == model.switch_point, "switch_point_o")
             self.check(int(dut.irq_o.value) == model.irq, f"irq_o, status {model.irq_status}")
             self.stats["irq_high"] += model.irq
-            self.check(int(dut.pready_o.value) == access, "pready_o outside the access phase")
-            if not access:
-                self.check(int(dut.pslverr_o.value) == 0, "pslverr_o outside the access phase")
+            # ready in the first access cycle, after one wait state if the setup phase was in reset
+            ready = access and self.setup is not None
+            self.check(int(dut.pready_o.value) == ready,
+                       f"pready_o {int(dut.pready_o.value)}, expected {int(ready)}")
+            if not ready:
+                self.check(int(dut.pslverr_o.value) == 0, "pslverr_o without pready_o")
 
             self.expected_pulses = 0
             clear = 0
-            if psel and not penable:
+            if (psel and not penable) or (access and not ready):
+                if access:
+                    self.check(self.selected_in_reset, "access phase without its setup phase")
+                    self.stats["waits"] += 1
                 read_data = None
                 if not pwrite and model.map.lookup(addr) is not None:
                     read_data = model.read(addr, self.inputs())
@@ -127,6 +138,7 @@ class Scoreboard:
                                f"read {addr:#06x}: {got:#010x}, expected {self.setup[2]:#010x}")
                 self.setup = None
 
+            self.selected_in_reset = False
             ignored = int(dut.switch_ignored_i.value)
             if clear & 0b10 and ignored and not model.ignored_prev:
                 self.stats["set_clear_collisions"] += 1
@@ -433,3 +445,90 @@ async def random_access(dut):
         if n % 256 == 0:
             await bench.check_cfg()
     await bench.finish(reads=1000, writes=1000, errors=300, pulses=20)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def access_from_reset(dut):
+    """Accesses whose setup phase falls in reset, or whose access phase is cut by reset, wait
+    with pready_o low until reset ends, take one wait state and return the register's value."""
+    bench = Bench(dut, 18)
+    await bench.start()
+    m = bench.regmap
+    clk = dut.clk_i
+    dut.cur_point_i.value = 2
+
+    async def phase(select, enable, addr=0, write=0, data=0):
+        dut.psel_i.value = select
+        dut.penable_i.value = enable
+        dut.paddr_i.value = addr
+        dut.pwrite_i.value = write
+        dut.pwdata_i.value = data
+        dut.pstrb_i.value = 0xF
+        await RisingEdge(clk)
+
+    async def finish_access(waits):
+        # pready_o low for the given number of cycles, then high for one
+        dut.penable_i.value = 1
+        for _ in range(waits):
+            await FallingEdge(clk)
+            assert not int(dut.pready_o.value), "no wait state"
+        await FallingEdge(clk)
+        assert int(dut.pready_o.value), "access not completed"
+        assert not int(dut.pslverr_o.value)
+        value = int(dut.prdata_o.value)
+        await RisingEdge(clk)
+        await phase(0, 0)
+        return value
+
+    async def reset_cycles(cycles, addr, write=0, data=0):
+        dut.rst_ni.value = 0
+        for _ in range(cycles):
+            await phase(1, 1, addr, write, data)
+        dut.rst_ni.value = 1
+
+    # setup phase and several access cycles in reset
+    await RisingEdge(clk)
+    dut.rst_ni.value = 0
+    await phase(1, 0, m.offset("BUILD"))
+    await reset_cycles(4, m.offset("BUILD"))
+    build = await finish_access(1)
+    assert build == m["BUILD"].reset, f"BUILD {build:#010x}"
+
+    # setup phase in the last reset cycle
+    dut.rst_ni.value = 0
+    await phase(1, 0, m.offset("STATUS"))
+    dut.rst_ni.value = 1
+    await phase(1, 1, m.offset("STATUS"))
+    status = m["STATUS"].unpack(await finish_access(0))
+    assert status["cfg_state"] == 1 and status["cur_point"] == 2, status
+
+    # a write started in reset takes effect once reset ends
+    dut.rst_ni.value = 0
+    await phase(1, 0, m.offset("IRQ_ENABLE"), 1, 0b11)
+    await reset_cycles(2, m.offset("IRQ_ENABLE"), 1, 0b11)
+    await finish_access(1)
+    assert await bench.read(m.offset("IRQ_ENABLE")) == 0b11
+
+    # reset cuts an access phase whose setup was seen, and the read returns the reset value
+    sched = m.offset("SCHED_AGE")
+    await bench.write(sched, ~m["SCHED_AGE"].reset & 0xFFFFFFFF)
+    await phase(1, 0, sched)
+    dut.psel_i.value = 1
+    dut.penable_i.value = 1
+    await Timer(1, unit="ns")
+    dut.rst_ni.value = 0
+    await Timer(1, unit="ns")
+    assert not int(dut.pready_o.value), "pready_o high in reset"
+    await RisingEdge(clk)
+    await reset_cycles(2, sched)
+    value = await finish_access(1)
+    assert value == m["SCHED_AGE"].reset, f"SCHED_AGE {value:#010x} after reset"
+
+    # an access in the first cycle after reset has no wait state
+    dut.rst_ni.value = 0
+    await phase(0, 0)
+    await phase(0, 0)
+    dut.rst_ni.value = 1
+    await phase(1, 0, m.offset("BUILD"))
+    assert await finish_access(0) == m["BUILD"].reset
+    await bench.finish(reads=5, writes=2, waits=4)

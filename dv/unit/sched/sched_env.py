@@ -179,7 +179,6 @@ class TimingChecker:
         group = command.group
         self.count[name] = self.count.get(name, 0) + 1
         write_end = t["wl"] + self.bc
-        traffic = name in ("ACT", "RD", "WR", "PRE", "PREA", "REFPB", "REFAB", "PDE", "SRE")
         if name in ("PDX", "SRX"):
             expected = "PD" if name == "PDX" else "SR"
             if self.power != expected:
@@ -188,8 +187,13 @@ class TimingChecker:
                       t["t_cke"] if name == "PDX" else t["t_sr"], "tCKE/tSR")
         else:
             self.awake(cycle, command)
-        if traffic:
-            self.need(cycle, command, self.mrw, t["t_mrd"], "tMRD")
+            # rules from REFAB, MRR and MRW to any command
+            self.need(cycle, command, self.refab, t["t_rfcab"], "tRFCab")
+            self.need(cycle, command, self.mrr, t["t_mrr"], "tMRR")
+            if name == "MRW":
+                self.need(cycle, command, self.mrw, t["t_mrw"], "tMRW")
+            else:
+                self.need(cycle, command, self.mrw, t["t_mrd"], "tMRD")
 
         if name == "ACT":
             if self.open[bank]:
@@ -232,10 +236,10 @@ class TimingChecker:
                 self.need(cycle, command, self.rd[b], t["t_rtp"], "tRTP")
                 self.need(cycle, command, self.wr[b], write_end + t["t_wr"], "tWR")
             self.need(cycle, command, self.any_pre, t["t_ppd"], "tPPD")
+            # the precharge spacings count from every PRE, to an open bank or not
             for b in banks:
-                if self.open[b] or name == "PREA":
-                    self.pre[b] = cycle
-                    self.pre_space[b] = t["t_rp"] if name == "PRE" else t["t_rpab"]
+                self.pre[b] = cycle
+                self.pre_space[b] = t["t_rp"] if name == "PRE" else t["t_rpab"]
                 self.open[b] = False
             self.any_pre = cycle
         elif name == "REFPB":
@@ -258,8 +262,7 @@ class TimingChecker:
                 self.refresh_idle(cycle, command, b)
             self.refab = cycle
         elif name in ("MRW", "MPC", "MRR"):
-            self.need(cycle, command, self.mrw, t["t_mrw"], "tMRW")
-            self.need(cycle, command, self.mrr, t["t_mrr"], "tMRR")
+            # an MRR uses the data bus like a RD and counts as one in every RD rule
             if name == "MRR":
                 self.need(cycle, command, self.any_cas, max(t["t_ccd_s"], self.bc), "tCCD_S")
                 self.need(cycle, command, self.any_wr, write_end + t["t_wtr_s"], "tWTR_S")
@@ -267,15 +270,17 @@ class TimingChecker:
                 self.any_cas = cycle
                 self.any_rd = cycle
                 self.data_end = max(self.data_end, cycle + t["rl"] + self.bc)
-            else:
+            elif name == "MRW":
                 self.mrw = cycle
         elif name in ("PDE", "SRE"):
             if cycle < self.data_end:
                 self.error(cycle, command, "data still in flight")
             for b in range(NUM_BANKS):
                 self.refresh_idle(cycle, command, b)
-                if name == "SRE" and self.open[b]:
-                    self.error(cycle, command, f"bank {b} open")
+                if name == "SRE":
+                    if self.open[b]:
+                        self.error(cycle, command, f"bank {b} open")
+                    self.need(cycle, command, self.pre[b], self.pre_space[b], "tRP/tRPab")
             self.power = "PD" if name == "PDE" else "SR"
             self.entered = cycle
         elif name in ("PDX", "SRX"):

@@ -2,7 +2,7 @@
 
 import cocotb
 
-from sched_env import (LOW_SET, NUM_BANKS, PAGE_CLOSED, PAGE_OPEN, PWR_ACTIVE, PWR_PD,
+from sched_env import (LOW_SET, NUM_BANKS, PAGE_CLOSED, PAGE_OPEN, PWR_ACTIVE, PWR_PD, PWR_SR,
                        TOP_SET, Harness, burst_cycles, phy_cmd)
 
 
@@ -488,3 +488,117 @@ async def activate_from_current_queue(dut):
     h.bank_block = 0
     await drain(h, 1500)
     h.assert_clean()
+
+
+async def seq_issue(h, name, **fields):
+    """Request one sequencer command and return the cycle it is on the slots."""
+    h.seq_cmd = phy_cmd(name, **fields)
+    for _ in range(600):
+        await h.step()
+        if h.seq_grants and h.seq_grants[-1][0] == h.cycle:
+            h.seq_cmd = None
+            return h.cycle + 1
+    raise AssertionError(f"sequencer {name} never granted")
+
+
+@cocotb.test()
+async def spacing_from_refresh_precharge_and_mode_registers(dut):
+    """REFAB, PREA, MRW and MRR hold off the next sequencer command by their own spacing."""
+    h = Harness(dut, seed=121)
+    await h.start(watchdog_cycles=6000)
+    t = TOP_SET
+    h.hold = 1
+    h.seq_busy = 1
+    pairs = [
+        ("REFAB", "PREA", t["t_rfcab"]),
+        ("REFAB", "MRW", t["t_rfcab"]),
+        ("REFAB", "MRR", t["t_rfcab"]),
+        ("REFAB", "PRE", t["t_rfcab"]),
+        ("PREA", "REFAB", t["t_rpab"]),
+        ("PRE", "REFAB", t["t_rp"]),
+        ("PREA", "SRE", t["t_rpab"]),
+        ("PRE", "SRE", t["t_rp"]),
+        ("MRW", "MRR", t["t_mrd"]),
+        ("MRW", "MPC", t["t_mrd"]),
+        ("MRR", "PREA", t["t_mrr"]),
+        ("MRR", "MRW", t["t_mrr"]),
+    ]
+    for first, second, spacing in pairs:
+        await h.run(300)
+        start = await seq_issue(h, first, bank=5)
+        end = await seq_issue(h, second, bank=5)
+        gap = end - start
+        dut._log.info("%s to %s: %d cycles, rule %d", first, second, gap, spacing)
+        assert spacing <= gap <= spacing + 2, \
+            f"{second} {gap} cycles after {first}, rule {spacing}"
+        if second == "SRE":
+            h.power = PWR_SR
+            await h.run(t["t_sr"] + 4)
+            await seq_issue(h, "SRX")
+            h.power = PWR_ACTIVE
+    h.assert_clean()
+
+
+class Maintenance:
+    """Periodic MRR and MPC, and an all-bank refresh behind a precharge of every bank."""
+
+    def __init__(self, harness, mrr_every, refab_every):
+        self.mrr_every = mrr_every
+        self.refab_every = refab_every
+        self.due = {"MRR": mrr_every, "MPC": mrr_every + mrr_every // 2, "REFAB": refab_every}
+        self.step = None
+        self.requested = None
+        self.done = {"MRR": 0, "MPC": 0, "PREA": 0, "REFAB": 0}
+        harness.on_cycle.append(self.cycle)
+        harness.on_grant.append(self.grant)
+
+    def cycle(self, h):
+        if self.step is None and h.cycle >= self.due["REFAB"]:
+            self.due["REFAB"] += self.refab_every
+            self.step = "PREA"
+            h.bank_block = (1 << NUM_BANKS) - 1
+        if h.maint is not None:
+            return
+        if self.step == "PREA" and not any(h.open):
+            self.step = "REFAB"
+        self.requested = None
+        if self.step is not None:
+            self.requested = self.step
+            h.maint_urgent = 1
+        elif h.cycle >= self.due["MRR"]:
+            self.requested = "MRR"
+            self.due["MRR"] += self.mrr_every
+        elif h.cycle >= self.due["MPC"]:
+            self.requested = "MPC"
+            self.due["MPC"] += self.mrr_every
+        if self.requested is not None:
+            h.maint = phy_cmd(self.requested, mr_addr=4, mr_data=0x4F)
+
+    def grant(self, h, source):
+        if source != "maint" or h.maint is None:
+            return
+        self.done[self.requested] += 1
+        if self.requested == "REFAB":
+            self.step = None
+            h.bank_block = 0
+            h.maint_urgent = 0
+        h.maint = None
+
+
+@cocotb.test()
+async def mode_register_reads_in_traffic(dut):
+    """MRR counts as a RD, and MRR and REFAB space every command that follows, in traffic."""
+    h = Harness(dut, seed=131)
+    await h.start(watchdog_cycles=9000)
+    maintenance = Maintenance(h, mrr_every=37, refab_every=900)
+    h.on_cycle.append(release_held)
+    h.on_cycle.append(lambda hh: add_random(hh, 0.3, 0.2))
+    await h.run(6000)
+    h.on_cycle = [hook for hook in h.on_cycle if hook in (maintenance.cycle, release_held)]
+    await drain(h, 2000)
+    h.assert_clean()
+    dut._log.info("maintenance %s, commands %s", maintenance.done, h.checker.count)
+    assert maintenance.done["MRR"] >= 6000 // 37 - 4 and maintenance.done["REFAB"] >= 6, \
+        maintenance.done
+    assert h.checker.count.get("RD", 0) == h.added["rd"], "reads lost"
+    assert h.checker.count.get("WR", 0) == h.added["wr"], "writes lost"

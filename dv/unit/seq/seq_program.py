@@ -100,12 +100,12 @@ SRX_SEQ = [
 
 
 class Program:
-    def __init__(self, switch_seq=SWITCH_SEQ):
+    def __init__(self, switch_seq=SWITCH_SEQ, init_seq=INIT_SEQ):
         self.words = [encode(instr(OP_END))] * 64
         self.entry = [0] * 6
         self.seqs = {}
         pc = 0
-        for entry, seq in ((SEQ_INIT, INIT_SEQ), (SEQ_SWITCH, switch_seq), (SEQ_PDE, PDE_SEQ),
+        for entry, seq in ((SEQ_INIT, init_seq), (SEQ_SWITCH, switch_seq), (SEQ_PDE, PDE_SEQ),
                            (SEQ_PDX, PDX_SEQ), (SEQ_SRE, SRE_SEQ), (SEQ_SRX, SRX_SEQ)):
             self.entry[entry] = pc
             self.seqs[entry] = seq

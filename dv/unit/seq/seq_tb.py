@@ -11,11 +11,11 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge, Timer
-from seq_program import (CMD_PREA, CMD_REFAB, HOLD_SWITCH_SEQ, OP_BLOCK, OP_CMD, OP_DRAIN,
-                         OP_END, OP_FREQ, OP_HOLD, OP_JOIN, OP_LOAD, OP_PHYINIT, OP_POWER,
-                         OP_PREA, OP_REFAB, OP_RELEASE, OP_WAIT, OP_WAIT_T, PWR_ACTIVE, PWR_PD,
-                         PWR_SR, SEQ_INIT, SEQ_PDE, SEQ_PDX, SEQ_SRE, SEQ_SRX, SEQ_SWITCH, WT_CKE,
-                         WT_MRW, WT_RPAB, WT_SR, WT_XP, WT_XSR, Program)
+from seq_program import (CMD_MRW, CMD_PREA, CMD_REFAB, HOLD_SWITCH_SEQ, OP_BLOCK, OP_CMD,
+                         OP_DRAIN, OP_END, OP_FREQ, OP_HOLD, OP_JOIN, OP_LOAD, OP_PHYINIT,
+                         OP_POWER, OP_PREA, OP_REFAB, OP_RELEASE, OP_WAIT, OP_WAIT_T, PWR_ACTIVE,
+                         PWR_PD, PWR_SR, SEQ_INIT, SEQ_PDE, SEQ_PDX, SEQ_SRE, SEQ_SRX, SEQ_SWITCH,
+                         WT_CKE, WT_MRW, WT_RPAB, WT_SR, WT_XP, WT_XSR, Program, instr)
 
 NUM_CHANNELS = 2
 NUM_PORTS = 2
@@ -60,6 +60,8 @@ class Bench:
         self.init_count = [0] * NUM_CHANNELS
         self.busy_after_gnt = [0] * NUM_CHANNELS
         self.active_point = [0] * NUM_CHANNELS
+        # the device takes commands only after the first PHY initialization handshake
+        self.phy_ready = [False] * NUM_CHANNELS
         self.pulses = {}
 
     async def start(self, pd=(0, 0), sr=(0, 0)):
@@ -222,7 +224,11 @@ class Bench:
                 assert trace[e]["own"], f"{where}: bus not owned"
             wait = i["wait"]
             quiet_from = e + 1
-            if is_cmd:
+            if is_cmd and not self.phy_ready[c]:
+                # skipped without a request, in the time of a command granted at once
+                end = e + 1 + wait
+                quiet_from = e
+            elif is_cmd:
                 cmd = {OP_PREA: CMD_PREA, OP_REFAB: CMD_REFAB}.get(op, i["cmd"])
                 g = first(e, lambda r: r["gnt"])
                 for t in range(e, g + 1):
@@ -270,6 +276,7 @@ class Bench:
                 assert trace[raise_at + 1]["init"], f"{where}: no init start"
                 finished = first(raise_at + 1, lambda r: r["done"])
                 assert not trace[finished + 1]["init"], f"{where}: init start held"
+                self.phy_ready[c] = True
                 end = finished + wait
             elif op == OP_LOAD:
                 assert trace[e]["load"] and trace[e]["load_point"] == point, f"{where}: load"
@@ -532,3 +539,38 @@ async def seq_drain_to_configuration(dut):
     assert cfg_rise == quiet + 1
     # initialization can run again from the configuration state
     await bench.init()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def seq_no_command_before_phy_init(dut):
+    """Commands that a table places ahead of the first PHY initialization are never requested."""
+    early = [
+        instr(OP_CMD, CMD_MRW, 0x01, 0x34, wait=3),
+        instr(OP_PREA),
+        instr(OP_REFAB, wait=2),
+        instr(OP_LOAD),
+        instr(OP_PHYINIT),
+        instr(OP_CMD, CMD_MRW, 0x02, 0x1B),
+        instr(OP_WAIT_T, mr_data=WT_MRW),
+        instr(OP_END),
+    ]
+    bench = Bench(dut, 8, Program(init_seq=early))
+    await bench.start()
+    await bench.init()
+    for c in range(NUM_CHANNELS):
+        trace = bench.trace[c]
+        started = next(t for t, r in enumerate(trace) if r["init"])
+        requests = [t for t, r in enumerate(trace) if r["cmd_req"]]
+        assert requests and all(t > started for t in requests), \
+            f"channel {c}: command requested in cycles {requests[:4]}, init start at {started}"
+        assert {trace[t]["cmd"] for t in requests} == {CMD_MRW}, "only the late MRW is issued"
+    # a second initialization keeps the device state, so its early commands are issued
+    bench.pulse("drain_req_i", bench.now + 1)
+    await bench.run(10)
+    assert bench.glob[-1]["cfg"] == 1
+    mark = bench.now
+    await bench.init()
+    for c in range(NUM_CHANNELS):
+        issued = [bench.trace[c][t]["cmd"] for t in range(mark, bench.now)
+                  if bench.trace[c][t]["gnt"]]
+        assert issued == [CMD_MRW, CMD_PREA, CMD_REFAB, CMD_MRW], issued
