@@ -26,6 +26,31 @@ Features not built yet
      - ``make pnr`` and timing sign-off
      - Synthesis and layout are set up in ``syn/`` but not signed off. No timing figure is claimed.
 
+Failing tests
+-------------
+
+Each test below fails and stays in the suite as an expected failure of ``make test``. The case of each is kept with its command log under ``build/sim`` when the test runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - Id
+     - Item
+     - Reason
+   * - K30
+     - ``test_random_mixed[large]``
+     - Hang. With seed 2 one channel repeats ACT and PRE to the same rows without any RD or WR from about cycle 1,000, so its queued pieces are never served and the watchdog stops the test. The cause in the scheduler or the hazard tracker is not found yet. The small build passes the same test.
+   * - K31
+     - ``test_errors[large]``
+     - Hang. With seed 2 one channel stops issuing RD and WR after cycle 902 with 41 writes and 38 reads outstanding to one page, and only refreshes that bank. Cause not found yet, likely the same as K30.
+   * - K32
+     - ``test_target_idle_latency``
+     - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 20 of 23 samples, but 30 cycles when a per-bank refresh of another bank issues just after the AR handshake and the fast-path ACT then waits for tPBR2ACT. The target is RL + 14 = 26 cycles.
+   * - K33
+     - ``test_target_random``
+     - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, reach 53.7% to 54.5% data-bus utilization per channel over 20,116 cycles against the target of 65%.
+
 Design weaknesses
 -----------------
 

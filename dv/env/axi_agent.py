@@ -216,6 +216,9 @@ class AxiAgent(uvm_component):
         bus = AxiBus.from_prefix(dut, f"s{self.port}_axi")
         self.master = BurstMaster(bus, clock, reset, reset_active_level=False)
         self.driver.master = self.master
+        # RREADY and BREADY drop only when a test asks for backpressure
+        for name in ("r", "b"):
+            self._channel(name).queue_occupancy_limit = 4096
         self.rng = rng
 
     def _channel(self, name):

@@ -41,9 +41,13 @@ class YdmTest(uvm_test):
         await env.start(seed=self.seed, max_cycles=self.max_cycles,
                         stall_limit=self.stall_limit, upd_schedule=self.upd_schedule,
                         during_reset=self.during_reset)
-        await self.bring_up()
-        await self.body()
-        await env.finish(consistency=self.consistency)
+        try:
+            await self.bring_up()
+            await self.body()
+            await env.finish(consistency=self.consistency)
+        except BaseException:
+            env.dump_commands()
+            raise
         self.report(env)
         self.drop_objection()
 

@@ -513,6 +513,18 @@ class RefModel:
         """Bursts accepted and not yet answered, per port: (writes, reads)."""
         return [(len(port.awaiting_b), len(port.reads_in_order)) for port in self.ports]
 
+    def describe_outstanding(self, limit=6):
+        """Text listing the oldest unanswered bursts of every port."""
+        lines = []
+        for index, port in enumerate(self.ports):
+            for burst in list(port.awaiting_b)[:limit]:
+                lines.append(f"port {index} write {burst.ax} AW cycle {burst.t_aw}, "
+                             f"{burst.beats_seen} W beats")
+            for burst in list(port.reads_in_order)[:limit]:
+                lines.append(f"port {index} read {burst.ax} AR cycle {burst.t_ar}, "
+                             f"{burst.beats_seen} R beats")
+        return "\n".join(lines)
+
     def idle(self):
         return all(writes == 0 and reads == 0 for writes, reads in self.outstanding())
 

@@ -5,6 +5,7 @@ import pyuvm
 
 from env.base_test import YdmTest
 from env.config import Program
+from env.monitor import read_int
 from env.sequences import Traffic, play, read_item, write_item
 from model.burst import Ax
 
@@ -37,14 +38,15 @@ def cas_before(commands, cycle):
     return max(cycles) if cycles else None
 
 
-def hot_writes(test, rng, count, banks=(0, 1)):
-    """Writes to a few rows of a few banks of every channel, so they queue up."""
+def hot_writes(test, rng, count, port, banks=(0, 1)):
+    """Writes to distinct pieces in a few rows of a few banks of every channel, so that
+    they queue up rather than merge."""
     amap = test.cfg.address_map()
     items = []
     for index in range(count):
         channel = index % test.cfg.num_channels
-        bank = banks[index % len(banks)]
-        address = amap.to_addr(channel, bank, 40 + index % 3, index % 64)
+        bank = banks[(index // test.cfg.num_channels) % len(banks)]
+        address = amap.to_addr(channel, bank, 40 + 4 * port + index % 3, index % 64)
         items.append(write_item(rng, Ax(id=index % 8, addr=address, len=1, size=5)))
     return items
 
@@ -67,7 +69,8 @@ class SwitchFullQueues(YdmTest):
                                        "postpone_limit": self.postpone, "pullin_limit": 2,
                                        "paydown_threshold": 2}
         refi = settings.timing[0].t_refi // 16
-        hold = self.postpone * refi + refi // 2
+        # long enough to use up pulled-in refreshes and reach the limit
+        hold = (self.postpone + 3) * refi
         self.upd_schedule = {c: [(UPDATE_AT, "update", hold)]
                              for c in range(settings.num_channels)}
         return settings
@@ -75,10 +78,6 @@ class SwitchFullQueues(YdmTest):
     async def body(self):
         env = self.env
         ports = self.cfg.num_ports
-        await env.clocks(max(0, UPDATE_AT - 400 - env.cycle))
-        filler = {p: hot_writes(self, self.rng, 160 // ports + 40) for p in range(ports)}
-        traffic = cocotb.start_soon(play(env, filler))
-
         # reads keep coming through the switch, so the new point has work at once
         blocks = self.blocks(64)
         self.running = True
@@ -87,6 +86,15 @@ class SwitchFullQueues(YdmTest):
             while self.running:
                 yield read_item(Ax(id=9, addr=rng.choice(blocks), len=1, size=5))
         stream = cocotb.start_soon(play(env, {0: reads(self.rng)}))
+
+        # writes pile up in the queues while the update holds the command bus
+        granted = (1 << self.cfg.num_channels) - 1
+        while read_int(env.dut.phy_upd_ack_o) != granted:
+            await env.clocks(1)
+        per_channel = self.cfg.regmap.wrq_depth + 24
+        filler = {p: hot_writes(self, self.rng, per_channel * self.cfg.num_channels // ports, p)
+                  for p in range(ports)}
+        traffic = cocotb.start_soon(play(env, filler))
         await wait_grants(env, 1)
 
         _, before = await env.snapshot_counters()
@@ -96,14 +104,17 @@ class SwitchFullQueues(YdmTest):
         await stream
         await traffic
 
+        # the switch joins every channel, so the drain ends with the last channel's last CAS
+        drains = [cas_before(env.commands[c], phy.freq_log[-1]["request"]) or requested
+                  for c, phy in enumerate(env.phys)]
+        drained = max(drains + [requested])
         figures = []
         for channel, phy in enumerate(env.phys):
             freq = phy.freq_log[-1]
-            drain_end = cas_before(env.commands[channel], freq["request"]) or requested
-            start = max(drain_end, requested)
             lock = freq["ack"] - freq["request"]
-            overhead = freq["first_command"] - start - lock
-            figures.append({"channel": channel, "request": requested, "drain_end": drain_end,
+            overhead = freq["first_command"] - drained - lock
+            figures.append({"channel": channel, "request": requested,
+                            "drain_end": drains[channel], "drained": drained,
                             "freq_request": freq["request"], "ack": freq["ack"],
                             "first_command": freq["first_command"], "lock": lock,
                             "overhead": overhead, "wrq_peak": before[channel]["wrq_occ_peak"],
@@ -121,6 +132,8 @@ class SwitchFullQueues(YdmTest):
         for figure in figures:
             assert figure["debt_peak"] >= self.postpone, \
                 f"precondition: refresh debt peak {figure['debt_peak']} below the limit"
+            assert figure["wrq_peak"] == self.cfg.regmap.wrq_depth, \
+                f"precondition: write queue peak {figure['wrq_peak']}, not full"
         assert worst <= 150, f"switch overhead {worst} cycles beyond drain and lock, target 150"
 
 

@@ -61,6 +61,7 @@ class TargetIdleLatency(YdmTest):
         env.monitor.listeners.append(watch)
 
         latencies = []
+        details = []
         skipped = 0
         for sample in range(self.samples):
             channel = sample % self.cfg.num_channels
@@ -78,25 +79,42 @@ class TargetIdleLatency(YdmTest):
                 skipped += 1
                 continue
             latencies.append(first - ar)
+            nearby = [f"{cycle - ar:+d} {cmd}" for cycle, _, cmd in env.commands[channel]
+                      if ar - 8 <= cycle <= first]
+            details.append({"latency": first - ar, "channel": channel, "bank": bank,
+                            "commands": nearby})
 
         worst = max(latencies)
         env.record("test_target_idle_latency", latency_max=worst, latency_min=min(latencies),
                    samples=len(latencies), skipped=skipped, target=target, rl=timing.rl,
-                   build=self.build)
+                   build=self.build, details=details)
         self.logger.info(f"idle read latency {min(latencies)} to {worst} cycles, target "
                          f"{target}")
         assert len(latencies) >= self.samples // 2, f"only {len(latencies)} valid samples"
         assert worst <= target, f"idle read latency {worst} cycles, target RL + 14 = {target}"
 
 
+# bank groups on the lowest piece address bits, so that sequential pieces alternate bank
+# groups and are spaced by tCCD_S rather than tCCD_L
+STREAM_MAP = {"MAP_BANK": {"bg_pos0": 0, "bg_pos1": 1, "ba_pos0": 8, "ba_pos1": 9},
+              "MAP_ROWCOL": {"col_pos": 2, "row_pos": 12}}
+
+
 @pyuvm.test()
 class TargetSequential(YdmTest):
     """One port, sequential 64-byte reads on one channel with refresh running: data-bus
-    utilization over 20,000 cycles at least 90%."""
+    utilization over 20,000 cycles at least 90%. The address map interleaves bank groups
+    below the column (STREAM_MAP)."""
 
     max_cycles = 80_000
     window = 20_000
     warmup = 2_000
+
+    def settings(self):
+        settings = super().settings()
+        for register, values in STREAM_MAP.items():
+            settings.fields[register] = dict(values)
+        return settings
 
     async def body(self):
         env = self.env
@@ -105,12 +123,22 @@ class TargetSequential(YdmTest):
         agent.driver.limit = 64
         self.running = True
 
+        # consecutive pieces of channel 0: every piece address bit but the channel bits
+        chan_bits = amap.chan_pos
+
+        def address(index):
+            piece, source = 0, index
+            for bit in range(34):
+                if bit in chan_bits:
+                    continue
+                piece |= (source & 1) << bit
+                source >>= 1
+            return piece << 6
+
         def stream():
             index = 0
             while self.running:
-                col, bank, row = index % 64, (index // 64) % 16, index // 1024
-                yield read_item(Ax(id=index % 8, addr=amap.to_addr(0, bank, row, col), len=1,
-                                   size=5))
+                yield read_item(Ax(id=index % 8, addr=address(index), len=1, size=5))
                 index += 1
         traffic = cocotb.start_soon(play(env, {0: stream()}))
         await env.clocks(self.warmup)
@@ -127,7 +155,7 @@ class TargetSequential(YdmTest):
         refreshes = env.devices[0].stats["refreshes"]
         env.record("test_target_sequential", utilization=round(utilization, 4),
                    counter_utilization=round(counted, 4), cycles=end[0] - start[0],
-                   refreshes=refreshes, target=0.90, build=self.build)
+                   refreshes=refreshes, target=0.90, build=self.build, address_map=STREAM_MAP)
         self.logger.info(f"sequential read utilization {utilization:.3f} (counters "
                          f"{counted:.3f}), target 0.90")
         assert refreshes > 0, "no refresh ran during the measurement"
