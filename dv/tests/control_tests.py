@@ -2,12 +2,11 @@
 
 import cocotb
 import pyuvm
-from cocotb.triggers import RisingEdge
 
 from env.base_test import YdmTest
 from env.config import initialize
 from env.sequences import Traffic, play, read_item, write_item
-from model.burst import FIXED, INCR, RESERVED, WRAP, Ax
+from model.burst import FIXED, RESERVED, WRAP, Ax
 
 STATIC = ("MAP_CHAN", "MAP_BANK", "MAP_ROWCOL", "MAP_XOR", "MAP_XOR_EN", "MAP_SIZE")
 

@@ -359,7 +359,7 @@ class ReviewUrgentMode(YdmTest):
     async def body(self):
         env = self.env
         amap = self.cfg.address_map()
-        a, b = env.agent(0), env.agent(self.cfg.num_ports - 1)
+        b = env.agent(self.cfg.num_ports - 1)
         self.running = True
 
         def stream():

@@ -5,7 +5,7 @@ import pyuvm
 
 from env.base_test import YdmTest
 from env.sequences import Traffic, play, read_item, write_item
-from model.burst import INCR, Ax
+from model.burst import Ax
 
 FULL = (1 << 32) - 1
 
