@@ -4,7 +4,7 @@ import pytest
 
 from model.addrmap import AddressMap
 from model.consistency import (ConsistencyError, Entry, NotQuiet, arrival_order, check,
-                               decode_addr)
+                               SEQ_MODULUS, decode_addr)
 from model.device import ACT, MRR, PRE, RD, WR, DeviceError, DeviceModel
 from model.pattern import initial_piece
 from model.phy import (PHY_CMD_FIELDS, PHY_CMD_W, PhyModel, decode_slot, decode_slots,
@@ -316,11 +316,12 @@ def test_decode_queue_address():
 
 
 def test_arrival_order_across_wrap():
-    entries = [Entry(0, (0, 0, 0), 0, 3, b""), Entry(1, (0, 0, 0), 0, 250, b""),
-               Entry(2, (0, 0, 0), 0, 255, b"")]
-    assert [e.seq for e in arrival_order(entries)] == [250, 255, 3]
+    top = SEQ_MODULUS
+    entries = [Entry(0, (0, 0, 0), 0, 3, b""), Entry(1, (0, 0, 0), 0, top - 6, b""),
+               Entry(2, (0, 0, 0), 0, top - 1, b"")]
+    assert [e.seq for e in arrival_order(entries)] == [top - 6, top - 1, 3]
     with pytest.raises(ConsistencyError, match="span"):
-        arrival_order([Entry(0, (0, 0, 0), 0, 0, b""), Entry(1, (0, 0, 0), 0, 128, b"")])
+        arrival_order([Entry(0, (0, 0, 0), 0, 0, b""), Entry(1, (0, 0, 0), 0, top // 2, b"")])
 
 
 def test_consistency_applies_queue_in_order():
@@ -330,7 +331,7 @@ def test_consistency_applies_queue_in_order():
     key = (5, 9, 3)
     first = bytes([0x11] * 64)
     second = bytes([0x22] * 64)
-    entries = [Entry(4, key, 0xFFFF0000FFFF0000, 7, second), Entry(2, key, (1 << 64) - 1, 254,
+    entries = [Entry(4, key, 0xFFFF0000FFFF0000, 7, second), Entry(2, key, (1 << 64) - 1, SEQ_MODULUS - 2,
                                                                    first)]
     addr = address_map.to_addr(1, *key)
     reference.pieces[addr] = masked(first, second, 0xFFFF0000FFFF0000)
