@@ -27,3 +27,5 @@ model:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+include syn/Makefile.inc

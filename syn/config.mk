@@ -1,0 +1,74 @@
+ydm_syn_dir := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+ydm_root := $(patsubst %/,%,$(dir $(ydm_syn_dir)))
+
+# unit under build
+# YDM_UNIT picks a row below. A unit without a row is the module ydm_$(YDM_UNIT)
+# with its default parameters.
+YDM_UNIT ?= large
+
+ydm_top_large := ydm_top
+ydm_params_large := NUM_CHANNELS 4 NUM_PORTS 6 RDQ_DEPTH 64 WRQ_DEPTH 48
+
+ydm_top_small := ydm_top
+ydm_params_small := NUM_CHANNELS 1 NUM_PORTS 2 RDQ_DEPTH 32 WRQ_DEPTH 24
+
+ydm_params_channel := NUM_PORTS 6 RDQ_DEPTH 64 WRQ_DEPTH 48
+ydm_params_port := NUM_CHANNELS 4
+ydm_params_port_arb := NUM_PORTS 6
+ydm_params_regs := NUM_CHANNELS 4 NUM_PORTS 6 RDQ_DEPTH 64 WRQ_DEPTH 48
+ydm_params_opctl := NUM_CHANNELS 4 NUM_PORTS 6
+
+# queue units at the small build's depths, for layout
+ydm_top_txq_small := ydm_txq
+ydm_params_txq_small := RDQ_DEPTH 32 WRQ_DEPTH 24
+ydm_top_sched_small := ydm_sched
+ydm_params_sched_small := RDQ_DEPTH 32 WRQ_DEPTH 24
+
+YDM_TOP ?= $(or $(ydm_top_$(YDM_UNIT)),ydm_$(YDM_UNIT))
+YDM_PARAMS ?= $(ydm_params_$(YDM_UNIT))
+
+# sources
+ydm_sources := $(filter %.sv,$(shell cd $(ydm_root) && slang -q --parse-only \
+  -F syn/ydm_synth.f --Mall /dev/stdout))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(YDM_TOP)
+export DESIGN_NICKNAME = ydm_$(YDM_UNIT)
+export VERILOG_FILES = $(addprefix $(ydm_root)/,$(ydm_sources))
+export VERILOG_INCLUDE_DIRS = $(ydm_root)/rtl/include
+export VERILOG_DEFINES = -D YDM_ASAP7_MACROS
+export VERILOG_TOP_PARAMS = $(YDM_PARAMS)
+export SDC_FILE = $(ydm_syn_dir)/constraints.sdc
+
+# synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+export NUM_CORES ?= $(shell nproc)
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# register file macros
+ydm_macros := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(ydm_macros),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(ydm_macros),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan
+# Units with wide ports are sized by their pins, not their cells, so they get a
+# lower utilization to leave room on the edges for every pin.
+ydm_utilization_refresh := 15
+ydm_utilization_regs := 15
+
+export CORE_UTILIZATION ?= $(or $(ydm_utilization_$(YDM_UNIT)),40)
+export PLACE_DENSITY_LB_ADDON ?= 0.2
+export TNS_END_PERCENT = 100
+
+# Resets fan out unbuffered until placement, so the floorplan repair sees data
+# pins only.
+export PRE_FLOORPLAN_TCL = $(ydm_syn_dir)/data_pins_only.tcl

@@ -1,0 +1,68 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+source [file join [file dirname [info script]] data_pins_only.tcl]
+
+set report [file join $::env(REPORTS_DIR) synth_timing.rpt]
+set out [open $report w]
+
+# size
+set cells [llength [get_cells *]]
+set macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    incr macros
+  }
+}
+set stat [open [file join $::env(REPORTS_DIR) synth_stat.txt]]
+regexp {Chip area for module '[^']*': ([0-9.]+)} [read $stat] -> area
+close $stat
+puts $out [format "cells %d (macros %d)" $cells $macros]
+puts $out [format "area %.1f um2" $area]
+
+# slack at the slow corner
+puts $out [format "worst setup slack %.1f ps (WC)" [sta::worst_slack -max -corner WC]]
+puts $out [format "total negative slack %.1f ps (WC)" [sta::total_negative_slack -max -corner WC]]
+
+# failing endpoints by hierarchy
+# The generate index is dropped so that the same unit in every channel and port
+# counts together.
+set failing [find_timing_paths -path_delay max -corner WC -slack_max 0 \
+  -group_path_count 1000000 -endpoint_path_count 1]
+set units [dict create]
+foreach path_end $failing {
+  set name [get_full_name [get_property $path_end endpoint]]
+  set levels [lrange [split $name .] 0 end-1]
+  set unit [regsub -all {\[[0-9]+\]} [join [lrange $levels 0 2] .] {}]
+  if {$unit eq ""} {
+    set unit "(top)"
+  }
+  set slack [get_property $path_end slack]
+  if {![dict exists $units $unit]} {
+    dict set units $unit [list 0 $slack]
+  }
+  lassign [dict get $units $unit] count unit_worst
+  dict set units $unit [list [incr count] [expr {min($unit_worst, $slack)}]]
+}
+puts $out "\nfailing endpoints by unit (WC)"
+puts $out [format "%-48s %8s %12s" unit endpoints "worst (ps)"]
+foreach {unit entry} [lsort -stride 2 -real -index {1 1} $units] {
+  lassign $entry count unit_worst
+  puts $out [format "%-48s %8d %12.1f" $unit $count $unit_worst]
+}
+
+# worst paths
+puts $out "\nworst paths (WC)"
+set paths [find_timing_paths -path_delay max -corner WC -group_path_count 5 \
+  -endpoint_path_count 1 -sort_by_slack]
+foreach path_end $paths {
+  puts $out [format "%10.1f ps  %s -> %s" \
+    [get_property $path_end slack] \
+    [get_full_name [get_property $path_end startpoint]] \
+    [get_full_name [get_property $path_end endpoint]]]
+}
+close $out
+
+report_checks -path_delay max -corner WC -group_path_count 5 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 1 > [file join $::env(REPORTS_DIR) synth_paths.rpt]
+
+puts [exec cat $report]

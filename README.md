@@ -40,6 +40,8 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, and Python 3 with c
 | `make elab` | Yosys elaboration of both builds, failing on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make test` | every unit and top-level test (`python3 -m pytest -n auto -q dv`) |
 | `make model` | the Murphi models of the queue ordering rules (needs rumur; not run in CI) |
+| `make synth` | synthesis of the large build with the OpenROAD flow scripts on ASAP7 (not run in CI) |
+| `make pnr` | place and route of selected units from one config and SDC in `syn/` (not run in CI) |
 
 The test command is `make lint elab test`.
 
