@@ -25,6 +25,9 @@ Features not built yet
    * - K4
      - ``make pnr`` and timing sign-off
      - Synthesis and layout are set up in ``syn/`` but not signed off. No timing figure is claimed.
+   * - K5
+     - The CI targets take longer than the ten-minute aim
+     - On an eight-core machine shared with other builds, the Verilator lint of the large build took about 2.5 minutes, its Yosys elaboration about 11 minutes and ``make test`` about half an hour. The large-build elaboration flattens the design before ``check``, and each top-level build is compiled once and shared by its tests.
 
 Failing tests
 -------------
