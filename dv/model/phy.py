@@ -302,6 +302,13 @@ class PhyModel:
             self.device.controller_reset(cycle)
             self._clear()
             self._in_reset = True
+            self._reset_cycles = 0
+        self._reset_cycles += 1
+        # the simulator models the asynchronous reset by its falling edge, and under a random
+        # initial state the internal reset net may start low and never fall, so flops are reset
+        # only at the first clock edge in reset: outputs are checked from the second reset cycle
+        if self._reset_cycles < 2:
+            return
         for port in self.CONTROL_OUTPUTS:
             value = self._output(port)
             if port == "phy_cmd_o":
