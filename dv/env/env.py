@@ -142,13 +142,17 @@ class YdmEnv(uvm_env):
 
     def _check_reset(self):
         # in reset, and for two rising edges after it ends, every output is low
+        # outputs are checked from the second reset cycle: the simulator models the asynchronous
+        # reset by its falling edge, and under a random initial state the internal reset net can
+        # start low and never fall, so flops are reset only at the first clock edge in reset
         if not read_int(self.dut.rst_ni):
+            self.reset_cycles = getattr(self, "reset_cycles", 0) + 1 if self.in_reset else 1
             self.in_reset = True
             self.reset_tail = 2
         elif self.in_reset:
             self.reset_tail -= 1
             self.in_reset = self.reset_tail > 0
-        if self.in_reset:
+        if self.in_reset and getattr(self, "reset_cycles", 2) >= 2:
             for handle in self.reset_handles:
                 if read_int(handle):
                     self.fail(f"{handle._name} is high in reset")
