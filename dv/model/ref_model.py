@@ -1,27 +1,13 @@
-"""Transaction-level reference model of the controller, fed only with what the ports show.
+"""Transaction-level reference model: a sequential byte memory with the AXI ordering rules,
+fed only with the handshakes seen at the ports.
 
-The model is a sequential byte memory, one 64-byte block per device location, with the
-ordering rules of the port specification ("Ordering" and "Outcomes on one address"):
-
-* a write piece is in force for every read whose AR handshake follows the B handshake of its
-  burst;
-* a read piece that overlaps in time with write pieces sees, for each of them, none or all of
-  its bytes, and seeing a piece implies seeing every piece ordered before it (earlier pieces of
-  the same port, and pieces whose B came before its AW);
-* writes of different ports that are in flight together land in either order, and the later
-  arrival wins;
-* a write piece is never seen by a read whose last R beat came before its AW handshake or
-  before its last W beat, and a read piece sees everything that an earlier read piece of the
-  same port to the same block saw.
-
-A block holds the set of possible contents after its retired writes (normally one) and the
-write pieces that are not yet retired. A read is checked at its RLAST against every outcome
-that the rules allow, and the possible contents are pruned to the ones it agrees with. A write
-piece retires once its B is in, no read that could still miss it is open on its block and no
-younger write can still land before it.
-
-Every method takes the cycle of the handshake. Violations raise RefModelError and are kept in
-``errors``.
+Each 64-byte block, keyed by its device location, holds the set of contents it may have
+after its retired writes (normally one) and the write pieces not yet retired. A read is
+checked at its RLAST against every arrival order that the port specification allows
+("Outcomes on one address"), and the possible contents are narrowed to those it agrees
+with. A write piece retires once its B is in, no open read of its block may still miss it,
+and no younger write can still land before it. Methods take the cycle of the handshake and
+raise RefModelError on a violation.
 """
 
 from collections import Counter, deque

@@ -1,5 +1,3 @@
-"""Top-level tests of the register port, the configuration state, errors and reset."""
-
 import cocotb
 import pyuvm
 

@@ -1,5 +1,3 @@
-"""Operating-point switches, PHY updates, power-down and self-refresh at the top level."""
-
 import cocotb
 import pyuvm
 
@@ -181,22 +179,38 @@ class PowerTest(YdmTest):
         settings.fields["POWER_SR_IDLE"] = {"sr_idle": self.sr_idle}
         return settings
 
-    async def power_states(self):
-        return [(await self.env.apb.read_fields(f"CHAN_STATUS{c}"))["power"]
-                for c in range(self.cfg.num_channels)]
+    async def enters(self, state, code, timeout):
+        """Wait until every device is in `state` ("power-down" or "self-refresh"), and check
+        that CHAN_STATUS.POWER reads `code` while it stays there."""
+        env = self.env
+        start = env.cycle
+        for channel, device in enumerate(env.devices):
+            while True:
+                if env.cycle - start > timeout:
+                    raise AssertionError(f"channel {channel} not in {state} {timeout} cycles "
+                                         f"after the last traffic")
+                if device.power == state:
+                    reading = (await env.apb.read_fields(f"CHAN_STATUS{channel}"))["power"]
+                    if device.power == state:
+                        assert reading == code, \
+                            f"channel {channel} in {state}, CHAN_STATUS.POWER reads {reading}"
+                        break
+                await env.clocks(2)
 
 
 @pyuvm.test()
 class PowerWake(PowerTest):
     """Channels enter power-down and self-refresh on their idle timers and are woken by
-    reads, writes, refresh and a PHY update. No command may reach a device in power-down or
-    self-refresh other than the exit, which the device model checks."""
+    reads, writes and refresh, and reads arrive during a PHY update grant. No command may
+    reach a device in power-down or self-refresh other than the exit, and none may issue
+    while the update is granted, which the device model checks."""
 
     max_cycles = 120_000
+    update_at = 9000
 
     def settings(self):
         settings = super().settings()
-        self.upd_schedule = {c: [(UPDATE_AT + 2500, "update", 20)]
+        self.upd_schedule = {c: [(self.update_at, "update", 300)]
                              for c in range(settings.num_channels)}
         return settings
 
@@ -207,21 +221,23 @@ class PowerWake(PowerTest):
         for block in blocks[:4]:
             await a.write(Ax(id=0, addr=block, len=1, size=5), [(self.rng.getrandbits(256),
                                                                  FULL)] * 2)
-        await env.clocks(self.pd_idle + 300)
-        states = await self.power_states()
-        assert all(state == 1 for state in states), f"not in power-down: {states}"
+        await self.enters("power-down", 1, self.pd_idle + 600)
         await a.read(Ax(id=1, addr=blocks[0], len=1, size=5))
 
-        await env.clocks(self.sr_idle + 800)
-        states = await self.power_states()
-        assert all(state == 2 for state in states), f"not in self-refresh: {states}"
+        await self.enters("self-refresh", 2, self.sr_idle + 2000)
         await play(env, {0: [read_item(Ax(id=2, addr=b, len=1, size=5)) for b in blocks[:4]],
                          1: [write_item(self.rng, Ax(id=3, addr=b, len=1, size=5))
                              for b in blocks[4:8]]})
 
+        # reads that arrive while the update is granted wait for its end
+        assert env.cycle < self.update_at, f"traffic phases ran past cycle {self.update_at}"
+        granted = (1 << self.cfg.num_channels) - 1
+        while read_int(env.dut.phy_upd_ack_o) != granted:
+            await env.clocks(1)
+        await play(env, {0: [read_item(Ax(id=4, addr=b, len=1, size=5)) for b in blocks[8:12]],
+                         1: [read_item(Ax(id=5, addr=b, len=1, size=5))
+                             for b in blocks[4:8]]})
         await wait_grants(env, 1)
-        await env.clocks(self.pd_idle + 200)
-        await a.read(Ax(id=4, addr=blocks[5], len=1, size=5))
         for device in env.devices:
             assert device.stats["PDE"] >= 2 and device.stats["SRE"] >= 1, dict(device.stats)
 
@@ -243,9 +259,7 @@ class ReviewUpdateInSr(PowerTest):
 
     async def body(self):
         env = self.env
-        await env.clocks(max(0, UPDATE_AT - 100 - env.cycle))
-        states = await self.power_states()
-        assert all(state == 2 for state in states), f"not in self-refresh: {states}"
+        await self.enters("self-refresh", 2, UPDATE_AT - 100)
         await wait_grants(env, 2)
         await play(env, {0: [read_item(Ax(id=1, addr=b, len=1, size=5))
                              for b in self.blocks(4)]})

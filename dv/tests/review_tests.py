@@ -1,5 +1,3 @@
-"""Directed tests of the cases found in the design review (doc/design_review.rst)."""
-
 import cocotb
 import pyuvm
 

@@ -1,6 +1,5 @@
-"""Performance targets, measured from the PHY side (device-model statistics) and from the
-counters. Each test writes its figures to build/results/<test>.json and fails if its target
-is missed."""
+"""Figures come from the device models and from the counters, go to
+build/results/<test>.json, and a missed target fails its test."""
 
 import random
 

@@ -1,5 +1,3 @@
-"""Top-level traffic tests: initialization, bursts, random mixed traffic and same-address cases."""
-
 import pyuvm
 
 from env.base_test import YdmTest
