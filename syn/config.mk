@@ -18,11 +18,15 @@ ydm_params_port_arb := NUM_PORTS 6
 ydm_params_regs := NUM_CHANNELS 4 NUM_PORTS 6 RDQ_DEPTH 64 WRQ_DEPTH 48
 ydm_params_opctl := NUM_CHANNELS 4 NUM_PORTS 6
 
-# queue units at the small build's depths, for layout
+# queue units at reduced depths, for layout
 ydm_top_txq_small := ydm_txq
 ydm_params_txq_small := RDQ_DEPTH 32 WRQ_DEPTH 24
+ydm_top_txq_reduced := ydm_txq
+ydm_params_txq_reduced := RDQ_DEPTH 16 WRQ_DEPTH 12
 ydm_top_sched_small := ydm_sched
 ydm_params_sched_small := RDQ_DEPTH 32 WRQ_DEPTH 24
+ydm_top_sched_reduced := ydm_sched
+ydm_params_sched_reduced := RDQ_DEPTH 16 WRQ_DEPTH 12
 
 YDM_TOP ?= $(or $(ydm_top_$(YDM_UNIT)),ydm_$(YDM_UNIT))
 YDM_PARAMS ?= $(ydm_params_$(YDM_UNIT))
@@ -62,10 +66,22 @@ export GDS_ALLOW_EMPTY = fake.*
 # floorplan
 # Units with wide ports are sized by their pins, not their cells, so they get a
 # lower utilization to leave room on the edges for every pin.
+ydm_utilization_port_arb := 30
+ydm_utilization_port_rseq := 6
+ydm_utilization_rdret := 20
 ydm_utilization_refresh := 15
 ydm_utilization_regs := 15
+ydm_utilization_seq := 8
+ydm_utilization_wrdata := 20
 
 export CORE_UTILIZATION ?= $(or $(ydm_utilization_$(YDM_UNIT)),40)
+
+# The macro placer puts macros against the core edge, so units with macros get a
+# wider margin for the routes from their pins to pass the macros.
+ydm_margin_rdret := 4
+ydm_margin_wrdata := 4
+
+export CORE_MARGIN ?= $(or $(ydm_margin_$(YDM_UNIT)),1)
 export PLACE_DENSITY_LB_ADDON ?= 0.2
 export TNS_END_PERCENT = 100
 

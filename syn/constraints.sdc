@@ -1,8 +1,11 @@
 set clk_period 2083
 
 # port budgets, as a fraction of the period
+# The unit driving an input sits on the same clock tree, so its earliest launch
+# trails the ideal edge by about the insertion delay (100 to 200 ps here). The
+# minimum input delay allows for that.
 set input_max [expr {0.20 * $clk_period}]
-set input_min [expr {0.05 * $clk_period}]
+set input_min [expr {0.10 * $clk_period}]
 set output_max [expr {0.20 * $clk_period}]
 set output_min 0.0
 
