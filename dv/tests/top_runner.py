@@ -66,7 +66,7 @@ class _SharedVerilator(ydm_runner._Verilator):
         commands = super()._build_command()
         make = commands[-1]
         if make and make[0] == "make" and "-j" in make:
-            make[make.index("-j") + 1] = str(os.cpu_count() or 4)
+            make[make.index("-j") + 1] = os.environ.get("YDM_JOBS", str(os.cpu_count() or 4))
         return commands
 
 
