@@ -2,8 +2,10 @@ BUILDS      := large small
 BUILD_DIR   := build
 VERILATOR   ?= verilator
 PYTEST_JOBS ?= auto
+MUTANT_JOBS ?= 2
+TEST_STAMP  := $(BUILD_DIR)/sim/suite.done
 
-.PHONY: all lint test elab model clean
+.PHONY: all lint test elab coverage mutants model clean
 
 all: lint elab test
 
@@ -19,8 +21,20 @@ elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
 	yosys -q -l $(BUILD_DIR)/elab/$*.log -c syn/elab.tcl -- rtl/ydm_$*.f
 
+# every test build is a coverage build, so coverage reads the data of the last run
 test:
+	@mkdir -p $(BUILD_DIR)/sim
+	rm -f $(TEST_STAMP)
+	find $(BUILD_DIR)/sim -name coverage.dat -delete
 	python3 -m pytest -n $(PYTEST_JOBS) -q dv
+	touch $(TEST_STAMP)
+
+coverage:
+	@test -f $(TEST_STAMP) || $(MAKE) --no-print-directory test
+	python3 dv/cover/report.py
+
+mutants:
+	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS)
 
 model:
 	bash model/run.sh $(BUILD_DIR)/model

@@ -9,6 +9,8 @@ ROOT = Path(__file__).resolve().parents[2]
 RTL = Path(os.environ.get("YDM_RTL", ROOT / "rtl"))
 BUILD = Path(os.environ.get("YDM_BUILD", ROOT / "build")) / "sim"
 
+COVER = ROOT / "dv" / "cover"
+
 LARGE = {"NUM_CHANNELS": 4, "NUM_PORTS": 6, "RDQ_DEPTH": 64, "WRQ_DEPTH": 48}
 SMALL = {"NUM_CHANNELS": 1, "NUM_PORTS": 2, "RDQ_DEPTH": 32, "WRQ_DEPTH": 24}
 
@@ -41,6 +43,19 @@ def rtl_files(file_list=RTL / "ydm_files.f"):
     return files
 
 
+def coverage_on():
+    return os.environ.get("YDM_COVERAGE", "1") != "0"
+
+
+def cover_binds(sources):
+    """Cover-point binds of the modules built, for a coverage build."""
+    if not coverage_on():
+        return []
+    names = {Path(source).name for source in sources}
+    return [bind for bind in sorted(COVER.glob("*_cover.sv"))
+            if bind.name.replace("_cover.sv", ".sv") in names]
+
+
 def run(name, toplevel, module, sources=None, parameters=None, defines=None,
         testcase=None, seed=1, extra_build_args=(), test_dir=None, extra_env=None,
         public_all=True):
@@ -52,6 +67,7 @@ def run(name, toplevel, module, sources=None, parameters=None, defines=None,
     runner.public_all = public_all
     build_dir = BUILD / name
     srcs = list(sources) if sources is not None else rtl_files()
+    srcs += cover_binds(srcs)
     build_args = [
         "--assert",
         "--x-assign", "unique",
@@ -61,6 +77,7 @@ def run(name, toplevel, module, sources=None, parameters=None, defines=None,
         "-Wno-style",
         "-O2",
         str(RTL / "lint" / "ydm.vlt"),
+        *(["--coverage-line", "--coverage-user"] if coverage_on() else []),
         *extra_build_args,
     ]
     runner.build(

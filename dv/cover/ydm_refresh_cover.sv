@@ -1,0 +1,36 @@
+module ydm_refresh_cover
+  import ydm_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic at_limit_i,
+    input logic fallback_i,
+    input logic pullin_i,
+    input logic maint_req_i,
+    input logic maint_gnt_i,
+    input phy_cmd_t maint_cmd_i
+);
+
+  logic issued;
+
+  assign issued = maint_req_i && maint_gnt_i;
+
+  refresh_at_limit_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      issued && at_limit_i && (maint_cmd_i.cmd inside {CMD_REFPB, CMD_REFAB}));
+  refresh_pull_in_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      issued && pullin_i && (maint_cmd_i.cmd == CMD_REFPB));
+  refresh_fallback_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      issued && fallback_i && (maint_cmd_i.cmd == CMD_REFAB));
+
+endmodule
+
+bind ydm_refresh ydm_refresh_cover u_cover (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .at_limit_i (at_limit),
+    .fallback_i (fallback_q),
+    .pullin_i   (debt_q <= 0),
+    .maint_req_i(maint_req_o),
+    .maint_gnt_i(maint_gnt_i),
+    .maint_cmd_i(maint_cmd_o)
+);
