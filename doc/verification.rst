@@ -111,39 +111,74 @@ Top-level tests
 Cover points
 ------------
 
-The tests must reach each of these. The queue unit test asserts that it hit every insertion-table row and every DR1 timing case.
+The tests must reach each of these. The queue unit test also asserts that it hit every insertion-table row and every DR1 timing case. Each point is a set of ``cover property`` statements in ``dv/cover``, bound into the module that holds the event, and ``make coverage`` reports it hit only when every one of its properties was hit in some test (``dv/cover/points.csv``).
 
 .. list-table::
    :header-rows: 1
+   :widths: 6 50 44
 
-   * - Cover point
+   * - Id
+     - Cover point
      - Reached by
-   * - Every row of the insertion table
+   * - CP1
+     - Every row of the insertion table
      - queue unit test, ``test_same_address``
-   * - A read hitting a partially masked queued write
+   * - CP2
+     - A read hitting a partially masked queued write
      - ``test_same_address``
-   * - A write picked in the same and in the previous cycle as insertion stage 2
+   * - CP3
+     - A write picked in the same and in the previous cycle as insertion stage 2
      - queue unit test, ``test_dr1_window``
-   * - A chained write behind a held read (R1)
+   * - CP4
+     - A chained write behind a held read (R1)
      - queue unit test, ``test_review_chained_write``
-   * - Write mode ended by an older urgent read, and kept for an urgent write
+   * - CP5
+     - Write mode ended by an older urgent read, and kept for an urgent write
      - scheduler unit test, ``test_review_urgent_mode``
-   * - An operating-point switch requested with full write queues and refresh debt at its limit
+   * - CP6
+     - An operating-point switch requested with full write queues and refresh debt at its limit
      - ``test_switch_full_queues``
-   * - A row-hit stream that meets a refresh that can no longer be postponed
+   * - CP7
+     - A row-hit stream that meets a refresh that can no longer be postponed
      - scheduler unit test, ``test_dr5_refresh_meets_hits``
-   * - A PHY update request arriving mid-switch
+   * - CP8
+     - A PHY update request arriving mid-switch
      - ``test_update_at_refresh_limit``
-   * - Reset asserted with bursts half accepted
+   * - CP9
+     - Reset asserted with bursts half accepted
      - ``test_reset_mid_traffic``
-   * - Every burst type and size, and WRAP lengths 2, 4, 8 and 16
+   * - CP10
+     - Every burst type and size, and WRAP lengths 2, 4, 8 and 16
      - port unit test, ``test_bursts``
-   * - Ratios 16, 8 and 4
+   * - CP11
+     - Ratios 16, 8 and 4
      - data path unit test, ``test_switch_full_queues``
-   * - Power-down and self-refresh entry and exit
+   * - CP12
+     - Power-down and self-refresh entry and exit
      - sequencer unit test, ``test_power_wake``
-   * - Refresh at the postpone limit, pull-in, all-bank fallback
+   * - CP13
+     - Refresh at the postpone limit, pull-in, all-bank fallback
      - refresh unit test
+
+Coverage
+--------
+
+Every test model is built with Verilator line and user coverage, so the test run is also the coverage run, and each simulation writes its own ``coverage.dat``. ``make coverage`` merges the files of the last ``make test`` with ``dv/cover/report.py`` and ``verilator_coverage`` and reports the figures, each file's share, the exclusions and the cover points. Annotated sources are written to ``build/coverage/annotated``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Figure
+     - What it counts
+   * - Line
+     - Verilator line points in ``rtl/``: every block of procedural code
+   * - Branch
+     - Verilator branch points in ``rtl/``: each arm of an ``if``, including the implied ``else``, and of a conditional operator
+   * - Cover points
+     - The ``cover property`` statements of ``dv/cover`` and of the RTL, grouped into the cover points above
+
+A point counts once per source location, so a point that is hit in any build, instance or test is hit. Testbench harnesses and the cover binds are not counted. The target is 90% for lines and for branches, and ``make coverage`` fails below it. A cover point that is missed must have a line in ``doc/known_issues.rst`` that names it (for example "cover point CP6"), or the target fails. Exclusions are listed with their reason in ``dv/cover/waivers.csv``, one line each, and ``make coverage`` prints how many points each one removed.
 
 Mutants
 -------

@@ -11,20 +11,58 @@ module ydm_port_cover
     input logic w_last_i
 );
 
-  // every burst type and size on either address channel
-  for (genvar burst = 0; burst < 3; burst++) begin : g_burst
-    for (genvar size = 0; size < 6; size++) begin : g_size
-      burst_size_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
-          ((aw_fire_i && (aw_i.burst == axi_burst_e'(burst)) && (aw_i.size == size))
-          || (ar_fire_i && (ar_i.burst == axi_burst_e'(burst)) && (ar_i.size == size))));
+  function automatic logic [3:0] wrap_bits(axi_ax_t ax);
+    logic [3:0] bits;
+    bits = '0;
+    if (ax.burst == BURST_WRAP) begin
+      bits[0] = ax.len == 8'd1;
+      bits[1] = ax.len == 8'd3;
+      bits[2] = ax.len == 8'd7;
+      bits[3] = ax.len == 8'd15;
+    end
+    return bits;
+  endfunction
+
+  // every burst type and size on either address channel, written out because cover
+  // statements in a generate loop share one coverage point
+  logic [2:0][5:0] burst_size;
+  logic [3:0] wrap_length;
+
+  always_comb begin
+    burst_size = '0;
+    wrap_length = '0;
+    if (aw_fire_i) begin
+      burst_size[aw_i.burst][aw_i.size] = (aw_i.burst != BURST_RSVD) && (aw_i.size < 3'd6);
+      wrap_length = wrap_bits(aw_i);
+    end
+    if (ar_fire_i) begin
+      burst_size[ar_i.burst][ar_i.size] = (ar_i.burst != BURST_RSVD) && (ar_i.size < 3'd6);
+      wrap_length |= wrap_bits(ar_i);
     end
   end
 
-  for (genvar length = 1; length < 16; length = length * 2 + 1) begin : g_wrap
-    wrap_length_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
-        ((aw_fire_i && (aw_i.burst == BURST_WRAP) && (aw_i.len == length))
-        || (ar_fire_i && (ar_i.burst == BURST_WRAP) && (ar_i.len == length))));
-  end
+  fixed_size0_c: cover property (@(posedge clk_i) disable iff (!rst_ni) burst_size[0][0]);
+  fixed_size1_c: cover property (@(posedge clk_i) disable iff (!rst_ni) burst_size[0][1]);
+  fixed_size2_c: cover property (@(posedge clk_i) disable iff (!rst_ni) burst_size[0][2]);
+  fixed_size3_c: cover property (@(posedge clk_i) disable iff (!rst_ni) burst_size[0][3]);
+  fixed_size4_c: cover property (@(posedge clk_i) disable iff (!rst_ni) burst_size[0][4]);
+  fixed_size5_c: cover property (@(posedge clk_i) disable iff (!rst_ni) burst_size[0][5]);
+  incr_size0_c: cover property (@(posedge clk_i) disable iff (!rst_ni) burst_size[1][0]);
+  incr_size1_c: cover property (@(posedge clk_i) disable iff (!rst_ni) burst_size[1][1]);
+  incr_size2_c: cover property (@(posedge clk_i) disable iff (!rst_ni) burst_size[1][2]);
+  incr_size3_c: cover property (@(posedge clk_i) disable iff (!rst_ni) burst_size[1][3]);
+  incr_size4_c: cover property (@(posedge clk_i) disable iff (!rst_ni) burst_size[1][4]);
+  incr_size5_c: cover property (@(posedge clk_i) disable iff (!rst_ni) burst_size[1][5]);
+  wrap_size0_c: cover property (@(posedge clk_i) disable iff (!rst_ni) burst_size[2][0]);
+  wrap_size1_c: cover property (@(posedge clk_i) disable iff (!rst_ni) burst_size[2][1]);
+  wrap_size2_c: cover property (@(posedge clk_i) disable iff (!rst_ni) burst_size[2][2]);
+  wrap_size3_c: cover property (@(posedge clk_i) disable iff (!rst_ni) burst_size[2][3]);
+  wrap_size4_c: cover property (@(posedge clk_i) disable iff (!rst_ni) burst_size[2][4]);
+  wrap_size5_c: cover property (@(posedge clk_i) disable iff (!rst_ni) burst_size[2][5]);
+  wrap_length2_c: cover property (@(posedge clk_i) disable iff (!rst_ni) wrap_length[0]);
+  wrap_length4_c: cover property (@(posedge clk_i) disable iff (!rst_ni) wrap_length[1]);
+  wrap_length8_c: cover property (@(posedge clk_i) disable iff (!rst_ni) wrap_length[2]);
+  wrap_length16_c: cover property (@(posedge clk_i) disable iff (!rst_ni) wrap_length[3]);
 
   // reset asserted between the first and the last beat of a write burst
   logic w_open_q;
@@ -37,8 +75,18 @@ module ydm_port_cover
     end
   end
 
+  // Sampled values before the first reset are the random initial state, so that reset is
+  // not counted. The flag is set by a plain always block to keep its declared initial value.
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   reset_half_burst_c: cover property (@(posedge clk_i)
-      !rst_ni && $past(rst_ni) && $past(w_open_q));
+      reset_seen && !rst_ni && $past(rst_ni) && $past(w_open_q));
 
 endmodule
 

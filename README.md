@@ -32,18 +32,30 @@ Yarker-DMC is a four-channel LPDDR5X-class memory controller for x16 devices, wr
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, and Python 3 with cocotb 2.1, pyuvm, cocotbext-axi, cocotbext-apb and pytest. `.ci/run` installs the Python packages and runs the CI targets.
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and eqy, and Python 3 with cocotb 2.1, pyuvm, cocotbext-axi, cocotbext-apb, pytest and pytest-xdist. `.ci/run` installs the Python packages and the system packages it needs (make, a C++ compiler, Perl), checks that the other tools are on PATH and runs the six CI targets. It exits non-zero if any of them fails.
+
+The test command is `make lint elab test coverage formal mutants`, which is what `.ci/run` runs.
 
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds, failing on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make test` | every unit and top-level test (`python3 -m pytest -n auto -q dv`) |
-| `make model` | the Murphi models of the queue ordering rules (needs rumur; not run in CI) |
-| `make synth` | synthesis of the large build with the OpenROAD flow scripts on ASAP7 (not run in CI) |
-| `make pnr` | place and route of selected units from one config and SDC in `syn/` (not run in CI) |
+| `make test` | every unit and top-level test (`python3 -m pytest -n auto -q dv`). Every test model is built with coverage on, and the 20,000-cycle target tests run on the large build only |
+| `make coverage` | merges the coverage data of the last `make test` (running it first if there is none) and fails below 90% of RTL lines or branches, or on a missed cover point without a listed reason |
+| `make formal` | the SymbiYosys proofs of the queues and hazard tracker at the formal size |
+| `make mutants` | applies each deliberate test bug of `dv/mutants/table.csv` to a copy of the RTL and runs its unit test (`dv/mutants/README.md`) |
 
-The test command is `make lint elab test`.
+These targets are not run in CI:
+
+| target | what it runs |
+|---|---|
+| `make model` | the Murphi models of the queue ordering rules (needs rumur) |
+| `make synth` | synthesis of the large build with the OpenROAD flow scripts on ASAP7 |
+| `make pnr` | place and route of selected units from one config and SDC in `syn/` |
+
+`YDM_JOBS` sets the compile jobs of the shared top-level builds, and `YDM_COVERAGE=0` builds the test models without coverage.
+
+CI_TIME_TABLE
 
 ## Documents
 
