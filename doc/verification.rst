@@ -183,9 +183,9 @@ A point counts once per source location, so a point that is hit in any build, in
 Mutants
 -------
 
-``dv/mutants/table.csv`` holds 30 one-line faults drawn once across the units, half in control logic. These are deliberate test bugs, applied only to a copy of the RTL. ``python3 dv/mutants/run.py`` applies each to a copy and runs the unit test named in its row. A mutant is killed when that test fails. A copy that does not build, or whose line is gone, does not count as a kill.
+``dv/mutants/table.csv`` holds 30 one-line faults drawn once across the units, half in control logic. These are deliberate test bugs, applied only to a copy of the RTL. ``make mutants`` applies each to its own copy and runs the unit test folder named in its row (``dv/mutants/README.md``). A mutant is killed when that test fails, the testbench's cycle watchdog included. A copy that does not build or runs past the wall-clock limit is never a kill, and a row whose old text is gone from its file is reported as such. A survivor gets a new test or an equivalence proof with eqy, and at most two may be waived with a reason.
 
 What is not run
 ---------------
 
-The coverage, formal and mutant targets are not yet part of ``make`` and CI. ``doc/known_issues.rst`` lists them.
+CI runs ``make lint elab test coverage formal mutants``. The Murphi models (``make model``), synthesis (``make synth``) and layout (``make pnr``) are run outside CI.

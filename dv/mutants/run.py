@@ -87,16 +87,20 @@ def run_one(row, timeout):
         (work / "pytest.log").write_text(str(expired.stdout or ""))
         return "time-out", time.monotonic() - start
     elapsed = time.monotonic() - start
-    log = result.stdout + result.stderr
-    (work / "pytest.log").write_text(log)
-    if result.returncode == 0:
-        return "survived", elapsed
-    if result.returncode != 1:
-        return f"error {result.returncode}", elapsed
-    # a failed compile of the unit harness is a build error, not a kill
-    if re.search(r"^%Error|make: \*\*\*|CalledProcessError", log, re.M):
-        return "does not build", elapsed
-    return "killed", elapsed
+    (work / "pytest.log").write_text(result.stdout + result.stderr)
+    return classify(result.returncode, result.stdout + result.stderr), elapsed
+
+
+def classify(returncode, log):
+    if returncode == 0:
+        return "survived"
+    if returncode != 1:
+        return f"error {returncode}"
+    # A failed compile of the unit harness is a build error, not a kill. An assertion that
+    # fires in simulation also prints %Error, but never these two.
+    if re.search(r"%Error: Exiting due to|make(\[\d+\])?: \*\*\*", log):
+        return "does not build"
+    return "killed"
 
 
 def main():
