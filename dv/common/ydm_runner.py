@@ -27,6 +27,10 @@ class _Verilator(Verilator):
 
     def _build_command(self):
         commands = super()._build_command()
+        # Constructors and coverage registration run once, and at -Os they take most of the
+        # C++ compile time of the large build.
+        if commands and commands[-1] and commands[-1][0] == "make":
+            commands[-1].append("OPT_SLOW=-O0")
         if not self.public_all:
             commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
             commands[0].insert(1, str(Path(__file__).resolve().parent / "ydm_public.vlt"))
