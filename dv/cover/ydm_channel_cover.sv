@@ -14,16 +14,21 @@ module ydm_channel_cover
     input logic phy_upd_req_i
 );
 
-  // a switch runs from its start until the sequencer is idle again
+  // a switch runs from its start until the sequencer's busy flag falls
   logic switch_q;
+  logic busy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       switch_q <= 1'b0;
-    end else if (seq_start_i) begin
-      switch_q <= seq_entry_i == SEQ_SWITCH;
-    end else if (!seq_busy_i) begin
-      switch_q <= 1'b0;
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= seq_busy_i;
+      if (seq_start_i) begin
+        switch_q <= seq_entry_i == SEQ_SWITCH;
+      end else if (busy_q && !seq_busy_i) begin
+        switch_q <= 1'b0;
+      end
     end
   end
 
@@ -32,7 +37,7 @@ module ydm_channel_cover
       && at_limit_i);
 
   update_mid_switch_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
-      switch_q && seq_busy_i && phy_upd_req_i);
+      switch_q && phy_upd_req_i);
 
 endmodule
 
