@@ -14,20 +14,20 @@ Features not built yet
      - Item
      - Reason
    * - K1
-     - ``make coverage`` (90% of lines and branches, cover points of the verification plan)
-     - Not built. Coverage comes once every unit runs at the top level.
+     - Line and branch coverage over the whole suite not yet measured
+     - ``make coverage`` is built and fails below 90%. The whole suite has not yet been run with coverage on. Over the nine test runs that finished before the measurement run was stopped (``test_phy_bringup`` and eight small-build top-level tests), line coverage was 84.0% (526 of 626) and branch coverage 95.2% (655 of 688), with 26 of 50 cover properties hit.
    * - K2
      - ``make formal`` (SymbiYosys proof of the queues and hazard tracker at 4 entries, 2 banks and 3 address bits with shadow arrival tags)
      - Not built. The queue RTL is parameterized to the formal size and its properties are written as single-expression assertions for the proof.
    * - K3
-     - ``make mutants`` in CI
-     - The table of 30 deliberate test bugs is drawn and committed (``dv/mutants/table.csv``), and ``dv/mutants/run.py`` applies them. They are not yet run in CI.
+     - Mutant results of the current table not yet taken in one CI run
+     - ``make mutants`` runs the table in CI. The results recorded in ``dv/mutants/README.md`` come from two partial runs of ``dv/mutants/run.py``, because the first run was stopped after 19 rows.
    * - K4
      - ``make pnr`` and timing sign-off
      - Synthesis and layout are set up in ``syn/`` but not signed off. No timing figure is claimed.
    * - K5
-     - The CI targets take longer than the ten-minute aim
-     - On an eight-core machine shared with other builds, the Verilator lint of the large build took about 2.5 minutes, its Yosys elaboration about 11 minutes and ``make test`` about half an hour. The large-build elaboration flattens the design before ``check``, and each top-level build is compiled once and shared by its tests.
+     - CI time on a two-core machine and on eight cores not yet measured in full
+     - A run of ``.ci/run`` pinned to two cores (``taskset -c 0,1``) on a shared machine with a load average of 20 to 33 took 516 s for ``make lint`` and 1,276 s for ``make elab``, run beside the tests. The C++ compile of the large top-level build had finished 28 of its 102 objects after 66 minutes, when the run was stopped, so ``make test``, ``make coverage`` and ``make mutants`` have no figure from that run. That run compiled the run-once parts of the models at -Os. They are now compiled at -O0, which took 35 CPU seconds for the largest such file of the large build against more than 3.5 CPU minutes at -Os. Measured alone, the large-build elaboration takes about 4.5 CPU minutes and the large-build lint about 80 CPU seconds.
 
 Failing tests
 -------------

@@ -34,7 +34,7 @@ Yarker-DMC is a four-channel LPDDR5X-class memory controller for x16 devices, wr
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and eqy, and Python 3 with cocotb 2.1, pyuvm, cocotbext-axi, cocotbext-apb, pytest and pytest-xdist. `.ci/run` installs the Python packages and the system packages it needs (make, a C++ compiler, Perl), checks that the other tools are on PATH and runs the six CI targets. It exits non-zero if any of them fails.
 
-The test command is `make lint elab test coverage formal mutants`, which is what `.ci/run` runs.
+The test command is `.ci/run`, which runs `make lint elab test coverage formal mutants`.
 
 | target | what it runs |
 |---|---|
@@ -55,7 +55,16 @@ These targets are not run in CI:
 
 `YDM_JOBS` sets the compile jobs of the shared top-level builds, and `YDM_COVERAGE=0` builds the test models without coverage.
 
-CI_TIME_TABLE
+### CI time
+
+CI aims at half an hour on eight cores and must stay well inside 120 minutes on two. `.ci/run` runs lint and elaboration beside the tests, shares one compiled model per top-level build among its tests, and uses that coverage build for `make coverage`. Each step's time is written to `build/ci_times.txt`.
+
+| machine | step | time |
+|---|---|---|
+| two cores (`taskset -c 0,1`) of a shared eight-core machine, load average 20 to 33 | `make lint` | 516 s |
+| same | `make elab` | 1,276 s |
+| same | `make test`, `make coverage`, `make mutants` | not finished, run stopped after 66 minutes (K5) |
+| eight cores | whole CI | not measured (K5) |
 
 ## Documents
 
