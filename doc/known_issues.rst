@@ -111,3 +111,17 @@ Model checking
    * - K21
      - The Murphi models stop at a write queue of two entries
      - A write queue of three does not finish within five minutes (``doc/protocol_models.rst``).
+
+Coverage
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - Id
+     - Item
+     - Reason
+   * - K40
+     - Cover point CP8 (a PHY update request arriving mid-switch) is not reached by ``test_update_at_refresh_limit``
+     - The test raises two updates and a retraining request with refresh debt at its limit but requests no switch, so the update never meets a switch there. Only ``test_switch_full_queues`` may still reach the point, because its update can be pending when the switch starts. That has not been measured.
