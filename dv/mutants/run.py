@@ -97,8 +97,8 @@ def classify(returncode, log):
     if returncode != 1:
         return f"error {returncode}"
     # A failed compile of the unit harness is a build error, not a kill. An assertion that
-    # fires in simulation also prints %Error, but never these two.
-    if re.search(r"%Error: Exiting due to|make(\[\d+\])?: \*\*\*", log):
+    # fires in simulation and a lint test that fails on warnings print neither of these.
+    if re.search(r"%Error: Exiting due to \d+ error|make(\[\d+\])?: \*\*\*", log):
         return "does not build"
     return "killed"
 
