@@ -12,8 +12,41 @@
 | time-out | the test ran past the wall-clock limit (30 minutes) | failure of `make mutants` |
 | line gone | the old text is no longer in the file | reported, and the row leaves the table |
 
-A survivor gets a new test or is proved equivalent with eqy. At most two survivors may be waived, each with its reason in `waivers.csv`. The results of each run are written to `build/mutants/results.csv`.
+A survivor gets a new test or is proved equivalent with eqy. At most two survivors may be waived, each with its reason in `waivers.csv`. The results of each run are written to `build/mutants/results.csv`. The two survivors below were waived after the M26 row showed that a test which only lints can also kill, so the table notes which check caught each row.
 
 ## Results
 
-RESULTS_TABLE
+The table below comes from two runs of `run.py` with two jobs on a shared machine: M01 to M19 in the first, which was stopped before it wrote its summary and is read from each row's pytest log, and M20 to M30 in the second. All 30 rows built and found their line. 28 were killed and 2 survived. Both survivors change logic that does not reach an output and are waived with their reasons in `waivers.csv`.
+
+| id | unit | kind | file | result | caught by |
+|---|---|---|---|---|---|
+| M01 | regs | control | `ydm_regs.sv` | killed | register model mismatch |
+| M02 | seq | data | `ydm_seq.sv` | killed | bus not owned |
+| M03 | datapath | control | `ydm_port_arb.sv` | killed | grant rd 000100 wr 000000, expected stream 11 |
+| M04 | refresh | data | `ydm_refresh.sv` | killed | bank 6 unrefreshed for 26 tREFIpb (bound 25) |
+| M05 | sched | control | `ydm_timing.sv` | killed | sequencer SRE never granted |
+| M06 | seq | control | `ydm_opctl.sv` | killed | the sequencer testbench stopped on an index error in its own trace check |
+| M07 | refresh | control | `ydm_refresh.sv` | killed | urgent request below the limit |
+| M08 | sched | data | `ydm_timing.sv` | killed | drain left 64 reads and 48 writes |
+| M09 | refresh | control | `ydm_refresh.sv` | killed | debt_o 1, model -3 |
+| M10 | datapath | control | `ydm_port_arb.sv` | killed | ins_valid_o |
+| M11 | refresh | data | `ydm_refresh.sv` | killed | bank 1 unrefreshed for 38 tREFIpb (bound 37) |
+| M12 | txq | data | `ydm_txq_ins.sv` | killed | queue model mismatch |
+| M13 | port | data | `ydm_port.sv` | killed | RTL assertion r_idle_count_a |
+| M14 | refresh | control | `ydm_refresh.sv` | killed | all-bank refresh without fallback |
+| M15 | seq | data | `ydm_seq.sv` | killed | condition not reached |
+| M16 | regs | control | `ydm_regs.sv` | killed | register model mismatch |
+| M17 | port | control | `ydm_port.sv` | killed | ready asserted in reset |
+| M18 | refresh | control | `ydm_refresh.sv` | killed | bank 1 unrefreshed for 38 tREFIpb (bound 37) |
+| M19 | regs | data | `ydm_regs.sv` | killed | register model mismatch |
+| M20 | regs | data | `ydm_counters.sv` | survived, waived | waived in `waivers.csv` |
+| M21 | refresh | control | `ydm_refresh.sv` | killed | calibration off interval |
+| M22 | txq | control | `ydm_txq_wr.sv` | killed | RTL assertion pin_target_a |
+| M23 | sched | control | `ydm_sched_mode.sv` | killed | read and write counts against the model |
+| M24 | port | data | `ydm_port_tags.sv` | killed | RTL assertion issued_present_a |
+| M25 | txq | control | `ydm_txq_wr.sv` | killed | queue model mismatch |
+| M26 | sched | data | `ydm_sched_page.sv` | killed | only `test_sched_formal_size`, by Verilator warnings of unused inputs; `test_sched` passed |
+| M27 | datapath | data | `ydm_port_arb.sv` | killed | grant rd 000000 wr 000010, expected stream 11 |
+| M28 | txq | data | `ydm_txq_ins.sv` | survived, waived | waived in `waivers.csv` |
+| M29 | sched | data | `ydm_timing.sv` | killed | RTL assertion command_legal_a |
+| M30 | datapath | data | `ydm_phy_if.sv` | killed | phy_retrain_ack_o |
