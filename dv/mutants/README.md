@@ -12,11 +12,11 @@
 | time-out | the test ran past the wall-clock limit (30 minutes) | failure of `make mutants` |
 | line gone | the old text is no longer in the file | reported, and the row leaves the table |
 
-A survivor gets a new test or is proved equivalent with eqy. At most two survivors may be waived, each with its reason in `waivers.csv`. The results of each run are written to `build/mutants/results.csv`. The two survivors below were waived after the M26 row showed that a test which only lints can also kill, so the table notes which check caught each row.
+A survivor gets a new test or is proved equivalent with eqy. At most two survivors may be waived, each with its reason in `waivers.csv`. The results of each run are written to `build/mutants/results.csv`.
 
 ## Results
 
-The table below comes from two runs of `run.py` with two jobs on a shared machine: M01 to M19 in the first, which was stopped before it wrote its summary and is read from each row's pytest log, and M20 to M30 in the second. All 30 rows built and found their line. 28 were killed and 2 survived. Both survivors change logic that does not reach an output and are waived with their reasons in `waivers.csv`.
+The table below comes from two runs of `run.py` with two jobs on a shared machine: M01 to M19 in the first, which was stopped before it wrote its summary and is read from each row's pytest log, and M20 to M30 in the second. All 30 rows built and found their line. 28 were killed and 2 survived. The last column gives the check that failed. Both survivors change logic that does not reach an output and are waived with their reasons in `waivers.csv`.
 
 | id | unit | kind | file | result | caught by |
 |---|---|---|---|---|---|
