@@ -195,7 +195,7 @@ def main():
     unexplained = []
     print("\ncover points of doc/verification.rst")
     for point_id, text, missed in rows:
-        listed_reason = re.search(rf"\bcover point {point_id}\b", known) is not None
+        listed_reason = re.search(rf"\bcover point {point_id}\b", known, re.I) is not None
         state = "hit" if not missed else ("missed, listed" if listed_reason else "missed")
         print(f"  {point_id:5} {state:15} {text}" + (f"  ({' '.join(missed)})" if missed else ""))
         if missed and not listed_reason:
