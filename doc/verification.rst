@@ -37,6 +37,57 @@ The consistency check follows the flushing method of *Formal Verification of Pip
 
 Every test has a fixed seed and a cycle watchdog. The device model fails a test on the first forbidden command, and the reference model fails it on the first wrong byte, response or order. At the end of every test each accepted burst must have been answered exactly once.
 
+Test timing sets
+----------------
+
+Every top-level test programs the four timing sets of ``dv/tests/cases/timing_sets.json``, which also holds the values not listed here. They are the project's own, in controller cycles at 480 MHz, and match no particular device. Core timings are rounded up from nanoseconds and never shortened to meet a target, and the top point's set is checked against the project limits in ``dv/model/timing.py`` (tRCD and tRP of at least 9, tRRD of at least 2, tFAW of at least 10, tCCD_L of 4, tRFCpb of at least 65, tREFI of at most 1,900). Every target is measured at point 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Beats per cycle
+     - RL / WL
+     - tRCD / tRP
+     - tRAS / tRC
+     - tRRD / tFAW
+     - tCCD_S / tCCD_L
+     - tRFCpb / tREFI
+   * - 0 (7,680 MT/s)
+     - 16
+     - 12 / 6
+     - 9 / 9
+     - 21 / 30
+     - 2 / 10
+     - 2 / 4
+     - 68 / 1,872
+   * - 1 (3,840 MT/s)
+     - 8
+     - 11 / 5
+     - 9 / 9
+     - 21 / 30
+     - 3 / 10
+     - 4 / 8
+     - 68 / 1,872
+   * - 2 (3,840 MT/s, reduced voltage)
+     - 8
+     - 13 / 6
+     - 11 / 11
+     - 25 / 36
+     - 4 / 12
+     - 4 / 8
+     - 68 / 1,872
+   * - 3 (1,920 MT/s)
+     - 4
+     - 10 / 4
+     - 9 / 9
+     - 21 / 30
+     - 4 / 10
+     - 8 / 16
+     - 68 / 1,872
+
+Uniform random traffic needs one ACT for every piece, so at point 0 the data bus can be busy for at most 2 / tRRD and 8 / tFAW of its cycles, which is 80%. The random-traffic target of 65% therefore needs about 81% of the ACT opportunities, refresh and turnarounds included. Note that the register reset values of the timing sets are not the test set (their tRRD is 3).
+
 Unit testbenches
 ----------------
 
