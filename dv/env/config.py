@@ -133,7 +133,7 @@ class Settings:
                 writes.append((self.regmap.tset_offset(point, word_index), word))
         for name in ("SCHED_WM", "SCHED_AGE", "SCHED_PAGE", "REF_FALLBACK", "REF_TEMP",
                      "REF_TEMP_MR", "REF_DERATE", "REF_CAL", "POWER_PD_IDLE", "POWER_SR_IDLE",
-                     "PHY_UPD", "PHY_LOCK", "POWER_CTRL"):
+                     "PHY_UPD", "PHY_LOCK", "POWER_CTRL", "REF_CTRL"):
             writes.append((name, self.value(name)))
         for index, word in enumerate(self.program.words):
             writes.append((self.regmap.seq_offset(index), word))
@@ -152,15 +152,11 @@ async def configure(apb, settings):
 
 
 async def initialize(apb, settings, timeout=20000):
-    """Request initialization, wait for the configuration state to end and enable refresh.
-
-    REF_CTRL is written only after initialization, because the controller issues refreshes
-    to the uninitialized device when refresh is enabled in the configuration state."""
+    """Request initialization and wait for the configuration state to end."""
     ctrl = settings.regmap["CTRL"]
     await apb.write("CTRL", ctrl.pack(init=1, switch_point=settings.init_point))
     for polls in range(1, timeout // 4):
         status = await apb.read_fields("STATUS")
         if not status["cfg_state"]:
-            await apb.write("REF_CTRL", settings.value("REF_CTRL"))
             return polls
     raise ConfigError("the controller did not leave the configuration state after CTRL.INIT")
