@@ -57,6 +57,10 @@ Each test below fails and stays in the suite as an expected failure of ``make te
      - ``test_phy_bringup``
      - Testbench fault. This early bring-up test drives ``ydm_top`` directly, starts its clock at time 0 and drives reset low without a falling edge, so under the random initial state the first clock edge meets flops that were never reset and an assertion stops the simulation. The top-level tests hold the core clock until reset has been applied and are not affected.
 
+   * - K35
+     - ``test_refresh_before_init``
+     - Design fault K17. With ``REF_CTRL.ENABLE`` written 12,000 cycles before ``CTRL.INIT``, the channel issues REFPB every tPBR2PBR (44 cycles) from the end of initialization, and its 17th REFPB comes after 7 refresh credits, nine more than the pull-in limit of 8 allows.
+
 Design weaknesses
 -----------------
 
@@ -90,7 +94,7 @@ Design weaknesses
      - The register field functions and the slot packing can move into modules of their own.
    * - K17
      - Refresh debt accrues while the controller is in the configuration state when ``REF_CTRL.ENABLE`` is set before initialization
-     - The refresh engine is held quiet until initialization completes but keeps counting credits, so it starts far above the postpone limit and refreshes back to back for thousands of cycles, which delays self-refresh entry and the hold step of a switch. The top-level tests enable refresh after initialization.
+     - The refresh engine is held quiet until initialization completes but keeps counting credits, so it starts far above the postpone limit and refreshes back to back for thousands of cycles, which delays self-refresh entry and the hold step of a switch. The top-level tests program ``REF_CTRL`` before ``CTRL.INIT``, and ``test_refresh_before_init`` (K35) shows the fault.
    * - K18
      - The testbench checks that control outputs are low in reset only from the second reset cycle
      - The simulator models the asynchronous reset by its falling edge. Under a random initial state the internal reset net can start low and never fall, so flops are reset only at the first clock edge in reset.

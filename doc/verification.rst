@@ -154,10 +154,24 @@ Top-level tests
      - PHY update request with refresh debt at the postpone limit, and an update request in the middle of a switch
    * - ``test_power_wake``
      - Reads arriving in power-down, in self-refresh and during an update grant
+   * - ``test_power_idle_refresh``
+     - Power-down on its idle timer with refresh running and refreshes issued from power-down, then an AR and an AW each presented in the first cycle after a PDE and after an SRE
+   * - ``test_switch_in_self_refresh``
+     - An operating-point switch requested while channel 0 is in self-refresh and the other channels carry traffic (large build)
+   * - ``test_refresh_before_init``
+     - ``REF_CTRL.ENABLE`` written long before ``CTRL.INIT``. The refresh debt and its peak are at most two credits after initialization, and no channel runs ahead of its credits by more than the pull-in limit
+   * - ``test_temp_derating``
+     - The device model answers the periodic temperature MRR with values that change over time, and checks every bank's refresh against the derated window and count from the MRR that returns a new value. The test also checks the spacing of the temperature reads and the refresh rate of each derated phase
+   * - ``test_periodic_calibration``
+     - Periodic calibration under random traffic. The MPC opcode comes from the sequence table, and consecutive calibrations are at least ``CAL_INTERVAL`` and at most ``CAL_INTERVAL`` + 300 cycles apart
+   * - ``test_points_traffic``
+     - Random mixed traffic with backpressure at each operating point in turn (ratios 16, 8, 8 and 4), over blocks shared by every point
+   * - ``test_switch_storm``
+     - 24 operating-point switches in a row, requested at random times and cycling through all four points, under random traffic on every port of the large build
    * - ``test_review_*``
      - The cases R1 to R6 of the second review
    * - ``test_target_*``
-     - The performance targets, measured on the large build
+     - The performance targets, measured on the large build. ``test_target_random`` also reports the share of ACT opportunities used and checks that every master offers an AR or an AW in at least 95% of the window cycles, so that the stimulus does not hold the rate down. ``test_target_idle_latency`` holds every sample to RL + 14 cycles and reports separately the samples that meet a refresh at its postpone limit
 
 Cover points
 ------------
@@ -190,9 +204,17 @@ The tests must reach each of these. The queue unit test asserts that it hit ever
    * - Every burst type and size, and WRAP lengths 2, 4, 8 and 16
      - port unit test, ``test_bursts``
    * - Ratios 16, 8 and 4
-     - data path unit test, ``test_switch_full_queues``
+     - data path unit test, ``test_switch_full_queues``, ``test_points_traffic``, ``test_switch_storm``
    * - Power-down and self-refresh entry and exit
-     - sequencer unit test, ``test_power_wake``
+     - sequencer unit test, ``test_power_wake``, ``test_power_idle_refresh``
+   * - A refresh issued from power-down
+     - ``test_power_idle_refresh``
+   * - An AR or AW in the first cycle after power-down or self-refresh entry
+     - ``test_power_idle_refresh``
+   * - A switch requested while a channel is in self-refresh
+     - ``test_switch_in_self_refresh``
+   * - A change of the derating shift, up and down
+     - ``test_temp_derating``
    * - Refresh at the postpone limit, pull-in, all-bank fallback
      - refresh unit test
 
