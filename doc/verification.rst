@@ -161,9 +161,9 @@ Top-level tests
    * - ``test_refresh_before_init``
      - ``REF_CTRL.ENABLE`` written long before ``CTRL.INIT``. The refresh debt and its peak are at most two credits after initialization, and no channel runs ahead of its credits by more than the pull-in limit
    * - ``test_temp_derating``
-     - The device model answers the periodic temperature MRR with values that change over time, and checks every bank's refresh against the derated window and count from the MRR that returns a new value. The test also checks the spacing of the temperature reads and the refresh rate of each derated phase
+     - The device model answers the periodic temperature MRR with values that change over time, and checks every bank's refresh against the derated window and count from the MRR that returns a new value. The test also checks that the temperature reads are ``TEMP_INTERVAL`` apart within 200 cycles and that each derated phase issues at least three quarters of its REFPB credits
    * - ``test_periodic_calibration``
-     - Periodic calibration under random traffic. The MPC opcode comes from the sequence table, and consecutive calibrations are at least ``CAL_INTERVAL`` and at most ``CAL_INTERVAL`` + 300 cycles apart
+     - Periodic calibration under random traffic. The MPC opcode comes from the sequence table, and consecutive calibrations are ``CAL_INTERVAL`` apart within 200 cycles
    * - ``test_points_traffic``
      - Random mixed traffic with backpressure at each operating point in turn (ratios 16, 8, 8 and 4), over blocks shared by every point
    * - ``test_switch_storm``

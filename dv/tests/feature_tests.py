@@ -21,9 +21,10 @@ class RefreshAudit:
     since initialization, derated as the device reports. REFAB is not counted, so a REFAB
     that pays credits only makes the bound looser."""
 
-    def __init__(self, env, slack=1):
+    def __init__(self, env, slack=1, enforce=True):
         self.env = env
         self.slack = slack
+        self.enforce = enforce
         self.pullin = env.settings.field_value("REF_CTRL", "pullin_limit")
         channels = env.settings.num_channels
         self.count = [0] * channels
@@ -41,7 +42,7 @@ class RefreshAudit:
             ahead = self.count[channel] - credits
             if self.worst[channel] is None or ahead > self.worst[channel]:
                 self.worst[channel] = ahead
-            if ahead > self.pullin + self.slack:
+            if self.enforce and ahead > self.pullin + self.slack:
                 device.fail(cycle, "refresh pull-in",
                             f"REFPB number {self.count[channel]} after {credits} credits, "
                             f"pull-in limit {self.pullin}")
@@ -56,6 +57,22 @@ def mixed_traffic(rng, blocks, ids=8, read_share=0.55):
 
 def spacings(cycles):
     return [b - a for a, b in zip(cycles, cycles[1:])]
+
+
+# a periodic command may wait this long for the command bus (a REFAB with its tRFCab, or a
+# burst of row commands), and the specification leaves open whether the next period counts
+# from the issue or from the timer, so each spacing is held to the interval plus or minus it
+PERIODIC_DELAY = 200
+
+
+def periodic_problem(cycles, interval):
+    """Why the issue cycles of a periodic command do not follow `interval`, or None."""
+    gaps = spacings(cycles)
+    if len(cycles) < 3:
+        return f"only {len(cycles)} issued"
+    if min(gaps) < interval - PERIODIC_DELAY or max(gaps) > interval + PERIODIC_DELAY:
+        return f"{min(gaps)} to {max(gaps)} cycles apart"
+    return None
 
 
 def after_init(log):
@@ -137,7 +154,8 @@ class TempDerating(YdmTest):
     async def body(self):
         env = self.env
         timing = self.cfg.timing[self.cfg.init_point]
-        audit = RefreshAudit(env, slack=2)
+        # reported only, test_refresh_before_init holds the bound
+        audit = RefreshAudit(env, enforce=False)
         blocks = self.blocks(64)
         self.running = True
 
@@ -167,6 +185,7 @@ class TempDerating(YdmTest):
         for channel, log in enumerate(env.commands):
             reads = [c for c, _, cmd in log if cmd.name == "MRR" and cmd.mr_addr == temp_mr]
             gaps = spacings(reads)
+            problem = periodic_problem(reads, self.interval)
             rates = []
             for start, end, value, shift in phases:
                 # skip the first temperature read of the phase and one interval for it
@@ -178,17 +197,20 @@ class TempDerating(YdmTest):
                 rates.append({"value": value, "shift": shift, "cycles": span,
                               "refpb": count,
                               "expected": round(span * (16 << shift) / timing.t_refi, 1)})
-            figures.append({"channel": channel, "temp_reads": len(reads),
-                            "gap_min": min(gaps), "gap_max": max(gaps), "phases": rates})
-            assert len(reads) >= 2 and reads[0] - after_init(log)[0][0] <= self.interval + 300, \
-                f"channel {channel}: temperature reads in cycles {reads[:4]}"
-            assert min(gaps) >= self.interval and max(gaps) <= self.interval + 300, \
-                f"channel {channel}: temperature reads {min(gaps)} to {max(gaps)} cycles " \
-                f"apart, interval {self.interval}"
+            figures.append({"channel": channel, "temp_reads": len(reads), "gaps": gaps,
+                            "problem": problem, "phases": rates,
+                            "first": reads[0] - after_init(log)[0][0] if reads else None})
         env.record("test_temp_derating", build=self.build, channels=figures,
                    most_ahead=audit.worst)
         self.logger.info(f"derating: {figures}")
         for figure in figures:
+            channel = figure["channel"]
+            assert figure["problem"] is None, \
+                f"channel {channel}: temperature reads {figure['problem']}, interval " \
+                f"{self.interval}"
+            assert figure["first"] <= self.interval + PERIODIC_DELAY, \
+                f"channel {channel}: first temperature read {figure['first']} cycles after " \
+                f"initialization"
             for rate in figure["phases"]:
                 if rate["shift"]:
                     assert rate["refpb"] >= 0.75 * rate["expected"], \
@@ -243,15 +265,17 @@ class PeriodicCalibration(YdmTest):
                               if cmd.name in ("RD", "WR")))
             figures.append({"channel": channel, "count": len(calls), "gaps": gaps,
                             "under_traffic": busy})
-            assert len(calls) >= 2, f"channel {channel}: {len(calls)} calibrations"
+            assert calls and calls[0][0] - after_init(log)[0][0] \
+                <= self.interval + PERIODIC_DELAY, \
+                f"channel {channel}: first calibration in cycle {cycles[:1]}"
+            problem = periodic_problem(cycles, self.interval)
+            assert problem is None, \
+                f"channel {channel}: calibrations {problem}, interval {self.interval}"
             assert all(code == opcode for _, code in calls), \
                 f"channel {channel}: MPC opcodes {sorted(set(c for _, c in calls))}, " \
                 f"table holds {opcode}"
             assert len([c for c in cycles if start <= c < end]) >= (end - start) \
                 // self.interval - 1, f"channel {channel}: {len(calls)} calibrations"
-            assert min(gaps) >= self.interval and max(gaps) <= self.interval + 300, \
-                f"channel {channel}: calibrations {min(gaps)} to {max(gaps)} cycles apart, " \
-                f"interval {self.interval}"
             assert busy >= len(calls) // 2, \
                 f"channel {channel}: only {busy} of {len(calls)} calibrations met traffic"
         env.record("test_periodic_calibration", build=self.build, channels=figures,

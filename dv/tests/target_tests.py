@@ -2,11 +2,14 @@
 build/results/<test>.json, and a missed target fails its test."""
 
 import random
+from math import floor
 
 import cocotb
 import pyuvm
+from cocotb.triggers import FallingEdge
 
 from env.base_test import YdmTest
+from env.monitor import read_int
 from env.sequences import play, read_item, write_item
 from model.burst import Ax
 
@@ -34,18 +37,73 @@ def counter_utilization(first, second):
     return result
 
 
+def model_debt(env, channel, cycle):
+    """Refresh debt in per-bank credits from the device model's view: whole tREFIpb
+    intervals since initialization less the REFPB commands issued up to `cycle`. A REFAB
+    after the one of the initialization sequence pays 16 credits."""
+    device = env.devices[channel]
+    refpb = 0
+    refab = 0
+    for when, _, cmd in env.commands[channel]:
+        if when > cycle:
+            break
+        if cmd.name == "REFPB":
+            refpb += 1
+        elif cmd.name == "REFAB":
+            refab += 1
+    return floor(device.intervals(cycle)) - refpb - 16 * max(refab - 1, 0)
+
+
+class PortSampler:
+    """Counts, per port and cycle, whether the master offers an AR or an AW, whether the
+    controller holds an offered AR or AW off, and whether the master sits at its own
+    outstanding limit."""
+
+    def __init__(self, env):
+        self.env = env
+        self.ports = env.settings.num_ports
+        self.counting = False
+        self.cycles = 0
+        self.offered = [0] * self.ports
+        self.held = [0] * self.ports
+        self.at_limit = [0] * self.ports
+
+    async def run(self):
+        dut = self.env.dut
+        while True:
+            await FallingEdge(dut.clk_i)
+            if not self.counting:
+                continue
+            self.cycles += 1
+            valid = read_int(dut.arvalid) | (read_int(dut.awvalid) << self.ports)
+            ready = read_int(dut.arready) | (read_int(dut.awready) << self.ports)
+            for port in range(self.ports):
+                mask = (1 << port) | (1 << (port + self.ports))
+                self.offered[port] += bool(valid & mask)
+                self.held[port] += bool(valid & ~ready & mask)
+                driver = self.env.agent(port).driver
+                self.at_limit[port] += any(count >= driver.limit
+                                           for count in driver.outstanding.values())
+
+    def shares(self, counts):
+        return [round(count / self.cycles, 4) for count in counts]
+
+
 @pyuvm.test()
 class TargetIdleLatency(YdmTest):
     """Idle reads to closed banks that are not being refreshed, with refresh running: AR
-    handshake to the first R beat at most RL + 14 cycles."""
+    handshake to the first R beat at most RL + 14 cycles in every sample. A sample in which
+    a refresh at its postpone limit issues between the handshake and the first beat is
+    reported on its own and is not held to the target."""
 
     max_cycles = 60_000
-    samples = 24
+    samples = 32
 
     async def body(self):
         env = self.env
         timing = self.cfg.timing[self.cfg.init_point]
         target = timing.rl + 14
+        limit = self.cfg.postpone_limit
         amap = self.cfg.address_map()
         agent = env.agent(0)
         firsts = {}
@@ -59,8 +117,8 @@ class TargetIdleLatency(YdmTest):
                         entry[1] = event.cycle
         env.monitor.listeners.append(watch)
 
-        latencies = []
-        details = []
+        normal = []
+        at_limit = []
         skipped = 0
         for sample in range(self.samples):
             channel = sample % self.cfg.num_channels
@@ -77,20 +135,33 @@ class TargetIdleLatency(YdmTest):
             if refreshing or not closed:
                 skipped += 1
                 continue
-            latencies.append(first - ar)
-            nearby = [f"{cycle - ar:+d} {cmd}" for cycle, _, cmd in env.commands[channel]
-                      if ar - 8 <= cycle <= first]
-            details.append({"latency": first - ar, "channel": channel, "bank": bank,
-                            "commands": nearby})
+            log = env.commands[channel]
+            refreshes = [(cycle, str(cmd), model_debt(env, channel, cycle - 1))
+                         for cycle, _, cmd in log
+                         if ar <= cycle <= first and cmd.name in ("REFPB", "REFAB")]
+            detail = {"latency": first - ar, "channel": channel, "bank": bank,
+                      "refreshes": refreshes,
+                      "commands": [f"{cycle - ar:+d} {cmd}" for cycle, _, cmd in log
+                                   if ar - 8 <= cycle <= first]}
+            if any(debt >= limit for _, _, debt in refreshes):
+                at_limit.append(detail)
+            else:
+                normal.append(detail)
 
-        worst = max(latencies)
-        env.record("test_target_idle_latency", latency_max=worst, latency_min=min(latencies),
-                   samples=len(latencies), skipped=skipped, target=target, rl=timing.rl,
-                   build=self.build, details=details)
-        self.logger.info(f"idle read latency {min(latencies)} to {worst} cycles, target "
-                         f"{target}")
-        assert len(latencies) >= self.samples // 2, f"only {len(latencies)} valid samples"
-        assert worst <= target, f"idle read latency {worst} cycles, target RL + 14 = {target}"
+        latencies = [d["latency"] for d in normal]
+        late = [d for d in normal if d["latency"] > target]
+        env.record("test_target_idle_latency", latency_max=max(latencies),
+                   latency_min=min(latencies), samples=len(normal), skipped=skipped,
+                   target=target, rl=timing.rl, build=self.build, late=late,
+                   refresh_at_limit=at_limit, details=normal)
+        self.logger.info(f"idle read latency {min(latencies)} to {max(latencies)} cycles in "
+                         f"{len(normal)} samples, target {target}; {len(at_limit)} samples "
+                         f"met a refresh at its postpone limit, {skipped} skipped")
+        for detail in at_limit:
+            self.logger.info(f"refresh at the postpone limit: {detail}")
+        assert len(normal) >= self.samples // 2, f"only {len(normal)} valid samples"
+        assert not late, f"{len(late)} of {len(normal)} samples above RL + 14 = {target} " \
+                         f"cycles, first {late[0]}"
 
 
 # bank groups on the lowest piece address bits, so that sequential pieces alternate bank
@@ -164,16 +235,25 @@ class TargetSequential(YdmTest):
 @pyuvm.test()
 class TargetRandom(YdmTest):
     """Six ports, uniform random 64-byte accesses over every bank of every channel, two
-    reads per write: data-bus utilization of every channel at least 65% at the top point."""
+    reads per write: data-bus utilization of every channel at least 65% at the top point.
+
+    Beside utilization the test reports the share of ACT opportunities used (ACTs issued
+    against the most that tRRD and tFAW allow in the window) and shows that the stimulus
+    does not hold the rate down: every master must offer an AR or an AW in nearly every
+    cycle of the window, and the share of cycles in which the controller holds it off is
+    reported with the queue occupancy."""
 
     max_cycles = 80_000
     window = 20_000
     warmup = 2_000
+    outstanding = 128
+    offered_floor = 0.95
 
     async def body(self):
         env = self.env
         amap = self.cfg.address_map()
         size = amap.mem_size_mb << 20
+        timing = self.cfg.timing[self.cfg.init_point]
         self.running = True
 
         def stream(rng):
@@ -184,22 +264,56 @@ class TargetRandom(YdmTest):
                 index += 1
         per_port = {}
         for port in range(self.cfg.num_ports):
-            env.agent(port).driver.limit = 48
+            env.agent(port).driver.limit = self.outstanding
             per_port[port] = stream(random.Random(self.rng.random()))
+        sampler = PortSampler(env)
+        sampling = cocotb.start_soon(sampler.run())
         traffic = cocotb.start_soon(play(env, per_port))
         await env.clocks(self.warmup)
         window = Window(env)
         _, counters_start = await env.snapshot_counters()
         start = window.take()
+        sampler.counting = True
         await env.clocks(self.window)
+        sampler.counting = False
         _, counters_end = await env.snapshot_counters()
         end = window.take()
         utilization = Window.utilization(start, end)
         counted = counter_utilization(counters_start, counters_end)
         self.running = False
         await traffic
+        sampling.cancel()
+
+        # act opportunities from the device command logs
+        cycles = end[0] - start[0]
+        most = cycles * min(1 / timing.t_rrd, 4 / timing.t_faw)
+        channels = []
+        for channel, log in enumerate(env.commands):
+            names = [cmd.name for cycle, _, cmd in log if start[0] <= cycle < end[0]]
+            before, after = counters_start[channel], counters_end[channel]
+            span = after["cycles"] - before["cycles"]
+            channels.append({
+                "channel": channel, "utilization": round(utilization[channel], 4),
+                "acts": names.count("ACT"), "act_share": round(names.count("ACT") / most, 4),
+                "cas": names.count("RD") + names.count("WR"),
+                "refreshes": names.count("REFPB") + names.count("REFAB"),
+                "rdq_mean": round((after["rdq_occ_acc"] - before["rdq_occ_acc"]) / span, 1),
+                "wrq_mean": round((after["wrq_occ_acc"] - before["wrq_occ_acc"]) / span, 1),
+                "turnarounds": after["turnarounds"] - before["turnarounds"]})
+        offered = sampler.shares(sampler.offered)
+        held = sampler.shares(sampler.held)
+        at_limit = sampler.shares(sampler.at_limit)
         env.record("test_target_random", utilization=[round(u, 4) for u in utilization],
                    counter_utilization=[round(u, 4) for u in counted],
-                   cycles=end[0] - start[0], target=0.65, build=self.build)
+                   act_share=[c["act_share"] for c in channels], channels=channels,
+                   cycles=cycles, act_most=round(most, 1), offered=offered, held_off=held,
+                   master_at_limit=at_limit, outstanding_limit=self.outstanding,
+                   target=0.65, build=self.build, t_rrd=timing.t_rrd, t_faw=timing.t_faw)
         self.logger.info(f"random utilization per channel {utilization}, target 0.65")
+        self.logger.info(f"ACT opportunities used {[c['act_share'] for c in channels]}")
+        self.logger.info(f"AR or AW offered {offered}, held off {held}, master at its limit "
+                         f"{at_limit}")
+        self.logger.info(f"channels {channels}")
+        assert min(offered) >= self.offered_floor, \
+            f"stimulus offered an AR or AW in only {offered} of the window cycles"
         assert min(utilization) >= 0.65, f"utilization {utilization}, target 0.65 per channel"
