@@ -55,9 +55,8 @@ def model_debt(env, channel, cycle):
 
 
 class PortSampler:
-    """Counts, per port and cycle, whether the master offers an AR or an AW, whether the
-    controller holds an offered AR or AW off, and whether the master sits at its own
-    outstanding limit."""
+    """Counts, per port and cycle, whether the master offers an AR or an AW and whether the
+    controller holds an offered AR or AW off."""
 
     def __init__(self, env):
         self.env = env
@@ -66,7 +65,6 @@ class PortSampler:
         self.cycles = 0
         self.offered = [0] * self.ports
         self.held = [0] * self.ports
-        self.at_limit = [0] * self.ports
 
     async def run(self):
         dut = self.env.dut
@@ -81,9 +79,6 @@ class PortSampler:
                 mask = (1 << port) | (1 << (port + self.ports))
                 self.offered[port] += bool(valid & mask)
                 self.held[port] += bool(valid & ~ready & mask)
-                driver = self.env.agent(port).driver
-                self.at_limit[port] += any(count >= driver.limit
-                                           for count in driver.outstanding.values())
 
     def shares(self, counts):
         return [round(count / self.cycles, 4) for count in counts]
@@ -302,17 +297,15 @@ class TargetRandom(YdmTest):
                 "turnarounds": after["turnarounds"] - before["turnarounds"]})
         offered = sampler.shares(sampler.offered)
         held = sampler.shares(sampler.held)
-        at_limit = sampler.shares(sampler.at_limit)
         env.record("test_target_random", utilization=[round(u, 4) for u in utilization],
                    counter_utilization=[round(u, 4) for u in counted],
                    act_share=[c["act_share"] for c in channels], channels=channels,
                    cycles=cycles, act_most=round(most, 1), offered=offered, held_off=held,
-                   master_at_limit=at_limit, outstanding_limit=self.outstanding,
+                   outstanding_limit=self.outstanding,
                    target=0.65, build=self.build, t_rrd=timing.t_rrd, t_faw=timing.t_faw)
         self.logger.info(f"random utilization per channel {utilization}, target 0.65")
         self.logger.info(f"ACT opportunities used {[c['act_share'] for c in channels]}")
-        self.logger.info(f"AR or AW offered {offered}, held off {held}, master at its limit "
-                         f"{at_limit}")
+        self.logger.info(f"AR or AW offered {offered}, held off {held}")
         self.logger.info(f"channels {channels}")
         assert min(offered) >= self.offered_floor, \
             f"stimulus offered an AR or AW in only {offered} of the window cycles"
