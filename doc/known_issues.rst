@@ -60,6 +60,18 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K35
      - ``test_refresh_before_init``
      - Design fault K17. With ``REF_CTRL.ENABLE`` written 12,000 cycles before ``CTRL.INIT``, the channel issues REFPB every tPBR2PBR (44 cycles) from the end of initialization, and its 17th REFPB comes after 7 refresh credits, nine more than the pull-in limit of 8 allows.
+   * - K36
+     - ``test_switch_storm``
+     - Hang, likely the same as K30. With seed 2 the 12th switch never reaches its frequency handshake: channel 3 stops issuing RD and WR in the drain after cycle 21,415 and repeats ACT and PRE to rows of banks 4 and 8, while channels 0 to 2 wait at the join after their mode-register writes. The waiting channels issue no refresh, so the device model stops the test when bank 3 of channel 0 misses its window in cycle 36,094.
+   * - K37
+     - ``test_temp_derating``
+     - The first temperature read comes 5,734 cycles after initialization against an interval of 1,000 cycles, while the channel pays the refresh debt of K17.
+   * - K38
+     - ``test_periodic_calibration``
+     - Hang, likely the same as K30. With seed 1 the channel stops issuing RD and WR after cycle 4,792, during the back-to-back refreshes of K17, and repeats ACT and PRE to rows of banks 9 and 13 until the watchdog stops the test.
+   * - K39
+     - ``test_power_idle_refresh``
+     - Self-refresh is never entered. With the refresh debt of K17 the idle channel leaves power-down every 351 cycles for three REFPB commands, and no SRE follows within 8,000 idle cycles of enabling self-refresh with ``SR_IDLE`` of 600.
 
 Design weaknesses
 -----------------
