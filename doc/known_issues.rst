@@ -49,7 +49,7 @@ Each test below fails and stays in the suite as an expected failure of ``make te
      - Hang. With seed 2 one channel stops issuing RD and WR after cycle 902 with 41 writes and 38 reads outstanding to one page, and only refreshes that bank. Cause not found yet, likely the same as K30.
    * - K32
      - ``test_target_idle_latency``
-     - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 20 of 23 samples, but 30 cycles when a per-bank refresh of another bank issues just after the AR handshake and the fast-path ACT then waits for tPBR2ACT. The target is RL + 14 = 26 cycles.
+     - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 29 of 31 samples, but 30 cycles in two, in which a REFPB of another bank issues in the cycle of the AR handshake and the fast-path ACT then waits for tPBR2ACT. Neither refresh was at its postpone limit. The target is RL + 14 = 26 cycles in every such sample.
    * - K33
      - ``test_target_random``
      - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, reach 55.0% to 56.1% data-bus utilization per channel over 20,116 cycles at point 0 (tRRD 2, tFAW 10) against the target of 65%. The channels use 76.7% to 80.4% of the ACT opportunities that tRRD and tFAW allow, but issue about 13% more ACTs than RD and WR commands, so some rows are opened and closed without a CAS. Every master offers an AR or an AW in every cycle of the window and the controller holds it off in 82% to 92% of them, so the limit is in the controller. Each channel also issues 252 refreshes in the window against 172 credits, because of K17.
@@ -72,6 +72,9 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K39
      - ``test_power_idle_refresh``
      - Self-refresh is never entered. With the refresh debt of K17 the idle channel leaves power-down every 351 cycles for three REFPB commands, and no SRE follows within 8,000 idle cycles of enabling self-refresh with ``SR_IDLE`` of 600.
+   * - K40
+     - ``test_switch_in_self_refresh``
+     - Self-refresh is never entered, as in K39. Idle channel 0 of the large build leaves power-down every 178 cycles for refreshes, and no SRE follows within 6,300 idle cycles with ``SR_IDLE`` of 300.
 
 Design weaknesses
 -----------------
