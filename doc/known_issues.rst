@@ -75,6 +75,9 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K40
      - ``test_switch_in_self_refresh``
      - Self-refresh is never entered, as in K39. Idle channel 0 of the large build leaves power-down every 178 cycles for refreshes, and no SRE follows within 6,300 idle cycles with ``SR_IDLE`` of 300.
+   * - K41
+     - ``test_switch_full_queues``
+     - Target missed because of K17. The refresh debt is already 100 credits when the switch is requested, against a postpone limit of 8, so the channels pay refreshes for about 5,200 cycles between the drain and the frequency handshake, and the first command at the new point comes 5,251 cycles beyond the drain and the PHY lock (target 150).
 
 Design weaknesses
 -----------------
