@@ -56,13 +56,13 @@ The test command is `make lint elab test`.
 
 ## Measured results
 
-Every figure was measured on the large build by `make test`, in the test named, from the device model's view of the PHY interface. The counters agree where the test also reads them.
+Every figure was measured on the large build by `make test`, in the test named, from the device model's view of the PHY interface. The counters agree where the test also reads them. The timing sets are the project's own test sets in `dv/tests/cases/timing_sets.json` (listed in `doc/verification.rst`), and each figure names the point it ran at and the values that bound it.
 
-| target | requirement | measured | test |
-|---|---|---|---|
-| sequential 64-byte reads, one port, one channel, refresh running, 20,000 cycles | at least 90% data-bus utilization | 100% | `test_target_sequential` |
-| six ports, uniform random 64-byte accesses, two reads per write | at least 65% per channel | 53.7% to 54.5% (missed, K33) | `test_target_random` |
-| operating-point switch with full queues, beyond drain and PHY lock | at most 150 cycles | 67 cycles | `test_switch_full_queues` |
-| idle read to a closed bank, AR handshake to first R beat | at most RL + 14 = 26 cycles | 26 cycles, 30 when a refresh meets the read (missed, K32) | `test_target_idle_latency` |
+| target | requirement | measured | timing set | test |
+|---|---|---|---|---|
+| sequential 64-byte reads, one port, one channel, refresh running, 20,000 cycles | at least 90% data-bus utilization | 99.1% | point 0: tCCD_S 2, RL 12, tREFI 1,872, tRFCpb 68 | `test_target_sequential` |
+| six ports, uniform random 64-byte accesses, two reads per write | at least 65% per channel | 55.0% to 56.1%, with 76.7% to 80.4% of the ACT opportunities used (missed, K33) | point 0: tRRD 2, tFAW 10, tRCD 9, tRP 9, tRAS 21 | `test_target_random` |
+| operating-point switch with full queues, beyond drain and PHY lock | at most 150 cycles | 5,251 cycles (missed, K41) | point 0 to point 1, PHY lock 300 cycles | `test_switch_full_queues` |
+| idle read to a closed bank, AR handshake to first R beat | at most RL + 14 = 26 cycles | 26 cycles in 29 of 31 samples, 30 cycles in two (missed, K32) | point 0: RL 12, tRCD 9, tPBR2ACT 4 | `test_target_idle_latency` |
 
 Timing closure at 480 MHz has not been shown yet (K4 in `doc/known_issues.rst`).
