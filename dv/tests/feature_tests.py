@@ -102,8 +102,8 @@ class RefreshBeforeInit(YdmTest):
         timing = self.cfg.timing[self.cfg.init_point]
         assert self.cfg.field_value("REF_CTRL", "enable") == 1
         await env.clocks(self.config_wait)
-        for channel, device in enumerate(env.devices):
-            assert not env.commands[channel], f"channel {channel} issued commands before CTRL.INIT"
+        for channel, log in enumerate(env.commands):
+            assert not log, f"channel {channel} issued commands before CTRL.INIT"
         audit = RefreshAudit(env)
         await initialize(env.apb, self.cfg)
         _, counters = await env.snapshot_counters()
