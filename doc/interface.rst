@@ -1303,7 +1303,7 @@ Scheduler
 Refresh
 ~~~~~~~
 
-Refresh is disabled after reset. Debt limits count per-bank refresh credits.
+Refresh is disabled after reset. Debt limits count per-bank refresh credits. No credit accrues before the initialization sequence has completed, so ``REF_CTRL.ENABLE`` may be set in the configuration state, before or after ``CTRL.INIT``, and the channel starts with no debt.
 
 .. list-table:: Refresh registers (0x02C0)
    :header-rows: 1

@@ -88,9 +88,6 @@ Design weaknesses
    * - K16
      - ``ydm_regs.sv`` and ``ydm_sched.sv`` are longer than about 600 lines of logic
      - The register field functions and the slot packing can move into modules of their own.
-   * - K17
-     - Refresh debt accrues while the controller is in the configuration state when ``REF_CTRL.ENABLE`` is set before initialization
-     - The refresh engine is held quiet until initialization completes but keeps counting credits, so it starts far above the postpone limit and refreshes back to back for thousands of cycles, which delays self-refresh entry and the hold step of a switch. The top-level tests enable refresh after initialization.
    * - K18
      - The testbench checks that control outputs are low in reset only from the second reset cycle
      - The simulator models the asynchronous reset by its falling edge. Under a random initial state the internal reset net can start low and never fall, so flops are reset only at the first clock edge in reset.

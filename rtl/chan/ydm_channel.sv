@@ -360,6 +360,7 @@ module ydm_channel
     .hit_pending_i (hit_pending),
     .bank_open_i   (bank_open),
     .chan_idle_i   (chan_idle),
+    .init_done_i   (status_o.init_done),
     .power_i       (power),
     .seq_busy_i    (refresh_quiet),
     .mrr_valid_i   (mrr_valid),

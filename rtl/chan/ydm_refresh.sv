@@ -12,6 +12,7 @@ module ydm_refresh
     input logic [NUM_BANKS-1:0] hit_pending_i,
     input logic [NUM_BANKS-1:0] bank_open_i,
     input logic chan_idle_i,
+    input logic init_done_i,
     input power_e power_i,
     input logic seq_busy_i,
     input logic mrr_valid_i,
@@ -91,7 +92,10 @@ module ydm_refresh
   logic   accrue;
 
   assign sr_exit = (power_prev_q == PWR_SR) && (power_i != PWR_SR);
-  assign accrue  = enable && (power_i != PWR_SR);
+
+  // The device owes no refresh before initialization, so no credit accrues until it completes,
+  // even when refresh was enabled first.
+  assign accrue  = enable && init_done_i && (power_i != PWR_SR);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -75,6 +75,7 @@ class Model:
         self.fallback = False
         self.power_prev = PWR_ACTIVE
         self.ticks = 0
+        self.initialized = True
 
     def refi_pb(self):
         return (T_REFI >> 4) >> self.shift
@@ -85,7 +86,7 @@ class Model:
         refpb = [bank for cmd, bank in slot_cmds if cmd == CMD_REFPB]
         refab = sum(1 for cmd, _ in slot_cmds if cmd == CMD_REFAB)
 
-        accrue = cfg.enable and power != PWR_SR
+        accrue = cfg.enable and self.initialized and power != PWR_SR
         tick = accrue and self.interval >= self.period_last
         if accrue:
             self.interval = 0 if tick else self.interval + 1
@@ -199,6 +200,7 @@ class Bench:
         self.mrr_returns = {}      # cycle -> (data, is_temperature)
         self.hits = [False] * NUM_BANKS
         self.power = PWR_ACTIVE
+        self.init_done = True
         self.seq_busy = False
         self.stall = False
         self.chan_idle = True
@@ -244,6 +246,7 @@ class Bench:
         dut.hit_pending_i.value = 0
         dut.bank_open_i.value = 0
         dut.chan_idle_i.value = 1
+        dut.init_done_i.value = int(self.init_done)
         dut.power_i.value = PWR_ACTIVE
         dut.seq_busy_i.value = 0
         dut.mrr_valid_i.value = 0
@@ -260,6 +263,7 @@ class Bench:
             await RisingEdge(dut.clk_i)
         dut.rst_ni.value = 1
         # the cycle between reset release and the first sampled edge
+        self.model.initialized = self.init_done
         self.model.step([], PWR_ACTIVE, False)
 
     def drive_slots(self, cmds):
@@ -389,9 +393,11 @@ class Bench:
         dut.bank_open_i.value = open_bits
         dut.hit_pending_i.value = hit_bits
         dut.chan_idle_i.value = int(self.chan_idle)
+        dut.init_done_i.value = int(self.init_done)
         dut.power_i.value = self.power
         dut.seq_busy_i.value = int(self.seq_busy)
         self.drive_slots(slot)
+        model.initialized = self.init_done
 
         excused = self.seq_busy or self.stall or self.power != PWR_ACTIVE or self.refuse_per_bank
         model.step([(c, b) for c, b, _ in slot], self.power, excused)
@@ -658,3 +664,29 @@ async def refresh_disabled(dut):
     await bench.phase("mixed", 2000)
     assert bench.stats["refpb"] == 0 and bench.stats["refab"] == 0
     assert int(dut.debt_o.value) == 0
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def refresh_enabled_before_init(dut):
+    cfg = Config(temp_enable=0, cal_enable=0)
+    bench = Bench(dut, cfg, 41)
+    # refresh enabled in the configuration state, the channel quiet until initialization ends
+    bench.init_done = False
+    bench.seq_busy = True
+    await bench.start()
+    await bench.phase("idle", 40 * (T_REFI >> 4) + 17)
+    assert bench.model.ticks == 0, "credit accrued before initialization"
+    assert int(dut.debt_o.value) == 0, "debt before initialization"
+
+    bench.init_done = True
+    bench.seq_busy = False
+    started = bench.now
+    await bench.phase("mixed", 3000)
+    await bench.phase("stream", 2000)
+    await bench.phase("idle", 1500)
+    stats = bench.stats
+    dut._log.info("stats %s", stats)
+    expected = (bench.now - started) // (T_REFI >> 4)
+    assert expected - 1 <= bench.model.ticks <= expected + 1, "credit rate after initialization"
+    assert stats["max_debt"] <= cfg.postpone, "debt reached the limit right after initialization"
+    assert stats["refpb"] >= bench.model.ticks - cfg.postpone, "refresh fell behind"
