@@ -70,7 +70,7 @@ Hierarchy
      - Performance counters and snapshot
    * - ``ydm_regs``, ``ydm_opctl``
      - 1 each
-     - APB4 register block, global coordinator of initialization, switches and drain
+     - APB4 register block (word layouts of its registers in ``ydm_regs_pkg``), global coordinator of initialization, switches and drain
 
 Read path
 ---------

@@ -86,8 +86,8 @@ Design weaknesses
      - The simulation models of the ASAP7 register-file macros take the enables and mask bits as active high and the read data as held while the read enable is low
      - The platform's Verilog models do not match their own LEF and Liberty pin names, and the Liberty files give no polarity.
    * - K16
-     - ``ydm_regs.sv`` and ``ydm_sched.sv`` are longer than about 600 lines of logic
-     - The register field functions and the slot packing can move into modules of their own.
+     - ``ydm_sched.sv`` is longer than about 600 lines of logic
+     - The slot packing can move into a module of its own.
    * - K18
      - The testbench checks that control outputs are low in reset only from the second reset cycle
      - The simulator models the asynchronous reset by its falling edge. Under a random initial state the internal reset net can start low and never fall, so flops are reset only at the first clock edge in reset.

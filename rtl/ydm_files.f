@@ -37,6 +37,7 @@ chan/ydm_rdret.sv
 chan/ydm_wrdata.sv
 chan/ydm_counters.sv
 chan/ydm_channel.sv
+regs/ydm_regs_pkg.sv
 regs/ydm_regs.sv
 regs/ydm_opctl.sv
 top/ydm_top.sv

@@ -17,7 +17,7 @@ def run_regs(name, build):
     os.environ["YDM_REGS_BUILD"] = ",".join(
         str(build[k]) for k in ("NUM_CHANNELS", "NUM_PORTS", "RDQ_DEPTH", "WRQ_DEPTH"))
     run(name, "ydm_regs", "regs_tb",
-        sources=[RTL / "pkg/ydm_pkg.sv", RTL / "regs/ydm_regs.sv"],
+        sources=[RTL / "pkg/ydm_pkg.sv", RTL / "regs/ydm_regs_pkg.sv", RTL / "regs/ydm_regs.sv"],
         parameters=build, test_dir=HERE)
 
 
