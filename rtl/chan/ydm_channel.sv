@@ -29,6 +29,7 @@ module ydm_channel
   output chan_counters_t                         counters_o,
 
   // port streams
+  input  logic                                   read_soon_i,
   input  logic      [NUM_PORTS-1:0]              rd_req_valid_i,
   input  rd_piece_t [NUM_PORTS-1:0]              rd_req_i,
   output logic      [NUM_PORTS-1:0]              rd_gnt_o,
@@ -177,14 +178,33 @@ module ydm_channel
 
   logic chan_idle;
   logic req_pending;
+  logic rd_pending;
+  logic wr_pending;
 
   always_comb begin
-    req_pending = 1'b0;
+    rd_pending = 1'b0;
+    wr_pending = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      req_pending |= rd_req_valid_i[p] && (rd_req_i[p].chan == CHAN_ID);
-      req_pending |= wr_req_valid_i[p] && (wr_req_i[p].chan == CHAN_ID);
+      rd_pending |= rd_req_valid_i[p] && (rd_req_i[p].chan == CHAN_ID);
+      wr_pending |= wr_req_valid_i[p] && (wr_req_i[p].chan == CHAN_ID);
     end
   end
+
+  assign req_pending = rd_pending || wr_pending;
+
+  // a read from its AR handshake (cycle 0) through the split (cycle 1) to the arbiter
+  logic read_soon_q;
+  logic read_near;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_soon_q <= 1'b0;
+    end else begin
+      read_soon_q <= read_soon_i;
+    end
+  end
+
+  assign read_near = read_soon_i || read_soon_q || rd_pending;
 
   // no maintenance command may reach the device before it is initialized
   assign refresh_quiet = seq_bus_own || !status_o.init_done;
@@ -360,6 +380,7 @@ module ydm_channel
     .hit_pending_i (hit_pending),
     .bank_open_i   (bank_open),
     .chan_idle_i   (chan_idle),
+    .read_near_i   (read_near),
     .init_done_i   (status_o.init_done),
     .power_i       (power),
     .seq_busy_i    (refresh_quiet),

@@ -12,6 +12,7 @@ module ydm_refresh
     input logic [NUM_BANKS-1:0] hit_pending_i,
     input logic [NUM_BANKS-1:0] bank_open_i,
     input logic chan_idle_i,
+    input logic read_near_i,
     input logic init_done_i,
     input power_e power_i,
     input logic seq_busy_i,
@@ -33,6 +34,8 @@ module ydm_refresh
   localparam int unsigned TIMER_W = 24;
   localparam int unsigned FALLBACK_W = 16;
   localparam int unsigned GAP_CYCLES = 2;
+  localparam int unsigned READ_HOLD_W = 3;
+  localparam logic [READ_HOLD_W-1:0] READ_HOLD_MAX = 3'd6;
   localparam logic signed [DEBT_W-1:0] DEBT_MAX = 10'sd255;
   localparam logic signed [DEBT_W-1:0] REFAB_CREDIT = 10'sd16;
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
@@ -575,7 +578,27 @@ module ydm_refresh
     end
   end
 
-  assign maint_req_o = req_q;
+  // hold for an idle read on its way in
+  logic read_hold;
+  logic [READ_HOLD_W-1:0] read_hold_count_q;
+
+  // A refresh below the postpone limit is kept off the slots while a read to an idle channel
+  // is between its AR handshake and the arbiter, so that the read's fast-path activate is not
+  // pushed back by tPBR2ACT. The hold is bounded, because a piece can wait at the arbiter.
+  assign read_hold = req_q && !urgent_q && (cmd_q.cmd != CMD_PRE) && read_near_i && chan_idle_i
+      && (read_hold_count_q != READ_HOLD_MAX);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_hold_count_q <= '0;
+    end else if (read_hold) begin
+      read_hold_count_q <= read_hold_count_q + 1'b1;
+    end else if (!read_near_i) begin
+      read_hold_count_q <= '0;
+    end
+  end
+
+  assign maint_req_o = req_q && !read_hold;
   assign maint_cmd_o = cmd_q;
   assign maint_urgent_o = req_q && urgent_q;
 
@@ -604,8 +627,11 @@ module ydm_refresh
 
   // handshake
   `YDM_ASSERT(gnt_with_req_a, maint_gnt_i |-> maint_req_o)
-  `YDM_ASSERT(req_stable_a, (maint_req_o && !maint_gnt_i && !withdraw) |=> (maint_req_o && $stable
-                            (maint_cmd_o)))
+  `YDM_ASSERT(req_stable_a, (req_q && !maint_gnt_i && !withdraw) |=> (req_q && $stable(cmd_q)))
+
+  // only a refresh below the limit is held, and never for long
+  `YDM_ASSERT(urgent_never_held_a, (req_q && urgent_q) |-> maint_req_o)
+  `YDM_ASSERT(read_hold_bounded_a, read_hold_count_q <= READ_HOLD_MAX)
   `YDM_ASSERT(quiet_when_not_allowed_a, !allowed |=> !maint_req_o)
   `YDM_ASSERT_KNOWN(req_known_a, maint_req_o)
 

@@ -256,6 +256,39 @@ module ydm_top
     );
   end
 
+  // channel of each accepted AR, so that a channel sees an idle read two cycles before its arbiter
+  logic [NUM_PORTS-1:0][CHAN_W-1:0] ar_chan;
+  logic [NUM_CHANNELS-1:0]          read_soon;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ar_map
+    dram_addr_t ar_dram;
+    logic       ar_oor;
+    logic       unused_map;
+
+    ydm_addr_map #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+    ) u_ar_map (
+      .map_cfg_i     (cfg.map),
+      .addr_i        (s_axi_ar_i[p].addr),
+      .chan_o        (ar_chan[p]),
+      .addr_o        (ar_dram),
+      .out_of_range_o(ar_oor)
+    );
+
+    assign unused_map = ^{ar_dram, ar_oor};
+  end
+
+  always_comb begin
+    read_soon = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (s_axi_arvalid_i[p] && s_axi_arready_o[p] && (32'(ar_chan[p]) == c)) begin
+          read_soon[c] = 1'b1;
+        end
+      end
+    end
+  end
+
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan
     ydm_channel #(
       .CHANNEL_INDEX(c),
@@ -278,6 +311,7 @@ module ydm_top
       .empty_o           (chan_empty[c]),
       .status_o          (status[c]),
       .counters_o        (counters[c]),
+      .read_soon_i       (read_soon[c]),
       .rd_req_valid_i    (rd_req_valid),
       .rd_req_i          (rd_req),
       .rd_gnt_o          (chan_rd_gnt[c]),

@@ -27,6 +27,8 @@ T_RPAB = 6
 T_RAS = 4
 T_PBR2PBR = 6
 READ_LATENCY = 6
+# cycles a refresh below the limit may be held for a read on its way in
+READ_HOLD_MAX = 6
 # cycles allowed to bring the debt back under the limit after a hold
 RECOVERY_BASE = 160
 RECOVERY_PER_REFRESH = 40
@@ -204,13 +206,18 @@ class Bench:
         self.seq_busy = False
         self.stall = False
         self.chan_idle = True
+        self.read_near = False
+        self.near_driven = False
+        self.idle_driven = True
+        self.near_run = 0
         self.traffic = "idle"
         self.prev_chan_idle = True
         self.prev_allowed = True
         self.prev_power = PWR_ACTIVE
         self.held_bank = None
         self.stats = {"refpb": 0, "refab": 0, "mrr": 0, "mpc": 0, "urgent": 0, "forced": 0,
-                      "pullin": 0, "max_age": 0, "max_debt": 0, "fallback": 0, "seq_refab": 0}
+                      "pullin": 0, "max_age": 0, "max_debt": 0, "fallback": 0, "seq_refab": 0,
+                      "held": 0, "near_grants": 0}
         self.expect_refab = False
         self.max_age_excess = 0
         self.debt_relax = 0
@@ -246,6 +253,7 @@ class Bench:
         dut.hit_pending_i.value = 0
         dut.bank_open_i.value = 0
         dut.chan_idle_i.value = 1
+        dut.read_near_i.value = 0
         dut.init_done_i.value = int(self.init_done)
         dut.power_i.value = PWR_ACTIVE
         dut.seq_busy_i.value = 0
@@ -360,6 +368,22 @@ class Bench:
         else:
             dut.mrr_valid_i.value = 0
 
+        # The read on its way in and the idle channel act on the request in the same cycle, as
+        # they would in the channel, so they are driven before the grant is decided.
+        dut.read_near_i.value = int(self.read_near)
+        dut.chan_idle_i.value = int(self.chan_idle)
+        self.near_driven = self.read_near
+        self.idle_driven = self.chan_idle
+        await Timer(1, unit="ps")
+        req = int(dut.maint_req_o.value)
+        urgent = int(dut.maint_urgent_o.value)
+        self.near_run = self.near_run + 1 if self.near_driven else 0
+        if self.near_driven and self.idle_driven and not urgent and self.near_run <= READ_HOLD_MAX:
+            assert not (req and cmd != CMD_PRE), \
+                f"cycle {now}: refresh command {cmd} offered while a read is on its way in"
+        if self.near_driven and int(dut.u_dut.read_hold.value):
+            self.stats["held"] += 1
+
         # scheduler decision for the next cycle's slots
         gnt = 0
         allowed_now = not self.seq_busy and self.power != PWR_SR
@@ -370,6 +394,8 @@ class Bench:
                     and banks.legal(cmd, bank, now + 1)):
                 gnt = 1
                 self.pending.append((cmd, bank, "maint"))
+                if self.near_driven and self.idle_driven and not urgent and cmd != CMD_PRE:
+                    self.stats["near_grants"] += 1
                 busy_banks.add(bank)
                 if cmd in (CMD_PREA, CMD_REFAB):
                     busy_banks.update(range(NUM_BANKS))
@@ -392,7 +418,6 @@ class Bench:
         hit_bits = sum(1 << b for b in range(NUM_BANKS) if self.hits[b])
         dut.bank_open_i.value = open_bits
         dut.hit_pending_i.value = hit_bits
-        dut.chan_idle_i.value = int(self.chan_idle)
         dut.init_done_i.value = int(self.init_done)
         dut.power_i.value = self.power
         dut.seq_busy_i.value = int(self.seq_busy)
@@ -511,6 +536,24 @@ class Bench:
                     self.stats["seq_refab"] += 1
                     issued_refab = True
             self.seq_busy = False
+        elif kind == "arrivals":
+            # idle channel with single reads heading for it, three cycles each
+            self.traffic = "idle"
+            self.chan_idle = True
+            for _ in range(length):
+                if not self.read_near and self.rng.random() < 0.04:
+                    self.near_left = self.rng.randint(1, 3)
+                self.read_near = self.near_left > 0
+                self.near_left = max(self.near_left - 1, 0)
+                await self.cycle()
+            self.read_near = False
+        elif kind == "stuck":
+            # a read waits at the arbiter for the whole phase
+            self.traffic = "idle"
+            self.chan_idle = True
+            self.read_near = True
+            await self.run_cycles(length)
+            self.read_near = False
         elif kind == "stall":
             # a long phy hold, nothing is granted
             self.stall = True
@@ -573,6 +616,7 @@ class Bench:
         self.pending_shift = None
         self.prev_fallback_seen = False
         self.sr_exits = 0
+        self.near_left = 0
         await self.reset()
 
 
@@ -690,3 +734,20 @@ async def refresh_enabled_before_init(dut):
     assert expected - 1 <= bench.model.ticks <= expected + 1, "credit rate after initialization"
     assert stats["max_debt"] <= cfg.postpone, "debt reached the limit right after initialization"
     assert stats["refpb"] >= bench.model.ticks - cfg.postpone, "refresh fell behind"
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def refresh_yields_to_reads(dut):
+    cfg = Config(temp_interval=700, cal_interval=1100)
+    bench = Bench(dut, cfg, 51)
+    await bench.start()
+    bench.grant_rate = 1.0
+    for kind, length in [("arrivals", 3000), ("mixed", 800), ("arrivals", 2000), ("stuck", 2500),
+                         ("arrivals", 2000), ("stream", 2500), ("arrivals", 2500)]:
+        await bench.phase(kind, length)
+    stats = bench.stats
+    dut._log.info("stats %s", stats)
+    assert stats["held"] > 20, "no refresh was held for a read on its way in"
+    assert stats["near_grants"] > 0, "a read waiting at the arbiter blocked refresh for good"
+    assert stats["pullin"] > 0 and stats["urgent"] > 0
+    assert stats["refpb"] >= bench.model.ticks - cfg.postpone - cfg.pullin, "refresh fell behind"
