@@ -124,6 +124,13 @@ At most one CAS and up to two commands issue per cycle. The CAS comes from the q
 
 Read mode changes to write mode at the write high watermark, when no read is eligible and writes wait, or when an eligible write is urgent. Write mode lasts at least the minimum batch and ends at the low watermark. It ends at once when no write is eligible, or when an eligible urgent read is older than every eligible urgent write. A mode entered for an urgent entry is kept until that entry's CAS issues.
 
+Refresh and maintenance
+-----------------------
+
+The refresh engine earns one credit every derated tREFIpb once initialization has completed, and its debt moves between minus the pull-in limit and the postpone limit. Below the limit it offers a refresh to a closed bank without pending row hits when credit is owed, and pulls refreshes in only while the channel is idle. At the limit, or when a bank reaches its own deadline, the target bank is blocked for traffic, closed and refreshed, and the request goes ahead of every row command.
+
+An idle read would lose its fast-path ACT to any refresh issued in the few cycles before it, because tPBR2ACT applies to every other bank. The top level therefore tells each channel of an AR handshake whose first piece maps to it, and the channel keeps that indication for the next cycle and while the piece waits at the arbiter. While it is present and the channel is idle, the refresh engine withholds a request below the limit from the scheduler, for at most 6 cycles in a row. The indication is formed from the AXI inputs in the handshake cycle, so this path runs from the AR ports through the address map to the maintenance grant.
+
 Verification access
 -------------------
 

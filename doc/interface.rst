@@ -165,6 +165,29 @@ Throughput and latency
 
 Each port accepts one AR and one AW per cycle when its queues have room, and one W beat per cycle while one of its four staging lines is free. It returns one R beat per cycle when the data is present. Each channel accepts one piece per cycle from the ports.
 
+Idle read latency
+~~~~~~~~~~~~~~~~~
+
+An idle read is a one-piece read to a closed bank that is not being refreshed, in a channel whose queues are empty. Its ACT is issued 3 cycles after the AR handshake and its RD tRCD cycles later. At ratio 16 with a tRCD of 9 cycles, the first R beat leaves RL + 14 cycles after the handshake, where RL is the read latency of the active timing set.
+
+Refresh below the postpone limit does not add to this. A per-bank or all-bank refresh, precharge-all, MRR or MPC of the refresh engine that would be issued between the AR handshake and the read's ACT is held back until the ACT has been issued. The hold lasts at most 6 cycles, because a piece can wait at the arbiter, and it never applies at the limit, so it cannot delay refresh past the postpone limit. A maintenance command issued in the cycle of the AR handshake was decided before the read could be seen, and it still counts. The read then takes the queue path, and its ACT follows 7 cycles after the handshake, or later if the command's own spacing (tPBR2ACT, tMRR, tRPab or tRFCab) ends later.
+
+Refresh that can no longer wait goes ahead of an idle read. This is a per-bank refresh at the postpone limit or at a bank's own deadline, an all-bank refresh at the limit in all-bank mode, and the all-bank fallback. The read's ACT follows as soon as the timing set allows. With the debt at the postpone limit, the first R beat leaves at most the following number of cycles later than without refresh:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Refresh mode
+     - Additional cycles, at most
+   * - Per bank
+     - tPBR2PBR + tRFCpb
+   * - All bank
+     - tRPab + tRFCab
+   * - All-bank fallback
+     - tRFCpb + tRPab + tRFCab
+
+Debt above the limit, which can build up during a PHY hold, and several banks at their own deadline are paid one per-bank refresh every tPBR2PBR, and each of these refreshes can add up to tPBR2PBR cycles.
+
 APB4 register port
 ------------------
 
