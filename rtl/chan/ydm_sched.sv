@@ -73,8 +73,8 @@ module ydm_sched
   assign traffic_en = !hold_i && !upd_hold_i;
 
   // stage 1, queue ready vectors
-  logic [NUM_BANKS-1:0] rd_has, rd_hit_bank, rd_miss_bank, rd_urgent_miss;
-  logic [NUM_BANKS-1:0] wr_has, wr_hit_bank, wr_miss_bank, wr_urgent_miss;
+  logic [NUM_BANKS-1:0] rd_has, rd_hit_bank, rd_miss_bank, rd_urgent_miss, rd_urgent_hit;
+  logic [NUM_BANKS-1:0] wr_has, wr_hit_bank, wr_miss_bank, wr_urgent_miss, wr_urgent_hit;
   logic [NUM_BANKS-1:0] urgent_miss;
   logic [RDQ_DEPTH-1:0] rd_cas_q, rd_act_q, rd_act_alt_q, rd_urgent_q;
   logic [WRQ_DEPTH-1:0] wr_cas_q, wr_act_q, wr_act_alt_q, wr_urgent_q;
@@ -101,6 +101,7 @@ module ydm_sched
       .hit_o        (rd_hit_bank),
       .miss_o       (rd_miss_bank),
       .urgent_miss_o(rd_urgent_miss),
+      .urgent_hit_o (rd_urgent_hit),
       .cas_q_o      (rd_cas_q),
       .act_q_o      (rd_act_q),
       .act_alt_q_o  (rd_act_alt_q),
@@ -127,6 +128,7 @@ module ydm_sched
       .hit_o        (wr_hit_bank),
       .miss_o       (wr_miss_bank),
       .urgent_miss_o(wr_urgent_miss),
+      .urgent_hit_o (wr_urgent_hit),
       .cas_q_o      (wr_cas_q),
       .act_q_o      (wr_act_q),
       .act_alt_q_o  (wr_act_alt_q),
@@ -187,12 +189,21 @@ module ydm_sched
       logic chosen_hit;
       logic chosen_miss;
       logic can_close;
+      logic current_urgent_hit;
+      logic other_urgent_hit;
+      logic current_urgent_miss;
       current_has = write_mode ? wr_has[b] : rd_has[b];
       chosen_hit = (write_mode == current_has) ? wr_hit_bank[b] : rd_hit_bank[b];
       chosen_miss = (write_mode == current_has) ? wr_miss_bank[b] : rd_miss_bank[b];
       can_close = bank_open_i[b] && pre_rdy_i[b] && !bank_block_i[b];
-      pre_urgent_d[b] = can_close && urgent_miss[b];
-      pre_conflict_d[b] = can_close && chosen_miss && !chosen_hit;
+      // an urgent hit keeps its row, except against an urgent miss that the current mode serves
+      current_urgent_hit = write_mode ? wr_urgent_hit[b] : rd_urgent_hit[b];
+      other_urgent_hit = write_mode ? rd_urgent_hit[b] : wr_urgent_hit[b];
+      current_urgent_miss = write_mode ? wr_urgent_miss[b] : rd_urgent_miss[b];
+      pre_urgent_d[b] = can_close && !current_urgent_hit &&
+          (current_urgent_miss || (urgent_miss[b] && !other_urgent_hit));
+      pre_conflict_d[b] = can_close && chosen_miss && !chosen_hit && !rd_urgent_hit[b] &&
+          !wr_urgent_hit[b];
       pre_close_d[b] = can_close && close_ok[b] && !rd_hit_bank[b] && !wr_hit_bank[b] &&
           !rd_miss_bank[b] && !wr_miss_bank[b];
     end
@@ -696,5 +707,35 @@ module ydm_sched
   `YDM_ASSERT(no_traffic_in_hold_a, $past(hold_i) |-> !(slot_cas[0] || slot_cas[1]) || $past
                                     (seq_ok || maint_go))
   `YDM_ASSERT(fast_bank_free_a, use_fast |-> !bank_block_i[fast_bank])
+
+  // activates from the queues to one bank without a CAS to it
+`ifdef YDM_ASSERT_ON
+  // a row opened from the queues is closed before its CAS only for an urgent miss, a mode change,
+  // a refresh or a precharge-all, which allow a few reopens and never a run of this length
+  localparam logic [3:0] ACTS_WITHOUT_CAS = 4'd8;
+
+  logic [NUM_BANKS-1:0] queue_act_bank_q;
+  logic [NUM_BANKS-1:0][3:0] acts_without_cas_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_act_bank_q   <= '0;
+      acts_without_cas_q <= '0;
+    end else begin
+      queue_act_bank_q <= (place_act && !use_fast) ? NUM_BANKS'(1) << bank_of(act_addr) : '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (slot_cas_bank_q[b]) begin
+          acts_without_cas_q[b] <= '0;
+        end else if (queue_act_bank_q[b] && (acts_without_cas_q[b] != '1)) begin
+          acts_without_cas_q[b] <= acts_without_cas_q[b] + 1'b1;
+        end
+      end
+    end
+  end
+`endif
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_act_check
+    `YDM_ASSERT(acts_without_cas_a, acts_without_cas_q[b] <= ACTS_WITHOUT_CAS)
+  end
 
 endmodule

@@ -25,6 +25,7 @@ module ydm_sched_ready
     output logic       [NUM_BANKS-1:0] hit_o,
     output logic       [NUM_BANKS-1:0] miss_o,
     output logic       [NUM_BANKS-1:0] urgent_miss_o,
+    output logic       [NUM_BANKS-1:0] urgent_hit_o,
     output logic       [    DEPTH-1:0] cas_q_o,
     output logic       [    DEPTH-1:0] act_q_o,
     output logic       [    DEPTH-1:0] act_alt_q_o,
@@ -46,11 +47,13 @@ module ydm_sched_ready
     hit_o = '0;
     miss_o = '0;
     urgent_miss_o = '0;
+    urgent_hit_o = '0;
     for (int i = 0; i < DEPTH; i++) begin
       if (eligible[i]) begin
         has_o |= bank_onehot[i];
         if (hit_i[i]) begin
           hit_o |= bank_onehot[i];
+          if (urgent_i[i]) urgent_hit_o |= bank_onehot[i];
         end else begin
           miss_o |= bank_onehot[i];
           if (urgent_i[i]) urgent_miss_o |= bank_onehot[i];
@@ -68,12 +71,14 @@ module ydm_sched_ready
     for (int i = 0; i < DEPTH; i++) begin
       logic [BANK_W-1:0] bank;
       bank = bank_of(addr_i[i]);
-      // a bank that holds an urgent miss takes no more non-urgent hits, so its precharge can go
+      // a bank that holds an urgent miss takes no more non-urgent hits, so its precharge can go,
+      // and opens no row for a non-urgent entry, which could then not take its CAS
       cas_d[i] = eligible[i] && hit_i[i] && cas_rdy_i[bank] && !bank_block_i[bank] &&
           !(urgent_miss_i[bank] && !urgent_i[i]);
       act_d[i] = eligible[i] && !hit_i[i] && !bank_open_i[bank] && act_rdy_i[bank] &&
-          !bank_block_i[bank];
-      act_alt_d[i] = act_d[i] && !other_has_i[bank];
+          !bank_block_i[bank] && !(urgent_miss_i[bank] && !urgent_i[i]);
+      // the other mode's queue activates only banks the current queue does not use, or urgently
+      act_alt_d[i] = act_d[i] && (!other_has_i[bank] || urgent_i[i]);
     end
   end
 

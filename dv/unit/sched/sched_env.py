@@ -408,6 +408,8 @@ class Harness:
         self.batch = 0
         self.turnarounds = 0
         self.short_batches = 0
+        self.acts_since_cas = [0] * NUM_BANKS
+        self.most_acts_without_cas = 0
 
     # setup
     async def start(self, watchdog_cycles):
@@ -586,6 +588,11 @@ class Harness:
             if command.name == "ACT":
                 self.open[command.bank] = True
                 self.row[command.bank] = command.row
+                self.acts_since_cas[command.bank] += 1
+                self.most_acts_without_cas = max(self.most_acts_without_cas,
+                                                 self.acts_since_cas[command.bank])
+            elif command.name in ("RD", "WR"):
+                self.acts_since_cas[command.bank] = 0
             elif command.name == "PRE":
                 self.open[command.bank] = False
             elif command.name in ("PREA", "REFAB"):

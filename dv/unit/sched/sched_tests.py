@@ -117,8 +117,9 @@ async def random_mixed_traffic(dut):
     wait = max_wait_after_cap(h)
     assert wait <= bound, f"an entry waited {wait} cycles past the age cap (bound {bound})"
     assert h.turnarounds > 20, h.turnarounds
-    dut._log.info("commands %s, turnarounds %d, short batches %d, max wait past cap %d",
-                  counts, h.turnarounds, h.short_batches, wait)
+    dut._log.info("commands %s, turnarounds %d, short batches %d, max wait past cap %d, "
+                  "most ACTs to a bank without a CAS %d", counts, h.turnarounds,
+                  h.short_batches, wait, h.most_acts_without_cas)
 
 
 @cocotb.test()
@@ -597,8 +598,69 @@ async def mode_register_reads_in_traffic(dut):
     h.on_cycle = [hook for hook in h.on_cycle if hook in (maintenance.cycle, release_held)]
     await drain(h, 2000)
     h.assert_clean()
-    dut._log.info("maintenance %s, commands %s", maintenance.done, h.checker.count)
+    dut._log.info("maintenance %s, commands %s, most ACTs to a bank without a CAS %d",
+                  maintenance.done, h.checker.count, h.most_acts_without_cas)
     assert maintenance.done["MRR"] >= 6000 // 37 - 4 and maintenance.done["REFAB"] >= 6, \
         maintenance.done
     assert h.checker.count.get("RD", 0) == h.added["rd"], "reads lost"
     assert h.checker.count.get("WR", 0) == h.added["wr"], "writes lost"
+
+
+@cocotb.test()
+@cocotb.parametrize(order=["write mode", "read mode"])
+async def urgent_miss_beside_other_queue(dut, order):
+    """An urgent miss and a non-urgent miss of the other queue meet in one bank while the mode
+    is held by an urgent entry that cannot issue: no ACT and PRE loop on that bank."""
+    h = Harness(dut, seed=141, sched={"page_policy": PAGE_OPEN, "age_cap": 4000,
+                                       "wr_high_wm": 40, "min_batch": 30})
+    await h.start(watchdog_cycles=4000)
+    bank, blocked = 6, 11
+
+    # bank 6 open on another row
+    opener = h.add("rd", bank, 2, 0)
+    for _ in range(60):
+        await h.step()
+        if opener.issued is not None and h.cycle >= opener.issued:
+            break
+    assert opener.issued is not None and h.open[bank]
+
+    # hold the mode with an urgent entry on a refresh-blocked bank
+    h.bank_block = 1 << blocked
+    if order == "write mode":
+        holder = h.add("wr", blocked, 4, 0)
+        holder.forced_urgent = True
+        await h.run(20)
+        urgent = h.add("rd", bank, 7, 1)
+        other = h.add("wr", bank, 9, 2)
+    else:
+        # writes on the blocked bank keep write mode, and the urgent read then holds read mode
+        filler = [h.add("wr", blocked, 5 + i, i) for i in range(3)]
+        kick = h.add("wr", 1, 3, 0)
+        kick.forced_urgent = True
+        for _ in range(60):
+            await h.step()
+            if kick.issued is not None and h.cycle >= kick.issued:
+                break
+        holder = h.add("rd", blocked, 4, 0)
+        holder.forced_urgent = True
+        await h.run(20)
+        urgent = h.add("wr", bank, 7, 1)
+        other = h.add("rd", bank, 9, 2)
+        assert all(entry.issued is None for entry in filler)
+    urgent.forced_urgent = True
+    start = h.cycle
+    await h.run(400)
+
+    acts = [c for cyc, c in h.issued if cyc > start and c.name == "ACT" and c.bank == bank]
+    cas = [c for cyc, c in h.issued if cyc > start and c.name in ("RD", "WR") and
+           c.bank == bank]
+    dut._log.info("%s: %d ACT and %d CAS to bank %d in 400 cycles, rows %s", order, len(acts),
+                  len(cas), bank, [c.row for c in acts[:6]])
+    assert len(acts) <= 1 and (not acts or acts[0].row == urgent.row), \
+        f"{order}: {len(acts)} ACTs to bank {bank} without its CAS, rows {[c.row for c in acts[:6]]}"
+
+    # release the holder and let everything drain
+    h.bank_block = 0
+    await drain(h, 2000)
+    h.assert_clean()
+    assert urgent.issued is not None and other.issued is not None and holder.issued is not None
