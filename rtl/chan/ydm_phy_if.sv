@@ -68,6 +68,7 @@ module ydm_phy_if
   // read data alignment
   logic [GROUP_W-1:0] group_q;
   logic [GROUP_W-1:0] last_group;
+  logic in_last;
   logic last_data;
   logic [NUM_SEGS-2:0][SEG_W-1:0] assembly_q;
   logic [NUM_SEGS-1:0] seg_load;
@@ -128,8 +129,12 @@ module ydm_phy_if
   );
 
   // read data groups of a piece
+  // The groups of a piece arrive in consecutive cycles, so the last group is
+  // known from the group count alone. The fill control then starts at flops
+  // and only the data comes from the phy input.
   assign last_group = GROUP_W'(burst_cycles(tset_i.ratio) - 1'b1);
-  assign last_data  = phy_rddata_valid_i && (group_q == last_group);
+  assign in_last    = (group_q == last_group);
+  assign last_data  = phy_rddata_valid_i && in_last;
   assign order_pop  = last_data;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -172,8 +177,8 @@ module ydm_phy_if
     end
   end
 
-  // The fill leaves in the cycle of the last group, combinational from the
-  // phy input, to keep the cut-through latency at one cycle.
+  // The fill data leaves in the cycle of the last group, combinational from
+  // the phy input, to keep the cut-through latency at one cycle.
   always_comb begin
     for (int s = 0; s < NUM_SEGS - 1; s++) begin
       rd_fill_data_o[s*SEG_W+:SEG_W] = seg_from_phy[s] ? seg_lane[s] : assembly_q[s];
@@ -181,7 +186,7 @@ module ydm_phy_if
     rd_fill_data_o[(NUM_SEGS-1)*SEG_W+:SEG_W] = seg_lane[NUM_SEGS-1];
   end
 
-  assign rd_fill_valid_o = last_data && !order_head.mrr;
+  assign rd_fill_valid_o = in_last && !order_head.mrr;
   assign rd_fill_owner_o = order_head.owner;
 
   // mode register data sits in the low byte of the first group
@@ -303,6 +308,7 @@ module ydm_phy_if
   `YDM_ASSERT(one_read_cmd_a, !(&rd_on_slot))
   `YDM_ASSERT(one_write_cmd_a, !(&wr_on_slot))
   `YDM_ASSERT(rddata_expected_a, phy_rddata_valid_i |-> !order_empty)
+  `YDM_ASSERT(rddata_consecutive_a, (group_q != '0) |-> phy_rddata_valid_i)
   `YDM_ASSERT(
       rddata_at_rl_a,
       (tset_i.rl != '0) && rd_line_q[tset_i.rl-1'b1] |-> phy_rddata_valid_i && (group_q == '0))
