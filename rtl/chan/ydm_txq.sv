@@ -337,4 +337,154 @@ module ydm_txq
   `YDM_ASSERT_KNOWN(rdq_ok_known_a, rdq_ok_o)
   `YDM_ASSERT_KNOWN(wrq_ok_known_a, wrq_ok_o)
 
+
+  // ordering checks on the arrival tags
+`ifdef YDM_ASSERT_ON
+  localparam logic [TAG_W-1:0] SEQ_SPAN = TAG_W'(2 ** (SEQ_W - 1));
+
+  logic [RDQ_DEPTH-1:0] rd_valid_prev_q;
+  logic [RDQ_DEPTH-1:0] rd_keep_prev_q;
+  logic [WRQ_DEPTH-1:0] wr_valid_prev_q;
+  logic [WRQ_DEPTH-1:0] wr_keep_prev_q;
+  logic [RDQ_DEPTH-1:0] rd_span_bad;
+  logic [WRQ_DEPTH-1:0] wr_span_bad;
+  logic rd_issue_bad;
+  logic wr_issue_bad;
+  logic fwd_bad;
+  logic merge_bad;
+  logic [WRQ_DEPTH-1:0] latest_old;
+  logic [RDQ_DEPTH-1:0] rd_oldest;
+  logic [WRQ_DEPTH-1:0] wr_oldest;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_prev_q <= '0;
+      rd_keep_prev_q  <= '0;
+      wr_valid_prev_q <= '0;
+      wr_keep_prev_q  <= '0;
+    end else begin
+      rd_valid_prev_q <= rd_valid_o;
+      rd_keep_prev_q  <= rd_valid_o & ~(rd_pick_valid_i ? RDQ_DEPTH'(1) << rd_pick_idx_i : '0);
+      wr_valid_prev_q <= wr_valid_o;
+      wr_keep_prev_q  <= wr_valid_o & ~(wr_pick_valid_i ? WRQ_DEPTH'(1) << wr_pick_idx_i : '0);
+    end
+  end
+
+  // Sequence numbers order the entries only while they span less than half the number range.
+  for (genvar read = 0; read < RDQ_DEPTH; read++) begin : g_rd_span
+    assign rd_span_bad[read] = rd_valid_o[read] && ((arrival_q - rd_tag_q[read]) >= SEQ_SPAN);
+  end
+
+  for (genvar write = 0; write < WRQ_DEPTH; write++) begin : g_wr_span
+    assign wr_span_bad[write] = wr_valid_o[write] && ((arrival_q - wr_tag_q[write]) >= SEQ_SPAN);
+  end
+
+  always_comb begin
+    rd_issue_bad = 1'b0;
+    wr_issue_bad = 1'b0;
+    fwd_bad = 1'b0;
+    merge_bad = 1'b0;
+    latest_old = '0;
+
+    // a RD issues after every older write to its address
+    for (int write = 0; write < WRQ_DEPTH; write++) begin
+      if (rd_pick_valid_i && wr_valid_o[write] && wr_addr_o[write] == rd_addr_o[rd_pick_idx_i]
+          && wr_tag_q[write] < rd_tag_q[rd_pick_idx_i]) begin
+        rd_issue_bad = 1'b1;
+      end
+    end
+
+    // a WR issues after every older read and write to its address
+    for (int read = 0; read < RDQ_DEPTH; read++) begin
+      if (wr_pick_valid_i && rd_valid_o[read] && rd_addr_o[read] == wr_addr_o[wr_pick_idx_i]
+          && rd_tag_q[read] < wr_tag_q[wr_pick_idx_i]) begin
+        wr_issue_bad = 1'b1;
+      end
+    end
+    for (int write = 0; write < WRQ_DEPTH; write++) begin
+      if (wr_pick_valid_i && wr_valid_o[write] && wr_addr_o[write] == wr_addr_o[wr_pick_idx_i]
+          && wr_tag_q[write] < wr_tag_q[wr_pick_idx_i]) begin
+        wr_issue_bad = 1'b1;
+      end
+    end
+
+    // forward and merge only from the latest write to the address
+    if (fwd_req_valid_o && (!wr_valid_o[fwd_req_slot_o] || wr_addr_o[fwd_req_slot_o] != new_addr
+        || (new_mask & ~u_wr.wr_mask_q[fwd_req_slot_o]) != '0
+        || (wr_pick_valid_i && wr_pick_idx_i == fwd_req_slot_o))) begin
+      fwd_bad = 1'b1;
+    end
+    if (wr_merge && (!wr_valid_o[latest_idx] || wr_addr_o[latest_idx] != new_addr
+        || (wr_pick_valid_i && wr_pick_idx_i == latest_idx))) begin
+      merge_bad = 1'b1;
+    end
+    for (int write = 0; write < WRQ_DEPTH; write++) begin
+      if (wr_valid_o[write] && wr_addr_o[write] == new_addr
+          && ((fwd_req_valid_o && wr_tag_q[write] > wr_tag_q[fwd_req_slot_o])
+          || (wr_merge && wr_tag_q[write] > wr_tag_q[latest_idx]))) begin
+        fwd_bad = 1'b1;
+      end
+    end
+    for (int read = 0; read < RDQ_DEPTH; read++) begin
+      if (wr_merge && rd_valid_o[read] && rd_addr_o[read] == new_addr) begin
+        merge_bad = 1'b1;
+      end
+    end
+
+    // the latest mark sits on the youngest write to the address
+    for (int write = 0; write < WRQ_DEPTH; write++) begin
+      for (int other = 0; other < WRQ_DEPTH; other++) begin
+        if (wr_valid_o[write] && wr_valid_o[other] && wr_latest[write]
+            && wr_addr_o[other] == wr_addr_o[write] && wr_tag_q[other] > wr_tag_q[write]) begin
+          latest_old[write] = 1'b1;
+        end
+      end
+    end
+
+    // oldest entry of both queues
+    for (int read = 0; read < RDQ_DEPTH; read++) begin
+      rd_oldest[read] = rd_valid_o[read];
+      for (int other = 0; other < RDQ_DEPTH; other++) begin
+        if (rd_valid_o[other] && rd_tag_q[other] < rd_tag_q[read]) begin
+          rd_oldest[read] = 1'b0;
+        end
+      end
+      for (int write = 0; write < WRQ_DEPTH; write++) begin
+        if (wr_valid_o[write] && wr_tag_q[write] < rd_tag_q[read]) begin
+          rd_oldest[read] = 1'b0;
+        end
+      end
+    end
+    for (int write = 0; write < WRQ_DEPTH; write++) begin
+      wr_oldest[write] = wr_valid_o[write];
+      for (int read = 0; read < RDQ_DEPTH; read++) begin
+        if (rd_valid_o[read] && rd_tag_q[read] < wr_tag_q[write]) begin
+          wr_oldest[write] = 1'b0;
+        end
+      end
+      for (int other = 0; other < WRQ_DEPTH; other++) begin
+        if (wr_valid_o[other] && wr_tag_q[other] < wr_tag_q[write]) begin
+          wr_oldest[write] = 1'b0;
+        end
+      end
+    end
+  end
+`endif
+
+  `YDM_ASSERT(seq_span_a, (rd_span_bad == '0) && (wr_span_bad == '0))
+  `YDM_ASSERT(rd_after_write_a, !rd_issue_bad)
+  `YDM_ASSERT(wr_in_order_a, !wr_issue_bad)
+  `YDM_ASSERT(fwd_latest_a, !fwd_bad)
+  `YDM_ASSERT(merge_latest_a, !merge_bad)
+  `YDM_ASSERT(latest_youngest_a, latest_old == '0)
+  `YDM_ASSERT(oldest_free_a,
+              ((rd_oldest & ~rd_ready_o) == '0) && ((wr_oldest & ~wr_ready_o & ~wr_pinned) == '0))
+  `YDM_ASSERT(
+      piece_once_a,
+      (32'(rd_alloc) + 32'(wr_alloc) + 32'(wr_merge) + 32'(wr_pin)) == 32'(u_ins.s2_valid_q))
+  `YDM_ASSERT(rd_kept_a, (rd_valid_prev_q & ~rd_valid_o) == (rd_valid_prev_q & ~rd_keep_prev_q))
+  `YDM_ASSERT(wr_kept_a, (wr_valid_prev_q & ~wr_valid_o) == (wr_valid_prev_q & ~wr_keep_prev_q))
+  `YDM_ASSERT(rd_alloc_once_a, !rd_alloc || (!rd_valid_o[rd_alloc_idx]))
+  `YDM_ASSERT(wr_alloc_once_a, !wr_alloc || (!wr_valid_o[wr_alloc_idx]))
+
 endmodule
