@@ -37,6 +37,57 @@ The consistency check follows the flushing method of *Formal Verification of Pip
 
 Every test has a fixed seed and a cycle watchdog. The device model fails a test on the first forbidden command, and the reference model fails it on the first wrong byte, response or order. At the end of every test each accepted burst must have been answered exactly once.
 
+Test timing sets
+----------------
+
+Every top-level test programs the four timing sets of ``dv/tests/cases/timing_sets.json``, which also holds the values not listed here. They are the project's own, in controller cycles at 480 MHz, and match no particular device. Core timings are rounded up from nanoseconds and never shortened to meet a target, and the top point's set is checked against the project limits in ``dv/model/timing.py`` (tRCD and tRP of at least 9, tRRD of at least 2, tFAW of at least 10, tCCD_L of 4, tRFCpb of at least 65, tREFI of at most 1,900). Every target is measured at point 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Beats per cycle
+     - RL / WL
+     - tRCD / tRP
+     - tRAS / tRC
+     - tRRD / tFAW
+     - tCCD_S / tCCD_L
+     - tRFCpb / tREFI
+   * - 0 (7,680 MT/s)
+     - 16
+     - 12 / 6
+     - 9 / 9
+     - 21 / 30
+     - 2 / 10
+     - 2 / 4
+     - 68 / 1,872
+   * - 1 (3,840 MT/s)
+     - 8
+     - 11 / 5
+     - 9 / 9
+     - 21 / 30
+     - 3 / 10
+     - 4 / 8
+     - 68 / 1,872
+   * - 2 (3,840 MT/s, reduced voltage)
+     - 8
+     - 13 / 6
+     - 11 / 11
+     - 25 / 36
+     - 4 / 12
+     - 4 / 8
+     - 68 / 1,872
+   * - 3 (1,920 MT/s)
+     - 4
+     - 10 / 4
+     - 9 / 9
+     - 21 / 30
+     - 4 / 10
+     - 8 / 16
+     - 68 / 1,872
+
+Uniform random traffic needs one ACT for every piece, so at point 0 the data bus can be busy for at most 2 / tRRD and 8 / tFAW of its cycles, which is 80%. The random-traffic target of 65% therefore needs about 81% of the ACT opportunities, refresh and turnarounds included. Note that the register reset values of the timing sets are not the test set (their tRRD is 3).
+
 Unit testbenches
 ----------------
 
@@ -103,10 +154,24 @@ Top-level tests
      - PHY update request with refresh debt at the postpone limit, and an update request in the middle of a switch
    * - ``test_power_wake``
      - Reads arriving in power-down, in self-refresh and during an update grant
+   * - ``test_power_idle_refresh``
+     - Power-down on its idle timer with refresh running and refreshes issued from power-down, then an AR and an AW each presented in the first cycle after a PDE and after an SRE
+   * - ``test_switch_in_self_refresh``
+     - An operating-point switch requested while channel 0 is in self-refresh and the other channels carry traffic (large build)
+   * - ``test_refresh_before_init``
+     - ``REF_CTRL.ENABLE`` written long before ``CTRL.INIT``. The refresh debt and its peak are at most two credits after initialization, and no channel runs ahead of its credits by more than the pull-in limit
+   * - ``test_temp_derating``
+     - The device model answers the periodic temperature MRR with values that change over time, and checks every bank's refresh against the derated window and count from the MRR that returns a new value. The test also checks that the temperature reads are ``TEMP_INTERVAL`` apart within 200 cycles and that each derated phase issues at least three quarters of its REFPB credits
+   * - ``test_periodic_calibration``
+     - Periodic calibration under random traffic. The MPC opcode comes from the sequence table, and consecutive calibrations are ``CAL_INTERVAL`` apart within 200 cycles
+   * - ``test_points_traffic``
+     - Random mixed traffic with backpressure at each operating point in turn (ratios 16, 8, 8 and 4), over blocks shared by every point
+   * - ``test_switch_storm``
+     - 24 operating-point switches in a row, requested at random times and cycling through all four points, under random traffic on every port of the large build
    * - ``test_review_*``
      - The cases R1 to R6 of the second review
    * - ``test_target_*``
-     - The performance targets, measured on the large build
+     - The performance targets, measured on the large build. ``test_target_random`` also reports the share of ACT opportunities used and checks that every master offers an AR or an AW in at least 95% of the window cycles, so that the stimulus does not hold the rate down. ``test_target_idle_latency`` holds every sample to RL + 14 cycles and reports separately the samples that meet a refresh at its postpone limit
 
 Cover points
 ------------
@@ -152,13 +217,25 @@ The tests must reach each of these. The queue unit test also asserts that it hit
      - port unit test, ``test_bursts``
    * - CP11
      - Ratios 16, 8 and 4
-     - data path unit test, ``test_switch_full_queues``
+     - data path unit test, ``test_switch_full_queues``, ``test_points_traffic``, ``test_switch_storm``
    * - CP12
      - Power-down and self-refresh entry and exit
-     - sequencer unit test, ``test_power_wake``
+     - sequencer unit test, ``test_power_wake``, ``test_power_idle_refresh``
    * - CP13
      - Refresh at the postpone limit, pull-in, all-bank fallback
      - refresh unit test
+   * - CP14
+     - A refresh issued from power-down
+     - ``test_power_idle_refresh``
+   * - CP15
+     - An AR or AW in the first cycle after power-down or self-refresh entry
+     - ``test_power_idle_refresh``
+   * - CP16
+     - A switch requested while a channel is in self-refresh
+     - ``test_switch_in_self_refresh``
+   * - CP17
+     - A change of the derating shift, up and down
+     - ``test_temp_derating``
 
 Coverage
 --------
