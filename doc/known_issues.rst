@@ -53,9 +53,6 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K33
      - ``test_target_random``
      - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, reach 53.7% to 54.5% data-bus utilization per channel over 20,116 cycles against the target of 65%.
-   * - K34
-     - ``test_phy_bringup``
-     - Testbench fault. This early bring-up test drives ``ydm_top`` directly, starts its clock at time 0 and drives reset low without a falling edge, so under the random initial state the first clock edge meets flops that were never reset and an assertion stops the simulation. The top-level tests hold the core clock until reset has been applied and are not affected.
 
 Design weaknesses
 -----------------

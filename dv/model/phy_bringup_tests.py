@@ -1,10 +1,11 @@
-"""PHY and device models on the small build: reset, initialization and refresh."""
+"""PHY and device models on the small build of the testbench wrapper: reset, initialization
+and refresh."""
 
 import logging
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
 from cocotbext.apb import Apb4Bus, ApbMaster
 
 from common.ydm_regmap import RegMap
@@ -18,12 +19,12 @@ FSP_MR = 16
 SWITCH_ENTRY = 16
 
 
-def drive_idle(dut):
-    for name in ("s_axi_aw_i", "s_axi_awvalid_i", "s_axi_w_i", "s_axi_wvalid_i",
-                 "s_axi_bready_i", "s_axi_ar_i", "s_axi_arvalid_i", "s_axi_rready_i",
-                 "psel_i", "penable_i", "pwrite_i", "paddr_i", "pwdata_i", "pstrb_i",
-                 "pprot_i"):
-        getattr(dut, name).value = 0
+def drive_idle(dut, ports=2):
+    for port in range(ports):
+        for name in ("awvalid", "wvalid", "bready", "arvalid", "rready"):
+            getattr(dut, f"s{port}_axi_{name}").value = 0
+    for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot"):
+        getattr(dut, f"apb_{name}").value = 0
 
 
 async def bring_up(dut, cycles, switch_to=None, upd_schedule=None):
@@ -31,17 +32,19 @@ async def bring_up(dut, cycles, switch_to=None, upd_schedule=None):
     device = DeviceModel(0, load_timing_sets(), fsp_mr_addr=FSP_MR)
     phy = PhyModel(dut, 0, device, lock_cycles=40, upd_schedule=upd_schedule)
     drive_idle(dut)
+
+    # a falling reset edge before the first clock edge resets every asynchronous flop, so no
+    # assertion samples the random initial state
+    dut.rst_ni.value = 1
+    await Timer(1, unit="ns")
     dut.rst_ni.value = 0
-    cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start(start_high=False))
     phy.start()
     await ClockCycles(dut.clk_i, 5)
     dut.rst_ni.value = 1
 
-    bus = Apb4Bus(dut, None, signals={
-        "psel": "psel_i", "pwrite": "pwrite_i", "paddr": "paddr_i", "pwdata": "pwdata_i",
-        "pready": "pready_o", "prdata": "prdata_o"},
-        optional_signals={"penable": "penable_i", "pstrb": "pstrb_i", "pprot": "pprot_i",
-                          "pslverr": "pslverr_o"})
+    bus = Apb4Bus.from_prefix(dut, "apb")
     host = ApbMaster(bus, dut.clk_i)
     host.log.setLevel(logging.WARNING)
     await ClockCycles(dut.clk_i, 3)
@@ -84,10 +87,11 @@ async def bring_up(dut, cycles, switch_to=None, upd_schedule=None):
 
 
 async def switch(host, regmap, point):
-    # switch program: block, drain, precharge all, set-point write, handshake, load, release
+    # switch program: block, drain, precharge all, set-point write, load, handshake, release
+    # the load comes first because the handshake carries the ratio of the active set
     program = [regmap.seq_instr("BLOCK"), regmap.seq_instr("DRAIN"), regmap.seq_instr("PREA"),
-               regmap.seq_instr("CMD", "MRW", FSP_MR, point, 8), regmap.seq_instr("FREQ"),
-               regmap.seq_instr("LOAD"), regmap.seq_instr("RELEASE"), regmap.seq_instr("END")]
+               regmap.seq_instr("CMD", "MRW", FSP_MR, point, 8), regmap.seq_instr("LOAD"),
+               regmap.seq_instr("FREQ"), regmap.seq_instr("RELEASE"), regmap.seq_instr("END")]
     for index, word in enumerate(program):
         await host.write(regmap.seq_offset(SWITCH_ENTRY + index), word)
     await host.write(regmap.offset("SEQ_ENTRY0"), SWITCH_ENTRY << 8)
