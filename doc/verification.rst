@@ -99,8 +99,18 @@ Top-level tests
      - Reset asserted in mid-traffic and with bursts half accepted, and an access in the first cycle after reset
    * - ``test_switch_full_queues``
      - Operating-point switch with full write queues and refresh debt at its limit
+   * - ``test_partial_masked_read``
+     - Reads that arrive while a write with a partial byte mask is queued, inside, across and outside its written bytes and over the whole piece, from both ports, with a second partial write chained behind the first
+   * - ``test_refresh_meets_row_hits``
+     - A row-hit stream to one bank whose refresh is postponed to the limit. The forced refresh must cut into the stream with the debt from the command log at the limit.
+   * - ``test_update_mid_switch[step]``
+     - A PHY update request raised in one step of a switch under full queues (``drain``, ``precharge``, ``mode_registers``, ``frequency``, ``load``), granted within ``UPD_WINDOW`` (128 in the test) of the end of the switch, taken as the rise of ``irq_o`` on SWITCH_DONE
+   * - ``test_reset_half_accepted``
+     - Reset asserted while write bursts have part of their W beats accepted and read bursts part of their R beats, with bursts and an APB read presented from the first cycle after reset
    * - ``test_update_at_refresh_limit``
-     - PHY update request with refresh debt at the postpone limit, and an update request in the middle of a switch
+     - PHY update request with refresh debt at the postpone limit, followed at once by a second update and a retraining request
+   * - ``test_counters_snapshot``
+     - Every counter of the channel against the device model's command log, the update grants and the stimulus, over windows whose snapshots fall in mid-traffic, and with a known set of reads and writes held in the queues by an update grant for occupancy, peaks, the clear and a snapshot written together with a clear
    * - ``test_power_wake``
      - Reads arriving in power-down, in self-refresh and during an update grant
    * - ``test_review_*``
@@ -121,7 +131,7 @@ The tests must reach each of these. The queue unit test asserts that it hit ever
    * - Every row of the insertion table
      - queue unit test, ``test_same_address``
    * - A read hitting a partially masked queued write
-     - ``test_same_address``
+     - ``test_partial_masked_read``, ``test_same_address``
    * - A write picked in the same and in the previous cycle as insertion stage 2
      - queue unit test, ``test_dr1_window``
    * - A chained write behind a held read (R1)
@@ -131,11 +141,11 @@ The tests must reach each of these. The queue unit test asserts that it hit ever
    * - An operating-point switch requested with full write queues and refresh debt at its limit
      - ``test_switch_full_queues``
    * - A row-hit stream that meets a refresh that can no longer be postponed
-     - scheduler unit test, ``test_dr5_refresh_meets_hits``
-   * - A PHY update request arriving mid-switch
-     - ``test_update_at_refresh_limit``
+     - scheduler unit test, ``test_dr5_refresh_meets_hits``, ``test_refresh_meets_row_hits``
+   * - A PHY update request arriving in each step of a switch
+     - ``test_update_mid_switch``
    * - Reset asserted with bursts half accepted
-     - ``test_reset_mid_traffic``
+     - ``test_reset_half_accepted``, ``test_reset_mid_traffic``
    * - Every burst type and size, and WRAP lengths 2, 4, 8 and 16
      - port unit test, ``test_bursts``
    * - Ratios 16, 8 and 4

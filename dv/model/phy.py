@@ -472,6 +472,13 @@ class PhyModel:
     def _request_port(kind):
         return "phy_upd_req_i" if kind == "update" else "phy_retrain_req_i"
 
+    def request(self, kind, hold, cycle=None):
+        """Raise an update (or retraining) request in `cycle`, or at the next step, held
+        `hold` cycles past its acknowledge. A request of a kind already pending waits for it."""
+        when = self.cycle + 1 if cycle is None else cycle
+        self._upcoming.append((when, kind, hold))
+        self._upcoming = deque(sorted(self._upcoming))
+
     # end of test
 
     def pending_requests(self):
