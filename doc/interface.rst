@@ -470,7 +470,7 @@ The controller raises ``phy_freq_req_o`` with ``phy_freq_point_o`` and ``phy_fre
 Update and retraining
 ~~~~~~~~~~~~~~~~~~~~~
 
-The PHY raises ``phy_upd_req_i`` (or ``phy_retrain_req_i``) and holds it until its work is done. The controller raises the matching acknowledge once every issued command has completed, refreshes included, and all data has been transferred. For retraining every bank is also closed. The acknowledge stays high until the request drops and falls in the next cycle. No command is issued while an acknowledge is high or in the cycle after it falls. The acknowledge is raised within ``PHY_CFG.UPD_WINDOW`` cycles of the request, except when the request arrives during a sequence (initialization, operating-point switch or power-state change) or in self-refresh. Then the window starts when the sequence or the self-refresh exit ends, and a pending request is a reason to leave self-refresh.
+The PHY raises ``phy_upd_req_i`` (or ``phy_retrain_req_i``) and holds it until its work is done. The controller raises the matching acknowledge once every issued command has completed, refreshes included, and all data has been transferred. For retraining every bank is also closed. The acknowledge stays high until the request drops and falls in the next cycle. No command is issued while an acknowledge is high or in the cycle after it falls. The acknowledge is raised within ``PHY_CFG.UPD_WINDOW`` cycles of the request, except when the request arrives during a sequence (initialization, operating-point switch or power-state change) or in self-refresh. Then the window starts when the sequence or the self-refresh exit ends, and a pending request is a reason to leave self-refresh. The acknowledge may also come before the sequence ends, for example during the drain of a switch, whenever the conditions above hold.
 
 Initialization
 ~~~~~~~~~~~~~~
