@@ -53,9 +53,6 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K33
      - ``test_target_random``
      - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, reach 55.0% to 56.1% data-bus utilization per channel over 20,116 cycles at point 0 (tRRD 2, tFAW 10) against the target of 65%. The channels use 76.7% to 80.4% of the ACT opportunities that tRRD and tFAW allow, but issue about 13% more ACTs than RD and WR commands, so some rows are opened and closed without a CAS. Every master offers an AR or an AW in every cycle of the window and the controller holds it off in 82% to 92% of them, so the limit is in the controller. Each channel also issues 252 refreshes in the window against 172 credits, because of K17.
-   * - K34
-     - ``test_phy_bringup``
-     - Testbench fault. This early bring-up test drives ``ydm_top`` directly, starts its clock at time 0 and drives reset low without a falling edge, so under the random initial state the first clock edge meets flops that were never reset and an assertion stops the simulation. The top-level tests hold the core clock until reset has been applied and are not affected.
 
    * - K35
      - ``test_refresh_before_init``
@@ -108,11 +105,8 @@ Design weaknesses
      - The simulation models of the ASAP7 register-file macros take the enables and mask bits as active high and the read data as held while the read enable is low
      - The platform's Verilog models do not match their own LEF and Liberty pin names, and the Liberty files give no polarity.
    * - K16
-     - ``ydm_regs.sv`` and ``ydm_sched.sv`` are longer than about 600 lines of logic
-     - The register field functions and the slot packing can move into modules of their own.
-   * - K17
-     - Refresh debt accrues while the controller is in the configuration state when ``REF_CTRL.ENABLE`` is set before initialization
-     - The refresh engine is held quiet until initialization completes but keeps counting credits, so it starts far above the postpone limit and refreshes back to back for thousands of cycles, which delays self-refresh entry and the hold step of a switch. The top-level tests program ``REF_CTRL`` before ``CTRL.INIT``, and ``test_refresh_before_init`` (K35) shows the fault.
+     - ``ydm_sched.sv`` is longer than about 600 lines of logic
+     - The slot packing can move into a module of its own.
    * - K18
      - The testbench checks that control outputs are low in reset only from the second reset cycle
      - The simulator models the asynchronous reset by its falling edge. Under a random initial state the internal reset net can start low and never fall, so flops are reset only at the first clock edge in reset.

@@ -150,8 +150,18 @@ Top-level tests
      - Reset asserted in mid-traffic and with bursts half accepted, and an access in the first cycle after reset
    * - ``test_switch_full_queues``
      - Operating-point switch with full write queues and refresh debt at its limit
+   * - ``test_partial_masked_read``
+     - Reads that arrive while a write with a partial byte mask is queued, inside, across and outside its written bytes and over the whole piece, from both ports, with a second partial write chained behind the first
+   * - ``test_refresh_meets_row_hits``
+     - A row-hit stream to one bank whose refresh is postponed to the limit. The forced refresh must cut into the stream with the debt from the command log at the limit.
+   * - ``test_update_mid_switch[step]``
+     - A PHY update request raised in one step of a switch under full queues (``drain``, ``precharge``, ``mode_registers``, ``frequency``, ``load``), granted within ``UPD_WINDOW`` (128 in the test) of the end of the switch, taken as the rise of ``irq_o`` on SWITCH_DONE
+   * - ``test_reset_half_accepted``
+     - Reset asserted while write bursts have part of their W beats accepted and read bursts part of their R beats, with bursts and an APB read presented from the first cycle after reset
    * - ``test_update_at_refresh_limit``
-     - PHY update request with refresh debt at the postpone limit, and an update request in the middle of a switch
+     - PHY update request with refresh debt at the postpone limit, followed at once by a second update and a retraining request
+   * - ``test_counters_snapshot``
+     - Every counter of the channel against the device model's command log, the update grants and the stimulus, over windows whose snapshots fall in mid-traffic, and with a known set of reads and writes held in the queues by an update grant for occupancy, peaks, the clear and a snapshot written together with a clear
    * - ``test_power_wake``
      - Reads arriving in power-down, in self-refresh and during an update grant
    * - ``test_power_idle_refresh``
@@ -176,47 +186,86 @@ Top-level tests
 Cover points
 ------------
 
-The tests must reach each of these. The queue unit test asserts that it hit every insertion-table row and every DR1 timing case.
+The tests must reach each of these. The queue unit test also asserts that it hit every insertion-table row and every DR1 timing case. Each point is a set of ``cover property`` statements in ``dv/cover``, bound into the module that holds the event, and ``make coverage`` reports it hit only when every one of its properties was hit in some test (``dv/cover/points.csv``).
 
 .. list-table::
    :header-rows: 1
+   :widths: 6 50 44
 
-   * - Cover point
+   * - Id
+     - Cover point
      - Reached by
-   * - Every row of the insertion table
+   * - CP1
+     - Every row of the insertion table
      - queue unit test, ``test_same_address``
-   * - A read hitting a partially masked queued write
-     - ``test_same_address``
-   * - A write picked in the same and in the previous cycle as insertion stage 2
+   * - CP2
+     - A read hitting a partially masked queued write
+     - ``test_partial_masked_read``, ``test_same_address``
+   * - CP3
+     - A write picked in the same and in the previous cycle as insertion stage 2
      - queue unit test, ``test_dr1_window``
-   * - A chained write behind a held read (R1)
+   * - CP4
+     - A chained write behind a held read (R1)
      - queue unit test, ``test_review_chained_write``
-   * - Write mode ended by an older urgent read, and kept for an urgent write
+   * - CP5
+     - Write mode ended by an older urgent read, and kept for an urgent write
      - scheduler unit test, ``test_review_urgent_mode``
-   * - An operating-point switch requested with full write queues and refresh debt at its limit
+   * - CP6
+     - An operating-point switch requested with full write queues and refresh debt at its limit
      - ``test_switch_full_queues``
-   * - A row-hit stream that meets a refresh that can no longer be postponed
-     - scheduler unit test, ``test_dr5_refresh_meets_hits``
-   * - A PHY update request arriving mid-switch
-     - ``test_update_at_refresh_limit``
-   * - Reset asserted with bursts half accepted
-     - ``test_reset_mid_traffic``
-   * - Every burst type and size, and WRAP lengths 2, 4, 8 and 16
+   * - CP7
+     - A row-hit stream that meets a refresh that can no longer be postponed
+     - scheduler unit test, ``test_dr5_refresh_meets_hits``, ``test_refresh_meets_row_hits``
+   * - CP8
+     - A PHY update request arriving in each step of a switch
+     - ``test_update_mid_switch``
+   * - CP9
+     - Reset asserted with bursts half accepted
+     - ``test_reset_half_accepted``, ``test_reset_mid_traffic``
+   * - CP10
+     - Every burst type and size, and WRAP lengths 2, 4, 8 and 16
      - port unit test, ``test_bursts``
-   * - Ratios 16, 8 and 4
+   * - CP11
+     - Ratios 16, 8 and 4
      - data path unit test, ``test_switch_full_queues``, ``test_points_traffic``, ``test_switch_storm``
-   * - Power-down and self-refresh entry and exit
+   * - CP12
+     - Power-down and self-refresh entry and exit
      - sequencer unit test, ``test_power_wake``, ``test_power_idle_refresh``
-   * - A refresh issued from power-down
-     - ``test_power_idle_refresh``
-   * - An AR or AW in the first cycle after power-down or self-refresh entry
-     - ``test_power_idle_refresh``
-   * - A switch requested while a channel is in self-refresh
-     - ``test_switch_in_self_refresh``
-   * - A change of the derating shift, up and down
-     - ``test_temp_derating``
-   * - Refresh at the postpone limit, pull-in, all-bank fallback
+   * - CP13
+     - Refresh at the postpone limit, pull-in, all-bank fallback
      - refresh unit test
+   * - CP14
+     - A refresh issued from power-down
+     - ``test_power_idle_refresh``
+   * - CP15
+     - An AR or AW in the first cycle after power-down or self-refresh entry
+     - ``test_power_idle_refresh``
+   * - CP16
+     - A switch requested while a channel is in self-refresh
+     - ``test_switch_in_self_refresh``
+   * - CP17
+     - A change of the derating shift, up and down
+     - ``test_temp_derating``
+
+Coverage
+--------
+
+Every test model is built with Verilator line and user coverage, so the test run is also the coverage run, and each simulation writes its own ``coverage.dat``. ``make coverage`` merges the files of the last ``make test`` with ``dv/cover/report.py`` and ``verilator_coverage`` and reports the figures, each file's share, the exclusions and the cover points. Annotated sources are written to ``build/coverage/annotated``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Figure
+     - What it counts
+   * - Line
+     - Verilator line points in ``rtl/``: every block of procedural code
+   * - Branch
+     - Verilator branch points in ``rtl/``: each arm of an ``if``, including the implied ``else``, and of a conditional operator
+   * - Cover points
+     - The ``cover property`` statements of ``dv/cover`` and of the RTL, grouped into the cover points above
+
+A point counts once per source location, so a point that is hit in any build, instance or test is hit. Testbench harnesses and the cover binds are not counted. The target is 90% for lines and for branches, and ``make coverage`` fails below it. A cover point that is missed must have a line in ``doc/known_issues.rst`` that names it (for example "cover point CP6"), or the target fails. Exclusions are listed with their reason in ``dv/cover/waivers.csv``, one line each, and ``make coverage`` prints how many points each one removed.
 
 Mutants
 -------
