@@ -181,7 +181,7 @@ Top-level tests
    * - ``test_review_*``
      - The cases R1 to R6 of the second review
    * - ``test_target_*``
-     - The performance targets, measured on the large build. ``test_target_random`` also reports the share of ACT opportunities used and checks that every master offers an AR or an AW in at least 95% of the window cycles, so that the stimulus does not hold the rate down. ``test_target_idle_latency`` holds every sample to RL + 14 cycles and reports separately the samples that meet a refresh at its postpone limit
+     - The performance targets, measured on the large build. ``test_target_random`` also reports the share of ACT opportunities used and checks that every master offers an AR or an AW in at least 95% of the window cycles, so that the stimulus does not hold the rate down. ``test_target_idle_latency`` holds every sample to RL + 14 cycles. Samples that meet a per-bank refresh at its postpone limit are reported separately and held to RL + 14 + tPBR2PBR + tRFCpb, and a maintenance command in the cycle of the AR handshake is recorded with its sample but earns no allowance
 
 Cover points
 ------------

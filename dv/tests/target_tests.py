@@ -88,8 +88,10 @@ class PortSampler:
 class TargetIdleLatency(YdmTest):
     """Idle reads to closed banks that are not being refreshed, with refresh running: AR
     handshake to the first R beat at most RL + 14 cycles in every sample. A sample in which
-    a refresh at its postpone limit issues between the handshake and the first beat is
-    reported on its own and is not held to the target."""
+    a per-bank refresh at its postpone limit issues between the handshake and the first
+    beat is reported on its own and held to RL + 14 + tPBR2PBR + tRFCpb. A maintenance
+    command in the cycle of the handshake is recorded with the sample but earns no
+    allowance, because the target names none."""
 
     max_cycles = 60_000
     samples = 32
@@ -134,8 +136,10 @@ class TargetIdleLatency(YdmTest):
             refreshes = [(cycle, str(cmd), model_debt(env, channel, cycle - 1))
                          for cycle, _, cmd in log
                          if ar <= cycle <= first and cmd.name in ("REFPB", "REFAB")]
+            same_cycle = [str(cmd) for cycle, _, cmd in log if cycle == ar
+                          and cmd.name in ("REFPB", "REFAB", "PREA", "MRR", "MPC")]
             detail = {"latency": first - ar, "channel": channel, "bank": bank,
-                      "refreshes": refreshes,
+                      "refreshes": refreshes, "maintenance_in_ar_cycle": same_cycle,
                       "commands": [f"{cycle - ar:+d} {cmd}" for cycle, _, cmd in log
                                    if ar - 8 <= cycle <= first]}
             if any(debt >= limit for _, _, debt in refreshes):
@@ -145,10 +149,13 @@ class TargetIdleLatency(YdmTest):
 
         latencies = [d["latency"] for d in normal]
         late = [d for d in normal if d["latency"] > target]
+        # per-bank refresh at the postpone limit may add tPBR2PBR + tRFCpb
+        limit_target = target + timing.t_pbr2pbr + timing.t_rfcpb
+        late_at_limit = [d for d in at_limit if d["latency"] > limit_target]
         env.record("test_target_idle_latency", latency_max=max(latencies),
                    latency_min=min(latencies), samples=len(normal), skipped=skipped,
                    target=target, rl=timing.rl, build=self.build, late=late,
-                   refresh_at_limit=at_limit, details=normal)
+                   refresh_at_limit=at_limit, limit_target=limit_target, details=normal)
         self.logger.info(f"idle read latency {min(latencies)} to {max(latencies)} cycles in "
                          f"{len(normal)} samples, target {target}; {len(at_limit)} samples "
                          f"met a refresh at its postpone limit, {skipped} skipped")
@@ -157,6 +164,9 @@ class TargetIdleLatency(YdmTest):
         assert len(normal) >= self.samples // 2, f"only {len(normal)} valid samples"
         assert not late, f"{len(late)} of {len(normal)} samples above RL + 14 = {target} " \
                          f"cycles, first {late[0]}"
+        assert not late_at_limit, f"{len(late_at_limit)} samples with a refresh at the " \
+                                  f"postpone limit above {limit_target} cycles, first " \
+                                  f"{late_at_limit[0]}"
 
 
 # bank groups on the lowest piece address bits, so that sequential pieces alternate bank
