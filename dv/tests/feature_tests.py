@@ -130,7 +130,8 @@ class TempDerating(YdmTest):
     changes every few thousand cycles, and the refresh rate must follow the derating table.
     The table index is taken from bits 5:3 of the value (TEMP_MASK 0x38, TEMP_SHIFT 3), so
     the low bits must be ignored. The device model checks every bank's refresh against the
-    derated window and count from the MRR that returns a new value."""
+    derated window and count from the MRR that returns a new value, and no channel may run
+    ahead of its derated credits by more than the pull-in limit."""
 
     max_cycles = 90_000
     interval = 1000
@@ -154,8 +155,8 @@ class TempDerating(YdmTest):
     async def body(self):
         env = self.env
         timing = self.cfg.timing[self.cfg.init_point]
-        # reported only, test_refresh_before_init holds the bound
-        audit = RefreshAudit(env, enforce=False)
+        # a rate change reaches the engine some cycles after the MRR that reports it
+        audit = RefreshAudit(env, slack=2)
         blocks = self.blocks(64)
         self.running = True
 
