@@ -21,10 +21,9 @@ class RefreshAudit:
     since initialization, derated as the device reports. REFAB is not counted, so a REFAB
     that pays credits only makes the bound looser."""
 
-    def __init__(self, env, slack=1, enforce=True):
+    def __init__(self, env, slack=1):
         self.env = env
         self.slack = slack
-        self.enforce = enforce
         self.pullin = env.settings.field_value("REF_CTRL", "pullin_limit")
         channels = env.settings.num_channels
         self.count = [0] * channels
@@ -42,7 +41,7 @@ class RefreshAudit:
             ahead = self.count[channel] - credits
             if self.worst[channel] is None or ahead > self.worst[channel]:
                 self.worst[channel] = ahead
-            if self.enforce and ahead > self.pullin + self.slack:
+            if ahead > self.pullin + self.slack:
                 device.fail(cycle, "refresh pull-in",
                             f"REFPB number {self.count[channel]} after {credits} credits, "
                             f"pull-in limit {self.pullin}")
