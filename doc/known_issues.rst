@@ -54,15 +54,9 @@ Each test below fails and stays in the suite as an expected failure of ``make te
      - ``test_target_random``
      - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, reach 55.0% to 56.1% data-bus utilization per channel over 20,116 cycles at point 0 (tRRD 2, tFAW 10) against the target of 65%. The channels use 76.7% to 80.4% of the ACT opportunities that tRRD and tFAW allow, but issue about 13% more ACTs than RD and WR commands, so some rows are opened and closed without a CAS. Every master offers an AR or an AW in every cycle of the window and the controller holds it off in 82% to 92% of them, so the limit is in the controller. Each channel also issues 252 refreshes in the window against 172 credits, because of K17.
 
-   * - K35
-     - ``test_refresh_before_init``
-     - Design fault K17. With ``REF_CTRL.ENABLE`` written 12,000 cycles before ``CTRL.INIT``, the channel issues REFPB every tPBR2PBR (44 cycles) from the end of initialization, and its 17th REFPB comes after 7 refresh credits, nine more than the pull-in limit of 8 allows.
    * - K36
      - ``test_switch_storm``
      - Hang, likely the same as K30. With seed 2 the 12th switch never reaches its frequency handshake: channel 3 stops issuing RD and WR in the drain after cycle 21,415 and repeats ACT and PRE to rows of banks 4 and 8, while channels 0 to 2 wait at the join after their mode-register writes. The waiting channels issue no refresh, so the device model stops the test when bank 3 of channel 0 misses its window in cycle 36,094.
-   * - K37
-     - ``test_temp_derating``
-     - The first temperature read comes 5,734 cycles after initialization against an interval of 1,000 cycles, while the channel pays the refresh debt of K17.
    * - K38
      - ``test_periodic_calibration``
      - Hang, likely the same as K30. With seed 1 the channel stops issuing RD and WR after cycle 4,792, during the back-to-back refreshes of K17, and repeats ACT and PRE to rows of banks 9 and 13 until the watchdog stops the test.
