@@ -69,6 +69,9 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K41
      - ``test_switch_full_queues``
      - Target missed because of K17. The refresh debt is already 100 credits when the switch is requested, against a postpone limit of 8, so the channels pay refreshes for about 5,200 cycles between the drain and the frequency handshake, and the first command at the new point comes 5,251 cycles beyond the drain and the PHY lock (target 150).
+   * - K42
+     - ``test_points_traffic``
+     - With seed 1, after the switch to point 3 (4 beats per cycle), bank 11 alternates ACT and PRE between rows 0x33a and 0xf28 with no RD or WR from cycle 4,463, and the scheduler's assertion ``acts_without_cas_a`` stops the simulation in cycle 4,704.
 
 Design weaknesses
 -----------------
