@@ -57,12 +57,6 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K36
      - ``test_switch_storm``
      - Hang, likely the same as K30. With seed 2 the 12th switch never reaches its frequency handshake: channel 3 stops issuing RD and WR in the drain after cycle 21,415 and repeats ACT and PRE to rows of banks 4 and 8, while channels 0 to 2 wait at the join after their mode-register writes. The waiting channels issue no refresh, so the device model stops the test when bank 3 of channel 0 misses its window in cycle 36,094.
-   * - K38
-     - ``test_periodic_calibration``
-     - Hang, likely the same as K30. With seed 1 the channel stops issuing RD and WR after cycle 4,792, during the back-to-back refreshes of K17, and repeats ACT and PRE to rows of banks 9 and 13 until the watchdog stops the test.
-   * - K39
-     - ``test_power_idle_refresh``
-     - Self-refresh is never entered. With the refresh debt of K17 the idle channel leaves power-down every 351 cycles for three REFPB commands, and no SRE follows within 8,000 idle cycles of enabling self-refresh with ``SR_IDLE`` of 600.
    * - K40
      - ``test_switch_in_self_refresh``
      - Self-refresh is never entered, as in K39. Idle channel 0 of the large build leaves power-down every 178 cycles for refreshes, and no SRE follows within 6,300 idle cycles with ``SR_IDLE`` of 300.
