@@ -66,6 +66,9 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K42
      - ``test_points_traffic``
      - With seed 1, after the switch to point 3 (4 beats per cycle), bank 11 alternates ACT and PRE between rows 0x33a and 0xf28 with no RD or WR from cycle 4,463, and the scheduler's assertion ``acts_without_cas_a`` stops the simulation in cycle 4,704.
+   * - K43
+     - ``test_review_sr_debt``
+     - Refresh count below the device rule. The channel issues no REFPB in the 2,650 cycles before the first PHY update (postpone limit 48, pull-in 0), enters self-refresh after the update with about 58 credits owed, and after its exit issues one REFAB and three REFPB before entering self-refresh again. The second update is granted right after the next exit with no refresh, and in cycle 12,952 of its 4,680-cycle hold bank 3 has 2 refreshes after 97 tREFIpb, below floor((k - 1) / 16) - 3. Note that the rule of "Refresh" in the specification has no allowance for the debt that a PHY hold adds above the postpone limit.
 
 Design weaknesses
 -----------------
