@@ -52,17 +52,17 @@ Each test below fails and stays in the suite as an expected failure of ``make te
      - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 29 of 31 samples, but 30 cycles in two, in which a REFPB of another bank issues in the cycle of the AR handshake and the fast-path ACT then waits for tPBR2ACT. Neither refresh was at its postpone limit. The target is RL + 14 = 26 cycles in every such sample.
    * - K33
      - ``test_target_random``
-     - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, reach 55.0% to 56.1% data-bus utilization per channel over 20,116 cycles at point 0 (tRRD 2, tFAW 10) against the target of 65%. The channels use 76.7% to 80.4% of the ACT opportunities that tRRD and tFAW allow, but issue about 13% more ACTs than RD and WR commands, so some rows are opened and closed without a CAS. Every master offers an AR or an AW in every cycle of the window and the controller holds it off in 82% to 92% of them, so the limit is in the controller. Each channel also issues 252 refreshes in the window against 172 credits, because of K17.
+     - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, reach 55.0% to 56.1% data-bus utilization per channel over 20,116 cycles at point 0 (tRRD 2, tFAW 10) against the target of 65%. The channels use 76.7% to 80.4% of the ACT opportunities that tRRD and tFAW allow, but issue about 13% more ACTs than RD and WR commands, so some rows are opened and closed without a CAS. Every master offers an AR or an AW in every cycle of the window and the controller holds it off in 82% to 92% of them, so the limit is in the controller. These figures were measured while refresh credits still accrued before initialization, and each channel issued 252 refreshes in the window against 172 credits. They have not been measured since that fault was fixed.
 
    * - K36
      - ``test_switch_storm``
-     - Hang, likely the same as K30. With seed 2 the 12th switch never reaches its frequency handshake: channel 3 stops issuing RD and WR in the drain after cycle 21,415 and repeats ACT and PRE to rows of banks 4 and 8, while channels 0 to 2 wait at the join after their mode-register writes. The waiting channels issue no refresh, so the device model stops the test when bank 3 of channel 0 misses its window in cycle 36,094.
+     - Hang, likely the same as K30. With seed 2 the 12th switch never reaches its frequency handshake: channel 3 stops issuing RD and WR in the drain after cycle 21,415 and repeats ACT and PRE to rows of banks 4 and 8, while channels 0 to 2 wait at the join after their mode-register writes. The waiting channels issue no refresh, so the device model stops the test when bank 3 of channel 0 misses its window in cycle 36,094. This was seen while refresh credits still accrued before initialization.
    * - K40
      - ``test_switch_in_self_refresh``
-     - Self-refresh is never entered, as in K39. Idle channel 0 of the large build leaves power-down every 178 cycles for refreshes, and no SRE follows within 6,300 idle cycles with ``SR_IDLE`` of 300.
+     - Self-refresh is never entered. Idle channel 0 of the large build leaves power-down every 178 cycles for refreshes, and no SRE follows within 6,300 idle cycles with ``SR_IDLE`` of 300. This was seen while refresh credits still accrued before initialization and has not been run since that fault was fixed.
    * - K41
      - ``test_switch_full_queues``
-     - Target missed because of K17. The refresh debt is already 100 credits when the switch is requested, against a postpone limit of 8, so the channels pay refreshes for about 5,200 cycles between the drain and the frequency handshake, and the first command at the new point comes 5,251 cycles beyond the drain and the PHY lock (target 150).
+     - Target missed while refresh credits still accrued before initialization, not run since that fault was fixed. The refresh debt is already 100 credits when the switch is requested, against a postpone limit of 8, so the channels pay refreshes for about 5,200 cycles between the drain and the frequency handshake, and the first command at the new point comes 5,251 cycles beyond the drain and the PHY lock (target 150).
    * - K42
      - ``test_points_traffic``
      - With seed 1, after the switch to point 3 (4 beats per cycle), bank 11 alternates ACT and PRE between rows 0x33a and 0xf28 with no RD or WR from cycle 4,463, and the scheduler's assertion ``acts_without_cas_a`` stops the simulation in cycle 4,704.
