@@ -77,4 +77,6 @@ Every figure was measured on the large build by `make test`, in the test named, 
 | operating-point switch with full queues, beyond drain and PHY lock | at most 150 cycles | 5,251 cycles (missed, K41) | point 0 to point 1, PHY lock 300 cycles | `test_switch_full_queues` |
 | idle read to a closed bank, AR handshake to first R beat | at most RL + 14 = 26 cycles | 26 cycles in 29 of 31 samples, 30 cycles in two (missed, K32) | point 0: RL 12, tRCD 9, tPBR2ACT 4 | `test_target_idle_latency` |
 
+These figures were measured with refresh enabled before `CTRL.INIT` on RTL that still let refresh credits accrue before initialization, so every channel started far in refresh debt. The switch figure is dominated by that fault, which has since been fixed. None of the four has been measured since the fix.
+
 Timing closure at 480 MHz has not been shown yet (K4 in `doc/known_issues.rst`).
