@@ -55,10 +55,10 @@ Each test below fails and stays in the suite as an expected failure of ``make te
      - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, reach 55.0% to 56.1% data-bus utilization per channel over 20,116 cycles at point 0 (tRRD 2, tFAW 10) against the target of 65%. The channels use 76.7% to 80.4% of the ACT opportunities that tRRD and tFAW allow, but issue about 13% more ACTs than RD and WR commands, so some rows are opened and closed without a CAS. Every master offers an AR or an AW in every cycle of the window and the controller holds it off in 82% to 92% of them, so the limit is in the controller. These figures were measured while refresh credits still accrued before initialization, and each channel issued 252 refreshes in the window against 172 credits. They have not been measured since that fault was fixed.
 
    * - K36
-     - ``test_switch_storm``
+     - ``test_switch_storm[large]``
      - Hang, likely the same as K30. With seed 2 the 12th switch never reaches its frequency handshake: channel 3 stops issuing RD and WR in the drain after cycle 21,415 and repeats ACT and PRE to rows of banks 4 and 8, while channels 0 to 2 wait at the join after their mode-register writes. The waiting channels issue no refresh, so the device model stops the test when bank 3 of channel 0 misses its window in cycle 36,094. This was seen while refresh credits still accrued before initialization.
    * - K40
-     - ``test_switch_in_self_refresh``
+     - ``test_switch_in_self_refresh[large]``
      - Self-refresh is never entered. Idle channel 0 of the large build leaves power-down every 178 cycles for refreshes, and no SRE follows within 6,300 idle cycles with ``SR_IDLE`` of 300. This was seen while refresh credits still accrued before initialization and has not been run since that fault was fixed.
    * - K41
      - ``test_switch_full_queues``

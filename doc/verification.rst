@@ -167,7 +167,7 @@ Top-level tests
    * - ``test_power_idle_refresh``
      - Power-down on its idle timer with refresh running and refreshes issued from power-down, then an AR and an AW each presented in the first cycle after a PDE and after an SRE
    * - ``test_switch_in_self_refresh``
-     - An operating-point switch requested while channel 0 is in self-refresh and the other channels carry traffic (large build)
+     - An operating-point switch requested while channel 0 is in self-refresh, on both builds. On the large build the other channels carry traffic meanwhile
    * - ``test_refresh_before_init``
      - ``REF_CTRL.ENABLE`` written long before ``CTRL.INIT``. The refresh debt and its peak are at most two credits after initialization, and no channel runs ahead of its credits by more than the pull-in limit
    * - ``test_temp_derating``
@@ -177,7 +177,7 @@ Top-level tests
    * - ``test_points_traffic``
      - Random mixed traffic with backpressure at each operating point in turn (ratios 16, 8, 8 and 4), over blocks shared by every point
    * - ``test_switch_storm``
-     - 24 operating-point switches in a row, requested at random times and cycling through all four points, under random traffic on every port of the large build
+     - 24 operating-point switches in a row, requested at random times and cycling through all four points, under random traffic on every port of both builds
    * - ``test_review_*``
      - The cases R1 to R6 of the second review
    * - ``test_target_*``

@@ -1,4 +1,8 @@
+import pytest
+
 from top_runner import run_top
+
+BUILDS = ["small", "large"]
 
 
 def test_refresh_before_init():
@@ -17,13 +21,15 @@ def test_points_traffic():
     run_top("PointsTraffic", "small", "feature_tests")
 
 
-def test_switch_storm():
-    run_top("SwitchStorm", "large", "feature_tests")
+@pytest.mark.parametrize("build", BUILDS)
+def test_switch_storm(build):
+    run_top("SwitchStorm", build, "feature_tests")
 
 
 def test_power_idle_refresh():
     run_top("PowerIdleRefresh", "small", "feature_tests")
 
 
-def test_switch_in_self_refresh():
-    run_top("SwitchInSelfRefresh", "large", "feature_tests")
+@pytest.mark.parametrize("build", BUILDS)
+def test_switch_in_self_refresh(build):
+    run_top("SwitchInSelfRefresh", build, "feature_tests")
