@@ -62,7 +62,7 @@ The hardest units have testbenches of their own, each with an independent Python
      - Cycle model of the PHY interface, write data path and return buffer, and of the arbiter
    * - Refresh engine
      - ``dv/unit/refresh``
-     - Debt, rounds and per-bank refresh age
+     - Debt, rounds and per-bank refresh age, no credit before initialization, the hold for an idle read on its way in
    * - Sequencer and coordinator
      - ``dv/unit/seq``
      - Microcode walker with a PHY handshake model
