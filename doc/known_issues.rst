@@ -49,7 +49,7 @@ Each test below fails and stays in the suite as an expected failure of ``make te
      - Hang. With seed 2 one channel stops issuing RD and WR after cycle 902 with 41 writes and 38 reads outstanding to one page, and only refreshes that bank. Cause not found yet, likely the same as K30.
    * - K32
      - ``test_target_idle_latency``
-     - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 20 of 23 samples, but 30 cycles when a per-bank refresh of another bank issues just after the AR handshake and the fast-path ACT then waits for tPBR2ACT. The target is RL + 14 = 26 cycles.
+     - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 22 of 23 samples. In the other, a per-bank refresh of another bank below the postpone limit is issued in the cycle of the AR handshake, so the fast-path ACT would fall inside tPBR2ACT, and the read takes 30 cycles through the queue. Refreshes that would issue after the handshake are held until the read's ACT, but this one was decided a cycle before the read could be seen. The target is RL + 14 = 26 cycles.
    * - K33
      - ``test_target_random``
      - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, reach 53.7% to 54.5% data-bus utilization per channel over 20,116 cycles against the target of 65%.
