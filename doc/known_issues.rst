@@ -56,6 +56,9 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K34
      - ``test_phy_bringup``
      - Testbench fault. This early bring-up test drives ``ydm_top`` directly, starts its clock at time 0 and drives reset low without a falling edge, so under the random initial state the first clock edge meets flops that were never reset and an assertion stops the simulation. The top-level tests hold the core clock until reset has been applied and are not affected.
+   * - K35
+     - ``test_review_sr_debt``
+     - Refresh count below the device model's floor (channel 0, cycle 12,950: bank 3 has 2 refreshes after 97 tREFIpb, 3 required). It has failed since the top point's test set moved to a tRRD of 2 cycles, which changed the timing of refresh and of the idle timers. The channel twice enters self-refresh owing about 20 to 36 refreshes, because the idle timer fires in the cycles between a refresh grant and the next request, and the second PHY update is granted at the exit and holds the bus for 40 tREFIpb. The count rule allows a lag of the postpone limit divided by 16 rounds and has no room for the PHY hold that the postpone limit's headroom is meant to cover, so the specification has to settle which of the two gives way.
 
 Design weaknesses
 -----------------
