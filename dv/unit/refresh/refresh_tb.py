@@ -751,3 +751,18 @@ async def refresh_yields_to_reads(dut):
     assert stats["near_grants"] > 0, "a read waiting at the arbiter blocked refresh for good"
     assert stats["pullin"] > 0 and stats["urgent"] > 0
     assert stats["refpb"] >= bench.model.ticks - cfg.postpone - cfg.pullin, "refresh fell behind"
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def refresh_all_bank_yields_to_reads(dut):
+    cfg = Config(per_bank=0, postpone=20, pullin=8, cal_enable=0, temp_interval=700)
+    bench = Bench(dut, cfg, 61)
+    await bench.start()
+    bench.grant_rate = 1.0
+    for kind, length in [("arrivals", 3000), ("stuck", 2000), ("mixed", 1000), ("arrivals", 3000)]:
+        await bench.phase(kind, length)
+    stats = bench.stats
+    dut._log.info("stats %s", stats)
+    assert stats["refpb"] == 0 and stats["refab"] > 0
+    assert stats["held"] > 0, "no all-bank refresh or temperature read was held for a read"
+    assert stats["near_grants"] > 0, "a read waiting at the arbiter blocked refresh for good"
