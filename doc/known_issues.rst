@@ -49,7 +49,7 @@ Each test below fails and stays in the suite as an expected failure of ``make te
      - Hang. With seed 2 one channel stops issuing RD and WR after cycle 902 with 41 writes and 38 reads outstanding to one page, and only refreshes that bank. Cause not found yet, likely the same as K30.
    * - K32
      - ``test_target_idle_latency``
-     - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 29 of 31 samples, but 30 cycles in two, in which a REFPB of another bank issues in the cycle of the AR handshake and the fast-path ACT then waits for tPBR2ACT. Neither refresh was at its postpone limit. The target is RL + 14 = 26 cycles in every such sample.
+     - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 22 of 23 samples. In the other, a per-bank refresh of another bank below the postpone limit is issued in the cycle of the AR handshake, so the fast-path ACT would fall inside tPBR2ACT, and the read takes 30 cycles through the queue. Refreshes that would issue after the handshake are held until the read's ACT, but this one was decided a cycle before the read could be seen. The target is RL + 14 = 26 cycles.
    * - K33
      - ``test_target_random``
      - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, reach 55.0% to 56.1% data-bus utilization per channel over 20,116 cycles at point 0 (tRRD 2, tFAW 10) against the target of 65%. The channels use 76.7% to 80.4% of the ACT opportunities that tRRD and tFAW allow, but issue about 13% more ACTs than RD and WR commands, so some rows are opened and closed without a CAS. Every master offers an AR or an AW in every cycle of the window and the controller holds it off in 82% to 92% of them, so the limit is in the controller. These figures were measured while refresh credits still accrued before initialization, and each channel issued 252 refreshes in the window against 172 credits. They have not been measured since that fault was fixed.
@@ -64,11 +64,11 @@ Each test below fails and stays in the suite as an expected failure of ``make te
      - ``test_switch_full_queues``
      - Target missed while refresh credits still accrued before initialization, not run since that fault was fixed. The refresh debt is already 100 credits when the switch is requested, against a postpone limit of 8, so the channels pay refreshes for about 5,200 cycles between the drain and the frequency handshake, and the first command at the new point comes 5,251 cycles beyond the drain and the PHY lock (target 150).
    * - K42
+     - ``test_review_sr_debt``
+     - Refresh count below the device model's floor (channel 0, cycle 12,950: bank 3 has 2 refreshes after 97 tREFIpb, 3 required). It has failed since the top point's test set moved to a tRRD of 2 cycles, which changed the timing of refresh and of the idle timers. The channel twice enters self-refresh owing about 20 to 36 refreshes, because the idle timer fires in the cycles between a refresh grant and the next request, and the second PHY update is granted at the exit and holds the bus for 40 tREFIpb. The count rule allows a lag of the postpone limit divided by 16 rounds and has no room for the PHY hold that the postpone limit's headroom is meant to cover, so the specification has to settle which of the two gives way.
+   * - K43
      - ``test_points_traffic``
      - With seed 1, after the switch to point 3 (4 beats per cycle), bank 11 alternates ACT and PRE between rows 0x33a and 0xf28 with no RD or WR from cycle 4,463, and the scheduler's assertion ``acts_without_cas_a`` stops the simulation in cycle 4,704.
-   * - K43
-     - ``test_review_sr_debt``
-     - Refresh count below the device rule. The channel issues no REFPB in the 2,650 cycles before the first PHY update (postpone limit 48, pull-in 0), enters self-refresh after the update with about 58 credits owed, and after its exit issues one REFAB and three REFPB before entering self-refresh again. The second update is granted right after the next exit with no refresh, and in cycle 12,952 of its 4,680-cycle hold bank 3 has 2 refreshes after 97 tREFIpb, below floor((k - 1) / 16) - 3. Note that the rule of "Refresh" in the specification has no allowance for the debt that a PHY hold adds above the postpone limit.
 
 Design weaknesses
 -----------------
