@@ -1,18 +1,31 @@
 [tasks]
 order
+stage
+depend
 data
+drain
 wait
 
 [options]
 mode prove
+stage: depth 3
+data: depth 3
 
 [engines]
-abc pdr
+order: abc pdr
+stage: smtbmc yices
+depend: abc pdr
+data: smtbmc yices
+drain: abc pdr
+wait: abc pdr
 
 [script]
 order: read_slang -I include -G TASK=0 --top ydm_txq_fv ydm_pkg.sv ydm_age_matrix.sv ydm_txq_rowhit.sv ydm_txq_rd.sv ydm_txq_wr.sv ydm_txq_urg.sv ydm_txq_ins.sv ydm_txq.sv ydm_txq_fv.sv
 wait: read_slang -I include -G TASK=2 --top ydm_txq_fv ydm_pkg.sv ydm_age_matrix.sv ydm_txq_rowhit.sv ydm_txq_rd.sv ydm_txq_wr.sv ydm_txq_urg.sv ydm_txq_ins.sv ydm_txq.sv ydm_txq_fv.sv
 data: read_slang -I include -G TASK=1 --top ydm_txq_fv ydm_pkg.sv ydm_age_matrix.sv ydm_txq_rowhit.sv ydm_txq_rd.sv ydm_txq_wr.sv ydm_txq_urg.sv ydm_txq_ins.sv ydm_txq.sv ydm_txq_fv.sv
+depend: read_slang -I include -G TASK=5 --top ydm_txq_fv ydm_pkg.sv ydm_age_matrix.sv ydm_txq_rowhit.sv ydm_txq_rd.sv ydm_txq_wr.sv ydm_txq_urg.sv ydm_txq_ins.sv ydm_txq.sv ydm_txq_fv.sv
+drain: read_slang -I include -G TASK=4 --top ydm_txq_fv ydm_pkg.sv ydm_age_matrix.sv ydm_txq_rowhit.sv ydm_txq_rd.sv ydm_txq_wr.sv ydm_txq_urg.sv ydm_txq_ins.sv ydm_txq.sv ydm_txq_fv.sv
+stage: read_slang -I include -G TASK=3 --top ydm_txq_fv ydm_pkg.sv ydm_age_matrix.sv ydm_txq_rowhit.sv ydm_txq_rd.sv ydm_txq_wr.sv ydm_txq_urg.sv ydm_txq_ins.sv ydm_txq.sv ydm_txq_fv.sv
 prep -top ydm_txq_fv
 
 [files]

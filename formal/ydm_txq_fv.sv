@@ -2,14 +2,15 @@ module ydm_txq_fv
   import ydm_pkg::*;
 #(
     parameter int unsigned TASK = 0,
-    parameter int unsigned WAIT_BOUND = 32
+    parameter int unsigned WAIT_BOUND = 32,
+    parameter int unsigned DRAIN_BOUND = 16
 ) (
     input logic clk_i,
     input logic rst_ni,
     input sched_cfg_t sched_cfg_i,
     input logic ins_valid_i,
     input ins_req_t ins_i,
-    input logic [1:0] ins_data_i,
+    input logic ins_data_i,
     input logic [NUM_BANKS-1:0] bank_open_i,
     input logic [NUM_BANKS-1:0][ROW_W-1:0] bank_row_i,
     input slot_cmd_t [1:0] slot_i,
@@ -21,16 +22,20 @@ module ydm_txq_fv
     input logic fwd_done_i,
     input logic [2:0] watch_code_i,
     input logic [PIECE_OFS_W-1:0] watch_byte_i,
-    input logic [1:0] memory_init_i
+    input logic memory_init_i,
+    input logic quiet_i
 );
 
   localparam int unsigned TASK_ORDER = 0;
   localparam int unsigned TASK_DATA = 1;
   localparam int unsigned TASK_WAIT = 2;
+  localparam int unsigned TASK_STAGE = 3;
+  localparam int unsigned TASK_DRAIN = 4;
+  localparam int unsigned TASK_DEPEND = 5;
   localparam int unsigned DEPTH = 4;
   localparam int unsigned IDX_W = 2;
   localparam int unsigned CODE_W = 3;
-  localparam int unsigned DATA_W = 2;
+  localparam int unsigned DATA_W = 1;
   localparam int unsigned FWD_DEPTH = 2;
   localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 1) + 1;
 
@@ -155,11 +160,9 @@ module ydm_txq_fv
 
   // reset in the first cycle only
   logic first_q = 1'b1;
-  logic checking_q = 1'b0;
 
   always_ff @(posedge clk_i) begin
     first_q <= 1'b0;
-    checking_q <= !first_q;
   end
 
   always_comb begin
@@ -214,7 +217,7 @@ module ydm_txq_fv
   assign wr_eligible = wr_valid & wr_ready & ~wr_cas_block;
 
   always_comb begin
-    if (checking_q) begin
+    if (rst_ni) begin
       assume (!(rd_pick_valid_i && wr_pick_valid_i));
       assume ((rd_pick_onehot & ~rd_eligible) == '0);
       assume ((wr_pick_onehot & ~wr_eligible) == '0);
@@ -340,7 +343,6 @@ module ydm_txq_fv
   logic [FWD_DEPTH-1:0][IDX_W-1:0] fwd_slot_q;
   logic [FWD_DEPTH-1:0] fwd_need_q;
   logic [FWD_DEPTH-1:0][DATA_W-1:0] fwd_expect_q;
-  logic [FWD_DEPTH-1:0][WAIT_W-1:0] fwd_wait_q;
 
   assign fwd_done_slot = fwd_slot_q[0];
 
@@ -355,30 +357,21 @@ module ydm_txq_fv
       fwd_slot_q   <= '0;
       fwd_need_q   <= '0;
       fwd_expect_q <= '0;
-      fwd_wait_q   <= '0;
     end else begin
       logic [FWD_DEPTH-1:0] valid;
       logic [FWD_DEPTH-1:0][IDX_W-1:0] slot;
       logic [FWD_DEPTH-1:0] need;
       logic [FWD_DEPTH-1:0][DATA_W-1:0] expected;
-      logic [FWD_DEPTH-1:0][WAIT_W-1:0] wait_count;
       valid = fwd_valid_q;
       slot = fwd_slot_q;
       need = fwd_need_q;
       expected = fwd_expect_q;
-      wait_count = fwd_wait_q;
-      for (int place = 0; place < FWD_DEPTH; place++) begin
-        if (valid[place] && (wait_count[place] <= WAIT_W'(WAIT_BOUND))) begin
-          wait_count[place] = wait_count[place] + 1'b1;
-        end
-      end
       if (fwd_done_i) begin
         for (int place = 0; place < FWD_DEPTH - 1; place++) begin
           valid[place] = valid[place+1];
           slot[place] = slot[place+1];
           need[place] = need[place+1];
           expected[place] = expected[place+1];
-          wait_count[place] = wait_count[place+1];
         end
         valid[FWD_DEPTH-1] = 1'b0;
       end
@@ -388,20 +381,17 @@ module ydm_txq_fv
           slot[1] = fwd_req_slot;
           need[1] = s2_watched;
           expected[1] = spec_q;
-          wait_count[1] = '0;
         end else begin
           valid[0] = 1'b1;
           slot[0] = fwd_req_slot;
           need[0] = s2_watched;
           expected[0] = spec_q;
-          wait_count[0] = '0;
         end
       end
       fwd_valid_q  <= valid;
       fwd_slot_q   <= slot;
       fwd_need_q   <= need;
       fwd_expect_q <= expected;
-      fwd_wait_q   <= wait_count;
     end
   end
 
@@ -587,10 +577,191 @@ module ydm_txq_fv
     assign pins_bad[entry] = 32'(u_dut.u_wr.wr_pins_q[entry]) != 32'(pending);
   end
 
+  // insertion pipeline state against the shadow
+  logic prev_valid_q;
+  logic [CODE_W-1:0] prev_code_q;
+  logic [PIECE_BYTES-1:0] prev_mask_q;
+  logic prev_rd_alloc_q;
+  logic [IDX_W-1:0] prev_rd_idx_q;
+  logic prev_wr_alloc_q;
+  logic prev_wr_merge_q;
+  logic [IDX_W-1:0] prev_wr_idx_q;
+  logic [IDX_W-1:0] prev_latest_q;
+  logic prev_fwd_q;
+  logic [DEPTH-1:0] stage_bad;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      prev_valid_q <= 1'b0;
+      prev_code_q <= '0;
+      prev_mask_q <= '0;
+      prev_rd_alloc_q <= 1'b0;
+      prev_rd_idx_q <= '0;
+      prev_wr_alloc_q <= 1'b0;
+      prev_wr_merge_q <= 1'b0;
+      prev_wr_idx_q <= '0;
+      prev_latest_q <= '0;
+      prev_fwd_q <= 1'b0;
+    end else begin
+      prev_valid_q <= s2_valid_q;
+      prev_code_q <= s2_code_q;
+      prev_mask_q <= u_dut.u_ins.s2_q.mask;
+      prev_rd_alloc_q <= rd_alloc;
+      prev_rd_idx_q <= rd_alloc_idx;
+      prev_wr_alloc_q <= wr_alloc;
+      prev_wr_merge_q <= wr_merge;
+      prev_wr_idx_q <= wr_alloc_idx;
+      prev_latest_q <= latest_idx;
+      prev_fwd_q <= fwd_req_valid;
+    end
+  end
+
+  always_comb begin
+    stage_bad = '0;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      if (s2_valid_q && (!rd_valid_q[entry] && u_dut.u_ins.s2_rd_match_q[entry]
+          || !wr_valid_q[entry] && u_dut.u_ins.s2_wr_match_q[entry]
+          || rd_valid_q[entry] && rd_valid[entry]
+          && u_dut.u_ins.s2_rd_match_q[entry] != (rd_code_q[entry] == s2_code_q)
+          || wr_valid_q[entry] && wr_valid[entry]
+          && u_dut.u_ins.s2_wr_match_q[entry] != (wr_code_q[entry] == s2_code_q)
+          || wr_valid_q[entry] && wr_valid[entry]
+          && !(prev_wr_merge_q && prev_latest_q == IDX_W'(entry))
+          && u_dut.u_ins.s2_wr_cover_q[entry]
+          != ((u_dut.u_ins.s2_q.mask & ~u_dut.u_wr.wr_mask_q[entry]) == '0))) begin
+        stage_bad[entry] = 1'b1;
+      end
+    end
+  end
+
+  // issue order, merge and forward sources
+  logic read_first_bad;
+  logic write_first_bad;
+  logic merge_bad;
+  logic [DEPTH-1:0] mask_bad;
+
+  always_comb begin
+    read_first_bad = 1'b0;
+    write_first_bad = 1'b0;
+    merge_bad = wr_merge && wr_pinned[latest_idx];
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      if (rd_pick_valid_i && wr_valid[entry] && wr_code_q[entry] == rd_code_q[rd_pick_idx_i]
+          && !rd_before_wr_q[rd_pick_idx_i][entry]) begin
+        read_first_bad = 1'b1;
+      end
+      if (wr_pick_valid_i && wr_valid[entry] && wr_code_q[entry] == wr_code_q[wr_pick_idx_i]
+          && wr_before_wr_q[entry][wr_pick_idx_i]) begin
+        write_first_bad = 1'b1;
+      end
+      if (wr_pick_valid_i && rd_valid[entry] && rd_code_q[entry] == wr_code_q[wr_pick_idx_i]
+          && rd_before_wr_q[entry][wr_pick_idx_i]) begin
+        write_first_bad = 1'b1;
+      end
+      if (wr_merge && rd_valid[entry] && rd_code_q[entry] == s2_code_q) begin
+        merge_bad = 1'b1;
+      end
+      mask_bad[entry] = wr_valid[entry]
+          && (slot_has_q[entry] != u_dut.u_wr.wr_mask_q[entry][watch_byte_q]);
+    end
+  end
+
+  // arrival order is transitive across the queues, and only watched entries carry data checks
+  logic [DEPTH-1:0] cross_bad;
+  logic need_bad;
+
+  always_comb begin
+    cross_bad = '0;
+    need_bad = 1'b0;
+    for (int read = 0; read < DEPTH; read++) begin
+      if (rd_valid[read] && rd_need_q[read] && rd_code_q[read] != watch_code_q) begin
+        need_bad = 1'b1;
+      end
+      for (int write = 0; write < DEPTH; write++) begin
+        for (int other = 0; other < DEPTH; other++) begin
+          if (rd_valid[read] && wr_valid[write] && wr_valid[other]
+              && wr_before_wr_q[write][other] && rd_before_wr_q[read][write]
+              && !rd_before_wr_q[read][other]) begin
+            cross_bad[read] = 1'b1;
+          end
+          if (wr_valid[write] && rd_valid[read] && rd_valid[other]
+              && rd_before_rd_q[read][other] && rd_before_wr_q[other][write]
+              && !rd_before_wr_q[read][write]) begin
+            cross_bad[read] = 1'b1;
+          end
+          if (rd_valid[read] && rd_valid[write] && rd_valid[other] && rd_before_rd_q[read][write]
+              && rd_before_rd_q[write][other] && !rd_before_rd_q[read][other]) begin
+            cross_bad[read] = 1'b1;
+          end
+          if (wr_valid[read] && wr_valid[write] && wr_valid[other] && wr_before_wr_q[read][write]
+              && wr_before_wr_q[write][other] && !wr_before_wr_q[read][other]) begin
+            cross_bad[read] = 1'b1;
+          end
+        end
+      end
+    end
+    for (int place = 0; place < FWD_DEPTH; place++) begin
+      if (fwd_valid_q[place] && fwd_need_q[place] && wr_code_q[fwd_slot_q[place]] != watch_code_q) begin
+        need_bad = 1'b1;
+      end
+    end
+  end
+
+  // every older entry to the same address is a dependency
+  logic [DEPTH-1:0] complete_bad;
+
+  always_comb begin
+    complete_bad = '0;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      for (int other = 0; other < DEPTH; other++) begin
+        if (wr_valid[entry] && wr_valid[other] && wr_code_q[other] == wr_code_q[entry]
+            && wr_before_wr_q[other][entry] && wr_waw[entry] == '0) begin
+          complete_bad[entry] = 1'b1;
+        end
+        if (wr_valid[entry] && rd_valid[other] && rd_code_q[other] == wr_code_q[entry]
+            && rd_before_wr_q[other][entry] && !wr_war[entry][other]) begin
+          complete_bad[entry] = 1'b1;
+        end
+        if (rd_valid[entry] && wr_valid[other] && wr_code_q[other] == rd_code_q[entry]
+            && !rd_before_wr_q[entry][other] && !rd_hold[entry]) begin
+          complete_bad[entry] = 1'b1;
+        end
+
+        // holds and WAW name the nearest older write
+        if (rd_hold[entry] && wr_valid[other] && wr_code_q[other] == rd_code_q[entry]
+            && !rd_before_wr_q[entry][other] && wr_before_wr_q[rd_hold_idx[entry]][other]) begin
+          complete_bad[entry] = 1'b1;
+        end
+        for (int middle = 0; middle < DEPTH; middle++) begin
+          if (wr_valid[entry] && wr_waw[entry][other] && wr_valid[middle]
+              && wr_code_q[middle] == wr_code_q[entry] && wr_before_wr_q[other][middle]
+              && wr_before_wr_q[middle][entry]) begin
+            complete_bad[entry] = 1'b1;
+          end
+        end
+      end
+      if (wr_valid[entry] && wr_before_wr_q[entry][entry] || rd_valid[entry]
+          && rd_before_rd_q[entry][entry]) begin
+        complete_bad[entry] = 1'b1;
+      end
+    end
+  end
+
+  logic [2:0] depend_ok;
+
+  assign depend_ok = {complete_bad == '0, !read_first_bad, !write_first_bad};
+
   // order and bookkeeping
-  logic [16:0] control_ok;
+  logic [27:0] control_ok;
+  logic [3:0] stage_ok;
 
   assign control_ok = {
+    cross_bad == '0,
+    !need_bad,
+    !merge_bad,
+    !fwd_req_valid || (fwd_req_slot == latest_idx && wr_valid[latest_idx] && wr_latest[latest_idx]
+        && wr_code_q[latest_idx] == s2_code_q && !wr_pick_onehot[latest_idx]),
+    wb_we == (s2_valid_q && s2_write_q) && (!wb_we || wb_slot == (wr_merge ? latest_idx
+        : wr_alloc_idx)),
     !(wb_we && wr_picked_q && wb_slot == wr_picked_idx_q),
     latest_twice == '0,
     latest_bad == '0,
@@ -607,41 +778,108 @@ module ydm_txq_fv
     wr_valid == wr_next_q,
     addr_bad == '0,
     order_bad == '0,
-    pins_bad == '0
+    pins_bad == '0,
+    u_dut.u_ins.s2_valid_q == s2_valid_q,
+    !s2_valid_q || (u_dut.u_ins.s2_q.is_write == s2_write_q
+        && u_dut.u_ins.s2_q.addr == addr_of(s2_code_q)
+        && u_dut.u_ins.s2_q.mask[watch_byte_q] == s2_byte_q),
+    u_dut.u_ins.prev_rd_alloc_q == prev_rd_alloc_q
+        && (!prev_rd_alloc_q || u_dut.u_ins.prev_rd_idx_q == prev_rd_idx_q),
+    u_dut.u_ins.prev_wr_alloc_q == prev_wr_alloc_q && u_dut.u_ins.prev_wr_merge_q == prev_wr_merge_q
+        && (!prev_wr_alloc_q || u_dut.u_ins.prev_wr_idx_q == prev_wr_idx_q),
+    u_dut.u_ins.pinned_prev_q == (prev_fwd_q ? DEPTH'(1) << prev_latest_q : '0),
+    32'(rd_count) == 32'($countones(rd_valid)) && 32'(wr_count) == 32'($countones(wr_valid))
+        && (u_dut.u_wr.wr_latest_q & ~wr_valid) == '0
+  };
+
+  // stage 1 compare results carried into stage 2
+  assign stage_ok = {
+    !s2_valid_q || (u_dut.u_ins.s2_ahead_same_q == (prev_valid_q && prev_code_q == s2_code_q)
+        && u_dut.u_ins.s2_ahead_cover_q == ((u_dut.u_ins.s2_q.mask & ~prev_mask_q) == '0)),
+    stage_bad == '0,
+    mask_bad == '0,
+    !fwd_req_valid || !s2_watched || slot_has_q[fwd_req_slot]
   };
 
   if (TASK == TASK_ORDER) begin : g_order
     always_ff @(posedge clk_i) begin
-      if (checking_q) begin
-        slot_not_read_a : assert (control_ok[16]);
+      if (rst_ni) begin
+        order_cross_a : assert (control_ok[27]);
+        need_watched_a : assert (control_ok[26]);
+        merge_source_a : assert (control_ok[25]);
+        forward_source_a : assert (control_ok[24]);
+        buffer_slot_a : assert (control_ok[23]);
+        slot_not_read_a : assert (control_ok[22]);
 
         // at most one latest write per address, and it is the youngest
-        latest_one_a : assert (control_ok[15]);
-        latest_youngest_a : assert (control_ok[14]);
+        latest_one_a : assert (control_ok[21]);
+        latest_youngest_a : assert (control_ok[20]);
 
         // dependencies point only at older entries
-        war_older_a : assert (control_ok[13]);
-        waw_older_a : assert (control_ok[12]);
-        hold_older_a : assert (control_ok[11]);
-        oldest_free_a : assert (control_ok[10]);
+        war_older_a : assert (control_ok[19]);
+        waw_older_a : assert (control_ok[18]);
+        hold_older_a : assert (control_ok[17]);
+        oldest_free_a : assert (control_ok[16]);
 
         // no entry lost or duplicated
-        read_once_a : assert (control_ok[9]);
-        write_once_a : assert (control_ok[8]);
-        read_free_a : assert (control_ok[7]);
-        write_free_a : assert (control_ok[6]);
-        merge_live_a : assert (control_ok[5]);
-        read_kept_a : assert (control_ok[4]);
-        write_kept_a : assert (control_ok[3]);
-        addr_kept_a : assert (control_ok[2]);
-        order_total_a : assert (control_ok[1]);
-        pins_pending_a : assert (control_ok[0]);
+        read_once_a : assert (control_ok[15]);
+        write_once_a : assert (control_ok[14]);
+        read_free_a : assert (control_ok[13]);
+        write_free_a : assert (control_ok[12]);
+        merge_live_a : assert (control_ok[11]);
+        read_kept_a : assert (control_ok[10]);
+        write_kept_a : assert (control_ok[9]);
+
+        // shadow state against the design
+        addr_kept_a : assert (control_ok[8]);
+        order_total_a : assert (control_ok[7]);
+        pins_pending_a : assert (control_ok[6]);
+        stage_valid_a : assert (control_ok[5]);
+        stage_piece_a : assert (control_ok[4]);
+        prev_read_a : assert (control_ok[3]);
+        prev_write_a : assert (control_ok[2]);
+        pinned_prev_a : assert (control_ok[1]);
+        counts_a : assert (control_ok[0]);
       end
     end
   end else begin : g_order_proved
     always_comb begin
-      if (checking_q) begin
+      if (rst_ni) begin
         assume (control_ok == '1);
+      end
+    end
+  end
+
+  if (TASK == TASK_STAGE) begin : g_stage
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        stage_ahead_a : assert (stage_ok[3]);
+        stage_match_a : assert (stage_ok[2]);
+        slot_mask_a : assert (stage_ok[1]);
+        forward_cover_a : assert (stage_ok[0]);
+      end
+    end
+  end else if (TASK != TASK_ORDER) begin : g_stage_proved
+    always_comb begin
+      if (rst_ni) begin
+        assume (stage_ok == '1);
+      end
+    end
+  end
+
+  if (TASK == TASK_DEPEND) begin : g_depend
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        // a read issues after, and a write before, every entry it depends on
+        depend_complete_a : assert (depend_ok[2]);
+        read_first_a : assert (depend_ok[1]);
+        write_first_a : assert (depend_ok[0]);
+      end
+    end
+  end else if (TASK != TASK_ORDER && TASK != TASK_STAGE) begin : g_depend_proved
+    always_comb begin
+      if (rst_ni) begin
+        assume (depend_ok == '1);
       end
     end
   end
@@ -649,7 +887,7 @@ module ydm_txq_fv
   // a read is served with the bytes of the latest write accepted ahead of it
   if (TASK == TASK_DATA) begin : g_data
     always_ff @(posedge clk_i) begin
-      if (checking_q) begin
+      if (rst_ni) begin
         read_data_a :
         assert (!rd_pick_valid_i || !rd_need_q[rd_pick_idx_i]
                 || (device_q == rd_expect_q[rd_pick_idx_i]));
@@ -687,11 +925,11 @@ module ydm_txq_fv
     end
   end
 
-  if (TASK == TASK_WAIT) begin : g_fair
+  // fair picks: the oldest eligible entry of both queues, forwards done in the next cycle
+  if (TASK == TASK_WAIT || TASK == TASK_DRAIN) begin : g_fair
     logic [DEPTH-1:0] rd_first;
     logic [DEPTH-1:0] wr_first;
 
-    // oldest eligible entry of both queues
     always_comb begin
       for (int entry = 0; entry < DEPTH; entry++) begin
         rd_first[entry] = rd_eligible[entry];
@@ -714,24 +952,59 @@ module ydm_txq_fv
     end
 
     always_comb begin
-      if (checking_q) begin
+      if (rst_ni) begin
         assume ((rd_eligible == '0 && wr_eligible == '0) || |(rd_pick_onehot & rd_first)
                 || |(wr_pick_onehot & wr_first));
         assume (fwd_req_ready_i);
-        assume (!fwd_valid_q[0] || fwd_done_i || fwd_wait_q[0] == '0);
+        assume (fwd_done_i == fwd_valid_q[0]);
       end
     end
+  end
 
+  // every entry leaves within the bound while pieces keep arriving
+  if (TASK == TASK_WAIT) begin : g_wait
     logic [DEPTH-1:0] wait_bad;
 
-    for (genvar entry = 0; entry < DEPTH; entry++) begin : g_wait
+    for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
       assign wait_bad[entry] = (rd_wait_q[entry] > WAIT_W'(WAIT_BOUND))
           || (wr_wait_q[entry] > WAIT_W'(WAIT_BOUND));
     end
 
     always_ff @(posedge clk_i) begin
-      if (checking_q) begin
+      if (rst_ni) begin
         wait_a : assert (wait_bad == '0);
+      end
+    end
+  end
+
+  // once intake stops, the queues are empty within the bound
+  if (TASK == TASK_DRAIN) begin : g_drain
+    logic quiet_q;
+    logic [WAIT_W-1:0] quiet_count_q;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        quiet_q <= 1'b0;
+        quiet_count_q <= '0;
+      end else begin
+        quiet_q <= quiet_q || quiet_i;
+        if (quiet_q && quiet_count_q <= WAIT_W'(DRAIN_BOUND)) begin
+          quiet_count_q <= quiet_count_q + 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_ni) begin
+        assume (!quiet_q || !ins_valid_i);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        drain_a :
+        assert (quiet_count_q < WAIT_W'(DRAIN_BOUND) || (rd_valid == '0 && wr_valid == '0
+                && !s2_valid_q && fwd_valid_q == '0));
       end
     end
   end
