@@ -9,12 +9,13 @@ wait
 [options]
 mode prove
 stage: depth 3
+depend: depth 2
 data: depth 3
 
 [engines]
 order: abc pdr
 stage: smtbmc yices
-depend: abc pdr
+depend: smtbmc bitwuzla
 data: smtbmc yices
 drain: abc pdr
 wait: abc pdr

@@ -398,20 +398,14 @@ module ydm_txq_fv
   // previous cycle
   logic [DEPTH-1:0] rd_valid_q;
   logic [DEPTH-1:0] wr_valid_q;
-  logic [DEPTH-1:0] rd_next_q;
-  logic [DEPTH-1:0] wr_next_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       rd_valid_q <= '0;
       wr_valid_q <= '0;
-      rd_next_q  <= '0;
-      wr_next_q  <= '0;
     end else begin
       rd_valid_q <= rd_valid;
       wr_valid_q <= wr_valid;
-      rd_next_q  <= (rd_valid & ~rd_pick_onehot) | (rd_alloc ? (DEPTH'(1) << rd_alloc_idx) : '0);
-      wr_next_q  <= (wr_valid & ~wr_pick_onehot) | (wr_alloc ? (DEPTH'(1) << wr_alloc_idx) : '0);
     end
   end
 
@@ -588,6 +582,10 @@ module ydm_txq_fv
   logic [IDX_W-1:0] prev_wr_idx_q;
   logic [IDX_W-1:0] prev_latest_q;
   logic prev_fwd_q;
+  logic rd_picked_q;
+  logic [IDX_W-1:0] rd_picked_idx_q;
+  logic [DEPTH-1:0] rd_next;
+  logic [DEPTH-1:0] wr_next;
   logic [DEPTH-1:0] stage_bad;
 
   always_ff @(posedge clk_i) begin
@@ -602,7 +600,11 @@ module ydm_txq_fv
       prev_wr_idx_q <= '0;
       prev_latest_q <= '0;
       prev_fwd_q <= 1'b0;
+      rd_picked_q <= 1'b0;
+      rd_picked_idx_q <= '0;
     end else begin
+      rd_picked_q <= rd_pick_valid_i;
+      rd_picked_idx_q <= rd_pick_idx_i;
       prev_valid_q <= s2_valid_q;
       prev_code_q <= s2_code_q;
       prev_mask_q <= u_dut.u_ins.s2_q.mask;
@@ -615,6 +617,12 @@ module ydm_txq_fv
       prev_fwd_q <= fwd_req_valid;
     end
   end
+
+  // entries leave only when picked and arrive only when allocated
+  assign rd_next = (rd_valid_q & ~(rd_picked_q ? DEPTH'(1) << rd_picked_idx_q : '0))
+      | (prev_rd_alloc_q ? DEPTH'(1) << prev_rd_idx_q : '0);
+  assign wr_next = (wr_valid_q & ~(wr_picked_q ? DEPTH'(1) << wr_picked_idx_q : '0))
+      | (prev_wr_alloc_q ? DEPTH'(1) << prev_wr_idx_q : '0);
 
   always_comb begin
     stage_bad = '0;
@@ -751,10 +759,13 @@ module ydm_txq_fv
   assign depend_ok = {complete_bad == '0, !read_first_bad, !write_first_bad};
 
   // order and bookkeeping
-  logic [27:0] control_ok;
+  logic [28:0] control_ok;
   logic [3:0] stage_ok;
 
   assign control_ok = {
+    (!prev_rd_alloc_q || (prev_valid_q && rd_code_q[prev_rd_idx_q] == prev_code_q))
+        && (!prev_wr_alloc_q || (prev_valid_q && wr_code_q[prev_wr_idx_q] == prev_code_q))
+        && (!prev_wr_merge_q || (prev_valid_q && wr_code_q[prev_latest_q] == prev_code_q)),
     cross_bad == '0,
     !need_bad,
     !merge_bad,
@@ -774,8 +785,8 @@ module ydm_txq_fv
     !rd_alloc || !rd_valid[rd_alloc_idx],
     !wr_alloc || !(wr_valid[wr_alloc_idx] || (wr_picked_q && wr_picked_idx_q == wr_alloc_idx)),
     !wr_merge || (wr_valid[latest_idx] && !wr_pick_onehot[latest_idx]),
-    rd_valid == rd_next_q,
-    wr_valid == wr_next_q,
+    rd_valid == rd_next,
+    wr_valid == wr_next,
     addr_bad == '0,
     order_bad == '0,
     pins_bad == '0,
@@ -804,6 +815,7 @@ module ydm_txq_fv
   if (TASK == TASK_ORDER) begin : g_order
     always_ff @(posedge clk_i) begin
       if (rst_ni) begin
+        prev_piece_a : assert (control_ok[28]);
         order_cross_a : assert (control_ok[27]);
         need_watched_a : assert (control_ok[26]);
         merge_source_a : assert (control_ok[25]);
