@@ -3,7 +3,7 @@ BUILD_DIR   := build
 VERILATOR   ?= verilator
 PYTEST_JOBS ?= auto
 
-.PHONY: all lint test elab model clean
+.PHONY: all lint test elab model formal clean
 
 all: lint elab test
 
@@ -24,6 +24,9 @@ test:
 
 model:
 	bash model/run.sh $(BUILD_DIR)/model
+
+formal:
+	bash formal/run.sh
 
 clean:
 	rm -rf $(BUILD_DIR)

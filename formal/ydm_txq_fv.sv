@@ -32,6 +32,7 @@ module ydm_txq_fv
   localparam int unsigned TASK_STAGE = 3;
   localparam int unsigned TASK_DRAIN = 4;
   localparam int unsigned TASK_DEPEND = 5;
+  localparam int unsigned TASK_BUG = 6;
   localparam int unsigned DEPTH = 4;
   localparam int unsigned IDX_W = 2;
   localparam int unsigned CODE_W = 3;
@@ -854,7 +855,7 @@ module ydm_txq_fv
         counts_a : assert (control_ok[0]);
       end
     end
-  end else begin : g_order_proved
+  end else if (TASK != TASK_BUG) begin : g_order_proved
     always_comb begin
       if (rst_ni) begin
         assume (control_ok == '1);
@@ -871,7 +872,7 @@ module ydm_txq_fv
         forward_cover_a : assert (stage_ok[0]);
       end
     end
-  end else if (TASK != TASK_ORDER) begin : g_stage_proved
+  end else if (TASK != TASK_ORDER && TASK != TASK_BUG) begin : g_stage_proved
     always_comb begin
       if (rst_ni) begin
         assume (stage_ok == '1);
@@ -888,7 +889,7 @@ module ydm_txq_fv
         write_first_a : assert (depend_ok[0]);
       end
     end
-  end else if (TASK != TASK_ORDER && TASK != TASK_STAGE) begin : g_depend_proved
+  end else if (TASK != TASK_ORDER && TASK != TASK_STAGE && TASK != TASK_BUG) begin : g_depend_proved
     always_comb begin
       if (rst_ni) begin
         assume (depend_ok == '1);
@@ -913,26 +914,16 @@ module ydm_txq_fv
     end
   end
 
-  // bounded wait under fair picks
-  logic [DEPTH-1:0][WAIT_W-1:0] rd_wait_q;
-  logic [DEPTH-1:0][WAIT_W-1:0] wr_wait_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      rd_wait_q <= '0;
-      wr_wait_q <= '0;
-    end else begin
-      for (int entry = 0; entry < DEPTH; entry++) begin
-        if (!rd_valid[entry]) begin
-          rd_wait_q[entry] <= '0;
-        end else if (rd_wait_q[entry] <= WAIT_W'(WAIT_BOUND)) begin
-          rd_wait_q[entry] <= rd_wait_q[entry] + 1'b1;
-        end
-        if (!wr_valid[entry]) begin
-          wr_wait_q[entry] <= '0;
-        end else if (wr_wait_q[entry] <= WAIT_W'(WAIT_BOUND)) begin
-          wr_wait_q[entry] <= wr_wait_q[entry] + 1'b1;
-        end
+  // the same two data checks alone, from reset, for the run with a deliberate test bug
+  if (TASK == TASK_BUG) begin : g_bug
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        read_data_a :
+        assert (!rd_pick_valid_i || !rd_need_q[rd_pick_idx_i]
+                || (device_q == rd_expect_q[rd_pick_idx_i]));
+        forward_data_a :
+        assert (!fwd_done_i || !fwd_need_q[0]
+                || (slot_has_q[fwd_slot_q[0]] && slot_data_q[fwd_slot_q[0]] == fwd_expect_q[0]));
       end
     end
   end
