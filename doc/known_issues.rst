@@ -49,13 +49,32 @@ Each test below fails and stays in the suite as an expected failure of ``make te
      - Hang. With seed 2 one channel stops issuing RD and WR after cycle 902 with 41 writes and 38 reads outstanding to one page, and only refreshes that bank. Cause not found yet, likely the same as K30.
    * - K32
      - ``test_target_idle_latency``
-     - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 20 of 23 samples, but 30 cycles when a per-bank refresh of another bank issues just after the AR handshake and the fast-path ACT then waits for tPBR2ACT. The target is RL + 14 = 26 cycles.
+     - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 29 of 31 samples, but 30 cycles in two, in which a REFPB of another bank issues in the cycle of the AR handshake and the fast-path ACT then waits for tPBR2ACT. Neither refresh was at its postpone limit. The target is RL + 14 = 26 cycles in every such sample.
    * - K33
      - ``test_target_random``
-     - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, reach 53.7% to 54.5% data-bus utilization per channel over 20,116 cycles against the target of 65%.
-   * - K34
-     - ``test_phy_bringup``
-     - Testbench fault. This early bring-up test drives ``ydm_top`` directly, starts its clock at time 0 and drives reset low without a falling edge, so under the random initial state the first clock edge meets flops that were never reset and an assertion stops the simulation. The top-level tests hold the core clock until reset has been applied and are not affected.
+     - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, reach 55.0% to 56.1% data-bus utilization per channel over 20,116 cycles at point 0 (tRRD 2, tFAW 10) against the target of 65%. The channels use 76.7% to 80.4% of the ACT opportunities that tRRD and tFAW allow, but issue about 13% more ACTs than RD and WR commands, so some rows are opened and closed without a CAS. Every master offers an AR or an AW in every cycle of the window and the controller holds it off in 82% to 92% of them, so the limit is in the controller. Each channel also issues 252 refreshes in the window against 172 credits, because of K17.
+
+   * - K35
+     - ``test_refresh_before_init``
+     - Design fault K17. With ``REF_CTRL.ENABLE`` written 12,000 cycles before ``CTRL.INIT``, the channel issues REFPB every tPBR2PBR (44 cycles) from the end of initialization, and its 17th REFPB comes after 7 refresh credits, nine more than the pull-in limit of 8 allows.
+   * - K36
+     - ``test_switch_storm``
+     - Hang, likely the same as K30. With seed 2 the 12th switch never reaches its frequency handshake: channel 3 stops issuing RD and WR in the drain after cycle 21,415 and repeats ACT and PRE to rows of banks 4 and 8, while channels 0 to 2 wait at the join after their mode-register writes. The waiting channels issue no refresh, so the device model stops the test when bank 3 of channel 0 misses its window in cycle 36,094.
+   * - K37
+     - ``test_temp_derating``
+     - The first temperature read comes 5,734 cycles after initialization against an interval of 1,000 cycles, while the channel pays the refresh debt of K17.
+   * - K38
+     - ``test_periodic_calibration``
+     - Hang, likely the same as K30. With seed 1 the channel stops issuing RD and WR after cycle 4,792, during the back-to-back refreshes of K17, and repeats ACT and PRE to rows of banks 9 and 13 until the watchdog stops the test.
+   * - K39
+     - ``test_power_idle_refresh``
+     - Self-refresh is never entered. With the refresh debt of K17 the idle channel leaves power-down every 351 cycles for three REFPB commands, and no SRE follows within 8,000 idle cycles of enabling self-refresh with ``SR_IDLE`` of 600.
+   * - K40
+     - ``test_switch_in_self_refresh``
+     - Self-refresh is never entered, as in K39. Idle channel 0 of the large build leaves power-down every 178 cycles for refreshes, and no SRE follows within 6,300 idle cycles with ``SR_IDLE`` of 300.
+   * - K41
+     - ``test_switch_full_queues``
+     - Target missed because of K17. The refresh debt is already 100 credits when the switch is requested, against a postpone limit of 8, so the channels pay refreshes for about 5,200 cycles between the drain and the frequency handshake, and the first command at the new point comes 5,251 cycles beyond the drain and the PHY lock (target 150).
 
 Design weaknesses
 -----------------
@@ -86,11 +105,8 @@ Design weaknesses
      - The simulation models of the ASAP7 register-file macros take the enables and mask bits as active high and the read data as held while the read enable is low
      - The platform's Verilog models do not match their own LEF and Liberty pin names, and the Liberty files give no polarity.
    * - K16
-     - ``ydm_regs.sv`` and ``ydm_sched.sv`` are longer than about 600 lines of logic
-     - The register field functions and the slot packing can move into modules of their own.
-   * - K17
-     - Refresh debt accrues while the controller is in the configuration state when ``REF_CTRL.ENABLE`` is set before initialization
-     - The refresh engine is held quiet until initialization completes but keeps counting credits, so it starts far above the postpone limit and refreshes back to back for thousands of cycles, which delays self-refresh entry and the hold step of a switch. The top-level tests enable refresh after initialization.
+     - ``ydm_sched.sv`` is longer than about 600 lines of logic
+     - The slot packing can move into a module of its own.
    * - K18
      - The testbench checks that control outputs are low in reset only from the second reset cycle
      - The simulator models the asynchronous reset by its falling edge. Under a random initial state the internal reset net can start low and never fall, so flops are reset only at the first clock edge in reset.
