@@ -16,9 +16,6 @@ Features not built yet
    * - K1
      - ``make coverage`` (90% of lines and branches, cover points of the verification plan)
      - Not built. Coverage comes once every unit runs at the top level.
-   * - K2
-     - ``make formal`` (SymbiYosys proof of the queues and hazard tracker at 4 entries, 2 banks and 3 address bits with shadow arrival tags)
-     - Not built. The queue RTL is parameterized to the formal size and its properties are written as single-expression assertions for the proof.
    * - K3
      - ``make mutants`` in CI
      - The table of 30 deliberate test bugs is drawn and committed (``dv/mutants/table.csv``), and ``dv/mutants/run.py`` applies them. They are not yet run in CI.
@@ -91,7 +88,7 @@ Design weaknesses
      - The write data of a WR is fetched from the write data buffer in the cycle after the WR.
    * - K11
      - Arrival order from sequence numbers is exact only while the queued entries span fewer than 8,192 arrivals
-     - Sequence numbers are 14 bits and wrap. The age cap keeps the span far below that limit, but no assertion bounds it in the product.
+     - Sequence numbers are 14 bits and wrap. The assertion ``seq_span_a`` in ``ydm_txq`` checks in every simulation that no queued entry is 8,192 or more arrivals older than the newest piece. That the age cap keeps the span below the limit is checked only there and is not proved.
    * - K12
      - Refreshes forced at a bank's own deadline are served one bank at a time
      - Several banks falling due in one interval take about tRP + tPBR2PBR + 3 cycles each.
@@ -110,6 +107,9 @@ Design weaknesses
    * - K18
      - The testbench checks that control outputs are low in reset only from the second reset cycle
      - The simulator models the asynchronous reset by its falling edge. Under a random initial state the internal reset net can start low and never fall, so flops are reset only at the first clock edge in reset.
+   * - K19
+     - A queued write can wait without bound while reads forward from it or full writes merge into it
+     - Each forward pins the latest write to its address until the copy is done, and a forward or merge decided in a cycle blocks that cycle's pick of the write. Reads to the address that arrive every other cycle and are forwarded, or full writes that merge, keep the write from issuing past the age cap, because urgency does not stop forwards or merges. The ``wait`` task of ``make formal`` finds such a trace (an entry waiting more than 32 cycles under fair picks), and the run expects that failure.
 
 Model checking
 --------------

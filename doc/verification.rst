@@ -267,6 +267,151 @@ Every test model is built with Verilator line and user coverage, so the test run
 
 A point counts once per source location, so a point that is hit in any build, instance or test is hit. Testbench harnesses and the cover binds are not counted. The target is 90% for lines and for branches, and ``make coverage`` fails below it. A cover point that is missed must have a line in ``doc/known_issues.rst`` that names it (for example "cover point CP6"), or the target fails. Exclusions are listed with their reason in ``dv/cover/waivers.csv``, one line each, and ``make coverage`` prints how many points each one removed.
 
+Formal proof
+------------
+
+``make formal`` proves the queues and hazard tracker (``ydm_txq``) in SymbiYosys at 4 read entries, 4 write entries, 2 banks and 3 address bits. The harness ``formal/ydm_txq_fv.sv`` instantiates the unchanged RTL and limits piece addresses to column bit 0, bank bit 0 and row bit 0, so that pieces meet on one address and on one bank. Byte masks are free. ``formal/ydm_txq.sby`` holds the tasks and ``formal/run.sh`` runs them and checks their results.
+
+The method is that of *Deductive Verification of Advanced Out-of-Order Microprocessors* (sections "Adding Shadow State", "Shadow Invariants", "Load-Store Invariants" and "Store Queue"). Shadow state is kept beside the queues and never feeds the design:
+
+* the address of every entry and its arrival order against every other queued entry, in three order matrices that stand for the arrival tags
+* the specification memory at one watched address and byte, written in arrival order, which is the shadow memory address map of the reference
+* the device memory at that byte, written by each WR, and the write data buffer at that byte
+* for every queued read and every pending forward, the value that the specification memory held when the read arrived.
+
+The watched address, the watched byte and the data of every write are chosen by the solver, so a read that takes its byte from any write other than the latest one ahead of it is found. Data is one bit wide.
+
+Environment
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Input
+     - Assumption
+   * - Reset
+     - Asserted in the first cycle only
+   * - Insertion
+     - At most one piece per cycle, to one of the 8 formal addresses, and only if ``rdq_ok_o`` or ``wrq_ok_o`` of the previous cycle allowed its grant
+   * - Picks
+     - At most one CAS per cycle, of a valid and ready entry. A write pick also needs ``wr_cas_block_o`` low.
+   * - Forward engine
+     - Up to two requests in flight, completed in request order after any delay
+   * - Fair picks (``drain`` and ``wait`` only)
+     - In every cycle with an eligible entry the pick is the oldest eligible entry of both queues, and every forward completes in the cycle after its request
+   * - Quiet intake (``drain`` only)
+     - From a free chosen cycle on, no piece is inserted
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Assertions
+   * - A read is served with the bytes of the latest write accepted ahead of it
+     - ``read_data_a`` (the device byte at the RD equals the predicted value), ``forward_data_a`` (the slot copied by a forward holds it), ``completion_a`` (completing the queued writes in arrival order on the device memory gives the specification memory), ``read_expect_a``, ``forward_expect_a``
+   * - At most one latest write per address
+     - ``latest_one_a``, ``latest_youngest_a`` (the latest mark is on the youngest queued write to the address)
+   * - Dependencies point only at older entries, and every older entry to the address is a dependency
+     - ``war_older_a``, ``waw_older_a``, ``hold_older_a``, ``depend_complete_a``, ``read_first_a``, ``write_first_a``, ``merge_source_a``, ``forward_source_a``, ``oldest_free_a``
+   * - No entry is lost or duplicated
+     - ``read_once_a`` and ``write_once_a`` (every piece in stage 2 gives exactly one entry, merge or forward), ``read_free_a``, ``write_free_a``, ``merge_live_a``, ``read_kept_a`` and ``write_kept_a`` (an entry leaves only when picked), ``slot_not_read_a``, ``buffer_slot_a``
+   * - Every entry leaves within a bound once picks are fair
+     - ``drain_a`` (both queues, stage 2 and the forward engine are empty 16 cycles after intake stops), ``wait_a`` (every entry leaves within 32 cycles while pieces keep arriving)
+
+The other assertions of the harness tie shadow state to design state (stored addresses, order transitivity, forward pins, the stage 1 results carried into stage 2, counts). They are proved like the properties and are what makes the induction close.
+
+Tasks and results
+~~~~~~~~~~~~~~~~~
+
+Each task assumes only properties that an earlier task proves, so the layering is not circular. Every passing task is an unbounded proof: ``abc pdr`` or k-induction, where the depth is the induction length. The two bounded runs must fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 38 20 12 18
+
+   * - Task
+     - Proves
+     - Engine
+     - Depth
+     - Result
+   * - ``order``
+     - Order, lost and duplicated entries, shadow state
+     - ``abc pdr``
+     - unbounded
+     - pass
+   * - ``stage``
+     - Stage 1 results in stage 2, slot masks, forward cover
+     - ``smtbmc yices``
+     - k-induction 3
+     - pass
+   * - ``depend``
+     - Complete dependencies, issue order of reads and writes
+     - ``smtbmc bitwuzla``
+     - k-induction 2
+     - pass
+   * - ``data``
+     - Read data, forward data, completion
+     - ``smtbmc yices``
+     - k-induction 3
+     - pass
+   * - ``drain``
+     - ``drain_a`` under fair picks
+     - ``abc pdr``
+     - unbounded
+     - pass
+   * - ``wait``
+     - ``wait_a`` under fair picks
+     - ``smtbmc yices``, bounded
+     - 40
+     - fails at step 38 (K19), expected
+   * - ``bug``
+     - ``read_data_a`` and ``forward_data_a`` from reset on a copy with a deliberate test bug
+     - ``smtbmc yices``, bounded
+     - 12
+     - fails at step 8, expected
+
+The test bug deletes the condition that no queued read matches the address from the merge rule in a copy of ``ydm_txq_ins.sv``. A read held on a partial write then returns the data of a later full write that merged into it. ``make formal`` fails if the copy cannot be made, if ``read_data_a`` does not catch it, if ``wait`` stops failing, or if any other task does not pass. An undecided task counts as a failure.
+
+Assertions in the RTL
+~~~~~~~~~~~~~~~~~~~~~
+
+Yosys reads only single-expression assertions, so the harness restates the properties. The queue RTL carries them again as concurrent assertions on its own 32-bit arrival tags, and they run in every Verilator test with assertions on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Concurrent assertions
+   * - Read served with the latest write
+     - ``rd_after_write_a``, ``fwd_latest_a``, ``merge_latest_a`` (``ydm_txq``)
+   * - One latest write per address
+     - ``latest_unique_a`` (``ydm_txq_wr``), ``latest_youngest_a`` (``ydm_txq``)
+   * - Dependencies point at older entries
+     - ``war_older_a``, ``hold_older_a``, ``wr_in_order_a`` (``ydm_txq``), ``chain_older_a`` (``ydm_txq_wr``)
+   * - No entry lost or duplicated
+     - ``piece_once_a``, ``rd_kept_a``, ``wr_kept_a``, ``rd_alloc_once_a``, ``wr_alloc_once_a`` (``ydm_txq``), ``count_matches_a`` (``ydm_txq_rd``, ``ydm_txq_wr``)
+   * - Progress
+     - ``oldest_free_a`` (``ydm_txq``), ``oldest_unchained_a`` (``ydm_txq_wr``)
+   * - Sequence number span (K11)
+     - ``seq_span_a`` (``ydm_txq``)
+
+The bounds of ``drain_a`` and ``wait_a`` need the fair environment, so they are checked only in the proof. Simulation checks the lemma that they rest on, that the oldest entry of both queues can always go unless it is a write with pending forward copies.
+
+Not proved
+~~~~~~~~~~
+
+* Any size above 4 entries per queue. The large and small builds rest on the same RTL and on simulation.
+* Row-hit bits, urgency (``ydm_txq_urg``), deadlines and the age cap, and the sequence numbers and age matrices that the scheduler reads.
+* The write data buffer, the forward engine and the return buffer, which the harness models at the watched byte. ``ydm_wrdata`` and ``ydm_rdret`` are not part of the proof.
+* That the scheduler is fair. The fair pick is an assumption, not the scheduler's policy.
+* A bound on the wait of an entry while pieces keep arriving, which does not hold (K19).
+
 Mutants
 -------
 
@@ -275,4 +420,4 @@ Mutants
 What is not run
 ---------------
 
-The coverage, formal and mutant targets are not yet part of ``make`` and CI. ``doc/known_issues.rst`` lists them.
+The coverage and mutant targets are not yet part of ``make`` and CI. ``doc/known_issues.rst`` lists them.
