@@ -928,6 +928,30 @@ module ydm_txq_fv
     end
   end
 
+  // wait of every entry since its allocation
+  logic [DEPTH-1:0][WAIT_W-1:0] rd_wait_q;
+  logic [DEPTH-1:0][WAIT_W-1:0] wr_wait_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rd_wait_q <= '0;
+      wr_wait_q <= '0;
+    end else begin
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (!rd_valid[entry]) begin
+          rd_wait_q[entry] <= '0;
+        end else if (rd_wait_q[entry] <= WAIT_W'(WAIT_BOUND)) begin
+          rd_wait_q[entry] <= rd_wait_q[entry] + 1'b1;
+        end
+        if (!wr_valid[entry]) begin
+          wr_wait_q[entry] <= '0;
+        end else if (wr_wait_q[entry] <= WAIT_W'(WAIT_BOUND)) begin
+          wr_wait_q[entry] <= wr_wait_q[entry] + 1'b1;
+        end
+      end
+    end
+  end
+
   // fair picks: the oldest eligible entry of both queues, forwards done in the next cycle
   if (TASK == TASK_WAIT || TASK == TASK_DRAIN) begin : g_fair
     logic [DEPTH-1:0] rd_first;
