@@ -321,7 +321,7 @@ Properties
    * - No entry is lost or duplicated
      - ``read_once_a`` and ``write_once_a`` (every piece in stage 2 gives exactly one entry, merge or forward), ``read_free_a``, ``write_free_a``, ``merge_live_a``, ``read_kept_a`` and ``write_kept_a`` (an entry leaves only when picked), ``slot_not_read_a``, ``buffer_slot_a``
    * - Every entry leaves within a bound once picks are fair
-     - ``drain_a`` (both queues, stage 2 and the forward engine are empty 16 cycles after intake stops), ``wait_a`` (every entry leaves within 32 cycles while pieces keep arriving)
+     - ``drain_a`` (both queues, stage 2 and the forward engine are empty 12 cycles after intake stops), ``wait_a`` (every entry leaves within 32 cycles while pieces keep arriving)
 
 The other assertions of the harness tie shadow state to design state (stored addresses, order transitivity, forward pins, the stage 1 results carried into stage 2, counts). They are proved like the properties and are what makes the induction close.
 
@@ -369,7 +369,7 @@ Each task assumes only properties that an earlier task proves, so the layering i
      - ``abc pdr``
      - unbounded
      - pass
-     - 419
+     - 100
    * - ``wait``
      - ``wait_a`` under fair picks
      - ``smtbmc yices``, bounded
@@ -383,7 +383,7 @@ Each task assumes only properties that an earlier task proves, so the layering i
      - fails at step 8, expected
      - 3
 
-Times are the process times that SymbiYosys reported in one run of ``make formal`` on a shared machine. ``formal/run.sh`` runs ``drain`` beside the other tasks, so the run needs two cores and is as long as ``drain``, about seven minutes.
+Times are the process times that SymbiYosys reported in one run of ``make formal`` on a shared machine. ``formal/run.sh`` runs ``drain`` beside the other tasks, so the run uses two cores.
 
 The test bug deletes the condition that no queued read matches the address from the merge rule in a copy of ``ydm_txq_ins.sv``. A read held on a partial write then returns the data of a later full write that merged into it. ``make formal`` fails if the copy cannot be made, if ``read_data_a`` does not catch it, if ``wait`` stops failing, or if any other task does not pass. An undecided task counts as a failure.
 

@@ -3,7 +3,7 @@ module ydm_txq_fv
 #(
     parameter int unsigned TASK = 0,
     parameter int unsigned WAIT_BOUND = 32,
-    parameter int unsigned DRAIN_BOUND = 16
+    parameter int unsigned DRAIN_BOUND = 12
 ) (
     input logic clk_i,
     input logic rst_ni,
