@@ -345,37 +345,37 @@ Each task assumes only properties that an earlier task proves, so the layering i
      - ``abc pdr``
      - unbounded
      - pass
-     - 74
+     - 65
    * - ``stage``
      - Stage 1 results in stage 2, slot masks, forward cover
      - ``smtbmc yices``
      - k-induction 3
      - pass
-     - 7
+     - 6
    * - ``depend``
      - Complete dependencies, issue order of reads and writes
      - ``smtbmc bitwuzla``
      - k-induction 2
      - pass
-     - 12
+     - 11
    * - ``data``
      - Read data, forward data, completion
      - ``smtbmc yices``
      - k-induction 3
      - pass
-     - 22
+     - 18
    * - ``drain``
      - ``drain_a`` under fair picks
      - ``abc pdr``
      - unbounded
      - pass
-     - 100
+     - 109
    * - ``wait``
      - ``wait_a`` under fair picks
      - ``smtbmc yices``, bounded
      - 40
      - fails at step 38 (K19), expected
-     - 60
+     - 54
    * - ``bug``
      - ``read_data_a`` and ``forward_data_a`` from reset on a copy with a deliberate test bug
      - ``smtbmc yices``, bounded
@@ -383,7 +383,7 @@ Each task assumes only properties that an earlier task proves, so the layering i
      - fails at step 8, expected
      - 3
 
-Times are the process times that SymbiYosys reported in one run of ``make formal`` on a shared machine. ``formal/run.sh`` runs ``drain`` beside the other tasks, so the run uses two cores.
+Times are the process times that SymbiYosys reported in one run of ``make formal`` on a shared eight-core machine. ``formal/run.sh`` runs ``drain`` beside the other tasks on a second core, and that run took 4 minutes 36 seconds.
 
 The test bug deletes the condition that no queued read matches the address from the merge rule in a copy of ``ydm_txq_ins.sv``. A read held on a partial write then returns the data of a later full write that merged into it. ``make formal`` fails if the copy cannot be made, if ``read_data_a`` does not catch it, if ``wait`` stops failing, or if any other task does not pass. An undecided task counts as a failure.
 
