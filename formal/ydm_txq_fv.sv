@@ -319,8 +319,8 @@ module ydm_txq_fv
       rd_before_wr_q <= '0;
     end else begin
       if (rd_alloc) begin
-        rd_code_q[rd_alloc_idx] <= s2_code_q;
-        rd_need_q[rd_alloc_idx] <= s2_watched;
+        rd_code_q[rd_alloc_idx]   <= s2_code_q;
+        rd_need_q[rd_alloc_idx]   <= s2_watched;
         rd_expect_q[rd_alloc_idx] <= spec_q;
         for (int entry = 0; entry < DEPTH; entry++) begin
           rd_before_rd_q[entry][rd_alloc_idx] <= (entry != int'(rd_alloc_idx));
@@ -412,7 +412,7 @@ module ydm_txq_fv
 
   // completion of the queued writes in arrival order
   logic [DATA_W-1:0] completed;
-  logic [DEPTH-1:0] wr_watched;
+  logic [ DEPTH-1:0] wr_watched;
 
   always_comb begin
     completed = device_q;
@@ -454,8 +454,11 @@ module ydm_txq_fv
     order_bad = '0;
     for (int entry = 0; entry < DEPTH; entry++) begin
       logic younger_same;
-      if ((rd_valid[entry] && rd_addr[entry] != addr_of(rd_code_q[entry]))
-          || (wr_valid[entry] && wr_addr[entry] != addr_of(wr_code_q[entry]))) begin
+      if ((rd_valid[entry] && rd_addr[entry] != addr_of(
+              rd_code_q[entry]
+          )) || (wr_valid[entry] && wr_addr[entry] != addr_of(
+              wr_code_q[entry]
+          ))) begin
         addr_bad[entry] = 1'b1;
       end
       younger_same = 1'b0;
@@ -680,7 +683,7 @@ module ydm_txq_fv
 
   always_comb begin
     cross_bad = '0;
-    need_bad = 1'b0;
+    need_bad  = 1'b0;
     for (int read = 0; read < DEPTH; read++) begin
       if (rd_valid[read] && rd_need_q[read] && rd_code_q[read] != watch_code_q) begin
         need_bad = 1'b1;
@@ -761,7 +764,7 @@ module ydm_txq_fv
 
   // order and bookkeeping
   logic [28:0] control_ok;
-  logic [3:0] stage_ok;
+  logic [ 3:0] stage_ok;
 
   assign control_ok = {
     (!prev_rd_alloc_q || (prev_valid_q && rd_code_q[prev_rd_idx_q] == prev_code_q))
@@ -792,16 +795,19 @@ module ydm_txq_fv
     order_bad == '0,
     pins_bad == '0,
     u_dut.u_ins.s2_valid_q == s2_valid_q,
-    !s2_valid_q || (u_dut.u_ins.s2_q.is_write == s2_write_q
-        && u_dut.u_ins.s2_q.addr == addr_of(s2_code_q)
-        && u_dut.u_ins.s2_q.mask[watch_byte_q] == s2_byte_q),
+    !s2_valid_q || (u_dut.u_ins.s2_q.is_write == s2_write_q && u_dut.u_ins.s2_q.addr == addr_of(
+        s2_code_q
+    ) && u_dut.u_ins.s2_q.mask[watch_byte_q] == s2_byte_q),
     u_dut.u_ins.prev_rd_alloc_q == prev_rd_alloc_q
         && (!prev_rd_alloc_q || u_dut.u_ins.prev_rd_idx_q == prev_rd_idx_q),
     u_dut.u_ins.prev_wr_alloc_q == prev_wr_alloc_q && u_dut.u_ins.prev_wr_merge_q == prev_wr_merge_q
         && (!prev_wr_alloc_q || u_dut.u_ins.prev_wr_idx_q == prev_wr_idx_q),
     u_dut.u_ins.pinned_prev_q == (prev_fwd_q ? DEPTH'(1) << prev_latest_q : '0),
-    32'(rd_count) == 32'($countones(rd_valid)) && 32'(wr_count) == 32'($countones(wr_valid))
-        && (u_dut.u_wr.wr_latest_q & ~wr_valid) == '0
+    32'(rd_count) == 32'($countones(
+        rd_valid
+    )) && 32'(wr_count) == 32'($countones(
+        wr_valid
+    )) && (u_dut.u_wr.wr_latest_q & ~wr_valid) == '0
   };
 
   // stage 1 compare results carried into stage 2
