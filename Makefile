@@ -5,7 +5,7 @@ PYTEST_JOBS ?= auto
 MUTANT_JOBS ?= 2
 TEST_STAMP  := $(BUILD_DIR)/sim/suite.done
 
-.PHONY: all lint test elab coverage mutants model clean
+.PHONY: all lint test elab coverage mutants model formal clean
 
 all: lint elab test
 
@@ -38,6 +38,9 @@ mutants:
 
 model:
 	bash model/run.sh $(BUILD_DIR)/model
+
+formal:
+	bash formal/run.sh
 
 clean:
 	rm -rf $(BUILD_DIR)
