@@ -16,9 +16,6 @@ Features not built yet
    * - K1
      - Line and branch coverage over the whole suite not yet measured
      - ``make coverage`` is built and fails below 90%. The whole suite has not yet been run with coverage on. Over the nine test runs that finished before the measurement run was stopped (``test_phy_bringup`` and eight small-build top-level tests), line coverage was 84.0% (526 of 626) and branch coverage 95.2% (655 of 688), with 26 of 50 cover properties hit.
-   * - K2
-     - ``make formal`` (SymbiYosys proof of the queues and hazard tracker at 4 entries, 2 banks and 3 address bits with shadow arrival tags)
-     - Not built. The queue RTL is parameterized to the formal size and its properties are written as single-expression assertions for the proof.
    * - K3
      - Mutant results of the current table not yet taken in one CI run
      - ``make mutants`` runs the table in CI. The results recorded in ``dv/mutants/README.md`` come from two partial runs of ``dv/mutants/run.py``, because the first run was stopped after 19 rows.
@@ -49,13 +46,26 @@ Each test below fails and stays in the suite as an expected failure of ``make te
      - Hang. With seed 2 one channel stops issuing RD and WR after cycle 902 with 41 writes and 38 reads outstanding to one page, and only refreshes that bank. Cause not found yet, likely the same as K30.
    * - K32
      - ``test_target_idle_latency``
-     - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 20 of 23 samples, but 30 cycles when a per-bank refresh of another bank issues just after the AR handshake and the fast-path ACT then waits for tPBR2ACT. The target is RL + 14 = 26 cycles.
+     - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 22 of 23 samples. In the other, a per-bank refresh of another bank below the postpone limit is issued in the cycle of the AR handshake, so the fast-path ACT would fall inside tPBR2ACT, and the read takes 30 cycles through the queue. Refreshes that would issue after the handshake are held until the read's ACT, but this one was decided a cycle before the read could be seen. The target is RL + 14 = 26 cycles.
    * - K33
      - ``test_target_random``
-     - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, reach 53.7% to 54.5% data-bus utilization per channel over 20,116 cycles against the target of 65%.
-   * - K34
-     - ``test_phy_bringup``
-     - Testbench fault. This early bring-up test drives ``ydm_top`` directly, starts its clock at time 0 and drives reset low without a falling edge, so under the random initial state the first clock edge meets flops that were never reset and an assertion stops the simulation. The top-level tests hold the core clock until reset has been applied and are not affected.
+     - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, reach 55.0% to 56.1% data-bus utilization per channel over 20,116 cycles at point 0 (tRRD 2, tFAW 10) against the target of 65%. The channels use 76.7% to 80.4% of the ACT opportunities that tRRD and tFAW allow, but issue about 13% more ACTs than RD and WR commands, so some rows are opened and closed without a CAS. Every master offers an AR or an AW in every cycle of the window and the controller holds it off in 82% to 92% of them, so the limit is in the controller. These figures were measured while refresh credits still accrued before initialization, and each channel issued 252 refreshes in the window against 172 credits. They have not been measured since that fault was fixed.
+
+   * - K36
+     - ``test_switch_storm[large]``
+     - Hang, likely the same as K30. With seed 2 the 12th switch never reaches its frequency handshake: channel 3 stops issuing RD and WR in the drain after cycle 21,415 and repeats ACT and PRE to rows of banks 4 and 8, while channels 0 to 2 wait at the join after their mode-register writes. The waiting channels issue no refresh, so the device model stops the test when bank 3 of channel 0 misses its window in cycle 36,094. This was seen while refresh credits still accrued before initialization.
+   * - K40
+     - ``test_switch_in_self_refresh[large]``
+     - Self-refresh is never entered. Idle channel 0 of the large build leaves power-down every 178 cycles for refreshes, and no SRE follows within 6,300 idle cycles with ``SR_IDLE`` of 300. This was seen while refresh credits still accrued before initialization and has not been run since that fault was fixed.
+   * - K41
+     - ``test_switch_full_queues``
+     - Target missed while refresh credits still accrued before initialization, not run since that fault was fixed. The refresh debt is already 100 credits when the switch is requested, against a postpone limit of 8, so the channels pay refreshes for about 5,200 cycles between the drain and the frequency handshake, and the first command at the new point comes 5,251 cycles beyond the drain and the PHY lock (target 150).
+   * - K42
+     - ``test_review_sr_debt``
+     - Refresh count below the device model's floor (channel 0, cycle 12,950: bank 3 has 2 refreshes after 97 tREFIpb, 3 required). It has failed since the top point's test set moved to a tRRD of 2 cycles, which changed the timing of refresh and of the idle timers. The channel twice enters self-refresh owing about 20 to 36 refreshes, because the idle timer fires in the cycles between a refresh grant and the next request, and the second PHY update is granted at the exit and holds the bus for 40 tREFIpb. The count rule allows a lag of the postpone limit divided by 16 rounds and has no room for the PHY hold that the postpone limit's headroom is meant to cover, so the specification has to settle which of the two gives way.
+   * - K43
+     - ``test_points_traffic``
+     - With seed 1, after the switch to point 3 (4 beats per cycle), bank 11 alternates ACT and PRE between rows 0x33a and 0xf28 with no RD or WR from cycle 4,463, and the scheduler's assertion ``acts_without_cas_a`` stops the simulation in cycle 4,704.
 
 Design weaknesses
 -----------------
@@ -72,7 +82,7 @@ Design weaknesses
      - The write data of a WR is fetched from the write data buffer in the cycle after the WR.
    * - K11
      - Arrival order from sequence numbers is exact only while the queued entries span fewer than 8,192 arrivals
-     - Sequence numbers are 14 bits and wrap. The age cap keeps the span far below that limit, but no assertion bounds it in the product.
+     - Sequence numbers are 14 bits and wrap. The assertion ``seq_span_a`` in ``ydm_txq`` checks in every simulation that no queued entry is 8,192 or more arrivals older than the newest piece. That the age cap keeps the span below the limit is checked only there and is not proved.
    * - K12
      - Refreshes forced at a bank's own deadline are served one bank at a time
      - Several banks falling due in one interval take about tRP + tPBR2PBR + 3 cycles each.
@@ -86,14 +96,14 @@ Design weaknesses
      - The simulation models of the ASAP7 register-file macros take the enables and mask bits as active high and the read data as held while the read enable is low
      - The platform's Verilog models do not match their own LEF and Liberty pin names, and the Liberty files give no polarity.
    * - K16
-     - ``ydm_regs.sv`` and ``ydm_sched.sv`` are longer than about 600 lines of logic
-     - The register field functions and the slot packing can move into modules of their own.
-   * - K17
-     - Refresh debt accrues while the controller is in the configuration state when ``REF_CTRL.ENABLE`` is set before initialization
-     - The refresh engine is held quiet until initialization completes but keeps counting credits, so it starts far above the postpone limit and refreshes back to back for thousands of cycles, which delays self-refresh entry and the hold step of a switch. The top-level tests enable refresh after initialization.
+     - ``ydm_sched.sv`` is longer than about 600 lines of logic
+     - The slot packing can move into a module of its own.
    * - K18
      - The testbench checks that control outputs are low in reset only from the second reset cycle
      - The simulator models the asynchronous reset by its falling edge. Under a random initial state the internal reset net can start low and never fall, so flops are reset only at the first clock edge in reset.
+   * - K19
+     - A queued write can wait without bound while reads forward from it or full writes merge into it
+     - Each forward pins the latest write to its address until the copy is done, and a forward or merge decided in a cycle blocks that cycle's pick of the write. Reads to the address that arrive every other cycle and are forwarded, or full writes that merge, keep the write from issuing past the age cap, because urgency does not stop forwards or merges. The ``wait`` task of ``make formal`` finds such a trace (an entry waiting more than 32 cycles under fair picks), and the run expects that failure.
 
 Model checking
 --------------
@@ -122,6 +132,6 @@ Coverage
    * - Id
      - Item
      - Reason
-   * - K40
+   * - K50
      - Cover point CP8 (a PHY update request arriving mid-switch) is not reached by ``test_update_at_refresh_limit``
      - The test raises two updates and a retraining request with refresh debt at its limit but requests no switch, so the update never meets a switch there. Only ``test_switch_full_queues`` may still reach the point, because its update can be pending when the switch starts. That has not been measured.

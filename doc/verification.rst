@@ -37,6 +37,57 @@ The consistency check follows the flushing method of *Formal Verification of Pip
 
 Every test has a fixed seed and a cycle watchdog. The device model fails a test on the first forbidden command, and the reference model fails it on the first wrong byte, response or order. At the end of every test each accepted burst must have been answered exactly once.
 
+Test timing sets
+----------------
+
+Every top-level test programs the four timing sets of ``dv/tests/cases/timing_sets.json``, which also holds the values not listed here. They are the project's own, in controller cycles at 480 MHz, and match no particular device. Core timings are rounded up from nanoseconds and never shortened to meet a target, and the top point's set is checked against the project limits in ``dv/model/timing.py`` (tRCD and tRP of at least 9, tRRD of at least 2, tFAW of at least 10, tCCD_L of 4, tRFCpb of at least 65, tREFI of at most 1,900). Every target is measured at point 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Beats per cycle
+     - RL / WL
+     - tRCD / tRP
+     - tRAS / tRC
+     - tRRD / tFAW
+     - tCCD_S / tCCD_L
+     - tRFCpb / tREFI
+   * - 0 (7,680 MT/s)
+     - 16
+     - 12 / 6
+     - 9 / 9
+     - 21 / 30
+     - 2 / 10
+     - 2 / 4
+     - 68 / 1,872
+   * - 1 (3,840 MT/s)
+     - 8
+     - 11 / 5
+     - 9 / 9
+     - 21 / 30
+     - 3 / 10
+     - 4 / 8
+     - 68 / 1,872
+   * - 2 (3,840 MT/s, reduced voltage)
+     - 8
+     - 13 / 6
+     - 11 / 11
+     - 25 / 36
+     - 4 / 12
+     - 4 / 8
+     - 68 / 1,872
+   * - 3 (1,920 MT/s)
+     - 4
+     - 10 / 4
+     - 9 / 9
+     - 21 / 30
+     - 4 / 10
+     - 8 / 16
+     - 68 / 1,872
+
+Uniform random traffic needs one ACT for every piece, so at point 0 the data bus can be busy for at most 2 / tRRD and 8 / tFAW of its cycles, which is 80%. The random-traffic target of 65% therefore needs about 81% of the ACT opportunities, refresh and turnarounds included. Note that the register reset values of the timing sets are not the test set (their tRRD is 3).
+
 Unit testbenches
 ----------------
 
@@ -62,7 +113,7 @@ The hardest units have testbenches of their own, each with an independent Python
      - Cycle model of the PHY interface, write data path and return buffer, and of the arbiter
    * - Refresh engine
      - ``dv/unit/refresh``
-     - Debt, rounds and per-bank refresh age
+     - Debt, rounds and per-bank refresh age, no credit before initialization, the hold for an idle read on its way in
    * - Sequencer and coordinator
      - ``dv/unit/seq``
      - Microcode walker with a PHY handshake model
@@ -99,14 +150,38 @@ Top-level tests
      - Reset asserted in mid-traffic and with bursts half accepted, and an access in the first cycle after reset
    * - ``test_switch_full_queues``
      - Operating-point switch with full write queues and refresh debt at its limit
+   * - ``test_partial_masked_read``
+     - Reads that arrive while a write with a partial byte mask is queued, inside, across and outside its written bytes and over the whole piece, from both ports, with a second partial write chained behind the first
+   * - ``test_refresh_meets_row_hits``
+     - A row-hit stream to one bank whose refresh is postponed to the limit. The forced refresh must cut into the stream with the debt from the command log at the limit.
+   * - ``test_update_mid_switch[step]``
+     - A PHY update request raised in one step of a switch under full queues (``drain``, ``precharge``, ``mode_registers``, ``frequency``, ``load``), granted within ``UPD_WINDOW`` (128 in the test) of the end of the switch, taken as the rise of ``irq_o`` on SWITCH_DONE
+   * - ``test_reset_half_accepted``
+     - Reset asserted while write bursts have part of their W beats accepted and read bursts part of their R beats, with bursts and an APB read presented from the first cycle after reset
    * - ``test_update_at_refresh_limit``
-     - PHY update request with refresh debt at the postpone limit, and an update request in the middle of a switch
+     - PHY update request with refresh debt at the postpone limit, followed at once by a second update and a retraining request
+   * - ``test_counters_snapshot``
+     - Every counter of the channel against the device model's command log, the update grants and the stimulus, over windows whose snapshots fall in mid-traffic, and with a known set of reads and writes held in the queues by an update grant for occupancy, peaks, the clear and a snapshot written together with a clear
    * - ``test_power_wake``
      - Reads arriving in power-down, in self-refresh and during an update grant
+   * - ``test_power_idle_refresh``
+     - Power-down on its idle timer with refresh running and refreshes issued from power-down, then an AR and an AW each presented in the first cycle after a PDE and after an SRE
+   * - ``test_switch_in_self_refresh``
+     - An operating-point switch requested while channel 0 is in self-refresh, on both builds. On the large build the other channels carry traffic meanwhile
+   * - ``test_refresh_before_init``
+     - ``REF_CTRL.ENABLE`` written long before ``CTRL.INIT``. The refresh debt and its peak are at most two credits after initialization, and no channel runs ahead of its credits by more than the pull-in limit
+   * - ``test_temp_derating``
+     - The device model answers the periodic temperature MRR with values that change over time, and checks every bank's refresh against the derated window and count from the MRR that returns a new value. The test also checks that the temperature reads are ``TEMP_INTERVAL`` apart within 200 cycles and that each derated phase issues at least three quarters of its REFPB credits
+   * - ``test_periodic_calibration``
+     - Periodic calibration under random traffic. The MPC opcode comes from the sequence table, and consecutive calibrations are ``CAL_INTERVAL`` apart within 200 cycles
+   * - ``test_points_traffic``
+     - Random mixed traffic with backpressure at each operating point in turn (ratios 16, 8, 8 and 4), over blocks shared by every point
+   * - ``test_switch_storm``
+     - 24 operating-point switches in a row, requested at random times and cycling through all four points, under random traffic on every port of both builds
    * - ``test_review_*``
      - The cases R1 to R6 of the second review
    * - ``test_target_*``
-     - The performance targets, measured on the large build
+     - The performance targets, measured on the large build. ``test_target_random`` also reports the share of ACT opportunities used and checks that every master offers an AR or an AW in at least 95% of the window cycles, so that the stimulus does not hold the rate down. ``test_target_idle_latency`` holds every sample to RL + 14 cycles. Samples that meet a per-bank refresh at its postpone limit are reported separately and held to RL + 14 + tPBR2PBR + tRFCpb, and a maintenance command in the cycle of the AR handshake is recorded with its sample but earns no allowance
 
 Cover points
 ------------
@@ -125,7 +200,7 @@ The tests must reach each of these. The queue unit test also asserts that it hit
      - queue unit test, ``test_same_address``
    * - CP2
      - A read hitting a partially masked queued write
-     - ``test_same_address``
+     - ``test_partial_masked_read``, ``test_same_address``
    * - CP3
      - A write picked in the same and in the previous cycle as insertion stage 2
      - queue unit test, ``test_dr1_window``
@@ -140,25 +215,37 @@ The tests must reach each of these. The queue unit test also asserts that it hit
      - ``test_switch_full_queues``
    * - CP7
      - A row-hit stream that meets a refresh that can no longer be postponed
-     - scheduler unit test, ``test_dr5_refresh_meets_hits``
+     - scheduler unit test, ``test_dr5_refresh_meets_hits``, ``test_refresh_meets_row_hits``
    * - CP8
-     - A PHY update request arriving mid-switch
-     - ``test_update_at_refresh_limit``
+     - A PHY update request arriving in each step of a switch
+     - ``test_update_mid_switch``
    * - CP9
      - Reset asserted with bursts half accepted
-     - ``test_reset_mid_traffic``
+     - ``test_reset_half_accepted``, ``test_reset_mid_traffic``
    * - CP10
      - Every burst type and size, and WRAP lengths 2, 4, 8 and 16
      - port unit test, ``test_bursts``
    * - CP11
      - Ratios 16, 8 and 4
-     - data path unit test, ``test_switch_full_queues``
+     - data path unit test, ``test_switch_full_queues``, ``test_points_traffic``, ``test_switch_storm``
    * - CP12
      - Power-down and self-refresh entry and exit
-     - sequencer unit test, ``test_power_wake``
+     - sequencer unit test, ``test_power_wake``, ``test_power_idle_refresh``
    * - CP13
      - Refresh at the postpone limit, pull-in, all-bank fallback
      - refresh unit test
+   * - CP14
+     - A refresh issued from power-down
+     - ``test_power_idle_refresh``
+   * - CP15
+     - An AR or AW in the first cycle after power-down or self-refresh entry
+     - ``test_power_idle_refresh``
+   * - CP16
+     - A switch requested while a channel is in self-refresh
+     - ``test_switch_in_self_refresh``
+   * - CP17
+     - A change of the derating shift, up and down
+     - ``test_temp_derating``
 
 Coverage
 --------
@@ -179,6 +266,161 @@ Every test model is built with Verilator line and user coverage, so the test run
      - The ``cover property`` statements of ``dv/cover`` and of the RTL, grouped into the cover points above
 
 A point counts once per source location, so a point that is hit in any build, instance or test is hit. Testbench harnesses and the cover binds are not counted. The target is 90% for lines and for branches, and ``make coverage`` fails below it. A cover point that is missed must have a line in ``doc/known_issues.rst`` that names it (for example "cover point CP6"), or the target fails. Exclusions are listed with their reason in ``dv/cover/waivers.csv``, one line each, and ``make coverage`` prints how many points each one removed.
+
+Formal proof
+------------
+
+``make formal`` proves the queues and hazard tracker (``ydm_txq``) in SymbiYosys at 4 read entries, 4 write entries, 2 banks and 3 address bits. The harness ``formal/ydm_txq_fv.sv`` instantiates the unchanged RTL and limits piece addresses to column bit 0, bank bit 0 and row bit 0, so that pieces meet on one address and on one bank. Byte masks are free. ``formal/ydm_txq.sby`` holds the tasks and ``formal/run.sh`` runs them and checks their results.
+
+The method is that of *Deductive Verification of Advanced Out-of-Order Microprocessors* (sections "Adding Shadow State", "Shadow Invariants", "Load-Store Invariants" and "Store Queue"). Shadow state is kept beside the queues and never feeds the design:
+
+* the address of every entry and its arrival order against every other queued entry, in three order matrices that stand for the arrival tags
+* the specification memory at one watched address and byte, written in arrival order, which is the shadow memory address map of the reference
+* the device memory at that byte, written by each WR, and the write data buffer at that byte
+* for every queued read and every pending forward, the value that the specification memory held when the read arrived.
+
+The watched address, the watched byte and the data of every write are chosen by the solver, so a read that takes its byte from any write other than the latest one ahead of it is found. Data is one bit wide.
+
+Environment
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Input
+     - Assumption
+   * - Reset
+     - Asserted in the first cycle only
+   * - Insertion
+     - At most one piece per cycle, to one of the 8 formal addresses, and only if ``rdq_ok_o`` or ``wrq_ok_o`` of the previous cycle allowed its grant
+   * - Picks
+     - At most one CAS per cycle, of a valid and ready entry. A write pick also needs ``wr_cas_block_o`` low.
+   * - Forward engine
+     - Up to two requests in flight, completed in request order after any delay
+   * - Fair picks (``drain`` and ``wait`` only)
+     - In every cycle with an eligible entry the pick is the oldest eligible entry of both queues, and every forward completes in the cycle after its request
+   * - Quiet intake (``drain`` only)
+     - From a free chosen cycle on, no piece is inserted
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Assertions
+   * - A read is served with the bytes of the latest write accepted ahead of it
+     - ``read_data_a`` (the device byte at the RD equals the predicted value), ``forward_data_a`` (the slot copied by a forward holds it), ``completion_a`` (completing the queued writes in arrival order on the device memory gives the specification memory), ``read_expect_a``, ``forward_expect_a``
+   * - At most one latest write per address
+     - ``latest_one_a``, ``latest_youngest_a`` (the latest mark is on the youngest queued write to the address)
+   * - Dependencies point only at older entries, and every older entry to the address is a dependency
+     - ``war_older_a``, ``waw_older_a``, ``hold_older_a``, ``depend_complete_a``, ``read_first_a``, ``write_first_a``, ``merge_source_a``, ``forward_source_a``, ``oldest_free_a``
+   * - No entry is lost or duplicated
+     - ``read_once_a`` and ``write_once_a`` (every piece in stage 2 gives exactly one entry, merge or forward), ``read_free_a``, ``write_free_a``, ``merge_live_a``, ``read_kept_a`` and ``write_kept_a`` (an entry leaves only when picked), ``slot_not_read_a``, ``buffer_slot_a``
+   * - Every entry leaves within a bound once picks are fair
+     - ``drain_a`` (both queues, stage 2 and the forward engine are empty 12 cycles after intake stops), ``wait_a`` (every entry leaves within 32 cycles while pieces keep arriving)
+
+The other assertions of the harness tie shadow state to design state (stored addresses, order transitivity, forward pins, the stage 1 results carried into stage 2, counts). They are proved like the properties and are what makes the induction close.
+
+Tasks and results
+~~~~~~~~~~~~~~~~~
+
+Each task assumes only properties that an earlier task proves, so the layering is not circular. Every passing task is an unbounded proof: ``abc pdr`` or k-induction, where the depth is the induction length. The two bounded runs must fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 11 33 18 12 16 10
+
+   * - Task
+     - Proves
+     - Engine
+     - Depth
+     - Result
+     - Time (s)
+   * - ``order``
+     - Order, lost and duplicated entries, shadow state
+     - ``abc pdr``
+     - unbounded
+     - pass
+     - 65
+   * - ``stage``
+     - Stage 1 results in stage 2, slot masks, forward cover
+     - ``smtbmc yices``
+     - k-induction 3
+     - pass
+     - 6
+   * - ``depend``
+     - Complete dependencies, issue order of reads and writes
+     - ``smtbmc bitwuzla``
+     - k-induction 2
+     - pass
+     - 11
+   * - ``data``
+     - Read data, forward data, completion
+     - ``smtbmc yices``
+     - k-induction 3
+     - pass
+     - 18
+   * - ``drain``
+     - ``drain_a`` under fair picks
+     - ``abc pdr``
+     - unbounded
+     - pass
+     - 109
+   * - ``wait``
+     - ``wait_a`` under fair picks
+     - ``smtbmc yices``, bounded
+     - 40
+     - fails at step 38 (K19), expected
+     - 54
+   * - ``bug``
+     - ``read_data_a`` and ``forward_data_a`` from reset on a copy with a deliberate test bug
+     - ``smtbmc yices``, bounded
+     - 12
+     - fails at step 8, expected
+     - 3
+
+Times are the process times that SymbiYosys reported in one run of ``make formal`` on a shared eight-core machine. ``formal/run.sh`` runs ``drain`` beside the other tasks on a second core, and that run took 4 minutes 36 seconds.
+
+The test bug deletes the condition that no queued read matches the address from the merge rule in a copy of ``ydm_txq_ins.sv``. A read held on a partial write then returns the data of a later full write that merged into it. ``make formal`` fails if the copy cannot be made, if ``read_data_a`` does not catch it, if ``wait`` stops failing, or if any other task does not pass. An undecided task counts as a failure.
+
+Assertions in the RTL
+~~~~~~~~~~~~~~~~~~~~~
+
+Yosys reads only single-expression assertions, so the harness restates the properties. The queue RTL carries them again as concurrent assertions on its own 32-bit arrival tags, and they run in every Verilator test with assertions on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Concurrent assertions
+   * - Read served with the latest write
+     - ``rd_after_write_a``, ``fwd_latest_a``, ``merge_latest_a`` (``ydm_txq``)
+   * - One latest write per address
+     - ``latest_unique_a`` (``ydm_txq_wr``), ``latest_youngest_a`` (``ydm_txq``)
+   * - Dependencies point at older entries
+     - ``war_older_a``, ``hold_older_a``, ``wr_in_order_a`` (``ydm_txq``), ``chain_older_a`` (``ydm_txq_wr``)
+   * - No entry lost or duplicated
+     - ``piece_once_a``, ``rd_kept_a``, ``wr_kept_a``, ``rd_alloc_once_a``, ``wr_alloc_once_a`` (``ydm_txq``), ``count_matches_a`` (``ydm_txq_rd``, ``ydm_txq_wr``)
+   * - Progress
+     - ``oldest_free_a`` (``ydm_txq``), ``oldest_unchained_a`` (``ydm_txq_wr``)
+   * - Sequence number span (K11)
+     - ``seq_span_a`` (``ydm_txq``)
+
+The bounds of ``drain_a`` and ``wait_a`` need the fair environment, so they are checked only in the proof. Simulation checks the lemma that they rest on, that the oldest entry of both queues can always go unless it is a write with pending forward copies.
+
+Not proved
+~~~~~~~~~~
+
+* Any size above 4 entries per queue. The large and small builds rest on the same RTL and on simulation.
+* Row-hit bits, urgency (``ydm_txq_urg``), deadlines and the age cap, and the sequence numbers and age matrices that the scheduler reads.
+* The write data buffer, the forward engine and the return buffer, which the harness models at the watched byte. ``ydm_wrdata`` and ``ydm_rdret`` are not part of the proof.
+* That the scheduler is fair. The fair pick is an assumption, not the scheduler's policy.
+* A bound on the wait of an entry while pieces keep arriving, which does not hold (K19).
 
 Mutants
 -------
