@@ -65,12 +65,9 @@ module ydm_sched
     output logic [NUM_BANKS-1:0] hit_pending_o
 );
 
-  localparam int unsigned SLOTS = 2;
-
-  logic traffic_en;
   logic write_mode;
-
-  assign traffic_en = !hold_i && !upd_hold_i;
+  logic act_write;
+  logic fresh_hit_q;
 
   // stage 1, queue ready vectors
   logic [NUM_BANKS-1:0] rd_has, rd_hit_bank, rd_miss_bank, rd_urgent_miss, rd_urgent_hit;
@@ -80,6 +77,9 @@ module ydm_sched
   logic [WRQ_DEPTH-1:0] wr_cas_q, wr_act_q, wr_act_alt_q, wr_urgent_q;
 
   assign urgent_miss = rd_urgent_miss | wr_urgent_miss;
+
+  // rows opened and not yet used by a CAS
+  logic [NUM_BANKS-1:0] fresh_q;
 
   ydm_sched_ready #(
       .DEPTH(RDQ_DEPTH)
@@ -96,6 +96,7 @@ module ydm_sched
       .bank_open_i  (bank_open_i),
       .bank_block_i (bank_block_i),
       .urgent_miss_i(urgent_miss),
+      .fresh_i      (fresh_q),
       .other_has_i  (wr_has),
       .has_o        (rd_has),
       .hit_o        (rd_hit_bank),
@@ -123,6 +124,7 @@ module ydm_sched
       .bank_open_i  (bank_open_i),
       .bank_block_i (bank_block_i),
       .urgent_miss_i(urgent_miss),
+      .fresh_i      (fresh_q),
       .other_has_i  (rd_has),
       .has_o        (wr_has),
       .hit_o        (wr_hit_bank),
@@ -160,22 +162,24 @@ module ydm_sched
       .rd_pick_idx_i  (rd_pick_idx_o),
       .wr_pick_valid_i(wr_pick_valid_o),
       .wr_pick_idx_i  (wr_pick_idx_o),
-      .write_mode_o   (write_mode)
+      .fresh_hit_i    (fresh_hit_q),
+      .write_mode_o   (write_mode),
+      .act_write_o    (act_write)
   );
 
   // page policy
-  logic [NUM_BANKS-1:0] slot_act_bank_q;
-  logic [NUM_BANKS-1:0] slot_cas_bank_q;
-  logic [NUM_BANKS-1:0] conflict_pre_q;
+  logic [NUM_BANKS-1:0] slot_act_bank;
+  logic [NUM_BANKS-1:0] slot_cas_bank;
+  logic [NUM_BANKS-1:0] conflict_pre;
   logic [NUM_BANKS-1:0] close_ok;
 
   ydm_sched_page u_page (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .sched_cfg_i   (sched_cfg_i),
-      .act_i         (slot_act_bank_q),
-      .cas_i         (slot_cas_bank_q),
-      .conflict_pre_i(conflict_pre_q),
+      .act_i         (slot_act_bank),
+      .cas_i         (slot_cas_bank),
+      .conflict_pre_i(conflict_pre),
       .close_ok_o    (close_ok)
   );
 
@@ -192,144 +196,45 @@ module ydm_sched
       logic current_urgent_hit;
       logic other_urgent_hit;
       logic current_urgent_miss;
-      current_has = write_mode ? wr_has[b] : rd_has[b];
-      chosen_hit = (write_mode == current_has) ? wr_hit_bank[b] : rd_hit_bank[b];
-      chosen_miss = (write_mode == current_has) ? wr_miss_bank[b] : rd_miss_bank[b];
+      logic cas_fresh;
+      current_has = act_write ? wr_has[b] : rd_has[b];
+      chosen_hit = (act_write == current_has) ? wr_hit_bank[b] : rd_hit_bank[b];
+      chosen_miss = (act_write == current_has) ? wr_miss_bank[b] : rd_miss_bank[b];
+      cas_fresh = fresh_q[b] && (write_mode ? wr_hit_bank[b] : rd_hit_bank[b]);
       can_close = bank_open_i[b] && pre_rdy_i[b] && !bank_block_i[b];
       // an urgent hit keeps its row, except against an urgent miss that the current mode serves
       current_urgent_hit = write_mode ? wr_urgent_hit[b] : rd_urgent_hit[b];
       other_urgent_hit = write_mode ? rd_urgent_hit[b] : wr_urgent_hit[b];
       current_urgent_miss = write_mode ? wr_urgent_miss[b] : rd_urgent_miss[b];
       pre_urgent_d[b] = can_close && !current_urgent_hit &&
-          (current_urgent_miss || (urgent_miss[b] && !other_urgent_hit));
+          (current_urgent_miss || (urgent_miss[b] && !other_urgent_hit)) &&
+          !cas_fresh;
       pre_conflict_d[b] = can_close && chosen_miss && !chosen_hit && !rd_urgent_hit[b] &&
-          !wr_urgent_hit[b];
+          !wr_urgent_hit[b] && !cas_fresh;
       pre_close_d[b] = can_close && close_ok[b] && !rd_hit_bank[b] && !wr_hit_bank[b] &&
           !rd_miss_bank[b] && !wr_miss_bank[b];
     end
   end
 
-  // stage 1, timing bits
-  logic [NUM_BANKS-1:0] act_rdy_q, rd_rdy_q, wr_rdy_q, pre_rdy_q, refpb_rdy_q, bank_open_q;
-  logic prea_rdy_q, refab_rdy_q, mr_rdy_q, power_rdy_q;
+  // pending hits for the refresh engine
   logic [NUM_BANKS-1:0] hit_pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pre_urgent_q   <= '0;
-      pre_conflict_q <= '0;
-      pre_close_q    <= '0;
-      act_rdy_q      <= '0;
-      rd_rdy_q       <= '0;
-      wr_rdy_q       <= '0;
-      pre_rdy_q      <= '0;
-      refpb_rdy_q    <= '0;
-      bank_open_q    <= '0;
-      prea_rdy_q     <= 1'b0;
-      refab_rdy_q    <= 1'b0;
-      mr_rdy_q       <= 1'b0;
-      power_rdy_q    <= 1'b0;
-      hit_pending_q  <= '0;
+      hit_pending_q <= '0;
     end else begin
-      pre_urgent_q   <= pre_urgent_d;
-      pre_conflict_q <= pre_conflict_d;
-      pre_close_q    <= pre_close_d;
-      act_rdy_q      <= act_rdy_i;
-      rd_rdy_q       <= rd_rdy_i;
-      wr_rdy_q       <= wr_rdy_i;
-      pre_rdy_q      <= pre_rdy_i;
-      refpb_rdy_q    <= refpb_rdy_i;
-      bank_open_q    <= bank_open_i;
-      prea_rdy_q     <= prea_rdy_i;
-      refab_rdy_q    <= refab_rdy_i;
-      mr_rdy_q       <= mr_rdy_i;
-      power_rdy_q    <= power_rdy_i;
-      hit_pending_q  <= write_mode ? wr_hit_bank : rd_hit_bank;
+      hit_pending_q <= write_mode ? wr_hit_bank : rd_hit_bank;
     end
   end
 
   assign hit_pending_o = hit_pending_q;
 
-  // commands on the slots in this cycle, seen by stage 2
-  logic prev_cas_q, prev_act_q, prev_pre_q, prev_any_q, prev_global_q;
-  logic [NUM_BANKS-1:0] prev_close_q, prev_bank_act_q, prev_bank_cas_q;
+  // stage 2, candidates masked by the commands on the slots
+  logic [NUM_BANKS-1:0] cas_bank_block, act_bank_block;
+  logic cas_allowed, act_allowed;
   logic prev_rd_q, prev_wr_q;
   logic [RDQ_W-1:0] prev_rd_idx_q;
   logic [WRQ_W-1:0] prev_wr_idx_q;
-  slot_cmd_t [SLOTS-1:0] slot_d, slot_q;
-
-  // timing check of a sequencer or maintenance command, which reads bank and type only
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic cmd_ready(phy_cmd_t command);
-    logic [BANK_W-1:0] bank;
-    logic result;
-    bank = {command.bg, command.ba};
-    unique case (command.cmd)
-      CMD_NOP: result = 1'b1;
-      CMD_ACT: result = act_rdy_q[bank] && !prev_act_q && !prev_close_q[bank] && !prev_global_q;
-      CMD_RD:
-      result = rd_rdy_q[bank] && !prev_cas_q && !prev_close_q[bank] && !prev_bank_act_q[bank] &&
-          !prev_global_q;
-      CMD_WR:
-      result = wr_rdy_q[bank] && !prev_cas_q && !prev_close_q[bank] && !prev_bank_act_q[bank] &&
-          !prev_global_q;
-      CMD_PRE:
-      result = pre_rdy_q[bank] && !prev_pre_q && !prev_bank_act_q[bank] &&
-          !prev_bank_cas_q[bank] && !prev_global_q;
-      CMD_PREA: result = prea_rdy_q && !prev_pre_q && !prev_act_q && !prev_cas_q && !prev_global_q;
-      CMD_REFPB: result = refpb_rdy_q[bank] && !prev_act_q && !prev_close_q[bank] && !prev_global_q;
-      CMD_REFAB: result = refab_rdy_q && !prev_any_q;
-      CMD_MRW, CMD_MRR, CMD_MPC: result = mr_rdy_q && !prev_any_q;
-      // self-refresh entry also waits for tRP or tRPab, which the all-bank refresh bit carries
-      CMD_SRE: result = power_rdy_q && refab_rdy_q && !prev_any_q;
-      CMD_PDE, CMD_PDX, CMD_SRX: result = power_rdy_q && !prev_any_q;
-      default: result = 1'b0;
-    endcase
-    return result;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // stage 2, sequencer and maintenance
-  logic seq_ok;
-  logic maint_ok;
-  logic maint_per_bank;
-  logic maint_refpb;
-  logic maint_pre;
-  logic maint_alone;
-  logic [BANK_W-1:0] maint_bank;
-  logic [NUM_BANKS-1:0] maint_bank_onehot;
-
-  assign seq_ok = seq_cmd_req_i && cmd_ready(seq_cmd_i) && !upd_hold_i;
-
-  // a retraining hold closes the open banks itself, because nothing else may issue under it
-  phy_cmd_t upd_prea_cmd;
-  logic upd_prea_ok;
-
-  always_comb begin
-    upd_prea_cmd = '0;
-    upd_prea_cmd.valid = 1'b1;
-    upd_prea_cmd.cmd = CMD_PREA;
-  end
-
-  assign upd_prea_ok = upd_hold_i && upd_prea_i && cmd_ready(upd_prea_cmd);
-  assign maint_ok = maint_req_i && cmd_ready(maint_cmd_i) && !upd_hold_i && !seq_ok;
-  assign maint_refpb = maint_cmd_i.cmd == CMD_REFPB;
-  assign maint_pre = maint_cmd_i.cmd == CMD_PRE;
-  assign maint_per_bank = maint_refpb || maint_pre;
-  assign maint_alone = !maint_per_bank;
-  assign maint_bank = {maint_cmd_i.bg, maint_cmd_i.ba};
-  assign maint_bank_onehot = (maint_ok && maint_per_bank) ? NUM_BANKS'(1) << maint_bank : '0;
-
-  // stage 2, masks from the commands on the slots
-  logic [NUM_BANKS-1:0] cas_bank_block, act_bank_block, pre_bank_block;
-  logic cas_allowed, act_allowed, pre_allowed;
-
-  assign cas_bank_block = prev_close_q | prev_bank_act_q | bank_block_i | maint_bank_onehot;
-  assign act_bank_block = prev_close_q | bank_block_i | maint_bank_onehot;
-  assign pre_bank_block = prev_bank_act_q | prev_bank_cas_q | bank_block_i | maint_bank_onehot;
-  assign cas_allowed = traffic_en && !prev_cas_q && !prev_global_q;
-  assign act_allowed = traffic_en && !prev_act_q && !prev_global_q;
-  assign pre_allowed = traffic_en && !prev_pre_q && !prev_global_q;
 
   logic [RDQ_DEPTH-1:0] rd_cas_cand, rd_act_cand, rd_just_issued;
   logic [WRQ_DEPTH-1:0] wr_cas_cand, wr_act_cand, wr_just_issued;
@@ -343,7 +248,7 @@ module ydm_sched
       present = rd_valid_i[i] && rd_ready_i[i] && !rd_just_issued[i];
       rd_cas_cand[i] = present && rd_cas_q[i] && rd_hit_i[i] && !cas_bank_block[bank] &&
           cas_allowed && !write_mode;
-      rd_act_cand[i] = present && (write_mode ? rd_act_alt_q[i] : rd_act_q[i]) &&
+      rd_act_cand[i] = present && (act_write ? rd_act_alt_q[i] : rd_act_q[i]) &&
           !rd_hit_i[i] && !act_bank_block[bank] && act_allowed;
     end
     for (int i = 0; i < WRQ_DEPTH; i++) begin
@@ -354,7 +259,7 @@ module ydm_sched
       present = wr_valid_i[i] && wr_ready_i[i] && !wr_just_issued[i];
       wr_cas_cand[i] = present && wr_cas_q[i] && wr_hit_i[i] && !wr_cas_block_i[i] &&
           !cas_bank_block[bank] && cas_allowed && write_mode;
-      wr_act_cand[i] = present && (write_mode ? wr_act_q[i] : wr_act_alt_q[i]) &&
+      wr_act_cand[i] = present && (act_write ? wr_act_q[i] : wr_act_alt_q[i]) &&
           !wr_hit_i[i] && !act_bank_block[bank] && act_allowed;
     end
   end
@@ -436,262 +341,103 @@ module ydm_sched
     end
   end
 
-  // stage 2, fast activate for the arbiter's winner
-  logic [BANK_W-1:0] fast_bank;
-  logic fast_ok;
-  logic act_any;
-  logic use_fast;
-  logic maint_yields;
-  logic maint_go;
-
-  assign fast_bank = bank_of(fast_addr_i);
-  assign act_any = rd_act_valid || wr_act_valid;
-  assign fast_ok = sched_cfg_i.fast_act_en && fast_valid_i && act_allowed && !seq_ok &&
-      !bank_open_q[fast_bank] && !bank_block_i[fast_bank] && act_rdy_q[fast_bank] &&
-      !prev_close_q[fast_bank];
-
-  // below the urgent limit the fast activate goes ahead of a refresh it would collide with
-  assign maint_yields = maint_refpb || maint_alone || (maint_bank == fast_bank);
-  assign use_fast = fast_ok && !act_any && !(maint_ok && maint_urgent_i && maint_yields);
-  assign maint_go = maint_ok && !(use_fast && maint_yields);
-
-  // stage 2, precharge pick
-  logic [NUM_BANKS-1:0] pre_mask;
-  logic [NUM_BANKS-1:0] pre_urgent_req, pre_conflict_req, pre_close_req, pre_req;
-  logic [NUM_BANKS-1:0] pre_gnt;
-  logic [BANK_W-1:0] pre_bank;
-  logic pre_from_conflict;
-
-  assign pre_mask = pre_allowed ? ~pre_bank_block : '0;
-  assign pre_urgent_req = pre_urgent_q & pre_mask;
-  assign pre_conflict_req = pre_conflict_q & pre_mask;
-  assign pre_close_req = pre_close_q & pre_mask;
-  assign pre_from_conflict = (pre_urgent_req != '0) || (pre_conflict_req != '0);
-  assign pre_req = (pre_urgent_req != '0) ? pre_urgent_req :
-      ((pre_conflict_req != '0) ? pre_conflict_req : pre_close_req);
-
-  // slot packing, maintenance then CAS then activate then precharge
-  logic cas_valid, cas_write, act_valid, act_write, pre_valid;
-  logic place_act, place_pre;
-  dram_addr_t cas_addr, act_addr;
-  logic [BANK_W-1:0] cas_bank;
-  slot_cmd_t maint_slot, seq_slot, cas_slot, act_slot, pre_slot;
-
-  assign cas_write = write_mode;
-  assign cas_addr = cas_write ? wr_cas_addr : rd_cas_addr;
-  assign cas_bank = bank_of(cas_addr);
-  assign cas_valid = (cas_write ? wr_cas_valid : rd_cas_valid) && !seq_ok &&
-      !(maint_go && maint_alone);
-
   // urgent activates of the other queue go ahead of ordinary ones of the current queue
   logic rd_act_urgent, wr_act_urgent;
 
   assign rd_act_urgent = (rd_act_cand & rd_urgent_q) != '0;
   assign wr_act_urgent = (wr_act_cand & wr_urgent_q) != '0;
 
-  always_comb begin
-    if (write_mode) begin
-      act_write = wr_act_valid && !(rd_act_urgent && !wr_act_urgent);
-    end else begin
-      act_write = !rd_act_valid || (wr_act_urgent && !rd_act_urgent);
-    end
-  end
-  assign act_addr = use_fast ? fast_addr_i : (act_write ? wr_act_addr : rd_act_addr);
-  assign act_valid = (use_fast || act_any) && !seq_ok && !(maint_go && (maint_refpb || maint_alone));
+  // stage 2, slot packing and the slot register
+  logic cas_valid;
 
-  assign pre_valid = (pre_req != '0) && !seq_ok && !(maint_go && (maint_pre || maint_alone)) &&
-      !(cas_valid && (pre_bank == cas_bank));
-
-  assign place_act = act_valid && (32'(maint_go) + 32'(cas_valid) < SLOTS);
-  assign place_pre = pre_valid && (32'(maint_go) + 32'(cas_valid) + 32'(act_valid) < SLOTS);
-
-  ydm_rr_arb #(
-      .N(NUM_BANKS)
-  ) u_pre_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (pre_req),
-      .advance_i(place_pre),
-      .gnt_o    (pre_gnt),
-      .gnt_idx_o(pre_bank)
+  ydm_sched_issue #(
+      .WRQ_DEPTH(WRQ_DEPTH)
+  ) u_issue (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .fast_act_en_i   (sched_cfg_i.fast_act_en),
+      .act_rdy_i       (act_rdy_i),
+      .rd_rdy_i        (rd_rdy_i),
+      .wr_rdy_i        (wr_rdy_i),
+      .pre_rdy_i       (pre_rdy_i),
+      .refpb_rdy_i     (refpb_rdy_i),
+      .prea_rdy_i      (prea_rdy_i),
+      .refab_rdy_i     (refab_rdy_i),
+      .mr_rdy_i        (mr_rdy_i),
+      .power_rdy_i     (power_rdy_i),
+      .bank_open_i     (bank_open_i),
+      .bank_block_i    (bank_block_i),
+      .maint_req_i     (maint_req_i),
+      .maint_cmd_i     (maint_cmd_i),
+      .maint_urgent_i  (maint_urgent_i),
+      .maint_gnt_o     (maint_gnt_o),
+      .seq_cmd_req_i   (seq_cmd_req_i),
+      .seq_cmd_i       (seq_cmd_i),
+      .seq_cmd_gnt_o   (seq_cmd_gnt_o),
+      .hold_i          (hold_i),
+      .upd_hold_i      (upd_hold_i),
+      .upd_prea_i      (upd_prea_i),
+      .fast_valid_i    (fast_valid_i),
+      .fast_addr_i     (fast_addr_i),
+      .cas_bank_block_o(cas_bank_block),
+      .act_bank_block_o(act_bank_block),
+      .cas_allowed_o   (cas_allowed),
+      .act_allowed_o   (act_allowed),
+      .write_mode_i    (write_mode),
+      .act_write_i     (act_write),
+      .rd_cas_valid_i  (rd_cas_valid),
+      .rd_cas_addr_i   (rd_cas_addr),
+      .rd_cas_owner_i  (rd_cas_owner),
+      .wr_cas_valid_i  (wr_cas_valid),
+      .wr_cas_addr_i   (wr_cas_addr),
+      .wr_cas_idx_i    (wr_cas_idx),
+      .rd_act_valid_i  (rd_act_valid),
+      .rd_act_urgent_i (rd_act_urgent),
+      .rd_act_addr_i   (rd_act_addr),
+      .wr_act_valid_i  (wr_act_valid),
+      .wr_act_urgent_i (wr_act_urgent),
+      .wr_act_addr_i   (wr_act_addr),
+      .pre_urgent_i    (pre_urgent_q),
+      .pre_conflict_i  (pre_conflict_q),
+      .pre_close_i     (pre_close_q),
+      .cas_valid_o     (cas_valid),
+      .slot_o          (slot_o),
+      .act_bank_o      (slot_act_bank),
+      .cas_bank_o      (slot_cas_bank),
+      .conflict_pre_o  (conflict_pre)
   );
 
-  function automatic slot_cmd_t bank_cmd(cmd_e command, dram_addr_t addr);
-    slot_cmd_t result;
-    result = '0;
-    result.cmd.valid = 1'b1;
-    result.cmd.cmd = command;
-    result.cmd.bg = addr.bg;
-    result.cmd.ba = addr.ba;
-    result.cmd.row = addr.row;
-    result.cmd.col = addr.col;
-    return result;
-  endfunction
-
-  function automatic slot_cmd_t passed_cmd(phy_cmd_t command);
-    slot_cmd_t result;
-    result = '0;
-    result.cmd = command;
-    result.cmd.valid = command.cmd != CMD_NOP;
-    return result;
-  endfunction
-
-  always_comb begin
-    seq_slot   = passed_cmd(seq_cmd_i);
-    maint_slot = passed_cmd(maint_cmd_i);
-    cas_slot   = bank_cmd(cas_write ? CMD_WR : CMD_RD, cas_addr);
-    if (cas_write) begin
-      cas_slot.slot = WRQ_IDX_W'(wr_cas_idx);
-    end else begin
-      cas_slot.owner = rd_cas_owner;
-    end
-    act_slot = bank_cmd(CMD_ACT, act_addr);
-    act_slot.cmd.col = '0;
-    pre_slot = '0;
-    pre_slot.cmd.valid = 1'b1;
-    pre_slot.cmd.cmd = CMD_PRE;
-    {pre_slot.cmd.bg, pre_slot.cmd.ba} = pre_bank;
-  end
-
-  logic [1:0] used;
-
-  always_comb begin
-    slot_d = '0;
-    used   = '0;
-    if (seq_ok) begin
-      slot_d[0] = seq_slot;
-    end else if (upd_prea_ok) begin
-      slot_d[0] = passed_cmd(upd_prea_cmd);
-    end else begin
-      // a granted NOP takes no slot
-      if (maint_go && maint_slot.cmd.valid) begin
-        slot_d[used[0]] = maint_slot;
-        used = used + 1'b1;
-      end
-      if (cas_valid) begin
-        slot_d[used[0]] = cas_slot;
-        used = used + 1'b1;
-      end
-      if (place_act) begin
-        slot_d[used[0]] = act_slot;
-        used = used + 1'b1;
-      end
-      if (place_pre) begin
-        slot_d[used[0]] = pre_slot;
-      end
-    end
-  end
-
-  // grants and picks
-  assign seq_cmd_gnt_o   = seq_ok;
-  assign maint_gnt_o     = maint_go;
-  assign rd_pick_valid_o = cas_valid && !cas_write;
+  // picks
+  assign rd_pick_valid_o = cas_valid && !write_mode;
   assign rd_pick_idx_o   = rd_cas_idx;
-  assign wr_pick_valid_o = cas_valid && cas_write;
+  assign wr_pick_valid_o = cas_valid && write_mode;
   assign wr_pick_idx_o   = wr_cas_idx;
-
-  // slot register and the masks for the next pick
-  logic prev_cas_d, prev_act_d, prev_pre_d, prev_any_d, prev_global_d;
-  logic [NUM_BANKS-1:0] prev_close_d, prev_bank_act_d, prev_bank_cas_d;
-
-  always_comb begin
-    prev_cas_d = 1'b0;
-    prev_act_d = 1'b0;
-    prev_pre_d = 1'b0;
-    prev_any_d = 1'b0;
-    prev_global_d = 1'b0;
-    prev_close_d = '0;
-    prev_bank_act_d = '0;
-    prev_bank_cas_d = '0;
-    for (int s = 0; s < SLOTS; s++) begin
-      logic [BANK_W-1:0] bank;
-      bank = {slot_d[s].cmd.bg, slot_d[s].cmd.ba};
-      if (slot_d[s].cmd.valid) begin
-        prev_any_d = 1'b1;
-        unique case (slot_d[s].cmd.cmd)
-          CMD_ACT: begin
-            prev_act_d = 1'b1;
-            prev_bank_act_d[bank] = 1'b1;
-          end
-          CMD_REFPB: begin
-            prev_act_d = 1'b1;
-            prev_bank_act_d[bank] = 1'b1;
-            prev_close_d[bank] = 1'b1;
-          end
-          CMD_RD, CMD_WR: begin
-            prev_cas_d = 1'b1;
-            prev_bank_cas_d[bank] = 1'b1;
-          end
-          CMD_PRE: begin
-            prev_pre_d = 1'b1;
-            prev_close_d[bank] = 1'b1;
-          end
-          default: begin
-            prev_global_d = 1'b1;
-            prev_close_d  = '1;
-          end
-        endcase
-      end
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_q          <= '0;
-      prev_cas_q      <= 1'b0;
-      prev_act_q      <= 1'b0;
-      prev_pre_q      <= 1'b0;
-      prev_any_q      <= 1'b0;
-      prev_global_q   <= 1'b0;
-      prev_close_q    <= '0;
-      prev_bank_act_q <= '0;
-      prev_bank_cas_q <= '0;
-      prev_rd_q       <= 1'b0;
-      prev_rd_idx_q   <= '0;
-      prev_wr_q       <= 1'b0;
-      prev_wr_idx_q   <= '0;
-      slot_act_bank_q <= '0;
-      slot_cas_bank_q <= '0;
-      conflict_pre_q  <= '0;
+      pre_urgent_q   <= '0;
+      pre_conflict_q <= '0;
+      pre_close_q    <= '0;
+      prev_rd_q      <= 1'b0;
+      prev_rd_idx_q  <= '0;
+      prev_wr_q      <= 1'b0;
+      prev_wr_idx_q  <= '0;
+      fresh_q        <= '0;
+      fresh_hit_q    <= 1'b0;
     end else begin
-      slot_q          <= slot_d;
-      prev_cas_q      <= prev_cas_d;
-      prev_act_q      <= prev_act_d;
-      prev_pre_q      <= prev_pre_d;
-      prev_any_q      <= prev_any_d;
-      prev_global_q   <= prev_global_d;
-      prev_close_q    <= prev_close_d;
-      prev_bank_act_q <= prev_bank_act_d & ~prev_close_d;
-      prev_bank_cas_q <= prev_bank_cas_d;
-      prev_rd_q       <= rd_pick_valid_o;
-      prev_rd_idx_q   <= rd_pick_idx_o;
-      prev_wr_q       <= wr_pick_valid_o;
-      prev_wr_idx_q   <= wr_pick_idx_o;
-      slot_act_bank_q <= (place_act ? NUM_BANKS'(1) << bank_of(act_addr) : '0);
-      slot_cas_bank_q <= (cas_valid ? NUM_BANKS'(1) << cas_bank : '0);
-      conflict_pre_q  <= (place_pre && pre_from_conflict) ? pre_gnt : '0;
+      pre_urgent_q   <= pre_urgent_d;
+      pre_conflict_q <= pre_conflict_d;
+      pre_close_q    <= pre_close_d;
+      prev_rd_q      <= rd_pick_valid_o;
+      prev_rd_idx_q  <= rd_pick_idx_o;
+      prev_wr_q      <= wr_pick_valid_o;
+      prev_wr_idx_q  <= wr_pick_idx_o;
+      fresh_q        <= slot_act_bank | (fresh_q & ~slot_cas_bank & bank_open_i);
+      fresh_hit_q    <= (fresh_q & (write_mode ? wr_hit_bank : rd_hit_bank)) != '0;
     end
   end
 
-  assign slot_o = slot_q;
-
   // checks
-`ifdef YDM_ASSERT_ON
-  logic [1:0] slot_cas, slot_act;
-  logic [1:0][BANK_W-1:0] slot_bank;
-
-  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_decode
-    assign slot_cas[s]  = slot_q[s].cmd.valid && (slot_q[s].cmd.cmd inside {CMD_RD, CMD_WR});
-    assign slot_act[s]  = slot_q[s].cmd.valid && (slot_q[s].cmd.cmd inside {CMD_ACT, CMD_REFPB});
-    assign slot_bank[s] = {slot_q[s].cmd.bg, slot_q[s].cmd.ba};
-  end
-`endif
-
-  `YDM_ASSERT(one_cas_per_cycle_a, !(slot_cas[0] && slot_cas[1]))
-  `YDM_ASSERT(one_act_per_cycle_a, !(slot_act[0] && slot_act[1]))
-  `YDM_ASSERT(slot_one_filled_first_a, slot_q[1].cmd.valid |-> slot_q[0].cmd.valid)
-  `YDM_ASSERT(pair_banks_differ_a,
-              (slot_q[0].cmd.valid && slot_q[1].cmd.valid) |-> (slot_bank[0] != slot_bank[1]))
   `YDM_ASSERT(one_pick_a, !(rd_pick_valid_o && wr_pick_valid_o))
   `YDM_ASSERT(
       rd_pick_ready_a,
@@ -701,41 +447,5 @@ module ydm_sched
       wr_pick_valid_o |-> (wr_valid_i[wr_pick_idx_o] && wr_ready_i[wr_pick_idx_o] && wr_hit_i[wr_pick_idx_o] && !wr_cas_block_i[wr_pick_idx_o]))
   `YDM_ASSERT(rd_pick_onehot_a, $onehot0(rd_cas_onehot))
   `YDM_ASSERT(wr_pick_onehot_a, $onehot0(wr_cas_onehot))
-  `YDM_ASSERT(no_command_in_update_a, (slot_q[0].cmd.valid || slot_q[1].cmd.valid) |-> !$past
-                                      (upd_hold_i) || ($past(upd_prea_i)
-                                      && (slot_q[0].cmd.cmd == CMD_PREA) && !slot_q[1].cmd.valid))
-  `YDM_ASSERT(no_traffic_in_hold_a, $past(hold_i) |-> !(slot_cas[0] || slot_cas[1]) || $past
-                                    (seq_ok || maint_go))
-  `YDM_ASSERT(fast_bank_free_a, use_fast |-> !bank_block_i[fast_bank])
-
-  // activates from the queues to one bank without a CAS to it
-`ifdef YDM_ASSERT_ON
-  // a row opened from the queues is closed before its CAS only for an urgent miss, a mode change,
-  // a refresh or a precharge-all, which allow a few reopens and never a run of this length
-  localparam logic [3:0] ACTS_WITHOUT_CAS = 4'd8;
-
-  logic [NUM_BANKS-1:0] queue_act_bank_q;
-  logic [NUM_BANKS-1:0][3:0] acts_without_cas_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_act_bank_q   <= '0;
-      acts_without_cas_q <= '0;
-    end else begin
-      queue_act_bank_q <= (place_act && !use_fast) ? NUM_BANKS'(1) << bank_of(act_addr) : '0;
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (slot_cas_bank_q[b]) begin
-          acts_without_cas_q[b] <= '0;
-        end else if (queue_act_bank_q[b] && (acts_without_cas_q[b] != '1)) begin
-          acts_without_cas_q[b] <= acts_without_cas_q[b] + 1'b1;
-        end
-      end
-    end
-  end
-`endif
-
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_act_check
-    `YDM_ASSERT(acts_without_cas_a, acts_without_cas_q[b] <= ACTS_WITHOUT_CAS)
-  end
 
 endmodule

@@ -31,7 +31,9 @@ module ydm_sched_mode
     input  logic       [    RDQ_W-1:0]                rd_pick_idx_i,
     input  logic                                      wr_pick_valid_i,
     input  logic       [    WRQ_W-1:0]                wr_pick_idx_i,
-    output logic                                      write_mode_o
+    input  logic                                      fresh_hit_i,
+    output logic                                      write_mode_o,
+    output logic                                      act_write_o
 );
 
   localparam int unsigned COUNT_W = (RDQ_W > WRQ_W) ? RDQ_W + 1 : WRQ_W + 1;
@@ -140,12 +142,18 @@ module ydm_sched_mode
   logic               lock_q;
   logic               lock_write_q;
   logic [COUNT_W-1:0] lock_idx_q;
+  logic [        3:0] delay_q;
+  logic               act_write_q;
   logic               lock_release;
   logic               write_mode_d;
+  logic               switch_d;
+  logic               switch_urgent;
+  logic               switch_wait;
   logic [        5:0] batch_d;
   logic               lock_d;
   logic               lock_write_d;
   logic [COUNT_W-1:0] lock_idx_d;
+  logic [        3:0] delay_d;
   logic               batch_done;
 
   assign lock_release = lock_q && (lock_write_q ?
@@ -157,38 +165,57 @@ module ydm_sched_mode
   assign batch_done = batch_q >= sched_cfg_i.min_batch;
 
   always_comb begin
+    switch_d      = 1'b0;
+    switch_urgent = 1'b0;
+    lock_d        = lock_q && !lock_release;
+    lock_write_d  = lock_write_q;
+    lock_idx_d    = lock_idx_q;
+
+    if (!lock_q || lock_release) begin
+      if (!write_mode_q) begin
+        if (wr_urgent_q) begin
+          switch_d      = 1'b1;
+          switch_urgent = 1'b1;
+          lock_d        = 1'b1;
+          lock_write_d  = 1'b1;
+          lock_idx_d    = COUNT_W'(wr_urgent_idx_q);
+        end else if (wr_elig_q && (wr_high_q || !rd_elig_q || (drain_i && rd_empty_q))) begin
+          switch_d = 1'b1;
+        end
+      end else begin
+        if (rd_urgent_first) begin
+          switch_d      = 1'b1;
+          switch_urgent = 1'b1;
+          lock_d        = 1'b1;
+          lock_write_d  = 1'b0;
+          lock_idx_d    = COUNT_W'(rd_urgent_idx_q);
+        end else if (!wr_elig_q || (batch_done && wr_low_q && !(drain_i && rd_empty_q))) begin
+          switch_d = 1'b1;
+        end
+      end
+    end
+  end
+
+  // An ordinary switch waits up to 15 cycles for the rows already opened for this mode to take
+  // their CAS, and the activates go to the next mode from the cycle after. Switching at once
+  // would close those rows unused and waste their activates.
+  assign switch_wait = switch_d && !switch_urgent && fresh_hit_i && (delay_q != '1);
+
+  always_comb begin
     write_mode_d = write_mode_q;
     batch_d      = batch_q;
-    lock_d       = lock_q && !lock_release;
-    lock_write_d = lock_write_q;
-    lock_idx_d   = lock_idx_q;
+    delay_d      = '0;
 
     if (write_mode_q && wr_pick_valid_i && !batch_done) begin
       batch_d = batch_q + 1'b1;
     end
 
-    if (!lock_q || lock_release) begin
+    if (switch_wait) begin
+      delay_d = delay_q + 1'b1;
+    end else if (switch_d) begin
+      write_mode_d = !write_mode_q;
       if (!write_mode_q) begin
-        if (wr_urgent_q) begin
-          write_mode_d = 1'b1;
-          lock_d       = 1'b1;
-          lock_write_d = 1'b1;
-          lock_idx_d   = COUNT_W'(wr_urgent_idx_q);
-        end else if (wr_elig_q && (wr_high_q || !rd_elig_q || (drain_i && rd_empty_q))) begin
-          write_mode_d = 1'b1;
-        end
-        if (write_mode_d) begin
-          batch_d = '0;
-        end
-      end else begin
-        if (rd_urgent_first) begin
-          write_mode_d = 1'b0;
-          lock_d       = 1'b1;
-          lock_write_d = 1'b0;
-          lock_idx_d   = COUNT_W'(rd_urgent_idx_q);
-        end else if (!wr_elig_q || (batch_done && wr_low_q && !(drain_i && rd_empty_q))) begin
-          write_mode_d = 1'b0;
-        end
+        batch_d = '0;
       end
     end
   end
@@ -200,16 +227,21 @@ module ydm_sched_mode
       lock_q       <= 1'b0;
       lock_write_q <= 1'b0;
       lock_idx_q   <= '0;
+      delay_q      <= '0;
+      act_write_q  <= 1'b0;
     end else begin
       write_mode_q <= write_mode_d;
       batch_q      <= batch_d;
       lock_q       <= lock_d;
       lock_write_q <= lock_write_d;
       lock_idx_q   <= lock_idx_d;
+      delay_q      <= delay_d;
+      act_write_q  <= switch_wait ? !write_mode_q : write_mode_d;
     end
   end
 
   assign write_mode_o = write_mode_q;
+  assign act_write_o  = act_write_q;
 
   // checks
   `YDM_ASSERT(lock_keeps_mode_a, (lock_q && !lock_release) |-> (write_mode_d == lock_write_q))

@@ -20,6 +20,7 @@ module ydm_sched_ready
     input  logic       [NUM_BANKS-1:0] bank_open_i,
     input  logic       [NUM_BANKS-1:0] bank_block_i,
     input  logic       [NUM_BANKS-1:0] urgent_miss_i,
+    input  logic       [NUM_BANKS-1:0] fresh_i,
     input  logic       [NUM_BANKS-1:0] other_has_i,
     output logic       [NUM_BANKS-1:0] has_o,
     output logic       [NUM_BANKS-1:0] hit_o,
@@ -71,10 +72,11 @@ module ydm_sched_ready
     for (int i = 0; i < DEPTH; i++) begin
       logic [BANK_W-1:0] bank;
       bank = bank_of(addr_i[i]);
-      // a bank that holds an urgent miss takes no more non-urgent hits, so its precharge can go,
-      // and opens no row for a non-urgent entry, which could then not take its CAS
+      // A bank that holds an urgent miss takes no more non-urgent hits, so its precharge can go,
+      // and opens no row for a non-urgent entry. A row opened before the miss turned urgent still
+      // takes its first CAS, because the activate is spent and tRAS holds the precharge anyway.
       cas_d[i] = eligible[i] && hit_i[i] && cas_rdy_i[bank] && !bank_block_i[bank] &&
-          !(urgent_miss_i[bank] && !urgent_i[i]);
+          (!(urgent_miss_i[bank] && !urgent_i[i]) || fresh_i[bank]);
       act_d[i] = eligible[i] && !hit_i[i] && !bank_open_i[bank] && act_rdy_i[bank] &&
           !bank_block_i[bank] && !(urgent_miss_i[bank] && !urgent_i[i]);
       // the other mode's queue activates only banks the current queue does not use, or urgently

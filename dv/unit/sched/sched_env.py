@@ -10,8 +10,9 @@ NUM_BG = 4
 SEQ_W = 14
 SEQ_MOD = 1 << SEQ_W
 NEVER = -(10**9)
-# cycles from a queue condition to the last CAS of the old mode (summary, mode, stage 2, slot)
-MODE_LAG = 6
+# cycles from a queue condition to the last CAS of the old mode (summary, mode, stage 2, slot),
+# plus the 15 cycles that an ordinary switch may wait for rows opened in the old mode
+MODE_LAG = 6 + 15
 
 CMD = {
     "NOP": 0, "ACT": 1, "RD": 2, "WR": 3, "PRE": 4, "PREA": 5, "REFPB": 6, "REFAB": 7,

@@ -1,9 +1,14 @@
 """Scheduler and timing engine tests on the queue stand-in."""
 
+import json
+from pathlib import Path
+
 import cocotb
 
 from sched_env import (LOW_SET, NUM_BANKS, PAGE_CLOSED, PAGE_OPEN, PWR_ACTIVE, PWR_PD, PWR_SR,
                        TOP_SET, Harness, burst_cycles, phy_cmd)
+
+TIMING_SETS = Path(__file__).resolve().parents[2] / "tests" / "cases" / "timing_sets.json"
 
 
 class Refresh:
@@ -664,3 +669,51 @@ async def urgent_miss_beside_other_queue(dut, order):
     await drain(h, 2000)
     h.assert_clean()
     assert urgent.issued is not None and other.issued is not None and holder.issued is not None
+
+
+def project_top_set():
+    """The top point of the project's test timing sets, with the unit harness's ratio code."""
+    points = json.loads(TIMING_SETS.read_text())["points"]
+    top = {key: value for key, value in points[0].items() if key in TOP_SET}
+    return dict(top, ratio=TOP_SET["ratio"])
+
+
+@cocotb.test()
+async def random_traffic_activate_share(dut):
+    """Uniform random misses, two reads per write, queues kept full and refresh running, on the
+    project's top-point set: at least 81% of the ACT opportunities used. Utilization is only
+    reported here, because the target is measured at the top level."""
+    tset = project_top_set()
+    h = Harness(dut, seed=151, tset=tset,
+                sched={"wr_high_wm": 36, "wr_low_wm": 12, "min_batch": 8, "age_cap": 512})
+    await h.start(watchdog_cycles=16000)
+    Refresh(h, interval=tset["t_refi"] // NUM_BANKS, urgent_after=400)
+    state = {"next": 0}
+
+    # reads and writes arrive in one stream, one piece a cycle, and wait for room in their queue
+    def feed(hh):
+        kind = "wr" if state["next"] % 3 == 2 else "rd"
+        bank = hh.rng.randrange(NUM_BANKS)
+        if hh.add(kind, bank, hh.rng.randrange(1 << 16), hh.rng.randrange(64)) is not None:
+            state["next"] += 1
+
+    h.on_cycle.append(feed)
+    await h.run(2000)
+    counts = dict(h.checker.count)
+    window = 10000
+    await h.run(window)
+    h.assert_clean()
+
+    def added(name):
+        return h.checker.count.get(name, 0) - counts.get(name, 0)
+
+    pieces = added("RD") + added("WR")
+    utilization = pieces * burst_cycles(tset["ratio"]) / window
+    opportunities = window / max(tset["t_rrd"], tset["t_faw"] / 4)
+    share = (added("ACT") + added("REFPB")) / opportunities
+    unused = 1 - pieces / added("ACT")
+    dut._log.info("random traffic: utilization %.4f, ACT opportunities used %.4f, activates "
+                  "closed unused %.4f (%d ACT, %d REFPB, %d RD, %d WR, %d PRE in %d cycles)",
+                  utilization, share, unused, added("ACT"), added("REFPB"), added("RD"),
+                  added("WR"), added("PRE"), window)
+    assert share >= 0.81, f"ACT opportunities used {share:.4f}, the 65% target needs 0.81"
