@@ -46,7 +46,7 @@ Hierarchy
      - Read and write CAMs, sequence numbers, age matrices, row-hit bits, hazard tracking, the two insertion stages
    * - ``ydm_sched``
      - one per channel
-     - Two-stage pick pipeline, read and write modes, page policy, slot packing
+     - Two-stage pick pipeline, read and write modes, page policy, and in ``ydm_sched_issue`` the command masks and slot packing
    * - ``ydm_timing``
      - one per channel
      - Open rows, per-bank and channel timing counters, the active timing set
@@ -120,9 +120,11 @@ Scheduler
 
 The scheduler is a two-stage pipeline. Stage 1 registers ready vectors from registered state: each entry's valid, eligible and row-hit bits, and the timing engine's bit for its command two cycles ahead. Stage 2 masks them with the commands on the slots in the current cycle (the entry just issued, its bank, every ACT candidate after an ACT or refresh, every CAS candidate after a CAS, and the bank of a PRE), picks the oldest ready entry through the age matrix and loads the slots. Every timing value is at least two cycles, so the one-cycle mask is exact.
 
-At most one CAS and up to two commands issue per cycle. The CAS comes from the queue of the current mode, urgent entries first, then row hits, then age. A slot without a CAS carries a second row command. Sequencer commands come before maintenance commands, and maintenance commands before row commands. ACT candidates and the hits that bar a PRE are taken per bank from the current mode's queue, and from the other queue only when the current one has no entry for that bank.
+At most one CAS and up to two commands issue per cycle. The CAS comes from the queue of the current mode, urgent entries first, then row hits, then age. A slot without a CAS carries a second row command. Sequencer commands come before maintenance commands, and maintenance commands before row commands. ACT candidates and the hits that bar a PRE are taken per bank from the current mode's queue, and from the other queue only when the current one has no entry for that bank or the entry is urgent.
 
-Read mode changes to write mode at the write high watermark, when no read is eligible and writes wait, or when an eligible write is urgent. Write mode lasts at least the minimum batch and ends at the low watermark. It ends at once when no write is eligible, or when an eligible urgent read is older than every eligible urgent write. A mode entered for an urgent entry is kept until that entry's CAS issues.
+A bank that holds an urgent miss takes no CAS and no ACT for a non-urgent entry, so no row is opened for an entry that could not then take its CAS. A row opened before the miss turned urgent still takes its first CAS, because tRAS holds the precharge back in any case. An urgent hit keeps its row against a conflict precharge, and against an urgent miss unless that miss belongs to the current mode and the hit does not. A row that is open and unused by a CAS (a fresh row) whose entry belongs to the current mode is not closed for a conflict or an urgent miss either. These rules make the livelock of an urgent miss and a non-urgent entry of the other queue in one bank (one ACT after another with no CAS) impossible, and an assertion fails any run with sixteen ACTs from the queues to one bank without a CAS to it.
+
+Read mode changes to write mode at the write high watermark, when no read is eligible and writes wait, or when an eligible write is urgent. Write mode lasts at least the minimum batch and ends at the low watermark. It ends at once when no write is eligible, or when an eligible urgent read is older than every eligible urgent write. A mode entered for an urgent entry is kept until that entry's CAS issues. A change of mode for any other reason waits up to 15 cycles while fresh rows of the current mode still wait for their CAS, and the ACTs already go to the next mode's queue in that time. Changing at once would close those rows unused and lose their ACTs, which random traffic cannot spare.
 
 Verification access
 -------------------

@@ -128,6 +128,10 @@ The tests must reach each of these. The queue unit test asserts that it hit ever
      - queue unit test, ``test_review_chained_write``
    * - Write mode ended by an older urgent read, and kept for an urgent write
      - scheduler unit test, ``test_review_urgent_mode``
+   * - An urgent miss and a non-urgent miss of the other queue in one bank, with the mode held by an urgent entry that cannot issue, in both mode orders
+     - scheduler unit test, ``urgent_miss_beside_other_queue``
+   * - Share of ACT opportunities used under uniform random misses on the top point's set
+     - scheduler unit test, ``random_traffic_activate_share``
    * - An operating-point switch requested with full write queues and refresh debt at its limit
      - ``test_switch_full_queues``
    * - A row-hit stream that meets a refresh that can no longer be postponed
