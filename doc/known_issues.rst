@@ -41,18 +41,15 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - Id
      - Item
      - Reason
-   * - K30
-     - ``test_random_mixed[large]``
-     - Hang. With seed 2 one channel repeats ACT and PRE to the same rows without any RD or WR from about cycle 1,000, so its queued pieces are never served and the watchdog stops the test. The cause in the scheduler or the hazard tracker is not found yet. The small build passes the same test.
    * - K31
      - ``test_errors[large]``
-     - Hang. With seed 2 one channel stops issuing RD and WR after cycle 902 with 41 writes and 38 reads outstanding to one page, and only refreshes that bank. Cause not found yet, likely the same as K30.
+     - Hang. With seed 2 every piece of channel 3 falls in bank 15, row 3. The channel issues its last RD at cycle 902 with 41 writes and 38 reads queued to that row, and afterwards only refreshes. No ACT and PRE loop is involved: the scheduler's bound of sixteen ACTs to a bank without a CAS is not reached. Cause not found yet, the queue state at the hang has not been examined.
    * - K32
      - ``test_target_idle_latency``
      - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 20 of 23 samples, but 30 cycles when a per-bank refresh of another bank issues just after the AR handshake and the fast-path ACT then waits for tPBR2ACT. The target is RL + 14 = 26 cycles.
    * - K33
      - ``test_target_random``
-     - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, reach 53.7% to 54.5% data-bus utilization per channel over 20,116 cycles against the target of 65%.
+     - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, on the top point's test set (tRRD 2, tFAW 10) reach 60.2% to 60.8% data-bus utilization per channel over 20,000 cycles against the target of 65%. From the command logs, 82% to 85% of the ACT opportunities allowed by tRRD and tFAW are used, and 6% to 8% of the ACTs are closed again before any CAS. The age cap of 512 cycles is reached under this load: in the scheduler's unit test of the same traffic those unused ACTs nearly vanish when the age cap is raised to 4,000 cycles, so most of them follow mode changes and precharges made for urgent entries.
    * - K34
      - ``test_phy_bringup``
      - Testbench fault. This early bring-up test drives ``ydm_top`` directly, starts its clock at time 0 and drives reset low without a falling edge, so under the random initial state the first clock edge meets flops that were never reset and an assertion stops the simulation. The top-level tests hold the core clock until reset has been applied and are not affected.
@@ -86,8 +83,8 @@ Design weaknesses
      - The simulation models of the ASAP7 register-file macros take the enables and mask bits as active high and the read data as held while the read enable is low
      - The platform's Verilog models do not match their own LEF and Liberty pin names, and the Liberty files give no polarity.
    * - K16
-     - ``ydm_regs.sv`` and ``ydm_sched.sv`` are longer than about 600 lines of logic
-     - The register field functions and the slot packing can move into modules of their own.
+     - ``ydm_regs.sv`` is longer than about 600 lines of logic
+     - The register field functions can move into a module of their own.
    * - K17
      - Refresh debt accrues while the controller is in the configuration state when ``REF_CTRL.ENABLE`` is set before initialization
      - The refresh engine is held quiet until initialization completes but keeps counting credits, so it starts far above the postpone limit and refreshes back to back for thousands of cycles, which delays self-refresh entry and the hold step of a switch. The top-level tests enable refresh after initialization.

@@ -61,8 +61,8 @@ Every figure was measured on the large build by `make test`, in the test named, 
 | target | requirement | measured | test |
 |---|---|---|---|
 | sequential 64-byte reads, one port, one channel, refresh running, 20,000 cycles | at least 90% data-bus utilization | 100% | `test_target_sequential` |
-| six ports, uniform random 64-byte accesses, two reads per write | at least 65% per channel | 53.7% to 54.5% (missed, K33) | `test_target_random` |
-| operating-point switch with full queues, beyond drain and PHY lock | at most 150 cycles | 67 cycles | `test_switch_full_queues` |
+| six ports, uniform random 64-byte accesses, two reads per write | at least 65% per channel | 60.2% to 60.8% on the top point's test set with tRRD 2 and tFAW 10 (missed, K33) | `test_target_random` |
+| operating-point switch with full queues, beyond drain and PHY lock | at most 150 cycles | 81 cycles | `test_switch_full_queues` |
 | idle read to a closed bank, AR handshake to first R beat | at most RL + 14 = 26 cycles | 26 cycles, 30 when a refresh meets the read (missed, K32) | `test_target_idle_latency` |
 
 Timing closure at 480 MHz has not been shown yet (K4 in `doc/known_issues.rst`).
