@@ -142,6 +142,7 @@ module ydm_sched_mode
   logic               lock_q;
   logic               lock_write_q;
   logic [COUNT_W-1:0] lock_idx_q;
+  logic [  SEQ_W-1:0] lock_seq_q;
   logic [        3:0] delay_q;
   logic               act_write_q;
   logic               lock_release;
@@ -153,14 +154,18 @@ module ydm_sched_mode
   logic               lock_d;
   logic               lock_write_d;
   logic [COUNT_W-1:0] lock_idx_d;
+  logic [  SEQ_W-1:0] lock_seq_d;
   logic [        3:0] delay_d;
   logic               batch_done;
 
+  // The lock names its entry by index and sequence number. The urgent index is a cycle old, so
+  // it can name an entry picked in the previous cycle whose slot a new, possibly held, entry has
+  // taken, and a lock kept on that entry would hold the mode for ever.
   assign lock_release = lock_q && (lock_write_q ?
       ((wr_pick_valid_i && (COUNT_W'(wr_pick_idx_i) == lock_idx_q)) ||
-       !wr_valid_i[WRQ_W'(lock_idx_q)]) :
+       !wr_valid_i[WRQ_W'(lock_idx_q)] || (wr_seq_i[WRQ_W'(lock_idx_q)] != lock_seq_q)) :
       ((rd_pick_valid_i && (COUNT_W'(rd_pick_idx_i) == lock_idx_q)) ||
-       !rd_valid_i[RDQ_W'(lock_idx_q)]));
+       !rd_valid_i[RDQ_W'(lock_idx_q)] || (rd_seq_i[RDQ_W'(lock_idx_q)] != lock_seq_q)));
 
   assign batch_done = batch_q >= sched_cfg_i.min_batch;
 
@@ -170,6 +175,7 @@ module ydm_sched_mode
     lock_d        = lock_q && !lock_release;
     lock_write_d  = lock_write_q;
     lock_idx_d    = lock_idx_q;
+    lock_seq_d    = lock_seq_q;
 
     if (!lock_q || lock_release) begin
       if (!write_mode_q) begin
@@ -179,6 +185,7 @@ module ydm_sched_mode
           lock_d        = 1'b1;
           lock_write_d  = 1'b1;
           lock_idx_d    = COUNT_W'(wr_urgent_idx_q);
+          lock_seq_d    = wr_urgent_seq_q;
         end else if (wr_elig_q && (wr_high_q || !rd_elig_q || (drain_i && rd_empty_q))) begin
           switch_d = 1'b1;
         end
@@ -189,6 +196,7 @@ module ydm_sched_mode
           lock_d        = 1'b1;
           lock_write_d  = 1'b0;
           lock_idx_d    = COUNT_W'(rd_urgent_idx_q);
+          lock_seq_d    = rd_urgent_seq_q;
         end else if (!wr_elig_q || (batch_done && wr_low_q && !(drain_i && rd_empty_q))) begin
           switch_d = 1'b1;
         end
@@ -227,6 +235,7 @@ module ydm_sched_mode
       lock_q       <= 1'b0;
       lock_write_q <= 1'b0;
       lock_idx_q   <= '0;
+      lock_seq_q   <= '0;
       delay_q      <= '0;
       act_write_q  <= 1'b0;
     end else begin
@@ -235,6 +244,7 @@ module ydm_sched_mode
       lock_q       <= lock_d;
       lock_write_q <= lock_write_d;
       lock_idx_q   <= lock_idx_d;
+      lock_seq_q   <= lock_seq_d;
       delay_q      <= delay_d;
       act_write_q  <= switch_wait ? !write_mode_q : write_mode_d;
     end
