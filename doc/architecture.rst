@@ -124,7 +124,7 @@ At most one CAS and up to two commands issue per cycle. The CAS comes from the q
 
 A bank that holds an urgent miss takes no CAS and no ACT for a non-urgent entry, so no row is opened for an entry that could not then take its CAS. A row opened before the miss turned urgent still takes its first CAS, because tRAS holds the precharge back in any case. An urgent hit keeps its row against a conflict precharge, and against an urgent miss unless that miss belongs to the current mode and the hit does not. A row that is open and unused by a CAS (a fresh row) whose entry belongs to the current mode is not closed for a conflict or an urgent miss either. These rules make the livelock of an urgent miss and a non-urgent entry of the other queue in one bank (one ACT after another with no CAS) impossible, and an assertion fails any run with sixteen ACTs from the queues to one bank without a CAS to it.
 
-Read mode changes to write mode at the write high watermark, when no read is eligible and writes wait, or when an eligible write is urgent. Write mode lasts at least the minimum batch and ends at the low watermark. It ends at once when no write is eligible, or when an eligible urgent read is older than every eligible urgent write. A mode entered for an urgent entry is kept until that entry's CAS issues. A change of mode for any other reason waits up to 15 cycles while fresh rows of the current mode still wait for their CAS, and the ACTs already go to the next mode's queue in that time. Changing at once would close those rows unused and lose their ACTs, which random traffic cannot spare.
+Read mode changes to write mode at the write high watermark, when no read is eligible and writes wait, or when an eligible write is urgent. Write mode lasts at least the minimum batch and ends at the low watermark. It ends at once when no write is eligible, or when an eligible urgent read is older than every eligible urgent write. A mode entered for an urgent entry is kept until that entry's CAS issues, or until its queue slot is empty or holds another entry, which the sequence number tells apart. A change of mode for any other reason waits up to 15 cycles while fresh rows of the current mode still wait for their CAS, and the ACTs already go to the next mode's queue in that time. Changing at once would close those rows unused and lose their ACTs, which random traffic cannot spare.
 
 Verification access
 -------------------
