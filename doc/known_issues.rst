@@ -43,7 +43,7 @@ Each test below fails and stays in the suite as an expected failure of ``make te
      - Reason
    * - K31
      - ``test_errors[large]``
-     - Hang. With seed 2 every piece of channel 3 falls in bank 15, row 3. The channel issues its last RD at cycle 902 with 41 writes and 38 reads queued to that row, and afterwards only refreshes. No ACT and PRE loop is involved: the scheduler's bound of sixteen ACTs to a bank without a CAS is not reached. Cause not found yet, the queue state at the hang has not been examined.
+     - Testbench limit. With seed 2 every piece of channel 3 falls in one 64-byte block range of bank 15, row 3, and at cycle 1,074 the reference model stops with "search limit reached, too many writes in flight to one block". The controller keeps issuing commands up to that point. The earlier hang of this test (no RD or WR after cycle 902) was a read-mode lock kept on a queue slot that a new, held read had taken, and it is fixed.
    * - K32
      - ``test_target_idle_latency``
      - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 20 of 23 samples, but 30 cycles when a per-bank refresh of another bank issues just after the AR handshake and the fast-path ACT then waits for tPBR2ACT. The target is RL + 14 = 26 cycles.
