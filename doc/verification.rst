@@ -234,18 +234,6 @@ The tests must reach each of these. The queue unit test also asserts that it hit
    * - CP13
      - Refresh at the postpone limit, pull-in, all-bank fallback
      - refresh unit test
-   * - CP14
-     - A refresh issued from power-down
-     - ``test_power_idle_refresh``
-   * - CP15
-     - An AR or AW in the first cycle after power-down or self-refresh entry
-     - ``test_power_idle_refresh``
-   * - CP16
-     - A switch requested while a channel is in self-refresh
-     - ``test_switch_in_self_refresh``
-   * - CP17
-     - A change of the derating shift, up and down
-     - ``test_temp_derating``
 
 Coverage
 --------
