@@ -113,10 +113,58 @@ Top-level tests
      - Every counter of the channel against the device model's command log, the update grants and the stimulus, over windows whose snapshots fall in mid-traffic, and with a known set of reads and writes held in the queues by an update grant for occupancy, peaks, the clear and a snapshot written together with a clear
    * - ``test_power_wake``
      - Reads arriving in power-down, in self-refresh and during an update grant
+   * - ``test_qos_aging``
+     - Five ports at QoS 15 keep both queues of channel 0 full while a port at QoS 0 keeps one read and one write in flight. The QoS 0 write must pass the arbiter (AW to B) within AGE_LIMIT + AGE_CAP, every write must issue within twice AGE_CAP of its B and every read within the sum of the two of its AR. The specification gives no bound for either wait, so these are the test's own until it does.
+   * - ``test_return_path_stall``
+     - Port 0 holds RREADY low for about 3,900 cycles with reads up to its return-buffer quota (16 lines) in every channel, while ports 1 to 5 stream reads through the same channels. Their R beats per cycle must reach at least 90% of what they reach with port 0 idle, and port 0's data is checked once RREADY rises.
    * - ``test_review_*``
      - The cases R1 to R6 of the second review
    * - ``test_target_*``
      - The performance targets, measured on the large build
+
+Results
+-------
+
+Figures measured by the tests below on the stated build, with the seeds of the suite.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Figure
+     - Bound
+     - Result
+   * - ``test_qos_aging``
+     - large
+     - Longest wait of the QoS 0 port's writes at the arbiter (AW to B), over 92 writes
+     - 576 cycles (AGE_LIMIT 64 + AGE_CAP 512)
+     - 828 cycles, fails (K35)
+   * - ``test_qos_aging``
+     - large
+     - Longest time a write spends in the queue (B to WR), over 1,339 writes
+     - 1,024 cycles (twice AGE_CAP)
+     - 1,167 cycles, fails (K35)
+   * - ``test_qos_aging``
+     - large
+     - Longest AR to RD, over 1,349 reads (QoS 0 port alone 1,046)
+     - 1,600 cycles
+     - 1,267 cycles
+   * - ``test_return_path_stall``
+     - large
+     - R beats per cycle of ports 1 to 5, port 0 idle and port 0 stalled with 64 reads held
+     - at least 90% of the first
+     - 4.0 and 4.0 (every channel's data bus full)
+   * - ``test_update_mid_switch``
+     - small
+     - Update grant after the end of the switch, for a request in the drain, precharge, mode-register, frequency and load steps
+     - 128 cycles (UPD_WINDOW)
+     - granted during the drain (9 cycles after the request), and in the cycle in which the switch ends for the other four steps
+   * - ``test_counters_snapshot``
+     - small
+     - Every counter against the command log and the stimulus
+     - equal, refresh debt within one credit
+     - equal
 
 Cover points
 ------------

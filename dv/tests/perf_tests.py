@@ -10,6 +10,7 @@ from model.burst import Ax
 
 CTRL_OFFSET = 0x0000
 REF_CTRL_OFFSET = 0x02C0
+FULL_STROBE = (1 << 32) - 1
 COMMAND_COUNTERS = ("busy", "row_hits", "row_misses", "turnarounds", "rd_cas", "wr_cas",
                     "acts", "refreshes", "updates")
 
@@ -363,8 +364,8 @@ class QosAging(YdmTest):
     max_cycles = 80_000
     age_limit = 64
     age_cap = 512
-    duration = 6000
-    low_port = None
+    duration = 10_000
+    loops = 14
 
     def settings(self):
         settings = super().settings()
@@ -390,26 +391,33 @@ class QosAging(YdmTest):
                     used.add(key)
                     return amap.to_addr(0, *key)
 
-        def stream(port, rng, qos):
-            index = 0
+        # every loop keeps one burst in flight, so the high-QoS ports hold more reads and
+        # writes than the channel's queues, and the low-QoS port one of each
+        async def issue(port, write, qos, burst_id, rng):
+            agent = env.agent(port)
             while self.running:
-                ax = Ax(id=index % 8, addr=fresh(rng), len=1, size=5, qos=qos)
-                yield write_item(rng, ax) if index % 3 == 2 else read_item(ax)
-                index += 1
-        per_port = {}
+                ax = Ax(id=burst_id, addr=fresh(rng), len=1, size=5, qos=qos)
+                if write:
+                    await agent.write(ax, [(rng.getrandbits(256), FULL_STROBE)] * 2)
+                else:
+                    await agent.read(ax)
+
+        loops = []
         for port in range(ports):
-            rng = random.Random(self.rng.random())
-            if port == low:
-                env.agent(port).driver.limit = 1
-                per_port[port] = stream(port, rng, 0)
-            else:
-                env.agent(port).driver.limit = 16
-                per_port[port] = stream(port, rng, 15)
-        traffic = cocotb.start_soon(play(env, per_port))
+            qos, count = (0, 1) if port == low else (15, self.loops)
+            for write in (True, False):
+                for index in range(count):
+                    rng = random.Random(self.rng.random())
+                    loops.append(cocotb.start_soon(issue(port, write, qos, index % 8, rng)))
         await env.clocks(self.duration)
         self.running = False
-        await traffic
+        for task in loops:
+            await task
         await env.quiesce()
+        for _ in range(500):
+            if (await env.apb.read_fields("CHAN_STATUS0"))["wrq_empty"]:
+                break
+            await env.clocks(10)
 
         # arbiter wait of the low-QoS port's writes
         aw = {}
@@ -467,7 +475,7 @@ class QosAging(YdmTest):
                          f"{max(queued)} cycles, bound {queue_bound}; AR to RD up to "
                          f"{max(reads)} cycles (low QoS {max(low_reads)}), bound "
                          f"{arbiter_bound + queue_bound}")
-        assert len(arbiter) >= 10, f"precondition: only {len(arbiter)} low-QoS writes"
+        assert len(arbiter) >= 20, f"precondition: only {len(arbiter)} low-QoS writes"
         assert max(arbiter) <= arbiter_bound, \
             f"low-QoS write waited {max(arbiter)} cycles, bound {arbiter_bound}"
         assert max(queued) <= queue_bound, \
