@@ -293,11 +293,16 @@ class ResetHalfAccepted(YdmTest):
         w_beats = [0] * ports
         r_beats = [0] * ports
 
+        # each port stops taking R beats after its second and sending W after its third
         def count(event):
             if event.kind == "w":
                 w_beats[event.port] += 1
+                if w_beats[event.port] == 3:
+                    env.agent(event.port).master.write_if.w_channel.pause = True
             elif event.kind == "r":
                 r_beats[event.port] += 1
+                if r_beats[event.port] == 2:
+                    env.agent(event.port).stall("r", True)
         env.monitor.listeners.append(count)
 
         # long reads, each stalled after its first R beats
@@ -309,7 +314,6 @@ class ResetHalfAccepted(YdmTest):
         for port in range(ports):
             while r_beats[port] < 2:
                 await env.clocks(1)
-            env.agent(port).stall("r", True)
 
         # long writes, each stalled after its first W beats
         for port in range(ports):
@@ -320,7 +324,6 @@ class ResetHalfAccepted(YdmTest):
         for port in range(ports):
             while w_beats[port] < 3:
                 await env.clocks(1)
-            env.agent(port).master.write_if.w_channel.pause = True
         await env.clocks(20)
 
         half = []

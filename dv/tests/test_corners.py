@@ -19,5 +19,6 @@ def test_update_mid_switch(step):
     run_top(f"UpdateMidSwitch{SWITCH_STEPS[step]}", "small", "corner_tests")
 
 
-def test_reset_half_accepted():
-    run_top("ResetHalfAccepted", "small", "corner_tests")
+@pytest.mark.parametrize("build", ["small", "large"])
+def test_reset_half_accepted(build):
+    run_top("ResetHalfAccepted", build, "corner_tests")
