@@ -128,8 +128,9 @@ class SwitchFullQueues(YdmTest):
         await play(env, {p: traffic.items(20) for p in range(ports)})
 
         for figure in figures:
-            assert figure["debt_peak"] >= self.postpone, \
-                f"precondition: refresh debt peak {figure['debt_peak']} below the limit"
+            assert figure["debt_at_request"] >= self.postpone, \
+                f"precondition: refresh debt {figure['debt_at_request']} below the limit at " \
+                f"the switch request"
             assert figure["wrq_peak"] == self.cfg.regmap.wrq_depth, \
                 f"precondition: write queue peak {figure['wrq_peak']}, not full"
         assert worst <= 150, f"switch overhead {worst} cycles beyond drain and lock, target 150"
