@@ -103,8 +103,8 @@ Top-level tests
      - Reads that arrive while a write with a partial byte mask is queued, inside, across and outside its written bytes and over the whole piece, from both ports, with a second partial write chained behind the first
    * - ``test_refresh_meets_row_hits``
      - A row-hit stream to one bank whose refresh is postponed to the limit. The forced refresh must cut into the stream with the debt from the command log at the limit.
-   * - ``test_update_mid_switch[step]``
-     - A PHY update request raised in one step of a switch under full queues (``drain``, ``precharge``, ``mode_registers``, ``frequency``, ``load``), granted within ``UPD_WINDOW`` (128 in the test) of the end of the switch, taken as the rise of ``irq_o`` on SWITCH_DONE
+   * - ``test_update_mid_switch[step]``, ``test_update_mid_switch_large[step]``
+     - A PHY update request raised on channel 0 in one step of a switch under full queues (``drain``, ``precharge``, ``mode_registers``, ``frequency``, ``load``), granted within ``UPD_WINDOW`` (128 in the test) of the end of the switch, taken as the rise of ``irq_o`` on SWITCH_DONE
    * - ``test_reset_half_accepted``
      - Reset asserted while write bursts have part of their W beats accepted and read bursts part of their R beats, with bursts and an APB read presented from the first cycle after reset
    * - ``test_update_at_refresh_limit``
@@ -156,10 +156,10 @@ Figures measured by the tests below on the stated build, with the seeds of the s
      - at least 90% of the first
      - 4.0 and 4.0 (every channel's data bus full)
    * - ``test_update_mid_switch``
-     - small
+     - small and large
      - Update grant after the end of the switch, for a request in the drain, precharge, mode-register, frequency and load steps
      - 128 cycles (UPD_WINDOW)
-     - granted during the drain (9 cycles after the request), and in the cycle in which the switch ends for the other four steps
+     - granted during the drain (9 and 13 cycles after the request), and in the cycle in which the switch ends for the other four steps
    * - ``test_counters_snapshot``
      - small
      - Every counter against the command log and the stimulus

@@ -227,7 +227,8 @@ class UpdateMidSwitch(YdmTest):
         }
         grant = phy.grant_log[0]["grant"]
         after_end = grant - self.switch_end
-        env.record(f"test_update_mid_switch_{self.step}", step=self.step, request=request,
+        env.record(f"test_update_mid_switch_{self.step}_{self.build}", step=self.step,
+                   request=request,
                    prea=prea, mrw=mrws, freq_request=freq["request"], ack=freq["ack"],
                    switch_end=self.switch_end, grant=grant, grant_after_end=after_end,
                    window=self.window)

@@ -19,6 +19,11 @@ def test_update_mid_switch(step):
     run_top(f"UpdateMidSwitch{SWITCH_STEPS[step]}", "small", "corner_tests")
 
 
+@pytest.mark.parametrize("step", list(SWITCH_STEPS))
+def test_update_mid_switch_large(step):
+    run_top(f"UpdateMidSwitch{SWITCH_STEPS[step]}", "large", "corner_tests")
+
+
 @pytest.mark.parametrize("build", ["small", "large"])
 def test_reset_half_accepted(build):
     run_top("ResetHalfAccepted", build, "corner_tests")
