@@ -228,10 +228,9 @@ class UpdateMidSwitch(YdmTest):
         grant = phy.grant_log[0]["grant"]
         after_end = grant - self.switch_end
         env.record(f"test_update_mid_switch_{self.step}_{self.build}", step=self.step,
-                   request=request,
-                   prea=prea, mrw=mrws, freq_request=freq["request"], ack=freq["ack"],
-                   switch_end=self.switch_end, grant=grant, grant_after_end=after_end,
-                   window=self.window)
+                   request=request, prea=prea, mrw=mrws, freq_request=freq["request"],
+                   ack=freq["ack"], switch_end=self.switch_end, grant=grant,
+                   grant_after_end=after_end, window=self.window)
         self.logger.info(f"update requested in cycle {request} ({self.step}), switch ended in "
                          f"cycle {self.switch_end}, granted in cycle {grant}")
         assert placed[self.step], f"request in cycle {request} missed the {self.step} step"
