@@ -110,7 +110,7 @@ Top-level tests
    * - ``test_update_at_refresh_limit``
      - PHY update request with refresh debt at the postpone limit, followed at once by a second update and a retraining request
    * - ``test_counters_snapshot``
-     - Every counter of the channel against the device model's command log, the update grants and the stimulus, over windows whose snapshots fall in mid-traffic, and with a known set of reads and writes held in the queues by an update grant for occupancy, peaks, the clear and a snapshot written together with a clear
+     - Every counter of every channel against the device model's command log, the update grants and the stimulus, over windows whose snapshots fall in mid-traffic, and with a known set of reads and writes held in the queues by an update grant for occupancy, peaks, the clear and a snapshot written together with a clear
    * - ``test_power_wake``
      - Reads arriving in power-down, in self-refresh and during an update grant
    * - ``test_qos_aging``
@@ -161,8 +161,8 @@ Figures measured by the tests below on the stated build, with the seeds of the s
      - 128 cycles (UPD_WINDOW)
      - granted during the drain (9 and 13 cycles after the request), and in the cycle in which the switch ends for the other four steps
    * - ``test_counters_snapshot``
-     - small
-     - Every counter against the command log and the stimulus
+     - small and large
+     - Every counter of every channel against the command log and the stimulus
      - equal, refresh debt within one credit
      - equal
 

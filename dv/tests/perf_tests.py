@@ -16,15 +16,16 @@ COMMAND_COUNTERS = ("busy", "row_hits", "row_misses", "turnarounds", "rd_cas", "
 
 
 class ApbWrites:
-    """Cycles of the APB write access phases to CTRL and REF_CTRL, sampled with the port
-    monitor so that they share the command log's cycle numbers."""
+    """Cycles of the APB write access phases to CTRL and REF_CTRL, and of the rising edges
+    of every channel's update and retraining acknowledges, sampled with the port monitor so
+    that they share the command log's cycle numbers."""
 
-    def __init__(self, env):
+    def __init__(self, env, channels):
         self.env = env
         self.ctrl = []
         self.ref_ctrl = []
-        self.grants = []
-        self._acks = 0
+        self.grants = [[] for _ in range(channels)]
+        self._acks = [0] * channels
         dut = env.dut
         self.handles = [dut.apb_psel, dut.apb_penable, dut.apb_pready, dut.apb_pwrite]
         sample = env.monitor.sample
@@ -36,10 +37,13 @@ class ApbWrites:
 
     def sample(self, cycle):
         dut = self.env.dut
-        acks = read_int(dut.phy_upd_ack_o) | (read_int(dut.phy_retrain_ack_o) << 8)
-        rising = acks & ~self._acks
-        self.grants += [cycle] * bin(rising).count("1")
-        self._acks = acks
+        updates = read_int(dut.phy_upd_ack_o)
+        retrains = read_int(dut.phy_retrain_ack_o)
+        for channel, grants in enumerate(self.grants):
+            acks = ((updates >> channel) & 1) | (((retrains >> channel) & 1) << 1)
+            rising = acks & ~self._acks[channel]
+            grants += [cycle] * bin(rising).count("1")
+            self._acks[channel] = acks
         if not all(read_int(handle) for handle in self.handles):
             return
         address = read_int(dut.apb_paddr) & ~3
@@ -96,11 +100,12 @@ def debt_range(log, enabled, start, end, interval):
 
 @pyuvm.test()
 class CountersSnapshot(YdmTest):
-    """Every counter of the channel against the command log, the update grants and the
+    """Every counter of every channel against the command log, the update grants and the
     stimulus. A window of mixed traffic with an update and a retraining checks the command
     counters across snapshots taken mid-traffic. A window in which an update grant holds a
-    known number of queued reads and writes checks occupancy, peaks and the clear, alone
-    and written together with a snapshot. Refresh debt is checked within one credit."""
+    known number of queued reads and writes in channel 0 checks occupancy, peaks and the
+    clear, alone and written together with a snapshot. Refresh debt is checked within one
+    credit."""
 
     max_cycles = 60_000
     held_reads = 20
@@ -114,20 +119,24 @@ class CountersSnapshot(YdmTest):
         return settings
 
     async def bring_up(self):
-        self.apb_writes = ApbWrites(self.env)
+        self.apb_writes = ApbWrites(self.env, self.cfg.num_channels)
         await super().bring_up()
 
     async def snapshot(self, clear=False):
+        """Pulse cycle of a SNAPSHOT and the counter fields of every channel."""
         env = self.env
         regmap = self.cfg.regmap
         await env.apb.write("CTRL", regmap["CTRL"].pack(snapshot=1, counter_clear=int(clear)))
         cycle, _ = self.apb_writes.ctrl[-1]
         await env.clocks(2)
-        words = {}
-        for reg in regmap:
-            if reg.name.startswith("CNT0_"):
-                words[reg.offset] = await env.apb.read(reg.offset)
-        return cycle + 1, regmap.counter_fields(0, words)
+        values = []
+        for channel in range(self.cfg.num_channels):
+            words = {}
+            for reg in regmap:
+                if reg.name.startswith(f"CNT{channel}_"):
+                    words[reg.offset] = await env.apb.read(reg.offset)
+            values.append(regmap.counter_fields(channel, words))
+        return cycle + 1, values
 
     async def clear(self):
         await self.env.apb.write("CTRL", self.cfg.regmap["CTRL"].pack(counter_clear=1))
@@ -136,40 +145,66 @@ class CountersSnapshot(YdmTest):
     def compare(self, label, before, after, start, end):
         env = self.env
         timing = self.cfg.timing[0]
-        expected = command_counts(env.commands[0], start, end, timing.n, self.apb_writes.grants)
-        expected["cycles"] = end - start
-        seen = {name: after[name] - (before[name] if before else 0) for name in expected}
-        wrong = {name: (seen[name], expected[name]) for name in expected
-                 if seen[name] != expected[name]}
-        self.logger.info(f"{label}: counters {seen}")
-        assert not wrong, f"{label}: counter (read, derived) {wrong}"
-        return seen
+        totals = []
+        for channel in range(self.cfg.num_channels):
+            expected = command_counts(env.commands[channel], start, end, timing.n,
+                                      self.apb_writes.grants[channel])
+            expected["cycles"] = end - start
+            seen = {name: after[channel][name] - (before[channel][name] if before else 0)
+                    for name in expected}
+            wrong = {name: (seen[name], expected[name]) for name in expected
+                     if seen[name] != expected[name]}
+            self.logger.info(f"{label}, channel {channel}: counters {seen}")
+            assert not wrong, f"{label}, channel {channel}: counter (read, derived) {wrong}"
+            totals.append(seen)
+        return totals
 
     def check_debt(self, label, values, start, end):
         enabled = self.apb_writes.ref_ctrl[-1] + 1
         interval = self.cfg.timing[0].t_refi // 16
-        debt, peak = debt_range(self.env.commands[0], enabled, start, end, interval)
-        assert abs(values["refresh_debt"] - debt) <= 1, \
-            f"{label}: REFRESH_DEBT {values['refresh_debt']}, derived {debt} within one credit"
-        assert peak - 1 <= values["refresh_debt_peak"] <= peak + 1, \
-            f"{label}: REFRESH_DEBT_PEAK {values['refresh_debt_peak']}, derived {peak}"
-        assert values["refresh_debt_peak"] >= values["refresh_debt"]
+        for channel in range(self.cfg.num_channels):
+            read = values[channel]
+            debt, peak = debt_range(self.env.commands[channel], enabled, start, end, interval)
+            assert abs(read["refresh_debt"] - debt) <= 1, \
+                f"{label}, channel {channel}: REFRESH_DEBT {read['refresh_debt']}, derived " \
+                f"{debt} within one credit"
+            assert peak - 1 <= read["refresh_debt_peak"] <= peak + 1, \
+                f"{label}, channel {channel}: REFRESH_DEBT_PEAK {read['refresh_debt_peak']}, " \
+                f"derived {peak}"
+            assert read["refresh_debt_peak"] >= read["refresh_debt"]
+
+    def check_held(self, label, first, second, span):
+        """Occupancy sums over `span` cycles with the held pieces in channel 0 alone."""
+        for channel in range(self.cfg.num_channels):
+            reads, writes = (self.held_reads, self.held_writes) if channel == 0 else (0, 0)
+            before = first[channel] if first else {"rdq_occ_acc": 0, "wrq_occ_acc": 0}
+            after = second[channel]
+            assert after["rdq_occ_acc"] - before["rdq_occ_acc"] == reads * span, \
+                f"{label}, channel {channel}: RDQ_OCC_ACC grew by " \
+                f"{after['rdq_occ_acc'] - before['rdq_occ_acc']}, expected {reads * span}"
+            assert after["wrq_occ_acc"] - before["wrq_occ_acc"] == writes * span, \
+                f"{label}, channel {channel}: WRQ_OCC_ACC grew by " \
+                f"{after['wrq_occ_acc'] - before['wrq_occ_acc']}, expected {writes * span}"
+            assert (after["rdq_occ_peak"], after["wrq_occ_peak"]) == (reads, writes), \
+                f"{label}, channel {channel}: occupancy peaks " \
+                f"{(after['rdq_occ_peak'], after['wrq_occ_peak'])}, expected {(reads, writes)}"
 
     async def body(self):
         env = self.env
-        phy = env.phys[0]
         regmap = self.cfg.regmap
         amap = self.cfg.address_map()
         ports = self.cfg.num_ports
+        channels = self.cfg.num_channels
         reset_clear = await self.clear()
 
         # mixed traffic, an update and a retraining, snapshots in mid-traffic
-        blocks = [amap.to_addr(0, bank, row, col) for bank in (1, 2, 5, 6, 11)
-                  for row in (3, 4) for col in range(0, 64, 5)]
+        blocks = [amap.to_addr(channel, bank, row, col) for channel in range(channels)
+                  for bank in (1, 2, 5, 6, 11) for row in (3, 4) for col in range(0, 64, 5)]
         traffic = Traffic(self.rng, blocks, ids=4, read_share=0.6, lengths=(1, 2, 4))
-        running = cocotb.start_soon(play(env, {p: traffic.items(120) for p in range(ports)}))
-        phy.request("update", 20, env.cycle + 700)
-        phy.request("retrain", 20, env.cycle + 1500)
+        running = cocotb.start_soon(play(env, {p: traffic.items(160) for p in range(ports)}))
+        for channel, phy in enumerate(env.phys):
+            phy.request("update", 20, env.cycle + 700 + 37 * channel)
+            phy.request("retrain", 20, env.cycle + 1500 + 37 * channel)
         await env.clocks(200)
         first, counted_first = await self.snapshot()
         await env.clocks(2000)
@@ -179,21 +214,25 @@ class CountersSnapshot(YdmTest):
         self.check_debt("traffic window", counted_second, reset_clear, second)
         for name in ("rd_cas", "wr_cas", "row_hits", "row_misses", "turnarounds", "updates",
                      "refreshes"):
-            assert seen[name] > 0, f"precondition: no {name} in the traffic window"
+            assert all(counts[name] > 0 for counts in seen), \
+                f"precondition: no {name} in the traffic window of some channel"
         await running
         await env.quiesce()
-        for _ in range(200):
-            status = await env.apb.read_fields("CHAN_STATUS0")
-            if status["rdq_empty"] and status["wrq_empty"]:
-                break
-            await env.clocks(10)
-        else:
-            raise AssertionError("queues not empty after the traffic")
+        for channel in range(channels):
+            for _ in range(200):
+                status = await env.apb.read_fields(f"CHAN_STATUS{channel}")
+                if status["rdq_empty"] and status["wrq_empty"]:
+                    break
+                await env.clocks(10)
+            else:
+                raise AssertionError(f"channel {channel} queues not empty after the traffic")
 
-        # a long update grant holds a known set of queued pieces
+        # a long update grant on every channel holds a known set of queued pieces
         cleared = await self.clear()
-        phy.request("update", 2500)
-        while not read_int(env.dut.phy_upd_ack_o):
+        for phy in env.phys:
+            phy.request("update", 2500)
+        granted = (1 << channels) - 1
+        while read_int(env.dut.phy_upd_ack_o) != granted:
             await env.clocks(1)
         answered = env.scoreboard.model.stats["b"]
         reads = [amap.to_addr(0, 7, 30, col) for col in range(self.held_reads)]
@@ -213,38 +252,24 @@ class CountersSnapshot(YdmTest):
         both, at_both = await self.snapshot(clear=True)
         await env.clocks(200)
         last, at_last = await self.snapshot()
-        assert read_int(env.dut.phy_upd_ack_o), "precondition: the update grant ended early"
+        assert read_int(env.dut.phy_upd_ack_o) == granted, \
+            "precondition: an update grant ended early"
 
-        for label, values in (("held, first snapshot", at_start), ("held, second", at_end)):
-            assert values["rdq_occ_peak"] == self.held_reads, \
-                f"{label}: RDQ_OCC_PEAK {values['rdq_occ_peak']}, {self.held_reads} held"
-            assert values["wrq_occ_peak"] == self.held_writes, \
-                f"{label}: WRQ_OCC_PEAK {values['wrq_occ_peak']}, {self.held_writes} held"
         self.compare("since the clear before the hold", None, at_start, cleared, start)
         self.compare("held window", at_start, at_end, start, end)
         self.compare("snapshot written with the clear", at_end, at_both, end, both)
         self.compare("after the clear with the snapshot", None, at_last, both, last)
-        for label, first_values, second_values, span in (
-                ("held window", at_start, at_end, end - start),
-                ("snapshot written with the clear", at_end, at_both, both - end)):
-            assert second_values["rdq_occ_acc"] - first_values["rdq_occ_acc"] == \
-                self.held_reads * span, f"{label}: RDQ_OCC_ACC"
-            assert second_values["wrq_occ_acc"] - first_values["wrq_occ_acc"] == \
-                self.held_writes * span, f"{label}: WRQ_OCC_ACC"
-        assert at_last["rdq_occ_acc"] == self.held_reads * (last - both), \
-            f"after the clear: RDQ_OCC_ACC {at_last['rdq_occ_acc']}, expected " \
-            f"{self.held_reads * (last - both)}"
-        assert at_last["wrq_occ_acc"] == self.held_writes * (last - both), \
-            f"after the clear: WRQ_OCC_ACC {at_last['wrq_occ_acc']}"
-        assert (at_last["rdq_occ_peak"], at_last["wrq_occ_peak"]) == \
-            (self.held_reads, self.held_writes), "after the clear: occupancy peaks"
+        self.check_held("held window", at_start, at_end, end - start)
+        self.check_held("snapshot written with the clear", at_end, at_both, both - end)
+        self.check_held("after the clear with the snapshot", None, at_last, last - both)
         self.check_debt("held window", at_end, cleared, end)
         self.check_debt("after the clear", at_last, both, last)
-        self.logger.info(f"refresh debt and peak: {at_end['refresh_debt']}, "
-                         f"{at_end['refresh_debt_peak']} in the held window, "
-                         f"{at_last['refresh_debt']}, {at_last['refresh_debt_peak']} after the "
-                         f"clear")
-        assert at_last["refresh_debt"] >= 3, "precondition: no refresh debt built up"
+        self.logger.info(f"refresh debt and peak of channel 0: {at_end[0]['refresh_debt']}, "
+                         f"{at_end[0]['refresh_debt_peak']} in the held window, "
+                         f"{at_last[0]['refresh_debt']}, {at_last[0]['refresh_debt_peak']} "
+                         f"after the clear")
+        assert all(values["refresh_debt"] >= 3 for values in at_last), \
+            "precondition: no refresh debt built up"
         await held
 
 

@@ -1,8 +1,11 @@
+import pytest
+
 from top_runner import run_top
 
 
-def test_counters_snapshot():
-    run_top("CountersSnapshot", "small", "perf_tests")
+@pytest.mark.parametrize("build", ["small", "large"])
+def test_counters_snapshot(build):
+    run_top("CountersSnapshot", build, "perf_tests")
 
 
 def test_return_path_stall():
