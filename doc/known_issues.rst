@@ -55,7 +55,7 @@ Each test below fails and stays in the suite as an expected failure of ``make te
      - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, reach 53.7% to 54.5% data-bus utilization per channel over 20,116 cycles against the target of 65%.
    * - K35
      - ``test_qos_aging``
-     - Starvation bound exceeded. Five ports at QoS 15 with 14 reads and 14 writes each in flight to random rows of channel 0 keep both queues full, while port 5 at QoS 0 keeps one read and one write in flight (AGE_LIMIT 64, AGE_CAP 512). A low-QoS write waits up to 828 cycles from AW to B against AGE_LIMIT + AGE_CAP = 576, and a write waits up to 1,167 cycles from its B to its WR against twice AGE_CAP = 1,024. The specification states neither bound, so the test uses these until it does.
+     - Starvation bound exceeded. Five ports at QoS 15 with 14 reads and 14 writes each in flight to random rows of channel 0 keep both queues full, while port 5 at QoS 0 keeps one read and one write in flight (AGE_LIMIT 64, AGE_CAP 512). A low-QoS write waits up to 828 cycles from AW to B against AGE_LIMIT + AGE_CAP = 576, and a write waits up to 1,167 cycles from its B to its WR against twice AGE_CAP = 1,024. Only five other writes entered the channel while that low-QoS write had aged, so the write queue stayed full and the wait comes from the few WRs issued while both queues are full rather than from the arbiter's order. The specification states neither bound, so the test uses these until it does.
 
 Design weaknesses
 -----------------

@@ -137,7 +137,7 @@ Figures measured by the tests below on the stated build, with the seeds of the s
      - Result
    * - ``test_qos_aging``
      - large
-     - Longest wait of the QoS 0 port's writes at the arbiter (AW to B), over 92 writes
+     - Longest wait of the QoS 0 port's writes at the arbiter (AW to B), over 92 writes. Five writes of other ports entered the channel while the worst one had aged.
      - 576 cycles (AGE_LIMIT 64 + AGE_CAP 512)
      - 828 cycles, fails (K35)
    * - ``test_qos_aging``

@@ -453,7 +453,14 @@ class QosAging(YdmTest):
             if event.kind == "aw":
                 aw.setdefault(event.fields["ax"].id, []).append(event.cycle)
             elif event.kind == "b":
-                arbiter.append(event.cycle - aw[event.fields["id"]].pop(0))
+                start = aw[event.fields["id"]].pop(0)
+                arbiter.append(event.cycle - start)
+                if event.cycle - start == max(arbiter):
+                    worst = (start, event.cycle)
+
+        # other ports' writes that passed the arbiter while the worst one had aged
+        passed = sum(1 for event in events if event.kind == "b" and event.port != low
+                     and worst[0] + self.age_limit < event.cycle < worst[1])
 
         # address handshake to CAS of every piece
         issued = {}
@@ -494,9 +501,11 @@ class QosAging(YdmTest):
                    write_queue_wait_max=max(queued), read_wait_max=max(reads),
                    low_qos_read_wait_max=max(low_reads), writes=len(queued),
                    reads=len(reads), queue_bound=queue_bound, age_limit=self.age_limit,
+                   worst_low_qos_write=worst, writes_passing_it_once_aged=passed,
                    age_cap=self.age_cap, build=self.build)
         self.logger.info(f"low-QoS write at the arbiter up to {max(arbiter)} cycles over "
-                         f"{len(arbiter)} writes, bound {arbiter_bound}; writes queued up to "
+                         f"{len(arbiter)} writes, bound {arbiter_bound}, {passed} other "
+                         f"writes passed the worst once aged; writes queued up to "
                          f"{max(queued)} cycles, bound {queue_bound}; AR to RD up to "
                          f"{max(reads)} cycles (low QoS {max(low_reads)}), bound "
                          f"{arbiter_bound + queue_bound}")
