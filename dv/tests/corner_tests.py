@@ -135,9 +135,11 @@ LOAD_WAIT = 40
 
 
 class UpdateMidSwitch(YdmTest):
-    """A PHY update request raised in one step (`step`) of an operating-point switch. The switch runs under traffic with full queues. The request must be
-    granted within PHY_UPD.UPD_WINDOW cycles of the end of the switch (the rise of irq_o
-    on SWITCH_DONE), with no command during the grant, and no transfer may be lost."""
+    """A PHY update request raised on channel 0 in one step (`step`) of an operating-point
+    switch that runs under traffic with full queues. The request must be granted within
+    PHY_UPD.UPD_WINDOW cycles of the end of the switch (the rise of irq_o on SWITCH_DONE),
+    with no command during the grant, and no transfer may be lost. The load step carries a
+    wait so that a request can fall inside it."""
 
     max_cycles = 60_000
     window = 128
