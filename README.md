@@ -32,18 +32,30 @@ Yarker-DMC is a four-channel LPDDR5X-class memory controller for x16 devices, wr
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, and Python 3 with cocotb 2.1, pyuvm, cocotbext-axi, cocotbext-apb and pytest. `.ci/run` installs the Python packages and runs the CI targets.
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and eqy, and Python 3 with cocotb 2.1, pyuvm, cocotbext-axi, cocotbext-apb, pytest and pytest-xdist. `.ci/run` installs the Python packages and the system packages it needs (make, a C++ compiler, Perl), checks that the other tools are on PATH and runs the six CI targets. It exits non-zero if any of them fails.
+
+The test command is `make lint elab test coverage formal mutants`, which is what `.ci/run` runs.
 
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds, failing on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make test` | every unit and top-level test (`python3 -m pytest -n auto -q dv`) |
-| `make model` | the Murphi models of the queue ordering rules (needs rumur; not run in CI) |
-| `make synth` | synthesis of the large build with the OpenROAD flow scripts on ASAP7 (not run in CI) |
-| `make pnr` | place and route of selected units from one config and SDC in `syn/` (not run in CI) |
+| `make test` | every unit and top-level test (`python3 -m pytest -n auto -q dv`). Every test model is built with coverage on, and the 20,000-cycle target tests run on the large build only |
+| `make coverage` | merges the coverage data of the last `make test` (running it first if there is none) and fails below 90% of RTL lines or branches, or on a missed cover point without a listed reason |
+| `make formal` | the SymbiYosys proofs of the queues and hazard tracker at the formal size |
+| `make mutants` | applies each deliberate test bug of `dv/mutants/table.csv` to a copy of the RTL and runs its unit test (`dv/mutants/README.md`) |
 
-The test command is `make lint elab test`.
+These targets are not run in CI:
+
+| target | what it runs |
+|---|---|
+| `make model` | the Murphi models of the queue ordering rules (needs rumur) |
+| `make synth` | synthesis of the large build with the OpenROAD flow scripts on ASAP7 |
+| `make pnr` | place and route of selected units from one config and SDC in `syn/` |
+
+`YDM_JOBS` sets the compile jobs of the shared top-level builds, and `YDM_COVERAGE=0` builds the test models without coverage.
+
+CI_TIME_TABLE
 
 ## Documents
 
@@ -56,13 +68,13 @@ The test command is `make lint elab test`.
 
 ## Measured results
 
-Every figure was measured on the large build by `make test`, in the test named, from the device model's view of the PHY interface. The counters agree where the test also reads them.
+Every figure was measured on the large build by `make test`, in the test named, from the device model's view of the PHY interface. The counters agree where the test also reads them. The timing sets are the project's own test sets in `dv/tests/cases/timing_sets.json` (listed in `doc/verification.rst`), and each figure names the point it ran at and the values that bound it.
 
-| target | requirement | measured | test |
-|---|---|---|---|
-| sequential 64-byte reads, one port, one channel, refresh running, 20,000 cycles | at least 90% data-bus utilization | 100% | `test_target_sequential` |
-| six ports, uniform random 64-byte accesses, two reads per write | at least 65% per channel | 53.7% to 54.5% (missed, K33) | `test_target_random` |
-| operating-point switch with full queues, beyond drain and PHY lock | at most 150 cycles | 67 cycles | `test_switch_full_queues` |
-| idle read to a closed bank, AR handshake to first R beat | at most RL + 14 = 26 cycles | 26 cycles, 30 when a refresh meets the read (missed, K32) | `test_target_idle_latency` |
+| target | requirement | measured | timing set | test |
+|---|---|---|---|---|
+| sequential 64-byte reads, one port, one channel, refresh running, 20,000 cycles | at least 90% data-bus utilization | 99.1% | point 0: tCCD_S 2, RL 12, tREFI 1,872, tRFCpb 68 | `test_target_sequential` |
+| six ports, uniform random 64-byte accesses, two reads per write | at least 65% per channel | 55.0% to 56.1%, with 76.7% to 80.4% of the ACT opportunities used (missed, K33) | point 0: tRRD 2, tFAW 10, tRCD 9, tRP 9, tRAS 21 | `test_target_random` |
+| operating-point switch with full queues, beyond drain and PHY lock | at most 150 cycles | 5,251 cycles (missed, K41) | point 0 to point 1, PHY lock 300 cycles | `test_switch_full_queues` |
+| idle read to a closed bank, AR handshake to first R beat | at most RL + 14 = 26 cycles | 26 cycles in 29 of 31 samples, 30 cycles in two (missed, K32) | point 0: RL 12, tRCD 9, tPBR2ACT 4 | `test_target_idle_latency` |
 
 Timing closure at 480 MHz has not been shown yet (K4 in `doc/known_issues.rst`).
