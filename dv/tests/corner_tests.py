@@ -8,6 +8,7 @@ from env.monitor import read_int
 from env.sequences import Traffic, play, read_item, write_item
 from model.burst import Ax
 from ops_tests import hot_writes
+from perf_tests import ApbWrites
 from review_tests import DirectedTest, Dr5RefreshMeetsHits, EventLog
 
 FULL = (1 << 32) - 1
@@ -100,8 +101,10 @@ class RefreshMeetsRowHits(Dr5RefreshMeetsHits):
     postpone = 16
 
     async def bring_up(self):
+        self.apb_writes = ApbWrites(self.env, self.cfg.num_channels)
         await super().bring_up()
-        self.refresh_enabled = self.env.cycle
+        # credits accrue from the end of initialization, which the STATUS poll just saw
+        self.refresh_enabled = max(self.apb_writes.ref_ctrl[-1] + 1, self.env.cycle)
 
     async def body(self):
         env = self.env

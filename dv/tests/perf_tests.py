@@ -84,7 +84,7 @@ def command_counts(log, start, end, n, grants):
 
 def debt_range(log, enabled, start, end, interval):
     """Refresh debt at `end` and its largest value in start + 1 to end, from the credits of
-    whole intervals since refresh was enabled and the refreshes issued since then."""
+    whole intervals since `enabled` and the refreshes issued since then."""
     refreshes = sorted(cycle for cycle, _, command in log
                        if command.name in ("REFPB", "REFAB") and cycle > enabled)
     done = 0
@@ -121,6 +121,8 @@ class CountersSnapshot(YdmTest):
     async def bring_up(self):
         self.apb_writes = ApbWrites(self.env, self.cfg.num_channels)
         await super().bring_up()
+        # credits accrue from the end of initialization, which the STATUS poll just saw
+        self.credits_from = max(self.apb_writes.ref_ctrl[-1] + 1, self.env.cycle)
 
     async def snapshot(self, clear=False):
         """Pulse cycle of a SNAPSHOT and the counter fields of every channel."""
@@ -160,7 +162,7 @@ class CountersSnapshot(YdmTest):
         return totals
 
     def check_debt(self, label, values, start, end):
-        enabled = self.apb_writes.ref_ctrl[-1] + 1
+        enabled = self.credits_from
         interval = self.cfg.timing[0].t_refi // 16
         for channel in range(self.cfg.num_channels):
             read = values[channel]
