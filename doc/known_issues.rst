@@ -62,6 +62,9 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K43
      - ``test_points_traffic``
      - With seed 1, after the switch to point 3 (4 beats per cycle), bank 11 alternates ACT and PRE between rows 0x33a and 0xf28 with no RD or WR from cycle 4,463, and the scheduler's assertion ``acts_without_cas_a`` stops the simulation in cycle 4,704.
+   * - K44
+     - ``test_qos_aging``
+     - Starvation bound exceeded. Five ports at QoS 15 with 14 reads and 14 writes each in flight to random rows of channel 0 keep both queues full, while port 5 at QoS 0 keeps one read and one write in flight (AGE_LIMIT 64, AGE_CAP 512). A low-QoS write waits up to 828 cycles from AW to B against AGE_LIMIT + AGE_CAP = 576, and a write waits up to 1,167 cycles from its B to its WR against twice AGE_CAP = 1,024. Only five other writes entered the channel while that low-QoS write had aged, so the write queue stayed full and the wait comes from the few WRs issued while both queues are full rather than from the arbiter's order. The specification states neither bound, so the test uses these until it does.
 
 Design weaknesses
 -----------------

@@ -8,6 +8,7 @@ from env.monitor import read_int
 from env.sequences import Traffic, play, read_item, write_item
 from model.burst import Ax
 from ops_tests import hot_writes
+from perf_tests import ApbWrites
 from review_tests import DirectedTest, Dr5RefreshMeetsHits, EventLog
 
 FULL = (1 << 32) - 1
@@ -100,8 +101,10 @@ class RefreshMeetsRowHits(Dr5RefreshMeetsHits):
     postpone = 16
 
     async def bring_up(self):
+        self.apb_writes = ApbWrites(self.env, self.cfg.num_channels)
         await super().bring_up()
-        self.refresh_enabled = self.env.cycle
+        # credits accrue from the end of initialization, which the STATUS poll just saw
+        self.refresh_enabled = max(self.apb_writes.ref_ctrl[-1] + 1, self.env.cycle)
 
     async def body(self):
         env = self.env
@@ -135,9 +138,11 @@ LOAD_WAIT = 40
 
 
 class UpdateMidSwitch(YdmTest):
-    """A PHY update request raised in one step (`step`) of an operating-point switch. The switch runs under traffic with full queues. The request must be
-    granted within PHY_UPD.UPD_WINDOW cycles of the end of the switch (the rise of irq_o
-    on SWITCH_DONE), with no command during the grant, and no transfer may be lost."""
+    """A PHY update request raised on channel 0 in one step (`step`) of an operating-point
+    switch that runs under traffic with full queues. The request must be granted within
+    PHY_UPD.UPD_WINDOW cycles of the end of the switch (the rise of irq_o on SWITCH_DONE),
+    with no command during the grant, and no transfer may be lost. The load step carries a
+    wait so that a request can fall inside it."""
 
     max_cycles = 60_000
     window = 128
@@ -227,10 +232,10 @@ class UpdateMidSwitch(YdmTest):
         }
         grant = phy.grant_log[0]["grant"]
         after_end = grant - self.switch_end
-        env.record(f"test_update_mid_switch_{self.step}", step=self.step, request=request,
-                   prea=prea, mrw=mrws, freq_request=freq["request"], ack=freq["ack"],
-                   switch_end=self.switch_end, grant=grant, grant_after_end=after_end,
-                   window=self.window)
+        env.record(f"test_update_mid_switch_{self.step}_{self.build}", step=self.step,
+                   request=request, prea=prea, mrw=mrws, freq_request=freq["request"],
+                   ack=freq["ack"], switch_end=self.switch_end, grant=grant,
+                   grant_after_end=after_end, window=self.window)
         self.logger.info(f"update requested in cycle {request} ({self.step}), switch ended in "
                          f"cycle {self.switch_end}, granted in cycle {grant}")
         assert placed[self.step], f"request in cycle {request} missed the {self.step} step"
@@ -293,11 +298,16 @@ class ResetHalfAccepted(YdmTest):
         w_beats = [0] * ports
         r_beats = [0] * ports
 
+        # each port stops taking R beats after its second and sending W after its third
         def count(event):
             if event.kind == "w":
                 w_beats[event.port] += 1
+                if w_beats[event.port] == 3:
+                    env.agent(event.port).master.write_if.w_channel.pause = True
             elif event.kind == "r":
                 r_beats[event.port] += 1
+                if r_beats[event.port] == 2:
+                    env.agent(event.port).stall("r", True)
         env.monitor.listeners.append(count)
 
         # long reads, each stalled after its first R beats
@@ -309,7 +319,6 @@ class ResetHalfAccepted(YdmTest):
         for port in range(ports):
             while r_beats[port] < 2:
                 await env.clocks(1)
-            env.agent(port).stall("r", True)
 
         # long writes, each stalled after its first W beats
         for port in range(ports):
@@ -320,7 +329,6 @@ class ResetHalfAccepted(YdmTest):
         for port in range(ports):
             while w_beats[port] < 3:
                 await env.clocks(1)
-            env.agent(port).master.write_if.w_channel.pause = True
         await env.clocks(20)
 
         half = []

@@ -10,20 +10,22 @@ from model.burst import Ax
 
 CTRL_OFFSET = 0x0000
 REF_CTRL_OFFSET = 0x02C0
+FULL_STROBE = (1 << 32) - 1
 COMMAND_COUNTERS = ("busy", "row_hits", "row_misses", "turnarounds", "rd_cas", "wr_cas",
                     "acts", "refreshes", "updates")
 
 
 class ApbWrites:
-    """Cycles of the APB write access phases to CTRL and REF_CTRL, sampled with the port
-    monitor so that they share the command log's cycle numbers."""
+    """Cycles of the APB write access phases to CTRL and REF_CTRL, and of the rising edges
+    of every channel's update and retraining acknowledges, sampled with the port monitor so
+    that they share the command log's cycle numbers."""
 
-    def __init__(self, env):
+    def __init__(self, env, channels):
         self.env = env
         self.ctrl = []
         self.ref_ctrl = []
-        self.grants = []
-        self._acks = 0
+        self.grants = [[] for _ in range(channels)]
+        self._acks = [0] * channels
         dut = env.dut
         self.handles = [dut.apb_psel, dut.apb_penable, dut.apb_pready, dut.apb_pwrite]
         sample = env.monitor.sample
@@ -35,10 +37,13 @@ class ApbWrites:
 
     def sample(self, cycle):
         dut = self.env.dut
-        acks = read_int(dut.phy_upd_ack_o) | (read_int(dut.phy_retrain_ack_o) << 8)
-        rising = acks & ~self._acks
-        self.grants += [cycle] * bin(rising).count("1")
-        self._acks = acks
+        updates = read_int(dut.phy_upd_ack_o)
+        retrains = read_int(dut.phy_retrain_ack_o)
+        for channel, grants in enumerate(self.grants):
+            acks = ((updates >> channel) & 1) | (((retrains >> channel) & 1) << 1)
+            rising = acks & ~self._acks[channel]
+            grants += [cycle] * bin(rising).count("1")
+            self._acks[channel] = acks
         if not all(read_int(handle) for handle in self.handles):
             return
         address = read_int(dut.apb_paddr) & ~3
@@ -79,7 +84,7 @@ def command_counts(log, start, end, n, grants):
 
 def debt_range(log, enabled, start, end, interval):
     """Refresh debt at `end` and its largest value in start + 1 to end, from the credits of
-    whole intervals since refresh was enabled and the refreshes issued since then."""
+    whole intervals since `enabled` and the refreshes issued since then."""
     refreshes = sorted(cycle for cycle, _, command in log
                        if command.name in ("REFPB", "REFAB") and cycle > enabled)
     done = 0
@@ -95,11 +100,12 @@ def debt_range(log, enabled, start, end, interval):
 
 @pyuvm.test()
 class CountersSnapshot(YdmTest):
-    """Every counter of the channel against the command log, the update grants and the
+    """Every counter of every channel against the command log, the update grants and the
     stimulus. A window of mixed traffic with an update and a retraining checks the command
     counters across snapshots taken mid-traffic. A window in which an update grant holds a
-    known number of queued reads and writes checks occupancy, peaks and the clear, alone
-    and written together with a snapshot. Refresh debt is checked within one credit."""
+    known number of queued reads and writes in channel 0 checks occupancy, peaks and the
+    clear, alone and written together with a snapshot. Refresh debt is checked within one
+    credit."""
 
     max_cycles = 60_000
     held_reads = 20
@@ -113,20 +119,26 @@ class CountersSnapshot(YdmTest):
         return settings
 
     async def bring_up(self):
-        self.apb_writes = ApbWrites(self.env)
+        self.apb_writes = ApbWrites(self.env, self.cfg.num_channels)
         await super().bring_up()
+        # credits accrue from the end of initialization, which the STATUS poll just saw
+        self.credits_from = max(self.apb_writes.ref_ctrl[-1] + 1, self.env.cycle)
 
     async def snapshot(self, clear=False):
+        """Pulse cycle of a SNAPSHOT and the counter fields of every channel."""
         env = self.env
         regmap = self.cfg.regmap
         await env.apb.write("CTRL", regmap["CTRL"].pack(snapshot=1, counter_clear=int(clear)))
         cycle, _ = self.apb_writes.ctrl[-1]
         await env.clocks(2)
-        words = {}
-        for reg in regmap:
-            if reg.name.startswith("CNT0_"):
-                words[reg.offset] = await env.apb.read(reg.offset)
-        return cycle + 1, regmap.counter_fields(0, words)
+        values = []
+        for channel in range(self.cfg.num_channels):
+            words = {}
+            for reg in regmap:
+                if reg.name.startswith(f"CNT{channel}_"):
+                    words[reg.offset] = await env.apb.read(reg.offset)
+            values.append(regmap.counter_fields(channel, words))
+        return cycle + 1, values
 
     async def clear(self):
         await self.env.apb.write("CTRL", self.cfg.regmap["CTRL"].pack(counter_clear=1))
@@ -135,40 +147,66 @@ class CountersSnapshot(YdmTest):
     def compare(self, label, before, after, start, end):
         env = self.env
         timing = self.cfg.timing[0]
-        expected = command_counts(env.commands[0], start, end, timing.n, self.apb_writes.grants)
-        expected["cycles"] = end - start
-        seen = {name: after[name] - (before[name] if before else 0) for name in expected}
-        wrong = {name: (seen[name], expected[name]) for name in expected
-                 if seen[name] != expected[name]}
-        self.logger.info(f"{label}: counters {seen}")
-        assert not wrong, f"{label}: counter (read, derived) {wrong}"
-        return seen
+        totals = []
+        for channel in range(self.cfg.num_channels):
+            expected = command_counts(env.commands[channel], start, end, timing.n,
+                                      self.apb_writes.grants[channel])
+            expected["cycles"] = end - start
+            seen = {name: after[channel][name] - (before[channel][name] if before else 0)
+                    for name in expected}
+            wrong = {name: (seen[name], expected[name]) for name in expected
+                     if seen[name] != expected[name]}
+            self.logger.info(f"{label}, channel {channel}: counters {seen}")
+            assert not wrong, f"{label}, channel {channel}: counter (read, derived) {wrong}"
+            totals.append(seen)
+        return totals
 
     def check_debt(self, label, values, start, end):
-        enabled = self.apb_writes.ref_ctrl[-1] + 1
+        enabled = self.credits_from
         interval = self.cfg.timing[0].t_refi // 16
-        debt, peak = debt_range(self.env.commands[0], enabled, start, end, interval)
-        assert abs(values["refresh_debt"] - debt) <= 1, \
-            f"{label}: REFRESH_DEBT {values['refresh_debt']}, derived {debt} within one credit"
-        assert peak - 1 <= values["refresh_debt_peak"] <= peak + 1, \
-            f"{label}: REFRESH_DEBT_PEAK {values['refresh_debt_peak']}, derived {peak}"
-        assert values["refresh_debt_peak"] >= values["refresh_debt"]
+        for channel in range(self.cfg.num_channels):
+            read = values[channel]
+            debt, peak = debt_range(self.env.commands[channel], enabled, start, end, interval)
+            assert abs(read["refresh_debt"] - debt) <= 1, \
+                f"{label}, channel {channel}: REFRESH_DEBT {read['refresh_debt']}, derived " \
+                f"{debt} within one credit"
+            assert peak - 1 <= read["refresh_debt_peak"] <= peak + 1, \
+                f"{label}, channel {channel}: REFRESH_DEBT_PEAK {read['refresh_debt_peak']}, " \
+                f"derived {peak}"
+            assert read["refresh_debt_peak"] >= read["refresh_debt"]
+
+    def check_held(self, label, first, second, span):
+        """Occupancy sums over `span` cycles with the held pieces in channel 0 alone."""
+        for channel in range(self.cfg.num_channels):
+            reads, writes = (self.held_reads, self.held_writes) if channel == 0 else (0, 0)
+            before = first[channel] if first else {"rdq_occ_acc": 0, "wrq_occ_acc": 0}
+            after = second[channel]
+            assert after["rdq_occ_acc"] - before["rdq_occ_acc"] == reads * span, \
+                f"{label}, channel {channel}: RDQ_OCC_ACC grew by " \
+                f"{after['rdq_occ_acc'] - before['rdq_occ_acc']}, expected {reads * span}"
+            assert after["wrq_occ_acc"] - before["wrq_occ_acc"] == writes * span, \
+                f"{label}, channel {channel}: WRQ_OCC_ACC grew by " \
+                f"{after['wrq_occ_acc'] - before['wrq_occ_acc']}, expected {writes * span}"
+            assert (after["rdq_occ_peak"], after["wrq_occ_peak"]) == (reads, writes), \
+                f"{label}, channel {channel}: occupancy peaks " \
+                f"{(after['rdq_occ_peak'], after['wrq_occ_peak'])}, expected {(reads, writes)}"
 
     async def body(self):
         env = self.env
-        phy = env.phys[0]
         regmap = self.cfg.regmap
         amap = self.cfg.address_map()
         ports = self.cfg.num_ports
+        channels = self.cfg.num_channels
         reset_clear = await self.clear()
 
         # mixed traffic, an update and a retraining, snapshots in mid-traffic
-        blocks = [amap.to_addr(0, bank, row, col) for bank in (1, 2, 5, 6, 11)
-                  for row in (3, 4) for col in range(0, 64, 5)]
+        blocks = [amap.to_addr(channel, bank, row, col) for channel in range(channels)
+                  for bank in (1, 2, 5, 6, 11) for row in (3, 4) for col in range(0, 64, 5)]
         traffic = Traffic(self.rng, blocks, ids=4, read_share=0.6, lengths=(1, 2, 4))
-        running = cocotb.start_soon(play(env, {p: traffic.items(120) for p in range(ports)}))
-        phy.request("update", 20, env.cycle + 700)
-        phy.request("retrain", 20, env.cycle + 1500)
+        running = cocotb.start_soon(play(env, {p: traffic.items(160) for p in range(ports)}))
+        for channel, phy in enumerate(env.phys):
+            phy.request("update", 20, env.cycle + 700 + 37 * channel)
+            phy.request("retrain", 20, env.cycle + 1500 + 37 * channel)
         await env.clocks(200)
         first, counted_first = await self.snapshot()
         await env.clocks(2000)
@@ -178,21 +216,25 @@ class CountersSnapshot(YdmTest):
         self.check_debt("traffic window", counted_second, reset_clear, second)
         for name in ("rd_cas", "wr_cas", "row_hits", "row_misses", "turnarounds", "updates",
                      "refreshes"):
-            assert seen[name] > 0, f"precondition: no {name} in the traffic window"
+            assert all(counts[name] > 0 for counts in seen), \
+                f"precondition: no {name} in the traffic window of some channel"
         await running
         await env.quiesce()
-        for _ in range(200):
-            status = await env.apb.read_fields("CHAN_STATUS0")
-            if status["rdq_empty"] and status["wrq_empty"]:
-                break
-            await env.clocks(10)
-        else:
-            raise AssertionError("queues not empty after the traffic")
+        for channel in range(channels):
+            for _ in range(200):
+                status = await env.apb.read_fields(f"CHAN_STATUS{channel}")
+                if status["rdq_empty"] and status["wrq_empty"]:
+                    break
+                await env.clocks(10)
+            else:
+                raise AssertionError(f"channel {channel} queues not empty after the traffic")
 
-        # a long update grant holds a known set of queued pieces
+        # a long update grant on every channel holds a known set of queued pieces
         cleared = await self.clear()
-        phy.request("update", 2500)
-        while not read_int(env.dut.phy_upd_ack_o):
+        for phy in env.phys:
+            phy.request("update", 2500)
+        granted = (1 << channels) - 1
+        while read_int(env.dut.phy_upd_ack_o) != granted:
             await env.clocks(1)
         answered = env.scoreboard.model.stats["b"]
         reads = [amap.to_addr(0, 7, 30, col) for col in range(self.held_reads)]
@@ -212,38 +254,24 @@ class CountersSnapshot(YdmTest):
         both, at_both = await self.snapshot(clear=True)
         await env.clocks(200)
         last, at_last = await self.snapshot()
-        assert read_int(env.dut.phy_upd_ack_o), "precondition: the update grant ended early"
+        assert read_int(env.dut.phy_upd_ack_o) == granted, \
+            "precondition: an update grant ended early"
 
-        for label, values in (("held, first snapshot", at_start), ("held, second", at_end)):
-            assert values["rdq_occ_peak"] == self.held_reads, \
-                f"{label}: RDQ_OCC_PEAK {values['rdq_occ_peak']}, {self.held_reads} held"
-            assert values["wrq_occ_peak"] == self.held_writes, \
-                f"{label}: WRQ_OCC_PEAK {values['wrq_occ_peak']}, {self.held_writes} held"
         self.compare("since the clear before the hold", None, at_start, cleared, start)
         self.compare("held window", at_start, at_end, start, end)
         self.compare("snapshot written with the clear", at_end, at_both, end, both)
         self.compare("after the clear with the snapshot", None, at_last, both, last)
-        for label, first_values, second_values, span in (
-                ("held window", at_start, at_end, end - start),
-                ("snapshot written with the clear", at_end, at_both, both - end)):
-            assert second_values["rdq_occ_acc"] - first_values["rdq_occ_acc"] == \
-                self.held_reads * span, f"{label}: RDQ_OCC_ACC"
-            assert second_values["wrq_occ_acc"] - first_values["wrq_occ_acc"] == \
-                self.held_writes * span, f"{label}: WRQ_OCC_ACC"
-        assert at_last["rdq_occ_acc"] == self.held_reads * (last - both), \
-            f"after the clear: RDQ_OCC_ACC {at_last['rdq_occ_acc']}, expected " \
-            f"{self.held_reads * (last - both)}"
-        assert at_last["wrq_occ_acc"] == self.held_writes * (last - both), \
-            f"after the clear: WRQ_OCC_ACC {at_last['wrq_occ_acc']}"
-        assert (at_last["rdq_occ_peak"], at_last["wrq_occ_peak"]) == \
-            (self.held_reads, self.held_writes), "after the clear: occupancy peaks"
+        self.check_held("held window", at_start, at_end, end - start)
+        self.check_held("snapshot written with the clear", at_end, at_both, both - end)
+        self.check_held("after the clear with the snapshot", None, at_last, last - both)
         self.check_debt("held window", at_end, cleared, end)
         self.check_debt("after the clear", at_last, both, last)
-        self.logger.info(f"refresh debt and peak: {at_end['refresh_debt']}, "
-                         f"{at_end['refresh_debt_peak']} in the held window, "
-                         f"{at_last['refresh_debt']}, {at_last['refresh_debt_peak']} after the "
-                         f"clear")
-        assert at_last["refresh_debt"] >= 3, "precondition: no refresh debt built up"
+        self.logger.info(f"refresh debt and peak of channel 0: {at_end[0]['refresh_debt']}, "
+                         f"{at_end[0]['refresh_debt_peak']} in the held window, "
+                         f"{at_last[0]['refresh_debt']}, {at_last[0]['refresh_debt_peak']} "
+                         f"after the clear")
+        assert all(values["refresh_debt"] >= 3 for values in at_last), \
+            "precondition: no refresh debt built up"
         await held
 
 
@@ -363,8 +391,8 @@ class QosAging(YdmTest):
     max_cycles = 80_000
     age_limit = 64
     age_cap = 512
-    duration = 6000
-    low_port = None
+    duration = 10_000
+    loops = 14
 
     def settings(self):
         settings = super().settings()
@@ -390,26 +418,33 @@ class QosAging(YdmTest):
                     used.add(key)
                     return amap.to_addr(0, *key)
 
-        def stream(port, rng, qos):
-            index = 0
+        # every loop keeps one burst in flight, so the high-QoS ports hold more reads and
+        # writes than the channel's queues, and the low-QoS port one of each
+        async def issue(port, write, qos, burst_id, rng):
+            agent = env.agent(port)
             while self.running:
-                ax = Ax(id=index % 8, addr=fresh(rng), len=1, size=5, qos=qos)
-                yield write_item(rng, ax) if index % 3 == 2 else read_item(ax)
-                index += 1
-        per_port = {}
+                ax = Ax(id=burst_id, addr=fresh(rng), len=1, size=5, qos=qos)
+                if write:
+                    await agent.write(ax, [(rng.getrandbits(256), FULL_STROBE)] * 2)
+                else:
+                    await agent.read(ax)
+
+        loops = []
         for port in range(ports):
-            rng = random.Random(self.rng.random())
-            if port == low:
-                env.agent(port).driver.limit = 1
-                per_port[port] = stream(port, rng, 0)
-            else:
-                env.agent(port).driver.limit = 16
-                per_port[port] = stream(port, rng, 15)
-        traffic = cocotb.start_soon(play(env, per_port))
+            qos, count = (0, 1) if port == low else (15, self.loops)
+            for write in (True, False):
+                for index in range(count):
+                    rng = random.Random(self.rng.random())
+                    loops.append(cocotb.start_soon(issue(port, write, qos, index % 8, rng)))
         await env.clocks(self.duration)
         self.running = False
-        await traffic
+        for task in loops:
+            await task
         await env.quiesce()
+        for _ in range(500):
+            if (await env.apb.read_fields("CHAN_STATUS0"))["wrq_empty"]:
+                break
+            await env.clocks(10)
 
         # arbiter wait of the low-QoS port's writes
         aw = {}
@@ -420,7 +455,14 @@ class QosAging(YdmTest):
             if event.kind == "aw":
                 aw.setdefault(event.fields["ax"].id, []).append(event.cycle)
             elif event.kind == "b":
-                arbiter.append(event.cycle - aw[event.fields["id"]].pop(0))
+                start = aw[event.fields["id"]].pop(0)
+                arbiter.append(event.cycle - start)
+                if event.cycle - start == max(arbiter):
+                    worst = (start, event.cycle)
+
+        # other ports' writes that passed the arbiter while the worst one had aged
+        passed = sum(1 for event in events if event.kind == "b" and event.port != low
+                     and worst[0] + self.age_limit < event.cycle < worst[1])
 
         # address handshake to CAS of every piece
         issued = {}
@@ -461,13 +503,15 @@ class QosAging(YdmTest):
                    write_queue_wait_max=max(queued), read_wait_max=max(reads),
                    low_qos_read_wait_max=max(low_reads), writes=len(queued),
                    reads=len(reads), queue_bound=queue_bound, age_limit=self.age_limit,
+                   worst_low_qos_write=worst, writes_passing_it_once_aged=passed,
                    age_cap=self.age_cap, build=self.build)
         self.logger.info(f"low-QoS write at the arbiter up to {max(arbiter)} cycles over "
-                         f"{len(arbiter)} writes, bound {arbiter_bound}; writes queued up to "
+                         f"{len(arbiter)} writes, bound {arbiter_bound}, {passed} other "
+                         f"writes passed the worst once aged; writes queued up to "
                          f"{max(queued)} cycles, bound {queue_bound}; AR to RD up to "
                          f"{max(reads)} cycles (low QoS {max(low_reads)}), bound "
                          f"{arbiter_bound + queue_bound}")
-        assert len(arbiter) >= 10, f"precondition: only {len(arbiter)} low-QoS writes"
+        assert len(arbiter) >= 20, f"precondition: only {len(arbiter)} low-QoS writes"
         assert max(arbiter) <= arbiter_bound, \
             f"low-QoS write waited {max(arbiter)} cycles, bound {arbiter_bound}"
         assert max(queued) <= queue_bound, \
