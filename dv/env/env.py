@@ -71,7 +71,7 @@ class YdmEnv(uvm_env):
         for channel in range(settings.num_channels):
             device = DeviceModel(channel, settings.timing, point=settings.init_point,
                                  refresh_window=REFRESH_WINDOW,
-                                 postpone_intervals=-(-settings.postpone_limit // 16),
+                                 postpone_limit=settings.postpone_limit,
                                  temp_mr_addr=settings.field_value("REF_TEMP_MR",
                                                                    "temp_mr_addr"))
             schedule = (upd_schedule or {}).get(channel)

@@ -37,9 +37,12 @@ row hits and misses (first CAS after an ACT is a miss) and read-write turnaround
 
 Refresh: each bank must be refreshed within ``refresh_window`` tREFIpb intervals of its last
 refresh (or of the end of initialization or self-refresh). After ``k`` whole intervals outside
-self-refresh every bank must have had at least ``floor((k - refresh_slack) / 16) -
-postpone_intervals`` refreshes. ``refresh_slack`` (one interval by default) is the time
-allowed for the refresh that a credit at the postpone limit forces. The interval is tREFI / 16
+self-refresh every bank must have had at least ``floor((k - refresh_slack) / 16) - lag_rounds``
+refreshes, where ``lag_rounds`` is ``postpone_limit + hold_headroom`` credits in rounds of 16,
+rounded up. ``hold_headroom`` is the debt a PHY hold may add above the postpone limit, by
+default what the window leaves after the postpone limit and one round of 16 banks.
+``refresh_slack`` (one interval by default) is the time allowed for the refresh that a credit
+at the postpone limit forces. The interval is tREFI / 16
 of the active set, shifted right by the derating that the device has reported: a shift set by
 ``set_temperature`` takes effect at the next MRR of the temperature register.
 """
@@ -114,15 +117,21 @@ class _Burst:
 
 
 class DeviceModel:
-    def __init__(self, channel, timing_sets, point=0, refresh_window=144, postpone_intervals=2,
-                 refresh_slack=1, temp_mr_addr=4, fsp_mr_addr=None, require_init=True,
-                 raise_errors=True):
+    def __init__(self, channel, timing_sets, point=0, refresh_window=144, postpone_limit=32,
+                 hold_headroom=None, refresh_slack=1, temp_mr_addr=4, fsp_mr_addr=None,
+                 require_init=True, raise_errors=True):
         self.channel = channel
         self.sets = list(timing_sets)
         self.point = point
         self.t = self.sets[point]
         self.refresh_window = refresh_window
-        self.postpone_intervals = postpone_intervals
+        if hold_headroom is None:
+            hold_headroom = refresh_window - NUM_BANKS - postpone_limit
+        if hold_headroom < 0:
+            raise ValueError(f"postpone limit {postpone_limit} and a round of {NUM_BANKS} "
+                             f"banks do not fit the window of {refresh_window} tREFIpb")
+        self.hold_headroom = hold_headroom
+        self.lag_rounds = ceil(Fraction(postpone_limit + hold_headroom, NUM_BANKS))
         self.refresh_slack = refresh_slack
         self.temp_mr_addr = temp_mr_addr
         self.fsp_mr_addr = fsp_mr_addr
@@ -638,7 +647,7 @@ class DeviceModel:
             fewest = min(range(NUM_BANKS), key=lambda b: self._ref_count[b])
             deadline = self._first_cycle_reaching(
                 self._last_ref[oldest] + self.refresh_window, strict=True)
-            needed = self._ref_count[fewest] + self.postpone_intervals + 1
+            needed = self._ref_count[fewest] + self.lag_rounds + 1
             shortfall = self._first_cycle_reaching(Fraction(16 * needed + self.refresh_slack),
                                                    strict=False)
             due = (deadline, "deadline", oldest)
@@ -663,7 +672,7 @@ class DeviceModel:
                 self.fail(when, "refresh count",
                           f"bank {bank} has {count} refreshes after "
                           f"{float(self.intervals(when)):.2f} tREFIpb, below "
-                          f"floor((k - {self.refresh_slack}) / 16) - {self.postpone_intervals}")
+                          f"floor((k - {self.refresh_slack}) / 16) - {self.lag_rounds}")
 
     def _refreshed(self, cycle, banks):
         if self._rcycle is None:

@@ -1,4 +1,5 @@
 import random
+from math import floor
 from dataclasses import replace
 
 import pytest
@@ -134,7 +135,7 @@ WRONG = {
     "tRP": [(10, "ACT", {}), (40, "PRE", {}), (48, "ACT", {})],
     "tRAS": [(10, "ACT", {}), (30, "PRE", {})],
     "tRC": [(10, "ACT", {}), (31, "PRE", {}), (40, "ACT", {})],
-    "tRRD": [(10, "ACT", {}), (12, "ACT", dict(bank=1))],
+    "tRRD": [(10, "ACT", {}), (11, "ACT", dict(bank=1))],
     "tFAW": [(10 + 3 * b, "ACT", dict(bank=b)) for b in range(4)] + [(22, "ACT", dict(bank=4))],
     "tCCD_L": [(10, "ACT", {}), (13, "ACT", dict(bank=1)), (22, "RD", {}),
                (24, "RD", dict(bank=1))],
@@ -227,7 +228,7 @@ def test_upper_lanes_must_be_masked():
 
 def test_missed_refresh_deadline():
     # bank 0 is refreshed every 145 intervals, the others every round
-    device = ready_device(postpone_intervals=100)
+    device = ready_device(hold_headroom=1600)
     cycle = 10
     with pytest.raises(DeviceError, match="refresh deadline: bank 0 not refreshed within 144"):
         for interval in range(400):
@@ -240,7 +241,7 @@ def test_missed_refresh_deadline():
 
 
 def test_deadline_met_at_window():
-    device = ready_device(postpone_intervals=100)
+    device = ready_device(hold_headroom=1600)
     device.command(4 + 144 * REFI_PB, 0, command("REFAB"))
     device.command(4 + 288 * REFI_PB, 0, command("REFAB"))
     device.check_end(4 + 288 * REFI_PB + 10)
@@ -248,7 +249,7 @@ def test_deadline_met_at_window():
 
 def test_refresh_count_shortfall():
     # a bank is never refreshed
-    device = ready_device(refresh_window=10_000)
+    device = ready_device(refresh_window=10_000, hold_headroom=0)
     cycle = 10
     with pytest.raises(DeviceError, match="refresh count: bank 15"):
         for interval in range(200):
@@ -259,7 +260,7 @@ def test_refresh_count_shortfall():
 
 def self_refresh_with_debt(refresh_intervals):
     """32 intervals with no refresh, self-refresh, then REFAB at the given intervals."""
-    device = ready_device()
+    device = ready_device(hold_headroom=0)
     sre = 4 + 32 * REFI_PB
     device.command(sre, 0, command("SRE"))
     srx = sre + 5000
@@ -289,8 +290,61 @@ def test_round_robin_at_postpone_limit_passes():
     assert device.errors == []
 
 
+def debt_at_limit_with_hold(hold, postpone_limit=48, **options):
+    """Per-bank refresh holding the debt at the postpone limit, with one PHY update of `hold`
+    intervals after 200 intervals. Debt left by the hold is paid one REFPB every tPBR2PBR."""
+    device = ready_device(postpone_limit=postpone_limit, raise_errors=False, **options)
+    hold_start = 4 + 200 * REFI_PB
+    hold_end = hold_start + hold * REFI_PB
+    end = hold_end + 200 * REFI_PB
+    issued = 0
+    cycle = 5
+    while cycle < end:
+        if cycle == hold_start:
+            device.update_grant(hold_start, True)
+            device.update_grant(hold_end, False)
+            cycle = hold_end + 1
+        debt = floor(device.intervals(cycle)) - issued
+        if debt >= postpone_limit:
+            device.command(cycle, 0, command("REFPB", bank=issued % 16))
+            issued += 1
+            cycle += TOP.t_pbr2pbr
+        else:
+            cycle += 1
+    device.advance(end)
+    return device, hold_start, end
+
+
+def test_hold_within_headroom_passes():
+    # debt rises from 48 to 128 credits, the whole headroom of a 144-interval window
+    device, _, end = debt_at_limit_with_hold(144 - 16 - 48)
+    assert device.lag_rounds == 8
+    device.check_end(end)
+    assert device.stats["refreshes"] > 400
+
+
+def test_hold_without_headroom_fails():
+    device, _, _ = debt_at_limit_with_hold(144 - 16 - 48, hold_headroom=0)
+    assert device.errors
+    assert all("refresh count" in error for error in device.errors)
+
+
+def test_hold_beyond_headroom_fails():
+    # 148 credits owed, but every bank is still refreshed within its window
+    device, hold_start, _ = debt_at_limit_with_hold(100)
+    assert device.errors
+    assert all("refresh count" in error for error in device.errors)
+    first = int(device.errors[0].split("cycle ")[1].split(":")[0])
+    assert first > hold_start + (144 - 16 - 48) * REFI_PB
+
+
+def test_headroom_must_fit_window():
+    with pytest.raises(ValueError, match="do not fit the window"):
+        DeviceModel(0, SETS, refresh_window=64, postpone_limit=63)
+
+
 def test_derating_takes_effect_at_temperature_read():
-    device = ready_device(temp_mr_addr=4, postpone_intervals=100)
+    device = ready_device(temp_mr_addr=4, hold_headroom=1600)
     device.set_temperature(0x05, refresh_shift=1)
     assert device.intervals(4 + REFI_PB) == 1
     device.command(4 + REFI_PB, 0, command("MRR", mr_addr=4))
