@@ -483,7 +483,11 @@ A RD or WR is issued only to a bank whose row is open, and addresses the open ro
 Refresh
 ~~~~~~~
 
-Each bank must be refreshed at least once in every window of ``REFRESH_WINDOW`` tREFIpb intervals, where tREFIpb is tREFI / 16 of the active timing set, derated as programmed. A REFAB refreshes every bank. In self-refresh the device refreshes itself. Over any long interval the number of refreshes of every bank must keep up with the elapsed time: after ``k`` whole tREFIpb intervals outside self-refresh, each bank has had at least ``floor((k - 1) / 16) - P`` refreshes, where ``P`` is the programmed postpone limit divided by 16, rounded up. The derated rate applies from the first temperature MRR that returns the new temperature. The window used by the testbench is 9 tREFI (144 tREFIpb), and the register settings must keep the postpone limit, the round of 16 banks and the longest PHY hold inside it.
+Each bank must be refreshed at least once in every window of ``REFRESH_WINDOW`` tREFIpb intervals, where tREFIpb is tREFI / 16 of the active timing set, derated as programmed. The window used by the testbench is 9 tREFI (144 tREFIpb). A REFAB refreshes every bank. In self-refresh the device refreshes itself. The derated rate applies from the first temperature MRR that returns the new temperature.
+
+The register settings must fit the postpone limit, one round of 16 per-bank refreshes and the longest PHY hold (update, retraining or frequency lock) inside the window. What the postpone limit and the round leave of the window, ``REFRESH_WINDOW - 16 - REF_CTRL.POSTPONE_LIMIT`` tREFIpb, is the hold headroom. A refresh that is due at the postpone limit is issued before an update or retraining acknowledge or a frequency request is raised. The debt can therefore pass the limit only through a PHY hold. It rises into the headroom by one credit for every tREFIpb of the hold, and the excess is paid after the hold ends.
+
+Over any long interval the number of refreshes of every bank must keep up with the elapsed time. After ``k`` whole tREFIpb intervals outside self-refresh, each bank has had at least ``floor((k - 1) / 16) - P`` refreshes. ``P`` is the postpone limit plus the hold headroom, divided by 16 and rounded up, which the testbench computes from ``REF_CTRL.POSTPONE_LIMIT`` and its window. With the testbench window ``P`` is 8 for every postpone limit, because the headroom shrinks as the limit grows. Debt kept through self-refresh counts against the same allowance after the exit. A test whose settings leave a negative headroom fails before it starts.
 
 Frequency change
 ~~~~~~~~~~~~~~~~
