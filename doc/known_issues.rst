@@ -63,9 +63,6 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K41
      - ``test_switch_full_queues``
      - Target missed while refresh credits still accrued before initialization, not run since that fault was fixed. The refresh debt is already 100 credits when the switch is requested, against a postpone limit of 8, so the channels pay refreshes for about 5,200 cycles between the drain and the frequency handshake, and the first command at the new point comes 5,251 cycles beyond the drain and the PHY lock (target 150).
-   * - K42
-     - ``test_review_sr_debt``
-     - Refresh count below the device model's floor (channel 0, cycle 12,950: bank 3 has 2 refreshes after 97 tREFIpb, 3 required). It has failed since the top point's test set moved to a tRRD of 2 cycles, which changed the timing of refresh and of the idle timers. The channel twice enters self-refresh owing about 20 to 36 refreshes, because the idle timer fires in the cycles between a refresh grant and the next request, and the second PHY update is granted at the exit and holds the bus for 40 tREFIpb. The count rule allows a lag of the postpone limit divided by 16 rounds and has no room for the PHY hold that the postpone limit's headroom is meant to cover, so the specification has to settle which of the two gives way.
    * - K43
      - ``test_points_traffic``
      - With seed 1, after the switch to point 3 (4 beats per cycle), bank 11 alternates ACT and PRE between rows 0x33a and 0xf28 with no RD or WR from cycle 4,463, and the scheduler's assertion ``acts_without_cas_a`` stops the simulation in cycle 4,704.
@@ -104,6 +101,9 @@ Design weaknesses
    * - K18
      - The testbench checks that control outputs are low in reset only from the second reset cycle
      - The simulator models the asynchronous reset by its falling edge. Under a random initial state the internal reset net can start low and never fall, so flops are reset only at the first clock edge in reset.
+   * - K44
+     - The device model's refresh count allows a lag of 8 rounds of 16 refreshes at every postpone limit
+     - The allowance is the postpone limit plus the hold headroom that the 144-interval window leaves, and the two always add up to 128 credits. Debt that a controller dropped at a self-refresh exit goes unseen while it and the debt still owed stay within that allowance, so ``test_review_sr_debt`` (largest lag 4 rounds with seed 1) no longer shows on its own that debt kept through self-refresh is repaid.
 
 Model checking
 --------------

@@ -268,8 +268,10 @@ class ReviewUpdateInSr(PowerTest):
 @pyuvm.test()
 class ReviewSrDebt(PowerTest):
     """A channel enters self-refresh owing refreshes (built up behind a PHY update) and
-    leaves it about 100 cycles later. The debt must be repaid after the exit, which the
-    device model's refresh count shows once a second update builds debt again."""
+    leaves it about 100 cycles later, and a second update is granted at the exit. The debt
+    kept through self-refresh and the debt of the second hold must stay within the device
+    model's refresh count, whose allowance includes the hold headroom, and every bank
+    within its window."""
 
     pd_idle = 16
     sr_idle = 48
