@@ -75,9 +75,9 @@ Hierarchy
 Read path
 ---------
 
-The front end accepts AR into a burst queue. The splitter emits one read piece per cycle in AR order and takes a port tag for each from a free list of 64. Each tag records its ID and the tag of the youngest outstanding piece of the same ID. The piece is mapped by ``ydm_addr_map`` and waits in the stream head register for its channel's arbiter.
+The front end accepts AR into a burst queue. An AR that finds the queue empty goes to the splitter in the cycle it is accepted and is stored only if it needs more than that cycle. The splitter emits one read piece per cycle in AR order and takes a port tag for each from a free list of 64. Each tag records its ID and the tag of the youngest outstanding piece of the same ID. The piece is mapped by ``ydm_addr_map`` and waits in the stream head register for its channel's arbiter.
 
-The arbiter grants a read only when the read queue has room and the port is under its return-buffer quota of that channel. The grant allocates a return-buffer line, so every queued read owns the line that its data will land in. The grant is registered and enters insertion stage 1 in the next cycle. When the piece's bank is closed and the timing engine allows it, the scheduler issues the piece's ACT straight from the arbitration cycle (the fast path).
+The arbiter grants a read only when the read queue has room and the port is under its return-buffer quota of that channel. The grant allocates a return-buffer line, so every queued read owns the line that its data will land in. The grant is registered and enters insertion stage 1 in the next cycle. When the piece's bank is closed and the timing engine allows it, the scheduler issues the piece's ACT from the registered grant in that same cycle (the fast path), ahead of the queues. The fast path leaves from the register rather than from the arbitration cycle because arbitration and slot packing together do not fit in one cycle at 480 MHz.
 
 The scheduler issues the RD, and the PHY interface pushes the owner (port, tag, line) into an in-order FIFO. Read data returns in issue order. The PHY interface assembles a piece and presents it in the cycle that its last part arrives. The return buffer writes the line, and the same cycle broadcasts the owner and the data to the ports. The owner port records where its tag's data is. When its R channel is idle and the tag is the next one to send, it takes the data directly and frees the line (cut-through). Otherwise its R sequencer reads the line later through the channel's read port, which serves one port per cycle in round robin, into a double-buffered piece register. A tag can be read out once its predecessor of the same ID is in the piece register, so a full-width burst streams one beat per cycle.
 

@@ -13,9 +13,13 @@ foreach inst [[ord::get_db_block] getInsts] {
     incr macros
   }
 }
+# A hierarchical netlist lists every module, and only the top line covers them all.
 set stat [open [file join $::env(REPORTS_DIR) synth_stat.txt]]
-regexp {Chip area for module '[^']*': ([0-9.]+)} [read $stat] -> area
+set stat_text [read $stat]
 close $stat
+if {![regexp {Chip area for top module '[^']*': ([0-9.]+)} $stat_text -> area]} {
+  regexp {Chip area for module '[^']*': ([0-9.]+)} $stat_text -> area
+}
 puts $out [format "cells %d (macros %d)" $cells $macros]
 puts $out [format "area %.1f um2" $area]
 
@@ -23,31 +27,47 @@ puts $out [format "area %.1f um2" $area]
 puts $out [format "worst setup slack %.1f ps (WC)" [sta::worst_slack -max -corner WC]]
 puts $out [format "total negative slack %.1f ps (WC)" [sta::total_negative_slack -max -corner WC]]
 
-# failing endpoints by hierarchy
-# The generate index is dropped so that the same unit in every channel and port
-# counts together.
-set failing [find_timing_paths -path_delay max -corner WC -slack_max 0 \
-  -group_path_count 1000000 -endpoint_path_count 1]
-set units [dict create]
-foreach path_end $failing {
-  set name [get_full_name [get_property $path_end endpoint]]
-  set levels [lrange [split $name .] 0 end-1]
+# Unit of a pin, two levels deep. Kept modules are separated by a slash and
+# flattened ones by a dot in the cell name. The generate index is dropped so that
+# the same unit in every channel and port counts together.
+proc unit_of {name} {
+  set parts [split $name /]
+  if {[llength $parts] > 2} {
+    set unit [join [lrange $parts 0 end-2] /]
+    set levels [split [string map {/ .} $unit] .]
+  } else {
+    set levels [lrange [split [lindex $parts 0] .] 0 end-1]
+  }
   set unit [regsub -all {\[[0-9]+\]} [join [lrange $levels 0 2] .] {}]
   if {$unit eq ""} {
     set unit "(top)"
   }
+  return $unit
+}
+
+# failing endpoints by unit, with the start of the worst one
+set failing [find_timing_paths -path_delay max -corner WC -slack_max 0 \
+  -group_path_count 1000000 -endpoint_path_count 1]
+set units [dict create]
+foreach path_end $failing {
+  set unit [unit_of [get_full_name [get_property $path_end endpoint]]]
+  set start [unit_of [get_full_name [get_property $path_end startpoint]]]
   set slack [get_property $path_end slack]
   if {![dict exists $units $unit]} {
-    dict set units $unit [list 0 $slack]
+    dict set units $unit [list 0 $slack $start]
   }
-  lassign [dict get $units $unit] count unit_worst
-  dict set units $unit [list [incr count] [expr {min($unit_worst, $slack)}]]
+  lassign [dict get $units $unit] count unit_worst worst_start
+  if {$slack < $unit_worst} {
+    set unit_worst $slack
+    set worst_start $start
+  }
+  dict set units $unit [list [incr count] $unit_worst $worst_start]
 }
 puts $out "\nfailing endpoints by unit (WC)"
-puts $out [format "%-48s %8s %12s" unit endpoints "worst (ps)"]
+puts $out [format "%-40s %8s %12s  %s" unit endpoints "worst (ps)" "start of worst"]
 foreach {unit entry} [lsort -stride 2 -real -index {1 1} $units] {
-  lassign $entry count unit_worst
-  puts $out [format "%-48s %8d %12.1f" $unit $count $unit_worst]
+  lassign $entry count unit_worst worst_start
+  puts $out [format "%-40s %8d %12.1f  %s" $unit $count $unit_worst $worst_start]
 }
 
 # worst paths

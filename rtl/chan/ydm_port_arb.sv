@@ -136,8 +136,6 @@ module ydm_port_arb
 
   assign rb_alloc_o = rd_won;
   assign rb_alloc_port_o = win_port;
-  assign fast_valid_o = rd_won;
-  assign fast_addr_o = rd_win.addr;
 
   // registered grant
   always_comb begin
@@ -171,6 +169,11 @@ module ydm_port_arb
 
   assign ins_valid_o = ins_valid_q;
   assign ins_o = ins_q;
+
+  // The fast activate is taken from the registered grant. Arbitration and the
+  // scheduler's slot packing do not fit in one cycle together.
+  assign fast_valid_o = ins_valid_q && !ins_q.is_write;
+  assign fast_addr_o = ins_q.addr;
 
   // Waiting time of each stream. The aged bit is registered from the next
   // count, and the compare with the limit runs beside the arbitration.

@@ -159,10 +159,21 @@ module ydm_rdret
     end
   end
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_quota
-    assign rb_quota_ok_o[p] = (port_cfg_i[p].rb_quota == '0) ||
-        (count_q[p] < COUNT_W'(port_cfg_i[p].rb_quota));
+  // quota flags registered from the next counts, to keep the compare out of arbitration
+  logic [NUM_PORTS-1:0] quota_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quota_ok_q <= '1;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        quota_ok_q[p] <= (port_cfg_i[p].rb_quota == '0) ||
+            (count_d[p] < COUNT_W'(port_cfg_i[p].rb_quota));
+      end
+    end
   end
+
+  assign rb_quota_ok_o = quota_ok_q;
 
   // fills, dram data ahead of forward copies
   assign fwd_fill_ready_o = !rd_fill_valid_i;
@@ -228,6 +239,7 @@ module ydm_rdret
   logic release_of_free;
   logic release_unfilled;
   logic [NUM_PORTS-1:0] count_underflow;
+  logic [NUM_PORTS-1:0] quota_ok_now;
 
   // a line is released by at most one source in a cycle
   always_comb begin
@@ -253,6 +265,8 @@ module ydm_rdret
       end
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
+      quota_ok_now[p] = (port_cfg_i[p].rb_quota == '0) ||
+          (count_q[p] < COUNT_W'(port_cfg_i[p].rb_quota));
       count_underflow[p] = ({1'b0, count_q[p]} + (COUNT_W + 1)'(rb_alloc_i &&
           (rb_alloc_port_i == PORT_W'(p)))) < ((COUNT_W + 1)'(rd_gnt_o[p]) +
           (COUNT_W + 1)'(free_i[p]));
@@ -276,6 +290,7 @@ module ydm_rdret
   `YDM_ASSERT(fill_once_a, fill_valid_o |-> !filled_q[fill_o.line])
   `YDM_ASSERT(read_not_written_a, !(ram_re && ram_we && (read_line == fill_o.line)))
   `YDM_ASSERT(count_underflow_a, count_underflow == '0)
+  `YDM_ASSERT(quota_flag_a, $stable(port_cfg_i) |-> quota_ok_q == quota_ok_now)
   `YDM_ASSERT(fwd_fill_stable_a,
               fwd_fill_valid_i && !fwd_fill_ready_o |=> fwd_fill_valid_i && ($stable
               (fwd_fill_owner_i)))

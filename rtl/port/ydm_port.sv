@@ -61,12 +61,24 @@ module ydm_port
   logic ar_full;
   logic ar_push;
   logic ar_pop;
+  logic ar_store;
+  logic ar_take;
+  axi_ax_t rd_burst;
+  logic rd_burst_valid;
   logic [AX_COUNT_W-1:0] ar_count;
   logic [AX_COUNT_W-1:0] ar_count_next;
   logic ar_ready_q;
 
   assign arready_o = ar_ready_q && !cfg_state_i && !intake_stop_i;
-  assign ar_push   = arvalid_i && arready_o;
+  assign ar_push = arvalid_i && arready_o;
+
+  // An AR that finds the queue empty goes straight to the splitter and is
+  // stored only when it is not split completely in that cycle. This takes the
+  // queue cycle out of the idle-read latency.
+  assign rd_burst = ar_empty ? ar_i : ar_head;
+  assign rd_burst_valid = !ar_empty || ar_push;
+  assign ar_store = ar_push && !(ar_empty && ar_pop);
+  assign ar_take = ar_pop && !ar_empty;
 
   ydm_fifo #(
       .data_t(axi_ax_t),
@@ -75,17 +87,17 @@ module ydm_port
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .flush_i(1'b0),
-      .push_i (ar_push),
+      .push_i (ar_store),
       .data_i (ar_i),
       .full_o (ar_full),
-      .pop_i  (ar_pop),
+      .pop_i  (ar_take),
       .data_o (ar_head),
       .empty_o(ar_empty),
       .count_o(ar_count)
   );
 
   // ready comes from a flop, so nothing is taken during or straight out of reset
-  assign ar_count_next = ar_count + AX_COUNT_W'(ar_push) - AX_COUNT_W'(ar_pop);
+  assign ar_count_next = ar_count + AX_COUNT_W'(ar_store) - AX_COUNT_W'(ar_take);
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_ready_q <= 1'b0;
@@ -115,8 +127,8 @@ module ydm_port
   ydm_port_split u_rd_split (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .ax_i         (ar_head),
-      .ax_valid_i   (!ar_empty),
+      .ax_i         (rd_burst),
+      .ax_valid_i   (rd_burst_valid),
       .ax_pop_o     (ar_pop),
       .piece_valid_o(rd_piece_valid),
       .piece_ready_i(rd_piece_ready),
@@ -144,7 +156,7 @@ module ydm_port
   assign rd_advance = rd_piece_valid && rd_piece_ready;
 
   always_comb begin
-    rd_tag_walk.id = ar_head.id;
+    rd_tag_walk.id = rd_burst.id;
     rd_tag_walk.resp = rd_walk.error ? RESP_SLVERR : rd_oor ? RESP_DECERR : RESP_OKAY;
     rd_tag_walk.zero = rd_local;
     rd_tag_walk.offset = rd_walk.offset;
@@ -166,7 +178,7 @@ module ydm_port
         rd_head_q.addr  <= rd_dram;
         rd_head_q.need  <= rd_need;
         rd_head_q.ptag  <= rd_tag;
-        rd_head_q.qos   <= ar_head.qos;
+        rd_head_q.qos   <= rd_burst.qos;
       end else if (rd_gnt_i) begin
         rd_head_valid_q <= 1'b0;
       end
@@ -406,7 +418,7 @@ module ydm_port
   `YDM_ASSERT(w_stable_a, wvalid_i && !wready_o |=> wvalid_i && $stable(w_i))
   `YDM_ASSERT(rd_req_stable_a, rd_req_valid_o && !rd_gnt_i |=> rd_req_valid_o && $stable(rd_req_o))
   `YDM_ASSERT(rd_gnt_valid_a, rd_gnt_i |-> rd_req_valid_o)
-  `YDM_ASSERT(ar_push_room_a, ar_push |-> !ar_full)
+  `YDM_ASSERT(ar_push_room_a, ar_store |-> !ar_full)
   `YDM_ASSERT(aw_push_room_a, aw_push |-> !aw_full)
   `YDM_ASSERT(cfg_state_ready_a, cfg_state_i |-> !arready_o && !awready_o && !wready_o)
   `YDM_ASSERT(head_in_range_a, rd_req_valid_o |-> 32'(rd_req_o.chan) < NUM_CHANNELS)

@@ -180,6 +180,12 @@ async def run_arbiter(dut, rng, streams, model, cycles, limits, gates, on_grant=
             for field, value in expected_ins.items():
                 assert ins[field] == value, f"cycle {cycle}: ins_o.{field} {ins[field]} != {value}"
 
+        # fast activate request of the read granted in the last cycle
+        fast_read = expected_ins is not None and not expected_ins["is_write"]
+        assert int(dut.fast_valid_o.value) == int(fast_read), f"cycle {cycle}: fast_valid_o"
+        if fast_read:
+            assert int(dut.fast_addr_o.value) == expected_ins["addr"], f"cycle {cycle}: fast_addr_o"
+
         # grant of this cycle
         grant = model.pick(present, eligible, qos)
         rd_gnt = int(dut.rd_gnt_o.value)
@@ -190,10 +196,8 @@ async def run_arbiter(dut, rng, streams, model, cycles, limits, gates, on_grant=
             f"cycle {cycle}: grant rd {rd_gnt:06b} wr {wr_gnt:06b}, expected stream {grant}"
         is_read = grant is not None and grant < NUM_PORTS
         assert int(dut.rb_alloc_o.value) == int(is_read), f"cycle {cycle}: rb_alloc_o"
-        assert int(dut.fast_valid_o.value) == int(is_read), f"cycle {cycle}: fast_valid_o"
         if is_read:
             assert int(dut.rb_alloc_port_o.value) == grant, f"cycle {cycle}: rb_alloc_port_o"
-            assert int(dut.fast_addr_o.value) == heads[grant]["addr"], f"cycle {cycle}: fast_addr_o"
 
         expected_ins = None
         if grant is not None:
