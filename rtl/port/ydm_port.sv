@@ -148,11 +148,11 @@ module ydm_port
   );
 
   // error and out-of-range pieces only take a tag
-  logic rd_head_valid_q;
-  rd_piece_t rd_head_q;
+  logic rd_head_ready;
+  rd_piece_t rd_piece;
 
   assign rd_local = rd_walk.error || rd_oor;
-  assign rd_piece_ready = tag_ready && (rd_local || !rd_head_valid_q || rd_gnt_i);
+  assign rd_piece_ready = tag_ready && (rd_local || rd_head_ready);
   assign rd_advance = rd_piece_valid && rd_piece_ready;
 
   always_comb begin
@@ -166,27 +166,28 @@ module ydm_port
     rd_tag_walk.last = rd_walk.last;
   end
 
-  // registered head of the read stream
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_head_valid_q <= 1'b0;
-      rd_head_q <= '0;
-    end else begin
-      if (rd_advance && !rd_local) begin
-        rd_head_valid_q <= 1'b1;
-        rd_head_q.chan  <= rd_chan;
-        rd_head_q.addr  <= rd_dram;
-        rd_head_q.need  <= rd_need;
-        rd_head_q.ptag  <= rd_tag;
-        rd_head_q.qos   <= rd_burst.qos;
-      end else if (rd_gnt_i) begin
-        rd_head_valid_q <= 1'b0;
-      end
-    end
+  always_comb begin
+    rd_piece.chan = rd_chan;
+    rd_piece.addr = rd_dram;
+    rd_piece.need = rd_need;
+    rd_piece.ptag = rd_tag;
+    rd_piece.qos  = rd_burst.qos;
   end
 
-  assign rd_req_valid_o = rd_head_valid_q;
-  assign rd_req_o = rd_head_q;
+  // Head of the read stream, with a skid register so that the splitter's ready
+  // never waits for a channel's grant.
+  ydm_skid #(
+      .data_t(rd_piece_t)
+  ) u_rd_head (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(rd_piece_valid && tag_ready && !rd_local),
+      .ready_o(rd_head_ready),
+      .data_i (rd_piece),
+      .valid_o(rd_req_valid_o),
+      .ready_i(rd_gnt_i),
+      .data_o (rd_req_o)
+  );
 
   // tags and r sequencer
   logic ct_valid;
@@ -409,7 +410,7 @@ module ydm_port
       .busy_o       (bresp_busy)
   );
 
-  assign idle_o = ar_empty && aw_empty && !rd_head_valid_q && !tags_busy && !rseq_busy
+  assign idle_o = ar_empty && aw_empty && !rd_req_valid_o && !tags_busy && !rseq_busy
       && !wstage_busy && !bresp_busy;
 
   // checks

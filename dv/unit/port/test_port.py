@@ -13,6 +13,7 @@ from common.ydm_runner import RTL, run  # noqa: E402
 SOURCES = [RTL / f for f in (
     "pkg/ydm_pkg.sv",
     "prim/ydm_fifo.sv",
+    "prim/ydm_skid.sv",
     "prim/ydm_rr_arb.sv",
     "port/ydm_port_pkg.sv",
     "port/ydm_addr_map.sv",
