@@ -50,6 +50,16 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 export NUM_CORES ?= $(shell nproc)
 
+# The final mapping runs one ABC per module. A flat channel does not finish in
+# an hour, so the large build and the channel and port units keep their
+# modules. The slang frontend gives every instance a module of its own, so each
+# channel and port of the large build is still mapped separately.
+ydm_hierarchical_large := 1
+ydm_hierarchical_channel := 1
+ydm_hierarchical_port := 1
+
+export SYNTH_HIERARCHICAL ?= $(or $(ydm_hierarchical_$(YDM_UNIT)),0)
+
 # corners
 export CORNER = WC
 export CORNERS = WC BC
