@@ -24,7 +24,7 @@ Features not built yet
      - The table of 30 deliberate test bugs is drawn and committed (``dv/mutants/table.csv``), and ``dv/mutants/run.py`` applies them. They are not yet run in CI.
    * - K4
      - ``make pnr`` and timing sign-off
-     - Synthesis and layout are set up in ``syn/`` but not signed off. No timing figure is claimed.
+     - Layout has not been run. Synthesis of the whole large build (``make synth``) did not finish mapping within a working session, so the large build is timed unit by unit (``make synth-units``), and a channel fails setup at the slow corner (K40, K41).
    * - K5
      - The CI targets take longer than the ten-minute aim
      - On an eight-core machine shared with other builds, the Verilator lint of the large build took about 2.5 minutes, its Yosys elaboration about 11 minutes and ``make test`` about half an hour. The large-build elaboration flattens the design before ``check``, and each top-level build is compiled once and shared by its tests.
@@ -49,7 +49,7 @@ Each test below fails and stays in the suite as an expected failure of ``make te
      - Hang. With seed 2 one channel stops issuing RD and WR after cycle 902 with 41 writes and 38 reads outstanding to one page, and only refreshes that bank. Cause not found yet, likely the same as K30.
    * - K32
      - ``test_target_idle_latency``
-     - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 20 of 23 samples, but 30 cycles when a per-bank refresh of another bank issues just after the AR handshake and the fast-path ACT then waits for tPBR2ACT. The target is RL + 14 = 26 cycles.
+     - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 21 of 23 samples, but 29 cycles when a per-bank refresh of another bank issues just after the AR handshake and the fast-path ACT then waits for tPBR2ACT. The target is RL + 14 = 26 cycles.
    * - K33
      - ``test_target_random``
      - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, reach 53.7% to 54.5% data-bus utilization per channel over 20,116 cycles against the target of 65%.
@@ -78,7 +78,7 @@ Design weaknesses
      - Several banks falling due in one interval take about tRP + tPBR2PBR + 3 cycles each.
    * - K13
      - The port arbiter is about 34 gate levels deep before synthesis
-     - Above the budget of one 32-bit add and a mux per stage. It has not been timed.
+     - Mapped alone (``make synth-port_arb``) it is about 20 cells and 760 ps from its inputs to its outputs, with 487 ps of slack under the port budgets. It passes in the channel as well, because the fast activate now leaves from the registered grant and the quota flags are registered.
    * - K14
      - Each channel has a 32 x 576 in-flight write RAM in addition to the two RAMs of the architecture's RAM table
      - It holds write data between the buffer read and the serializer for write latencies up to 63 cycles.
@@ -94,6 +94,25 @@ Design weaknesses
    * - K18
      - The testbench checks that control outputs are low in reset only from the second reset cycle
      - The simulator models the asynchronous reset by its falling edge. Under a random initial state the internal reset net can start low and never fall, so flops are reset only at the first clock edge in reset.
+
+Timing
+------
+
+Figures are setup slack at the slow corner (WC) on the synthesized netlist, with ideal clocks and no wire parasitics, from ``make synth-channel`` at large parameters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - Id
+     - Item
+     - Reason
+   * - K40
+     - The scheduler's stage 2 and insertion stage 2 do not fit in one cycle: worst slack -559.3 ps, 20,131 failing endpoints in the read and write queues, the scheduler, insertion and refresh
+     - The worst path starts at the sequencer's command register, passes the command check and the maintenance and ACT masks of the scheduler, the 64-entry ACT pick, the fast-activate and maintenance decisions and the CAS pick, and reaches the WAR vectors of the write queue through insertion stage 2, which takes the picks of the same cycle. Not fixed.
+   * - K41
+     - The write data buffer RAM write address and the forward engine fail by -486.1 ps and -319.7 ps (143 endpoints)
+     - They are the end of the K40 path: the slot chosen in insertion stage 2 drives the register-file macros in the cycle it is decided. Registering the buffer write in ``ydm_wrdata`` needs a bypass for a forward copy that reads the slot in the next cycle, and was not done.
 
 Model checking
 --------------

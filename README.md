@@ -41,6 +41,7 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, and Python 3 with c
 | `make test` | every unit and top-level test (`python3 -m pytest -n auto -q dv`) |
 | `make model` | the Murphi models of the queue ordering rules (needs rumur; not run in CI) |
 | `make synth` | synthesis of the large build with the OpenROAD flow scripts on ASAP7 (not run in CI) |
+| `make synth-units` | the same for a channel and a port at large parameters and the register blocks, one unit at a time (`make synth-channel` and so on, not run in CI) |
 | `make pnr` | place and route of selected units from one config and SDC in `syn/` (not run in CI) |
 
 The test command is `make lint elab test`.
@@ -63,6 +64,28 @@ Every figure was measured on the large build by `make test`, in the test named, 
 | sequential 64-byte reads, one port, one channel, refresh running, 20,000 cycles | at least 90% data-bus utilization | 100% | `test_target_sequential` |
 | six ports, uniform random 64-byte accesses, two reads per write | at least 65% per channel | 53.7% to 54.5% (missed, K33) | `test_target_random` |
 | operating-point switch with full queues, beyond drain and PHY lock | at most 150 cycles | 67 cycles | `test_switch_full_queues` |
-| idle read to a closed bank, AR handshake to first R beat | at most RL + 14 = 26 cycles | 26 cycles, 30 when a refresh meets the read (missed, K32) | `test_target_idle_latency` |
+| idle read to a closed bank, AR handshake to first R beat | at most RL + 14 = 26 cycles | 26 cycles, 29 when a refresh meets the read (missed, K32) | `test_target_idle_latency` |
 
-Timing closure at 480 MHz has not been shown yet (K4 in `doc/known_issues.rst`).
+### Timing at the slow corner
+
+Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libraries, the 2,083 ps clock and the port budgets of `syn/constraints.sdc` (20% of the period on every input and output). The timing is taken on the synthesized netlist with ideal clocks and no wire parasitics. The whole large build (`make synth`) did not finish mapping within a working session, so the large build is timed unit by unit: one channel and one port at large parameters, each of which stands for its copies. Paths between the ports and the channels are covered only by the port budgets of each unit. Each figure names the make target that measured it. The channel was measured before and after the fixes in the port arbiter, return buffer, PHY interface and port front end.
+
+| unit | make target | cells | area (µm²) | worst setup slack (WC) | failing endpoints |
+|---|---|---|---|---|---|
+| channel, before the fixes | `make synth-channel` | 269,217 | 39,256.8 | -581.5 ps | 20,275 |
+| channel | `make synth-channel` | 269,471 | 39,281.8 | -559.3 ps | 20,274 |
+| port arbiter alone, before the fixes | `make synth-port_arb` | 3,795 | 462.7 | +487.1 ps | 0 |
+
+Failing endpoints of the channel by unit, from `make synth-channel`:
+
+| unit | failing endpoints | worst slack (WC) |
+|---|---|---|
+| write queue (`u_txq.u_wr`, age matrix included) | 12,751 | -559.3 ps |
+| read queue (`u_txq.u_rd`, age matrix included) | 7,079 | -497.8 ps |
+| write data buffer RAM (`u_wrdata.u_buffer`) | 54 | -486.1 ps |
+| scheduler (`u_sched`) | 236 | -421.0 ps |
+| write data forward engine (`u_wrdata`) | 89 | -319.7 ps |
+| insertion (`u_txq.u_ins`) | 51 | -212.4 ps |
+| refresh (`u_refresh`) | 14 | -176.4 ps |
+
+Every failing path of the channel starts at the sequencer's command register or at insertion stage 2 and passes through the scheduler's stage 2 (K40 to K42 in `doc/known_issues.rst`). Timing closure at 480 MHz has not been shown (K4).
