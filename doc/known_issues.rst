@@ -24,7 +24,7 @@ Features not built yet
      - The table of 30 deliberate test bugs is drawn and committed (``dv/mutants/table.csv``), and ``dv/mutants/run.py`` applies them. They are not yet run in CI.
    * - K4
      - ``make pnr`` and timing sign-off
-     - Layout has not been run. Synthesis of the whole large build (``make synth``) did not finish mapping within a working session, so the large build is timed unit by unit (``make synth-units``), and a channel fails setup at the slow corner (K40, K41).
+     - Layout has not been run. A run of the whole large build (``make synth``) had not reached technology mapping after 90 minutes and was stopped, so the large build is timed unit by unit (``make synth-units``), and a channel fails setup at the slow corner (K40, K41).
    * - K5
      - The CI targets take longer than the ten-minute aim
      - On an eight-core machine shared with other builds, the Verilator lint of the large build took about 2.5 minutes, its Yosys elaboration about 11 minutes and ``make test`` about half an hour. The large-build elaboration flattens the design before ``check``, and each top-level build is compiled once and shared by its tests.

@@ -70,6 +70,22 @@ foreach {unit entry} [lsort -stride 2 -real -index {1 1} $units] {
   puts $out [format "%-40s %8d %12.1f  %s" $unit $count $unit_worst $worst_start]
 }
 
+# worst slack from each input bus
+set buses [dict create]
+foreach port [get_ports -quiet [all_inputs -no_clocks]] {
+  dict set buses [regsub {\[[0-9]+\]$} [get_full_name $port] {}] 1
+}
+puts $out "\nworst slack from each input (WC)"
+foreach bus [lsort [dict keys $buses]] {
+  set path_end [find_timing_paths -path_delay max -corner WC -from [get_ports $bus*] \
+    -group_path_count 1 -endpoint_path_count 1]
+  if {[llength $path_end] == 0} {
+    continue
+  }
+  puts $out [format "%-28s %10.1f ps  to %s" $bus [get_property $path_end slack] \
+    [get_full_name [get_property $path_end endpoint]]]
+}
+
 # worst paths
 puts $out "\nworst paths (WC)"
 set paths [find_timing_paths -path_delay max -corner WC -group_path_count 5 \

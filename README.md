@@ -68,13 +68,14 @@ Every figure was measured on the large build by `make test`, in the test named, 
 
 ### Timing at the slow corner
 
-Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libraries, the 2,083 ps clock and the port budgets of `syn/constraints.sdc` (20% of the period on every input and output). The timing is taken on the synthesized netlist with ideal clocks and no wire parasitics. The whole large build (`make synth`) did not finish mapping within a working session, so the large build is timed unit by unit: one channel and one port at large parameters, each of which stands for its copies. Paths between the ports and the channels are covered only by the port budgets of each unit. Each figure names the make target that measured it. The channel was measured before and after the fixes in the port arbiter, return buffer, PHY interface and port front end.
+Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libraries, the 2,083 ps clock and the port budgets of `syn/constraints.sdc` (20% of the period on every input and output). The timing is taken on the synthesized netlist with ideal clocks and no wire parasitics. A run of the whole large build (`make synth`) had not reached technology mapping after 90 minutes and was stopped, so the large build is timed unit by unit: one channel and one port at large parameters, each of which stands for its copies. Paths between the ports and the channels are covered only by the port budgets of each unit. Each figure names the make target that measured it. The channel was measured before and after the fixes in the port arbiter, return buffer, PHY interface and port front end.
 
 | unit | make target | cells | area (µm²) | worst setup slack (WC) | failing endpoints |
 |---|---|---|---|---|---|
 | channel, before the fixes | `make synth-channel` | 269,217 | 39,256.8 | -581.5 ps | 20,275 |
 | channel | `make synth-channel` | 269,471 | 39,281.8 | -559.3 ps | 20,274 |
 | port arbiter alone, before the fixes | `make synth-port_arb` | 3,795 | 462.7 | +487.1 ps | 0 |
+| port | `make synth-port` | 57,820 | 7,909.4 | +455.4 ps | 0 |
 
 Failing endpoints of the channel by unit, from `make synth-channel`:
 
@@ -88,4 +89,14 @@ Failing endpoints of the channel by unit, from `make synth-channel`:
 | insertion (`u_txq.u_ins`) | 51 | -212.4 ps |
 | refresh (`u_refresh`) | 14 | -176.4 ps |
 
-Every failing path of the channel starts at the sequencer's command register or at insertion stage 2 and passes through the scheduler's stage 2 (K40 to K42 in `doc/known_issues.rst`). Timing closure at 480 MHz has not been shown (K4).
+The paths that leave the port streams through the arbiter, and those from the PHY read data, now pass in the channel. The worst slack from each group of inputs is listed by the report, for example:
+
+| path | make target | worst setup slack (WC) |
+|---|---|---|
+| port read and write streams (`rd_req_i`, `wr_req_i`) through the arbiter | `make synth-channel` | +344.6 ps |
+| PHY read data (`phy_rddata_i`) to the fill outputs | `make synth-channel` | +1,035.1 ps |
+| PHY read valid (`phy_rddata_valid_i`) | `make synth-channel` | +1,185.9 ps |
+| AXI AR (`ar_i`) through the splitter to the stream head | `make synth-port` | +455.4 ps |
+| channel grant (`rd_gnt_i`) into the port | `make synth-port` | +1,383.2 ps |
+
+The worst failing path of every unit of the channel starts at the sequencer's command register and passes through the scheduler's stage 2 into insertion stage 2 (K40 and K41 in `doc/known_issues.rst`). Timing closure at 480 MHz has not been shown (K4).
