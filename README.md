@@ -68,7 +68,7 @@ Every figure was measured on the large build by `make test`, in the test named, 
 
 ### Timing at the slow corner
 
-Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libraries, the 2,083 ps clock and the port budgets of `syn/constraints.sdc` (20% of the period on every input and output). The timing is taken on the synthesized netlist with ideal clocks and no wire parasitics. A run of the whole large build (`make synth`) had not reached technology mapping after 90 minutes and was stopped, so the large build is timed unit by unit: one channel and one port at large parameters, each of which stands for its copies. Paths between the ports and the channels are covered only by the port budgets of each unit. Each figure names the make target that measured it. The channel was measured before and after the fixes in the port arbiter, return buffer, PHY interface and port front end.
+Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libraries, the 2,083 ps clock and the port budgets of `syn/constraints.sdc` (20% of the period on every input and output). The timing is taken on the synthesized netlist with ideal clocks and no wire parasitics. A run of the whole large build (`make synth`) had not reached technology mapping after 90 minutes and was stopped, so the large build is timed unit by unit: one channel and one port at large parameters, each of which stands for its copies, and the blocks beside them at the top. Paths between the ports and the channels are covered only by the port budgets of each unit. Each figure names the make target that measured it. The channel was measured before and after the fixes in the port arbiter, return buffer, PHY interface and port front end.
 
 | unit | make target | cells | area (µm²) | worst setup slack (WC) | failing endpoints |
 |---|---|---|---|---|---|
@@ -76,6 +76,7 @@ Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libr
 | channel | `make synth-channel` | 269,471 | 39,281.8 | -559.3 ps | 20,274 |
 | port arbiter alone, before the fixes | `make synth-port_arb` | 3,795 | 462.7 | +487.1 ps | 0 |
 | port | `make synth-port` | 57,820 | 7,909.4 | +455.4 ps | 0 |
+| operating-point coordinator | `make synth-opctl` | 97 | 14.3 | +1,197.9 ps | 0 |
 
 Failing endpoints of the channel by unit, from `make synth-channel`:
 
