@@ -76,6 +76,7 @@ Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libr
 | channel | `make synth-channel` | 269,471 | 39,281.8 | -559.3 ps | 20,274 |
 | port arbiter alone, before the fixes | `make synth-port_arb` | 3,795 | 462.7 | +487.1 ps | 0 |
 | port | `make synth-port` | 57,820 | 7,909.4 | +455.4 ps | 0 |
+| registers | `make synth-regs` | 24,369 | 3,157.6 | +1,153.6 ps | 0 |
 | operating-point coordinator | `make synth-opctl` | 97 | 14.3 | +1,197.9 ps | 0 |
 
 Failing endpoints of the channel by unit, from `make synth-channel`:
