@@ -21,7 +21,7 @@ Features not built yet
      - ``make mutants`` runs the table in CI. The results recorded in ``dv/mutants/README.md`` come from two partial runs of ``dv/mutants/run.py``, because the first run was stopped after 19 rows.
    * - K4
      - ``make pnr`` and timing sign-off
-     - Synthesis and layout are set up in ``syn/`` but not signed off. No timing figure is claimed.
+     - Layout has not been run. A run of the whole large build (``make synth``) had not reached technology mapping after 90 minutes and was stopped, so the large build is timed unit by unit (``make synth-units``), and a channel fails setup at the slow corner (K40, K41).
    * - K5
      - CI time on a two-core machine and on eight cores not yet measured in full
      - A run of ``.ci/run`` pinned to two cores (``taskset -c 0,1``) on a shared machine with a load average of 20 to 33 took 516 s for ``make lint`` and 1,276 s for ``make elab``, run beside the tests. The C++ compile of the large top-level build had finished 28 of its 102 objects after 66 minutes, when the run was stopped, so ``make test``, ``make coverage`` and ``make mutants`` have no figure from that run. That run compiled the run-once parts of the models at -Os. They are now compiled at -O0, which took 35 CPU seconds for the largest such file of the large build against more than 3.5 CPU minutes at -Os. Measured alone, the large-build elaboration takes about 4.5 CPU minutes and the large-build lint about 80 CPU seconds.
@@ -43,7 +43,7 @@ Each test below fails and stays in the suite as an expected failure of ``make te
      - Testbench limit. With seed 2 every piece of channel 3 falls in one 64-byte block range of bank 15, row 3, and at cycle 1,074 the reference model stops with "search limit reached, too many writes in flight to one block". The controller keeps issuing commands up to that point. The earlier hang of this test (no RD or WR after cycle 902) was a read-mode lock kept on a queue slot that a new, held read had taken, and it is fixed.
    * - K32
      - ``test_target_idle_latency``
-     - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 22 of 23 samples. In the other, a per-bank refresh of another bank below the postpone limit is issued in the cycle of the AR handshake, so the fast-path ACT would fall inside tPBR2ACT, and the read takes 30 cycles through the queue. Refreshes that would issue after the handshake are held until the read's ACT, but this one was decided a cycle before the read could be seen. The target is RL + 14 = 26 cycles.
+     - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 21 of 23 samples, but 29 cycles when a per-bank refresh of another bank issues just after the AR handshake and the fast-path ACT then waits for tPBR2ACT. The target is RL + 14 = 26 cycles.
    * - K33
      - ``test_target_random``
      - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, on the top point's test set (tRRD 2, tFAW 10) reach 60.2% to 60.8% data-bus utilization per channel over 20,000 cycles against the target of 65%. From the command logs, 82% to 85% of the ACT opportunities allowed by tRRD and tFAW are used, and 6% to 8% of the ACTs are closed again before any CAS. The age cap of 512 cycles is reached under this load: in the scheduler's unit test of the same traffic those unused ACTs nearly vanish when the age cap is raised to 4,000 cycles, so most of them follow mode changes and precharges made for urgent entries.
@@ -84,7 +84,7 @@ Design weaknesses
      - Several banks falling due in one interval take about tRP + tPBR2PBR + 3 cycles each.
    * - K13
      - The port arbiter is about 34 gate levels deep before synthesis
-     - Above the budget of one 32-bit add and a mux per stage. It has not been timed.
+     - Mapped alone (``make synth-port_arb``) it is about 20 cells and 760 ps from its inputs to its outputs, with 487 ps of slack under the port budgets. It passes in the channel as well, because the fast activate now leaves from the registered grant and the quota flags are registered.
    * - K14
      - Each channel has a 32 x 576 in-flight write RAM in addition to the two RAMs of the architecture's RAM table
      - It holds write data between the buffer read and the serializer for write latencies up to 63 cycles.
@@ -100,6 +100,25 @@ Design weaknesses
    * - K45
      - The device model's refresh count allows a lag of 8 rounds of 16 refreshes at every postpone limit
      - The allowance is the postpone limit plus the hold headroom that the 144-interval window leaves, and the two always add up to 128 credits. Debt that a controller dropped at a self-refresh exit goes unseen while it and the debt still owed stay within that allowance, so ``test_review_sr_debt`` (largest lag 4 rounds with seed 1) no longer shows on its own that debt kept through self-refresh is repaid.
+
+Timing
+------
+
+Figures are setup slack at the slow corner (WC) on the synthesized netlist, with ideal clocks and no wire parasitics, from ``make synth-channel`` at large parameters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - Id
+     - Item
+     - Reason
+   * - K46
+     - The scheduler's stage 2 and insertion stage 2 do not fit in one cycle: worst slack -559.3 ps, 20,131 failing endpoints in the read and write queues, the scheduler, insertion and refresh
+     - The worst path starts at the sequencer's command register, passes the command check and the maintenance and ACT masks of the scheduler, the 64-entry ACT pick, the fast-activate and maintenance decisions and the CAS pick, and reaches the WAR vectors of the write queue through insertion stage 2, which takes the picks of the same cycle. Not fixed.
+   * - K47
+     - The write data buffer RAM write address and the forward engine fail by -486.1 ps and -319.7 ps (143 endpoints)
+     - They are the end of the K46 path: the slot chosen in insertion stage 2 drives the register-file macros in the cycle it is decided. Registering the buffer write in ``ydm_wrdata`` needs a bypass for a forward copy that reads the slot in the next cycle, and was not done.
 
 Model checking
 --------------

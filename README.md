@@ -51,6 +51,7 @@ These targets are not run in CI:
 |---|---|
 | `make model` | the Murphi models of the queue ordering rules (needs rumur) |
 | `make synth` | synthesis of the large build with the OpenROAD flow scripts on ASAP7 |
+| `make synth-units` | the same for a channel and a port at large parameters and the register blocks, one unit at a time (`make synth-channel` and so on) |
 | `make pnr` | place and route of selected units from one config and SDC in `syn/` |
 
 `YDM_JOBS` sets the compile jobs of the shared top-level builds, and `YDM_COVERAGE=0` builds the test models without coverage.
@@ -84,6 +85,41 @@ Every figure was measured on the large build by `make test`, in the test named, 
 | sequential 64-byte reads, one port, one channel, refresh running, 20,000 cycles | at least 90% data-bus utilization | 100% | point 0: tCCD_S 2, RL 12, tREFI 1,872, tRFCpb 68 | `test_target_sequential` |
 | six ports, uniform random 64-byte accesses, two reads per write | at least 65% per channel | 60.2% to 60.8% on the top point's test set with tRRD 2 and tFAW 10 (missed, K33) | point 0: tRRD 2, tFAW 10, tRCD 9, tRP 9, tRAS 21 | `test_target_random` |
 | operating-point switch with full queues, beyond drain and PHY lock | at most 150 cycles | 81 cycles | point 0 to point 1, PHY lock 300 cycles | `test_switch_full_queues` |
-| idle read to a closed bank, AR handshake to first R beat | at most RL + 14 = 26 cycles | 26 cycles, 30 when a refresh meets the read (missed, K32) | point 0: RL 12, tRCD 9, tPBR2ACT 4 | `test_target_idle_latency` |
+| idle read to a closed bank, AR handshake to first R beat | at most RL + 14 = 26 cycles | 26 cycles in 21 of 23 samples, 29 when a refresh meets the read (missed, K32) | point 0: RL 12, tRCD 9, tPBR2ACT 4 | `test_target_idle_latency` |
 
-Timing closure at 480 MHz has not been shown yet (K4 in `doc/known_issues.rst`).
+### Timing at the slow corner
+
+Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libraries, the 2,083 ps clock and the port budgets of `syn/constraints.sdc` (20% of the period on every input and output). The timing is taken on the synthesized netlist with ideal clocks and no wire parasitics. A run of the whole large build (`make synth`) had not reached technology mapping after 90 minutes and was stopped, so the large build is timed unit by unit: one channel and one port at large parameters, each of which stands for its copies, and the blocks beside them at the top. Paths between the ports and the channels are covered only by the port budgets of each unit. Each figure names the make target that measured it. The channel was measured before and after the fixes in the port arbiter, return buffer, PHY interface and port front end.
+
+| unit | make target | cells | area (µm²) | worst setup slack (WC) | failing endpoints |
+|---|---|---|---|---|---|
+| channel, before the fixes | `make synth-channel` | 269,217 | 39,256.8 | -581.5 ps | 20,275 |
+| channel | `make synth-channel` | 269,471 | 39,281.8 | -559.3 ps | 20,274 |
+| port arbiter alone, before the fixes | `make synth-port_arb` | 3,795 | 462.7 | +487.1 ps | 0 |
+| port | `make synth-port` | 57,820 | 7,909.4 | +455.4 ps | 0 |
+| registers | `make synth-regs` | 24,369 | 3,157.6 | +1,153.6 ps | 0 |
+| operating-point coordinator | `make synth-opctl` | 97 | 14.3 | +1,197.9 ps | 0 |
+
+Failing endpoints of the channel by unit, from `make synth-channel`:
+
+| unit | failing endpoints | worst slack (WC) |
+|---|---|---|
+| write queue (`u_txq.u_wr`, age matrix included) | 12,751 | -559.3 ps |
+| read queue (`u_txq.u_rd`, age matrix included) | 7,079 | -497.8 ps |
+| write data buffer RAM (`u_wrdata.u_buffer`) | 54 | -486.1 ps |
+| scheduler (`u_sched`) | 236 | -421.0 ps |
+| write data forward engine (`u_wrdata`) | 89 | -319.7 ps |
+| insertion (`u_txq.u_ins`) | 51 | -212.4 ps |
+| refresh (`u_refresh`) | 14 | -176.4 ps |
+
+The paths that leave the port streams through the arbiter, and those from the PHY read data, now pass in the channel. The worst slack from each group of inputs is listed by the report, for example:
+
+| path | make target | worst setup slack (WC) |
+|---|---|---|
+| port read and write streams (`rd_req_i`, `wr_req_i`) through the arbiter | `make synth-channel` | +344.6 ps |
+| PHY read data (`phy_rddata_i`) to the fill outputs | `make synth-channel` | +1,035.1 ps |
+| PHY read valid (`phy_rddata_valid_i`) | `make synth-channel` | +1,185.9 ps |
+| AXI AR (`ar_i`) through the splitter to the stream head | `make synth-port` | +455.4 ps |
+| channel grant (`rd_gnt_i`) into the port | `make synth-port` | +1,383.2 ps |
+
+The worst failing path of every unit of the channel starts at the sequencer's command register and passes through the scheduler's stage 2 into insertion stage 2 (K46 and K47 in `doc/known_issues.rst`). Timing closure at 480 MHz has not been shown (K4).
