@@ -21,7 +21,7 @@ Features not built yet
      - ``make mutants`` runs the table in CI. The results recorded in ``dv/mutants/README.md`` come from two partial runs of ``dv/mutants/run.py``, because the first run was stopped after 19 rows.
    * - K4
      - ``make pnr`` and timing sign-off
-     - Layout has not been run. A run of the whole large build (``make synth``) had not reached technology mapping after 90 minutes and was stopped, so the large build is timed unit by unit (``make synth-units``), and a channel fails setup at the slow corner (K40, K41).
+     - Layout has not been run. A run of the whole large build (``make synth``) had not reached technology mapping after 90 minutes and was stopped, so the large build is timed unit by unit (``make synth-units``), and a channel fails setup at the slow corner (K46, K47).
    * - K5
      - CI time on a two-core machine and on eight cores not yet measured in full
      - A run of ``.ci/run`` pinned to two cores (``taskset -c 0,1``) on a shared machine with a load average of 20 to 33 took 516 s for ``make lint`` and 1,276 s for ``make elab``, run beside the tests. The C++ compile of the large top-level build had finished 28 of its 102 objects after 66 minutes, when the run was stopped, so ``make test``, ``make coverage`` and ``make mutants`` have no figure from that run. That run compiled the run-once parts of the models at -Os. They are now compiled at -O0, which took 35 CPU seconds for the largest such file of the large build against more than 3.5 CPU minutes at -Os. Measured alone, the large-build elaboration takes about 4.5 CPU minutes and the large-build lint about 80 CPU seconds.
