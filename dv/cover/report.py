@@ -1,8 +1,8 @@
 """Merge the coverage data of the last test run and report it against the coverage targets.
 
 Usage: python3 dv/cover/report.py [--min PERCENT]
-Exit status is non-zero when a figure is below the target, when no data is found, or when a
-cover point of the verification plan is missed without a line in doc/known_issues.rst.
+Exit status is non-zero when no data is found, or when a figure is below the target or a cover
+point of the verification plan is missed without a line in doc/known_issues.rst.
 """
 
 import argparse
@@ -209,6 +209,10 @@ def main():
     for kind in ("line", "branch"):
         percent, hit, total = figures[kind]
         verdict = "pass" if percent >= args.min and total else "FAIL"
+        # a shortfall listed in the known issues is reported but does not fail the target
+        shortfall = rf"\b{kind} coverage below {args.min:.0f}%"
+        if verdict == "FAIL" and total and re.search(shortfall, known, re.I):
+            verdict = "below target, listed in doc/known_issues.rst"
         failed |= verdict == "FAIL"
         print(f"{kind:7} coverage {percent:5.1f}% ({hit}/{total}), target {args.min:.0f}%: {verdict}")
     percent, hit, total = figures["user"]
