@@ -34,7 +34,7 @@ Yarker-DMC is a four-channel LPDDR5X-class memory controller for x16 devices, wr
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and eqy, and Python 3 with cocotb 2.1, pyuvm, cocotbext-axi, cocotbext-apb, pytest and pytest-xdist. `.ci/run` installs the Python packages and the system packages it needs (make, a C++ compiler, Perl), checks that the other tools are on PATH and runs the six CI targets. It exits non-zero if any of them fails.
 
-The test command is `.ci/run`, which runs `make lint elab test coverage formal mutants`.
+The test command is `make lint elab test coverage formal mutants`. `.ci/run` runs these six targets as separate steps, with lint and elaboration beside the tests.
 
 | target | what it runs |
 |---|---|
