@@ -717,3 +717,103 @@ async def random_traffic_activate_share(dut):
                   utilization, share, unused, added("ACT"), added("REFPB"), added("RD"),
                   added("WR"), added("PRE"), window)
     assert share >= 0.81, f"ACT opportunities used {share:.4f}, the 65% target needs 0.81"
+
+
+def project_set(point, ratio_code):
+    """One point of the project's test timing sets, with the unit harness's ratio code."""
+    chosen = json.loads(TIMING_SETS.read_text())["points"][point]
+    values = {key: value for key, value in chosen.items() if key in TOP_SET}
+    return dict(values, ratio=ratio_code)
+
+
+
+@cocotb.test()
+async def mode_blips_close_no_fresh_row(dut):
+    """Urgent reads to open banks arrive every 12 cycles, closer than tRTW at 4 beats per cycle,
+    so each write mode that the write queue's high watermark starts ends before a WR can
+    issue. A row opened for the writes in one bank, or for an ordinary read there, must stay
+    open until its first CAS, and the bank must not repeat ACT and PRE with no CAS."""
+    tset = project_set(3, 2)
+    h = Harness(dut, seed=171, tset=tset,
+                sched={"wr_high_wm": 4, "wr_low_wm": 1, "min_batch": 2, "age_cap": 4000,
+                       "page_policy": PAGE_OPEN})
+    await h.start(watchdog_cycles=6000)
+    bank, streamed = 11, (0, 4, 12, 1)
+
+    # rows open in the streamed banks
+    openers = [h.add("rd", other, 1, 0) for other in streamed]
+    for _ in range(200):
+        await h.step()
+        if all(entry.issued is not None for entry in openers):
+            break
+    assert all(h.open[other] for other in streamed)
+
+    # writes above the high watermark and an ordinary read, on two rows of one bank
+    writes = [h.add("wr", bank, 0x28, i) for i in range(5)]
+    state = {"next": 0}
+
+    def stream(hh):
+        if hh.cycle % 12 == 0:
+            entry = hh.add("rd", streamed[state["next"] % len(streamed)], 1, state["next"] % 64)
+            if entry is not None:
+                entry.forced_urgent = True
+                state["next"] += 1
+
+    h.on_cycle.append(stream)
+    await h.run(24)
+    reader = h.add("rd", bank, 0x3a, 5)
+    start = h.cycle
+    await h.run(600)
+    h.on_cycle = []
+    await drain(h, 3000)
+    h.assert_clean()
+
+    acts = [c.row for cyc, c in h.issued if cyc > start and c.name == "ACT" and c.bank == bank]
+    dut._log.info("ACT rows to bank %d %s, read issued in cycle %s, most ACTs to a bank "
+                  "without a CAS %d", bank, [hex(row) for row in acts][:8], reader.issued,
+                  h.most_acts_without_cas)
+    assert reader.issued is not None and all(entry.issued is not None for entry in writes)
+    assert h.most_acts_without_cas <= 1, \
+        f"{h.most_acts_without_cas} ACTs to one bank without a CAS, rows {acts[:8]}"
+
+
+@cocotb.test()
+@cocotb.parametrize(seed=[161, 162, 163])
+async def read_and_write_rows_in_one_bank_slow_bursts(dut, seed):
+    """Reads and writes to different rows of the same few banks, frequent mode switches and
+    entries that turn urgent, on the project's set at 4 beats per cycle, where a CAS takes 8
+    cycles and few of them fit in a row's tRAS. A row opened for one mode must take a CAS
+    before the other mode closes it, so no bank alternates ACT and PRE between a read row and
+    a write row."""
+    tset = project_set(3, 2)
+    h = Harness(dut, seed=seed, tset=tset,
+                sched={"wr_high_wm": 6, "wr_low_wm": 2, "min_batch": 2, "age_cap": 150,
+                       "page_policy": PAGE_OPEN})
+    await h.start(watchdog_cycles=20000)
+    Refresh(h, interval=tset["t_refi"] // NUM_BANKS, urgent_after=200)
+    h.on_cycle.append(release_held)
+
+    def feed(hh):
+        for kind, rate in (("rd", 0.12), ("wr", 0.08)):
+            if hh.rng.random() < rate:
+                bank = hh.rng.choice((3, 11))
+                row = hh.rng.randrange(2) + (0 if kind == "rd" else 2)
+                entry = hh.add(kind, bank, row, hh.rng.randrange(64),
+                               ready=hh.rng.random() > 0.1)
+                if entry is not None and not entry.ready:
+                    entry.tag = hh.cycle + hh.rng.randrange(5, 60)
+
+    h.on_cycle.append(feed)
+    await h.run(8000)
+    h.on_cycle = [hook for hook in h.on_cycle if hook is not feed]
+    await drain(h, 6000)
+    h.assert_clean()
+
+    counts = h.checker.count
+    dut._log.info("seed %d: commands %s, turnarounds %d, most ACTs to a bank without a CAS %d",
+                  seed, counts, h.turnarounds, h.most_acts_without_cas)
+    assert counts.get("RD", 0) == h.added["rd"] and counts.get("WR", 0) == h.added["wr"], \
+        f"{counts} against {h.added} added"
+    assert h.turnarounds > 20, h.turnarounds
+    assert h.most_acts_without_cas <= 2, \
+        f"{h.most_acts_without_cas} ACTs to one bank without a CAS"

@@ -14,9 +14,20 @@ SOURCES = [RTL / name for name in (
     "chan/ydm_timing.sv")] + [HERE / "ydm_sched_tb.sv"]
 
 
+# cases at 4 beats per cycle that run as their own item, so that one can fail alone
+SLOW_BURSTS = ("mode_blips_close_no_fresh_row", "read_and_write_rows_in_one_bank_slow_bursts")
+
+
 def test_sched():
+    others = "|".join(SLOW_BURSTS)
     run("sched", "ydm_sched_tb", "sched_tests",
-        sources=SOURCES, test_dir=HERE)
+        sources=SOURCES, test_dir=HERE,
+        extra_env={"COCOTB_TEST_FILTER": rf"^(?!.*({others})).*$"})
+
+
+def test_sched_slow_bursts():
+    run("sched_slow_bursts", "ydm_sched_tb", "sched_tests",
+        sources=SOURCES, test_dir=HERE, testcase=",".join(SLOW_BURSTS))
 
 
 def test_sched_formal_size():
