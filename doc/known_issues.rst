@@ -50,12 +50,6 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K36
      - ``test_switch_storm[large]``
      - Hang, likely the same as K30. With seed 2 the 12th switch never reaches its frequency handshake: channel 3 stops issuing RD and WR in the drain after cycle 21,415 and repeats ACT and PRE to rows of banks 4 and 8, while channels 0 to 2 wait at the join after their mode-register writes. The waiting channels issue no refresh, so the device model stops the test when bank 3 of channel 0 misses its window in cycle 36,094. This was seen while refresh credits still accrued before initialization.
-   * - K40
-     - ``test_switch_in_self_refresh[large]``
-     - Self-refresh is never entered. Idle channel 0 of the large build leaves power-down every 178 cycles for refreshes, and no SRE follows within 6,300 idle cycles with ``SR_IDLE`` of 300. This was seen while refresh credits still accrued before initialization and has not been run since that fault was fixed.
-   * - K41
-     - ``test_switch_full_queues``
-     - Target missed while refresh credits still accrued before initialization, not run since that fault was fixed. The refresh debt is already 100 credits when the switch is requested, against a postpone limit of 8, so the channels pay refreshes for about 5,200 cycles between the drain and the frequency handshake, and the first command at the new point comes 5,251 cycles beyond the drain and the PHY lock (target 150).
    * - K46
      - ``test_sched_slow_bursts``
      - Scheduler unit cases at 4 beats per cycle (project set of point 3). In ``mode_blips_close_no_fresh_row`` urgent reads to open banks arrive every 12 cycles, closer than tRTW (16), so every write mode that the high watermark starts is ended by the next urgent read before a WR can issue. Each write mode opens the writes' row in bank 11 and the next read mode closes it by a conflict precharge for an ordinary read there, so ``acts_without_cas_a`` stops the simulation in cycle 560. Keeping a row that a mode opened for its own queue until its first CAS cures the case but lowers the ACT opportunities used in ``random_traffic_activate_share`` from at least 0.81 to 0.75, so it is not taken. Run alone, ``read_and_write_rows_in_one_bank_slow_bursts`` fails with seed 161 (3 ACTs to one bank without a CAS against the test's bound of 2) and with seed 162 (the harness finds write mode left after one write with no reason in its window, in cycle 273, not yet analysed), and passes with seed 163.
