@@ -47,9 +47,6 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K33
      - ``test_target_random``
      - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, on the top point's test set (tRRD 2, tFAW 10) reach 60.2% to 60.8% data-bus utilization per channel over 20,000 cycles against the target of 65%. From the command logs, 82% to 85% of the ACT opportunities allowed by tRRD and tFAW are used, and 6% to 8% of the ACTs are closed again before any CAS. The age cap of 512 cycles is reached under this load: in the scheduler's unit test of the same traffic those unused ACTs nearly vanish when the age cap is raised to 4,000 cycles, so most of them follow mode changes and precharges made for urgent entries.
-   * - K36
-     - ``test_switch_storm[large]``
-     - Hang, likely the same as K30. With seed 2 the 12th switch never reaches its frequency handshake: channel 3 stops issuing RD and WR in the drain after cycle 21,415 and repeats ACT and PRE to rows of banks 4 and 8, while channels 0 to 2 wait at the join after their mode-register writes. The waiting channels issue no refresh, so the device model stops the test when bank 3 of channel 0 misses its window in cycle 36,094. This was seen while refresh credits still accrued before initialization.
    * - K46
      - ``test_sched_slow_bursts``
      - Scheduler unit cases at 4 beats per cycle (project set of point 3). In ``mode_blips_close_no_fresh_row`` urgent reads to open banks arrive every 12 cycles, closer than tRTW (16), so every write mode that the high watermark starts is ended by the next urgent read before a WR can issue. Each write mode opens the writes' row in bank 11 and the next read mode closes it by a conflict precharge for an ordinary read there, so ``acts_without_cas_a`` stops the simulation in cycle 560. Keeping a row that a mode opened for its own queue until its first CAS cures the case but lowers the ACT opportunities used in ``random_traffic_activate_share`` from at least 0.81 to 0.75, so it is not taken. Run alone, ``read_and_write_rows_in_one_bank_slow_bursts`` fails with seed 161 (3 ACTs to one bank without a CAS against the test's bound of 2) and with seed 162 (the harness finds write mode left after one write with no reason in its window, in cycle 273, not yet analysed), and passes with seed 163.
