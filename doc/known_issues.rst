@@ -50,7 +50,7 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K44
      - ``test_qos_aging``
      - Starvation bound exceeded. Five ports at QoS 15 with 14 reads and 14 writes each in flight to random rows of channel 0 keep both queues full, while port 5 at QoS 0 keeps one read and one write in flight (AGE_LIMIT 64, AGE_CAP 512). A low-QoS write waits up to 828 cycles from AW to B against AGE_LIMIT + AGE_CAP = 576, and a write waits up to 1,167 cycles from its B to its WR against twice AGE_CAP = 1,024. Only five other writes entered the channel while that low-QoS write had aged, so the write queue stayed full and the wait comes from the few WRs issued while both queues are full rather than from the arbiter's order. The specification states neither bound, so the test uses these until it does.
-   * - K46
+   * - K48
      - ``test_sched_slow_bursts``
      - Scheduler unit cases at 4 beats per cycle (project set of point 3). In ``mode_blips_close_no_fresh_row`` urgent reads to open banks arrive every 12 cycles, closer than tRTW (16), so every write mode that the high watermark starts is ended by the next urgent read before a WR can issue. Each write mode opens the writes' row in bank 11 and the next read mode closes it by a conflict precharge for an ordinary read there, so ``acts_without_cas_a`` stops the simulation in cycle 560. Keeping a row that a mode opened for its own queue until its first CAS cures the case but lowers the ACT opportunities used in ``random_traffic_activate_share`` from at least 0.81 to 0.75, so it is not taken. Run alone, ``read_and_write_rows_in_one_bank_slow_bursts`` fails with seed 161 (3 ACTs to one bank without a CAS against the test's bound of 2) and with seed 162 (the harness finds write mode left after one write with no reason in its window, in cycle 273, not yet analysed), and passes with seed 163.
 
