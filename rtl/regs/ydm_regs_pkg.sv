@@ -24,17 +24,20 @@ package ydm_regs_pkg;
 
   // timing set words
   function automatic logic [WORD_W-1:0] tset_get(timing_set_t t, logic [WORD_IDX_W-1:0] word);
+    logic [WORD_W-1:0] result;
+
     unique case (word)
-      4'd0: return {t.t_ras, t.t_rpab, t.t_rp, t.t_rcd};
-      4'd1: return {t.t_ccd_s, t.t_faw, t.t_rrd, t.t_rc};
-      4'd2: return {t.t_rtw, t.t_wtr_l, t.t_wtr_s, t.t_ccd_l};
-      4'd3: return {t.t_rfcpb, t.t_ppd, t.t_rtp, t.t_wr};
-      4'd4: return {t.t_mrw, t.t_pbr2pbr, t.t_pbr2act, t.t_rfcab};
-      4'd5: return {t.t_cke, t.t_xp, t.t_mrd, t.t_mrr};
-      4'd6: return {6'd0, t.ratio, t.t_sr, 6'd0, t.t_xsr};
-      4'd7: return {2'd0, t.wl, 2'd0, t.rl, t.t_refi};
-      default: return '0;
+      4'd0: result = {t.t_ras, t.t_rpab, t.t_rp, t.t_rcd};
+      4'd1: result = {t.t_ccd_s, t.t_faw, t.t_rrd, t.t_rc};
+      4'd2: result = {t.t_rtw, t.t_wtr_l, t.t_wtr_s, t.t_ccd_l};
+      4'd3: result = {t.t_rfcpb, t.t_ppd, t.t_rtp, t.t_wr};
+      4'd4: result = {t.t_mrw, t.t_pbr2pbr, t.t_pbr2act, t.t_rfcab};
+      4'd5: result = {t.t_cke, t.t_xp, t.t_mrd, t.t_mrr};
+      4'd6: result = {6'd0, t.ratio, t.t_sr, 6'd0, t.t_xsr};
+      4'd7: result = {2'd0, t.wl, 2'd0, t.rl, t.t_refi};
+      default: result = '0;
     endcase
+    return result;
   endfunction
 
   function automatic timing_set_t tset_put(timing_set_t t, logic [WORD_IDX_W-1:0] word,
@@ -65,17 +68,20 @@ package ydm_regs_pkg;
 
   // address map words
   function automatic logic [WORD_W-1:0] map_get(map_cfg_t m, logic [WORD_IDX_W-1:0] word);
+    logic [WORD_W-1:0] result;
+
     unique case (word)
-      4'd0: return {18'd0, m.chan_pos[1], 2'd0, m.chan_pos[0]};
-      4'd1: return {2'd0, m.ba_pos[1], 2'd0, m.ba_pos[0], 2'd0, m.bg_pos[1], 2'd0, m.bg_pos[0]};
-      4'd2: return {18'd0, m.row_pos, 2'd0, m.col_pos};
+      4'd0: result = {18'd0, m.chan_pos[1], 2'd0, m.chan_pos[0]};
+      4'd1: result = {2'd0, m.ba_pos[1], 2'd0, m.ba_pos[0], 2'd0, m.bg_pos[1], 2'd0, m.bg_pos[0]};
+      4'd2: result = {18'd0, m.row_pos, 2'd0, m.col_pos};
       4'd3: begin
-        return {2'd0, m.xor_pos[3], 2'd0, m.xor_pos[2], 2'd0, m.xor_pos[1], 2'd0, m.xor_pos[0]};
+        result = {2'd0, m.xor_pos[3], 2'd0, m.xor_pos[2], 2'd0, m.xor_pos[1], 2'd0, m.xor_pos[0]};
       end
-      4'd4: return {28'd0, m.xor_en};
-      4'd5: return {11'd0, m.mem_size_mb};
-      default: return '0;
+      4'd4: result = {28'd0, m.xor_en};
+      4'd5: result = {11'd0, m.mem_size_mb};
+      default: result = '0;
     endcase
+    return result;
   endfunction
 
   function automatic map_cfg_t map_put(map_cfg_t m, logic [WORD_IDX_W-1:0] word,
@@ -125,11 +131,13 @@ package ydm_regs_pkg;
 
   // scheduler words
   function automatic logic [WORD_W-1:0] sched_get(sched_cfg_t s, logic [WORD_IDX_W-1:0] word);
+    logic [WORD_W-1:0] result;
+
     unique case (word)
-      4'd0: return {10'd0, s.min_batch, 1'b0, s.wr_low_wm, 1'b0, s.wr_high_wm};
-      4'd1: return {20'd0, s.age_cap};
+      4'd0: result = {10'd0, s.min_batch, 1'b0, s.wr_low_wm, 1'b0, s.wr_high_wm};
+      4'd1: result = {20'd0, s.age_cap};
       4'd2: begin
-        return {
+        result = {
           s.page_timeout_max,
           s.page_timeout_min,
           s.page_timeout,
@@ -139,8 +147,9 @@ package ydm_regs_pkg;
           s.page_policy
         };
       end
-      default: return '0;
+      default: result = '0;
     endcase
+    return result;
   endfunction
 
   function automatic sched_cfg_t sched_put(sched_cfg_t s, logic [WORD_IDX_W-1:0] word,
@@ -168,9 +177,11 @@ package ydm_regs_pkg;
 
   // refresh words
   function automatic logic [WORD_W-1:0] refresh_get(refresh_cfg_t f, logic [WORD_IDX_W-1:0] word);
+    logic [WORD_W-1:0] result;
+
     unique case (word)
       4'd0: begin
-        return {
+        result = {
           2'd0,
           f.paydown_threshold,
           4'd0,
@@ -184,13 +195,14 @@ package ydm_regs_pkg;
           f.enable
         };
       end
-      4'd1: return {16'd0, f.fallback_cycles};
-      4'd2: return {8'd0, f.temp_interval};
-      4'd3: return {13'd0, f.temp_shift, f.temp_mask, f.temp_mr_addr};
-      4'd4: return {8'd0, f.derate};
-      4'd5: return {2'd0, f.cal_seq_entry, f.cal_interval};
-      default: return '0;
+      4'd1: result = {16'd0, f.fallback_cycles};
+      4'd2: result = {8'd0, f.temp_interval};
+      4'd3: result = {13'd0, f.temp_shift, f.temp_mask, f.temp_mr_addr};
+      4'd4: result = {8'd0, f.derate};
+      4'd5: result = {2'd0, f.cal_seq_entry, f.cal_interval};
+      default: result = '0;
     endcase
+    return result;
   endfunction
 
   function automatic refresh_cfg_t refresh_put(refresh_cfg_t f, logic [WORD_IDX_W-1:0] word,
@@ -227,14 +239,17 @@ package ydm_regs_pkg;
   // power and phy words share one block
   function automatic logic [WORD_W-1:0] power_get(power_cfg_t p, phy_cfg_t y,
                                                   logic [WORD_IDX_W-1:0] word);
+    logic [WORD_W-1:0] result;
+
     unique case (word)
-      4'd0: return {30'd0, p.sr_enable, p.pd_enable};
-      4'd1: return {16'd0, p.pd_idle};
-      4'd2: return {12'd0, p.sr_idle};
-      4'd4: return {20'd0, y.upd_window};
-      4'd5: return {16'd0, y.lock_timeout};
-      default: return '0;
+      4'd0: result = {30'd0, p.sr_enable, p.pd_enable};
+      4'd1: result = {16'd0, p.pd_idle};
+      4'd2: result = {12'd0, p.sr_idle};
+      4'd4: result = {20'd0, y.upd_window};
+      4'd5: result = {16'd0, y.lock_timeout};
+      default: result = '0;
     endcase
+    return result;
   endfunction
 
   function automatic power_cfg_t power_put(power_cfg_t p, logic [WORD_IDX_W-1:0] word,
@@ -269,11 +284,14 @@ package ydm_regs_pkg;
   typedef logic [NUM_SEQ_ENTRIES-1:0][SEQ_IDX_W-1:0] seq_entries_t;
 
   function automatic logic [WORD_W-1:0] entry_get(seq_entries_t e, logic [WORD_IDX_W-1:0] word);
+    logic [WORD_W-1:0] result;
+
     unique case (word)
-      4'd0: return {2'd0, e[SEQ_PDX], 2'd0, e[SEQ_PDE], 2'd0, e[SEQ_SWITCH], 2'd0, e[SEQ_INIT]};
-      4'd1: return {18'd0, e[SEQ_SRX], 2'd0, e[SEQ_SRE]};
-      default: return '0;
+      4'd0: result = {2'd0, e[SEQ_PDX], 2'd0, e[SEQ_PDE], 2'd0, e[SEQ_SWITCH], 2'd0, e[SEQ_INIT]};
+      4'd1: result = {18'd0, e[SEQ_SRX], 2'd0, e[SEQ_SRE]};
+      default: result = '0;
     endcase
+    return result;
   endfunction
 
   function automatic seq_entries_t entry_put(seq_entries_t e, logic [WORD_IDX_W-1:0] word,
@@ -306,23 +324,26 @@ package ydm_regs_pkg;
   endfunction
 
   function automatic logic [WORD_W-1:0] counter_get(chan_counters_t c, logic [CNT_IDX_W-1:0] word);
+    logic [WORD_W-1:0] result;
+
     unique case (word)
-      6'd0: return c.cycles;
-      6'd1: return c.busy;
-      6'd2: return c.row_hits;
-      6'd3: return c.row_misses;
-      6'd4: return c.turnarounds;
-      6'd5: return c.rd_cas;
-      6'd6: return c.wr_cas;
-      6'd7: return c.acts;
-      6'd8: return c.refreshes;
-      6'd9: return c.updates;
-      6'd10: return c.rdq_occ_acc;
-      6'd11: return c.wrq_occ_acc;
-      6'd12: return {16'd0, c.wrq_occ_peak, c.rdq_occ_peak};
-      6'd13: return {16'd0, c.refresh_debt_peak, c.refresh_debt};
-      default: return '0;
+      6'd0: result = c.cycles;
+      6'd1: result = c.busy;
+      6'd2: result = c.row_hits;
+      6'd3: result = c.row_misses;
+      6'd4: result = c.turnarounds;
+      6'd5: result = c.rd_cas;
+      6'd6: result = c.wr_cas;
+      6'd7: result = c.acts;
+      6'd8: result = c.refreshes;
+      6'd9: result = c.updates;
+      6'd10: result = c.rdq_occ_acc;
+      6'd11: result = c.wrq_occ_acc;
+      6'd12: result = {16'd0, c.wrq_occ_peak, c.rdq_occ_peak};
+      6'd13: result = {16'd0, c.refresh_debt_peak, c.refresh_debt};
+      default: result = '0;
     endcase
+    return result;
   endfunction
 
 endpackage
