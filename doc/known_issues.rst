@@ -14,17 +14,14 @@ Features not built yet
      - Item
      - Reason
    * - K1
-     - Line and branch coverage over the whole suite not yet measured
-     - ``make coverage`` is built and fails below 90%. The whole suite has not yet been run with coverage on. Over the nine test runs that finished before the measurement run was stopped (``test_phy_bringup`` and eight small-build top-level tests), line coverage was 84.0% (526 of 626) and branch coverage 95.2% (655 of 688), with 26 of 50 cover properties hit.
-   * - K3
-     - Mutant results of the current table not yet taken in one CI run
-     - ``make mutants`` runs the table in CI. The results recorded in ``dv/mutants/README.md`` come from two partial runs of ``dv/mutants/run.py``, because the first run was stopped after 19 rows.
+     - Line coverage below 90% in the last full run
+     - The last full ``make coverage`` (eight cores, after ``make test`` of the whole suite) measured 89.7% of lines (598 of 667) and 98.1% of branches (759 of 774), with all 51 cover properties and every cover point hit. Of the 69 missed lines, 58 were in ``rtl/regs/ydm_regs_pkg.sv``, whose register read functions returned from inside their case arms. Verilator 5.052 never counts a case arm whose statement is a return, which a four-line function shows. The functions now assign the word and return it once. The register unit test alone then reaches 93 of the file's 107 lines, which would put the suite at about 96% of lines, but the whole suite has not been run again since.
    * - K4
      - ``make pnr`` and timing sign-off
      - Layout has not been run. A run of the whole large build (``make synth``) had not reached technology mapping after 90 minutes and was stopped, so the large build is timed unit by unit (``make synth-units``), and a channel fails setup at the slow corner (K46, K47).
    * - K5
-     - CI time on a two-core machine and on eight cores not yet measured in full
-     - A run of ``.ci/run`` pinned to two cores (``taskset -c 0,1``) on a shared machine with a load average of 20 to 33 took 516 s for ``make lint`` and 1,276 s for ``make elab``, run beside the tests. The C++ compile of the large top-level build had finished 28 of its 102 objects after 66 minutes, when the run was stopped, so ``make test``, ``make coverage`` and ``make mutants`` have no figure from that run. That run compiled the run-once parts of the models at -Os. They are now compiled at -O0, which took 35 CPU seconds for the largest such file of the large build against more than 3.5 CPU minutes at -Os. Measured alone, the large-build elaboration takes about 4.5 CPU minutes and the large-build lint about 80 CPU seconds.
+     - CI takes longer than half an hour on eight cores and is estimated to come close to 120 minutes on two
+     - A clean-clone run of ``.ci/run`` on eight cores, with a few other builds on the machine, took 2,301 s: 249 s for ``make lint`` and 834 s for ``make elab`` (both beside the tests), 1,588 s for ``make test``, 13 s for ``make coverage``, 160 s for ``make formal`` and 540 s for ``make mutants`` (28 killed, 2 survived and waived). Most of ``make test`` is the C++ compile of the large top-level coverage build. The steps up to ``make formal`` used about 147 CPU minutes and the mutants at most about 70 more, so two cores would need about 110 minutes. No run on two cores has finished.
 
 Failing tests
 -------------
@@ -43,10 +40,10 @@ Each test below fails and stays in the suite as an expected failure of ``make te
      - Testbench limit. With seed 2 every piece of channel 3 falls in one 64-byte block range of bank 15, row 3, and at cycle 1,074 the reference model stops with "search limit reached, too many writes in flight to one block". The controller keeps issuing commands up to that point. The earlier hang of this test (no RD or WR after cycle 902) was a read-mode lock kept on a queue slot that a new, held read had taken, and it is fixed.
    * - K32
      - ``test_target_idle_latency``
-     - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 21 of 23 samples, but 29 cycles when a per-bank refresh of another bank issues just after the AR handshake and the fast-path ACT then waits for tPBR2ACT. The target is RL + 14 = 26 cycles.
+     - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 29 of 30 samples, but 29 cycles in one, in which a REFPB of another bank below the postpone limit issues in the cycle of the AR handshake. That refresh was decided a cycle before the read could be seen, and the read's ACT then waits for tPBR2ACT. Refreshes that would issue after the handshake are held for the read. The target is RL + 14 = 26 cycles.
    * - K33
      - ``test_target_random``
-     - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, on the top point's test set (tRRD 2, tFAW 10) reach 60.2% to 60.8% data-bus utilization per channel over 20,000 cycles against the target of 65%. From the command logs, 82% to 85% of the ACT opportunities allowed by tRRD and tFAW are used, and 6% to 8% of the ACTs are closed again before any CAS. The age cap of 512 cycles is reached under this load: in the scheduler's unit test of the same traffic those unused ACTs nearly vanish when the age cap is raised to 4,000 cycles, so most of them follow mode changes and precharges made for urgent entries.
+     - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, on the top point's test set (tRRD 2, tFAW 10) reach 60.7% to 61.2% data-bus utilization per channel over 20,000 cycles against the target of 65%, with 80.3% to 83.2% of the ACT opportunities allowed by tRRD and tFAW used. Every master offers an AR or AW in every cycle and is held off in 81% to 92% of them, so the limit is in the controller. From the command logs, 6% to 8% of the ACTs are closed again before any CAS. The age cap of 512 cycles is reached under this load: in the scheduler's unit test of the same traffic those unused ACTs nearly vanish when the age cap is raised to 4,000 cycles, so most of them follow mode changes and precharges made for urgent entries.
    * - K44
      - ``test_qos_aging``
      - Starvation bound exceeded. Five ports at QoS 15 with 14 reads and 14 writes each in flight to random rows of channel 0 keep both queues full, while port 5 at QoS 0 keeps one read and one write in flight (AGE_LIMIT 64, AGE_CAP 512). A low-QoS write waits up to 828 cycles from AW to B against AGE_LIMIT + AGE_CAP = 576, and a write waits up to 1,167 cycles from its B to its WR against twice AGE_CAP = 1,024. Only five other writes entered the channel while that low-QoS write had aged, so the write queue stayed full and the wait comes from the few WRs issued while both queues are full rather than from the arbiter's order. The specification states neither bound, so the test uses these until it does.
@@ -88,6 +85,9 @@ Design weaknesses
    * - K19
      - A queued write can wait without bound while reads forward from it or full writes merge into it
      - Each forward pins the latest write to its address until the copy is done, and a forward or merge decided in a cycle blocks that cycle's pick of the write. Reads to the address that arrive every other cycle and are forwarded, or full writes that merge, keep the write from issuing past the age cap, because urgency does not stop forwards or merges. The ``wait`` task of ``make formal`` finds such a trace (an entry waiting more than 32 cycles under fair picks), and the run expects that failure.
+   * - K49
+     - Mutant M26 (the page policy's per-bank loop removed) is stopped only by a build check
+     - Its table row counts it as killed because ``dv/unit/sched`` fails, but only the formal-size build of the scheduler fails, on Verilator warnings of unused inputs, while ``test_sched`` passes. No test checks the page-policy timeout, so the mutant is in effect a survivor.
    * - K45
      - The device model's refresh count allows a lag of 8 rounds of 16 refreshes at every postpone limit
      - The allowance is the postpone limit plus the hold headroom that the 144-interval window leaves, and the two always add up to 128 credits. Debt that a controller dropped at a self-refresh exit goes unseen while it and the debt still owed stay within that allowance, so ``test_review_sr_debt`` (largest lag 4 rounds with seed 1) no longer shows on its own that debt kept through self-refresh is repaid.
@@ -128,16 +128,3 @@ Model checking
      - The Murphi models stop at a write queue of two entries
      - A write queue of three does not finish within five minutes (``doc/protocol_models.rst``).
 
-Coverage
---------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 40 52
-
-   * - Id
-     - Item
-     - Reason
-   * - K50
-     - Cover point CP8 (a PHY update request arriving mid-switch) is not reached by ``test_update_at_refresh_limit``
-     - The test raises two updates and a retraining request with refresh debt at its limit but requests no switch, so the update never meets a switch there. Only ``test_switch_full_queues`` may still reach the point, because its update can be pending when the switch starts. That has not been measured.

@@ -62,10 +62,14 @@ CI aims at half an hour on eight cores and must stay well inside 120 minutes on 
 
 | machine | step | time |
 |---|---|---|
-| two cores (`taskset -c 0,1`) of a shared eight-core machine, load average 20 to 33 | `make lint` | 516 s |
-| same | `make elab` | 1,276 s |
-| same | `make test`, `make coverage`, `make mutants` | not finished, run stopped after 66 minutes (K5) |
-| eight cores | whole CI | not measured (K5) |
+| eight cores, clean clone, a few other builds running | `make lint` (beside the tests) | 249 s |
+| same | `make elab` (beside the tests) | 834 s |
+| same | `make test` | 1,588 s |
+| same | `make coverage` | 13 s |
+| same | `make formal` | 160 s |
+| same | `make mutants` | 540 s |
+| same | whole CI, `make coverage` failing at 89.7% of lines (K1) | 2,301 s |
+| two cores | whole CI | not measured, about 110 minutes by CPU time (K5) |
 
 ## Documents
 
@@ -83,9 +87,9 @@ Every figure was measured on the large build by `make test`, in the test named, 
 | target | requirement | measured | timing set | test |
 |---|---|---|---|---|
 | sequential 64-byte reads, one port, one channel, refresh running, 20,000 cycles | at least 90% data-bus utilization | 100% | point 0: tCCD_S 2, RL 12, tREFI 1,872, tRFCpb 68 | `test_target_sequential` |
-| six ports, uniform random 64-byte accesses, two reads per write | at least 65% per channel | 60.2% to 60.8% on the top point's test set with tRRD 2 and tFAW 10 (missed, K33) | point 0: tRRD 2, tFAW 10, tRCD 9, tRP 9, tRAS 21 | `test_target_random` |
+| six ports, uniform random 64-byte accesses, two reads per write | at least 65% per channel | 60.7% to 61.2%, with 80.3% to 83.2% of the ACT opportunities used (missed, K33) | point 0: tRRD 2, tFAW 10, tRCD 9, tRP 9, tRAS 21 | `test_target_random` |
 | operating-point switch with full queues, beyond drain and PHY lock | at most 150 cycles | 81 cycles | point 0 to point 1, PHY lock 300 cycles | `test_switch_full_queues` |
-| idle read to a closed bank, AR handshake to first R beat | at most RL + 14 = 26 cycles | 26 cycles in 21 of 23 samples, 29 when a refresh meets the read (missed, K32) | point 0: RL 12, tRCD 9, tPBR2ACT 4 | `test_target_idle_latency` |
+| idle read to a closed bank, AR handshake to first R beat | at most RL + 14 = 26 cycles | 26 cycles in 29 of 30 samples, 29 in one where a REFPB of another bank issues in the cycle of the AR handshake (missed, K32) | point 0: RL 12, tRCD 9, tPBR2ACT 4 | `test_target_idle_latency` |
 
 ### Timing at the slow corner
 
