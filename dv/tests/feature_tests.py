@@ -1,4 +1,5 @@
 import random
+from dataclasses import replace
 from math import floor
 
 import cocotb
@@ -574,3 +575,50 @@ class SwitchInSelfRefresh(PowerTest):
         env.record("test_switch_in_self_refresh", build=self.build, entered=entered,
                    requested=requested, finished=finished, srx=srx[0],
                    freq_request=freq["request"])
+
+
+@pyuvm.test()
+class ShadowTimingSets(YdmTest):
+    """Slower timing sets, with a longer read and write latency, are written for points 0 and 1
+    while traffic runs at point 0. Point 0 must keep its loaded set until a switch brings it
+    back, and point 1 must run with the new set from the switch to it. A set that took effect
+    at the wrong time moves the read data away from where the controller expects it, and the
+    device model checks every command against the set it loaded at the last switch."""
+
+    max_cycles = 80_000
+
+    @staticmethod
+    def slower(timing):
+        return replace(timing, t_rcd=timing.t_rcd + 3, t_rp=timing.t_rp + 3,
+                       t_ras=timing.t_ras + 3, t_rc=timing.t_rc + 6, t_wr=timing.t_wr + 3,
+                       t_rtw=timing.t_rtw + 3, rl=timing.rl + 3, wl=timing.wl + 2)
+
+    async def body(self):
+        env = self.env
+        regmap = self.cfg.regmap
+        ports = range(self.cfg.num_ports)
+        env.backpressure()
+        traffic = mixed_traffic(self.rng, self.blocks(48))
+
+        async def program(point, timing):
+            assert not timing.problems(), timing.problems()
+            for index, word in enumerate(timing.words()):
+                await env.apb.write(regmap.tset_offset(point, index), word)
+            for device in env.devices:
+                device.sets[point] = timing
+
+        running = cocotb.start_soon(play(env, {p: traffic.items(60) for p in ports}))
+        await env.clocks(400)
+        new_sets = {point: self.slower(self.cfg.timing[point]) for point in (0, 1)}
+        for point, timing in new_sets.items():
+            await program(point, timing)
+        await running
+        await play(env, {p: traffic.items(30) for p in ports})
+
+        for point in (1, 0):
+            running = cocotb.start_soon(play(env, {p: traffic.items(40) for p in ports}))
+            await env.clocks(200)
+            await switch(env, point)
+            await running
+            for device in env.devices:
+                assert device.point == point and device.t == new_sets[point]

@@ -33,3 +33,7 @@ def test_power_idle_refresh():
 @pytest.mark.parametrize("build", BUILDS)
 def test_switch_in_self_refresh(build):
     run_top("SwitchInSelfRefresh", build, "feature_tests")
+
+
+def test_shadow_timing_sets():
+    run_top("ShadowTimingSets", "small", "feature_tests")

@@ -1,0 +1,13 @@
+import pytest
+
+from top_runner import run_top
+
+
+def test_write_watermarks():
+    run_top("WriteWatermarks", "small", "mode_tests")
+
+
+@pytest.mark.parametrize("qos", ["high_first", "equal"])
+def test_qos_priority(qos):
+    name = "".join(word.capitalize() for word in qos.split("_"))
+    run_top(f"Qos{name}", "small", "mode_tests")
