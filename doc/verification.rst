@@ -182,6 +182,28 @@ Top-level tests
      - Random mixed traffic with backpressure at each operating point in turn (ratios 16, 8, 8 and 4), over blocks shared by every point
    * - ``test_switch_storm``
      - 24 operating-point switches in a row, requested at random times and cycling through all four points, under random traffic on every port of both builds
+   * - ``test_page_timeout[build]``
+     - Adaptive page policy with ``PAGE_TIMEOUT_MAX`` lowered to ``PAGE_TIMEOUT`` (16), refresh off. One access to each bank of every channel and a stream of eight row hits to bank 0, 8 cycles apart. Every row must close no earlier than ``PAGE_TIMEOUT_MIN`` idle cycles and no later than ``PAGE_TIMEOUT_MAX`` idle cycles after its last access, and the stream must stay in one row.
+   * - ``test_page_adaptive``
+     - Adaptive page policy at the reset values, three rounds of the same stimulus. The first row of a bank, with one access and no history, must close between ``PAGE_TIMEOUT`` and ``PAGE_TIMEOUT`` + 6 idle cycles after its last access, and every other row between ``PAGE_TIMEOUT_MIN`` and ``PAGE_TIMEOUT_MAX`` + 6.
+   * - ``test_page_idle_from_cas``
+     - As ``test_page_adaptive``, with the idle time counted from every CAS, the first CAS after the ACT included
+   * - ``test_page_timeout_set[short]``, ``test_page_timeout_set[long]``
+     - As ``test_page_timeout``, with ``PAGE_TIMEOUT``, ``PAGE_TIMEOUT_MIN`` and ``PAGE_TIMEOUT_MAX`` all set to 24 or to 200 in the configuration state
+   * - ``test_page_closed``, ``test_page_open``
+     - The same stimulus with the closed policy, where every row must close within 6 cycles of the first PRE that the timing set allows, and with the open policy, where no row may close for 2,000 idle cycles
+   * - ``test_refresh_all_bank[build]``
+     - ``REF_CTRL.PER_BANK`` clear under random traffic with backpressure. Only REFAB follows initialization, and sixteen credits per REFAB keep within the postpone and pull-in limits of the credits earned, one REFAB of slack each way.
+   * - ``test_refresh_pull_in``
+     - Traffic and then three tREFI of idle time with a pull-in limit of 8. At least one REFPB must run ahead of its credit, and none by more than the limit.
+   * - ``test_refresh_fallback[on]``, ``test_refresh_fallback[off]``
+     - A PHY update holds the command bus until the debt has been at the postpone limit (16) for six tREFIpb. With ``FALLBACK_CYCLES`` of two tREFIpb a REFAB must follow within four tREFIpb of the end of the hold, and with the fallback disabled no REFAB may follow initialization.
+   * - ``test_shadow_timing_sets``
+     - Timing sets with longer core timings and read and write latencies are written for points 0 and 1 under traffic at point 0. Point 0 keeps its loaded set until a switch returns to it, and point 1 runs with the new set from the switch to it. The device and PHY models use the set that a switch loaded, so a set applied at the wrong time shows as a timing violation or as read data at the wrong cycle.
+   * - ``test_write_watermarks``
+     - Port 0 keeps reads queued on channel 0 while port 1 sends writes to other banks (``WR_HIGH_WM`` 12, ``WR_LOW_WM`` 4, ``MIN_BATCH`` 6, ``AGE_CAP`` 4,095). Eight writes must wait until no read is queued. With 36 writes, a write mode that starts while reads are queued must have at least ``WR_HIGH_WM`` writes accepted and not issued, issue at least ``MIN_BATCH`` writes and end with at most ``WR_LOW_WM`` + 2 writes queued. Queue counts are taken from the port handshakes and the command log, with 6 cycles allowed for intake.
+   * - ``test_qos_priority[high_first]``, ``test_qos_priority[equal]``
+     - Ports 0 and 1 each keep 300 reads to channel 0 outstanding with aging off. At QoS 15 against QoS 0, port 1 may take at most 10% of the reads returned while both have a backlog, and at equal QoS between 30% and 70%.
    * - ``test_review_*``
      - The cases R1 to R6 of the second review
    * - ``test_target_*``
@@ -281,7 +303,7 @@ The tests must reach each of these. The queue unit test also asserts that it hit
      - sequencer unit test, ``test_power_wake``, ``test_power_idle_refresh``
    * - CP13
      - Refresh at the postpone limit, pull-in, all-bank fallback
-     - refresh unit test
+     - refresh unit test, ``test_refresh_fallback`` (the limit and the fallback). No top-level test reaches a pull-in (K63).
 
 Coverage
 --------
@@ -461,7 +483,7 @@ Not proved
 Mutants
 -------
 
-``dv/mutants/table.csv`` holds 30 one-line faults drawn once across the units, half in control logic. These are deliberate test bugs, applied only to a copy of the RTL. ``make mutants`` applies each to its own copy and runs the unit test folder named in its row (``dv/mutants/README.md``). A mutant is killed when that test fails, the testbench's cycle watchdog included. A copy that does not build or runs past the wall-clock limit is never a kill, and a row whose old text is gone from its file is reported as such. A survivor gets a new test or an equivalence proof with eqy, and at most two may be waived with a reason. The results of the current table are recorded in ``dv/mutants/README.md``: 28 of the 30 rows were killed, and the two survivors (M20 and M28) change logic that reaches no output and are waived.
+``dv/mutants/table.csv`` holds 30 one-line faults drawn once across the units, half in control logic. These are deliberate test bugs, applied only to a copy of the RTL. ``make mutants`` applies each to its own copy and runs the test named in its row (``dv/mutants/README.md``), a unit test folder or, for M26, ``test_page_adaptive``. A mutant is killed when that test fails, the testbench's cycle watchdog included. A copy that does not build or runs past the wall-clock limit is never a kill, and a row whose old text is gone from its file is reported as such. A survivor gets a new test or an equivalence proof with eqy, and at most two may be waived with a reason. The results of the current table are recorded in ``dv/mutants/README.md``: 28 of the 30 rows were killed, and the two survivors (M20 and M28) change logic that reaches no output and are waived.
 
 What is not run
 ---------------
