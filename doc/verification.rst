@@ -148,6 +148,10 @@ Top-level tests
      - DECERR, SLVERR and exclusive accesses
    * - ``test_reset_mid_traffic``
      - Reset asserted in mid-traffic and with bursts half accepted, and an access in the first cycle after reset
+   * - ``test_errors_backpressure``
+     - ``test_errors`` with random RREADY and BREADY low cycles and W gaps on every port
+   * - ``test_reset_mid_switch[build]``
+     - A switch to point 1 under traffic with backpressure, and reset asserted once every channel has issued a mode-register write of the switch, before the frequency handshake. Bursts and an APB read of ``STATUS`` are presented from the first cycle after reset. The controller must be back in the configuration state at point 0, and it initializes again and carries traffic.
    * - ``test_switch_full_queues``
      - Operating-point switch with full write queues and refresh debt at its limit
    * - ``test_partial_masked_read``
@@ -204,6 +208,8 @@ Top-level tests
      - Port 0 keeps reads queued on channel 0 while port 1 sends writes to other banks (``WR_HIGH_WM`` 12, ``WR_LOW_WM`` 4, ``MIN_BATCH`` 6, ``AGE_CAP`` 4,095). Eight writes must wait until no read is queued. With 36 writes, a write mode that starts while reads are queued must have at least ``WR_HIGH_WM`` writes accepted and not issued, issue at least ``MIN_BATCH`` writes and end with at most ``WR_LOW_WM`` + 2 writes queued. Queue counts are taken from the port handshakes and the command log, with 6 cycles allowed for intake.
    * - ``test_qos_priority[high_first]``, ``test_qos_priority[equal]``
      - Ports 0 and 1 each keep 300 reads to channel 0 outstanding with aging off. At QoS 15 against QoS 0, port 1 may take at most 10% of the reads returned while both have a backlog, and at equal QoS between 30% and 70%.
+   * - ``test_switch_storm_hold[build]``
+     - ``test_switch_storm`` with 16 switches and the switch program that holds the queues instead of draining them
    * - ``test_review_*``
      - The cases R1 to R6 of the second review
    * - ``test_target_*``

@@ -224,3 +224,65 @@ class ResetMidTraffic(YdmTest):
             for task in self.first:
                 await task
             await traffic_round(self, 4)
+
+
+@pyuvm.test()
+class ErrorsBackpressure(Errors):
+    """As Errors, with random RREADY and BREADY low cycles and W gaps on every port."""
+
+    async def body(self):
+        self.env.backpressure(rready=0.3, bready=0.3, wgap=0.3)
+        await super().body()
+
+
+@pyuvm.test()
+class ResetMidSwitch(YdmTest):
+    """A switch to point 1 is requested under traffic with backpressure, and reset is asserted
+    once every channel has issued a mode-register write of the switch, so before the frequency
+    handshake. Bursts and an APB read are presented from the first cycle after reset, and
+    the controller initializes again at point 0 and carries traffic."""
+
+    max_cycles = 120_000
+    consistency = False
+
+    async def body(self):
+        env = self.env
+        regmap = self.cfg.regmap
+        env.backpressure(rready=0.3, bready=0.3, wgap=0.3)
+        per_port = {}
+        for port in range(self.cfg.num_ports):
+            traffic = Traffic(self.rng, self.blocks(24), ids=4, read_share=0.5,
+                              lengths=(1, 2, 8, 16))
+            per_port[port] = traffic.items(60)
+        tasks = env.launch(per_port)
+        await env.clocks(300)
+
+        marks = [len(log) for log in env.commands]
+        await env.apb.write("CTRL", regmap["CTRL"].pack(switch=1, switch_point=1))
+        requested = env.cycle
+        while not all(any(cmd.name == "MRW" for _, _, cmd in log[mark:])
+                      for log, mark in zip(env.commands, marks)):
+            assert env.cycle - requested < 20_000, "the switch issued no MRW"
+            await env.clocks(1)
+        assert not any(phy.freq_log for phy in env.phys), "frequency handshake before reset"
+        for task in tasks:
+            if not task.done():
+                task.cancel()
+
+        async def first_accesses():
+            blocks = self.blocks(3)
+            self.first = env.launch({0: [write_item(self.rng, Ax(id=0, addr=b, len=1, size=5))
+                                         for b in blocks]
+                                     + [read_item(Ax(id=1, addr=blocks[0], len=1, size=5))]})
+            self.first_read = cocotb.start_soon(env.apb.read("STATUS"))
+
+        await env.reset(during_reset=first_accesses)
+        status = regmap["STATUS"].unpack(await self.first_read)
+        assert status["cfg_state"] == 1 and status["cur_point"] == 0, \
+            f"STATUS read in the first cycle after reset: {status}"
+        await env.configure()
+        for task in self.first:
+            await task
+        await traffic_round(self, 4)
+        for device in env.devices:
+            assert device.point == 0, f"device at point {device.point} after reset"

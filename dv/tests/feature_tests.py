@@ -7,7 +7,7 @@ import pyuvm
 from cocotb.triggers import Event, FallingEdge
 
 from env.base_test import YdmTest
-from env.config import initialize
+from env.config import Program, initialize
 from env.monitor import read_int
 from env.sequences import Traffic, play, read_item, write_item
 from model.burst import FIXED, INCR, WRAP, Ax
@@ -375,6 +375,20 @@ class SwitchStorm(YdmTest):
         progress = [b["answered"] - a["answered"] for a, b in zip(done, done[1:])]
         assert min(progress) > 0, f"no AXI handshake between two switches: {progress}"
 
+
+
+@pyuvm.test()
+class SwitchStormHold(SwitchStorm):
+    """As SwitchStorm with the switch program that holds the queues instead of draining
+    them, so that queued entries lose their open rows at the precharge and are issued at the
+    new point."""
+
+    switches = 16
+
+    def settings(self):
+        settings = super().settings()
+        settings.program = Program.build(switch="switch_hold")
+        return settings
 
 class IdleEntries:
     """Arms a burst to be presented in the first cycle after the next PDE or SRE of channel

@@ -22,3 +22,12 @@ def test_errors(build):
 @pytest.mark.parametrize("build", BUILDS)
 def test_reset_mid_traffic(build):
     run_top("ResetMidTraffic", build, "control_tests", seed=5)
+
+
+def test_errors_backpressure():
+    run_top("ErrorsBackpressure", "small", "control_tests")
+
+
+@pytest.mark.parametrize("build", BUILDS)
+def test_reset_mid_switch(build):
+    run_top("ResetMidSwitch", build, "control_tests")

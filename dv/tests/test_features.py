@@ -37,3 +37,8 @@ def test_switch_in_self_refresh(build):
 
 def test_shadow_timing_sets():
     run_top("ShadowTimingSets", "small", "feature_tests")
+
+
+@pytest.mark.parametrize("build", BUILDS)
+def test_switch_storm_hold(build):
+    run_top("SwitchStormHold", build, "feature_tests")
