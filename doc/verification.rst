@@ -285,7 +285,7 @@ The tests must reach each of these. The queue unit test also asserts that it hit
      - queue unit test, ``test_review_chained_write``
    * - CP5
      - Write mode ended by an older urgent read, and kept for an urgent write
-     - scheduler unit test, ``test_review_urgent_mode``
+     - scheduler unit test (both), ``test_review_urgent_mode`` (the first only)
    * - CP6
      - An operating-point switch requested with full write queues and refresh debt at its limit
      - ``test_switch_full_queues``
