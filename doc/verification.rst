@@ -150,6 +150,8 @@ Top-level tests
      - Reset asserted in mid-traffic and with bursts half accepted, and an access in the first cycle after reset
    * - ``test_errors_backpressure``
      - ``test_errors`` with random RREADY and BREADY low cycles and W gaps on every port
+   * - ``test_reset_mid_init``
+     - Reset asserted while the initialization sequence runs, after every channel has issued its first mode-register write, with reads waiting at every port. Bursts and an APB read of ``STATUS`` are presented from the first cycle after reset, and a second initialization must complete and carry traffic.
    * - ``test_reset_mid_switch[build]``
      - A switch to point 1 under traffic with backpressure, and reset asserted once every channel has issued a mode-register write of the switch, before the frequency handshake. Bursts and an APB read of ``STATUS`` are presented from the first cycle after reset. The controller must be back in the configuration state at point 0, and it initializes again and carries traffic.
    * - ``test_switch_full_queues``

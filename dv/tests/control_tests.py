@@ -286,3 +286,45 @@ class ResetMidSwitch(YdmTest):
         await traffic_round(self, 4)
         for device in env.devices:
             assert device.point == 0, f"device at point {device.point} after reset"
+
+
+@pyuvm.test()
+class ResetMidInit(YdmTest):
+    """Reset asserted while the initialization sequence runs, once every channel has issued
+    its first mode-register write, with bursts waiting at the ports. Bursts and an APB read
+    are presented from the first cycle after reset, and a second initialization must
+    complete and carry traffic."""
+
+    max_cycles = 60_000
+    consistency = False
+    initialize = False
+
+    async def body(self):
+        env = self.env
+        regmap = self.cfg.regmap
+        waiting = env.launch({port: [read_item(Ax(id=port, addr=b, len=1, size=5))
+                                     for b in self.blocks(2)]
+                              for port in range(self.cfg.num_ports)})
+        await env.apb.write("CTRL", regmap["CTRL"].pack(init=1, switch_point=0))
+        requested = env.cycle
+        while not all(any(cmd.name == "MRW" for _, _, cmd in log) for log in env.commands):
+            assert env.cycle - requested < 20_000, "initialization issued no MRW"
+            await env.clocks(1)
+        assert env.scoreboard.handshakes == 0, "an AXI handshake before initialization ended"
+        for task in waiting:
+            task.cancel()
+
+        async def first_accesses():
+            blocks = self.blocks(3)
+            self.first = env.launch({0: [write_item(self.rng, Ax(id=0, addr=b, len=1, size=5))
+                                         for b in blocks]
+                                     + [read_item(Ax(id=1, addr=blocks[0], len=1, size=5))]})
+            self.first_read = cocotb.start_soon(env.apb.read("STATUS"))
+
+        await env.reset(during_reset=first_accesses)
+        status = regmap["STATUS"].unpack(await self.first_read)
+        assert status["cfg_state"] == 1, f"STATUS read in the first cycle after reset: {status}"
+        await env.configure()
+        for task in self.first:
+            await task
+        await traffic_round(self, 4)

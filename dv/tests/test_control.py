@@ -31,3 +31,7 @@ def test_errors_backpressure():
 @pytest.mark.parametrize("build", BUILDS)
 def test_reset_mid_switch(build):
     run_top("ResetMidSwitch", build, "control_tests")
+
+
+def test_reset_mid_init():
+    run_top("ResetMidInit", "small", "control_tests")
