@@ -65,10 +65,8 @@ class PageTest(DirectedTest):
         amap = self.cfg.address_map()
         ports = self.cfg.num_ports
         tasks = []
-        self.rows = {}
         for channel in range(self.cfg.num_channels):
             row = self.rng.randrange(1 << 12)
-            self.rows[(channel, STREAM_BANK)] = row
             for hit in range(STREAM_HITS):
                 ax = Ax(id=1, addr=amap.to_addr(channel, STREAM_BANK, row, hit), len=1, size=5)
                 tasks.append(cocotb.start_soon(self.later(
@@ -77,7 +75,6 @@ class PageTest(DirectedTest):
                 if bank == STREAM_BANK:
                     continue
                 row = self.rng.randrange(1 << 12)
-                self.rows[(channel, bank)] = row
                 ax = Ax(id=2 + bank % 4, addr=amap.to_addr(channel, bank, row,
                                                           self.rng.randrange(64)),
                         len=1, size=5)
