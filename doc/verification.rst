@@ -260,6 +260,11 @@ Figures measured by the tests below on the stated build, with the seeds of the s
      - Every counter of every channel against the command log and the stimulus
      - equal, refresh debt within one credit
      - equal
+   * - ``test_qos_priority``
+     - small
+     - Share of port 1 in the read bursts returned while both ports have a backlog, at QoS 15 against 0 and at equal QoS
+     - at most 10%, and 30% to 70%
+     - 0% of 256 and 50% of 554
 
 Cover points
 ------------
