@@ -1315,7 +1315,7 @@ Scheduler
      - 15:8
      - PAGE_TIMEOUT
      - 16
-     - Initial idle time in cycles before an open row is closed.
+     - Starting value of every bank's adaptive timeout, in cycles.
    * - SCHED_PAGE
      - 23:16
      - PAGE_TIMEOUT_MIN
@@ -1326,6 +1326,17 @@ Scheduler
      - PAGE_TIMEOUT_MAX
      - 64
      - Upper bound of the adaptive timeout.
+
+The page policy closes open rows that the queues no longer need. It closes a row only while no eligible read or write in either queue is waiting for its bank, as a row hit or as a miss. Under the open policy such a row stays open until a miss, a refresh or a sequence closes it. Under the closed policy it is closed as soon as the timing set allows the PRE.
+
+Under the adaptive policy every bank has a timeout of its own, and a row is closed once it has been idle for that many cycles. The idle time counts from the row's ACT and starts again at every RD or WR to the row, the first one included. The policy's PRE is never issued earlier than the timeout after the row's last ACT or CAS. It is issued 3 cycles after that point, or within 3 cycles of the earliest PRE that the timing set allows if that comes later, unless another command takes the slot.
+
+The timeout of a bank starts at ``PAGE_TIMEOUT`` and adapts to the traffic of the bank:
+
+* A RD or WR to a row that has already had one since its ACT is a row hit, and it raises the timeout ``t`` to ``t + floor(t / 4) + 1``.
+* A PRE issued for a queued miss to the bank (a conflict), urgent or not, lowers it to ``floor(t / 2)``.
+
+The timeout is kept between ``PAGE_TIMEOUT_MIN`` and ``PAGE_TIMEOUT_MAX``, and ``PAGE_TIMEOUT`` is clamped into that range. When ``PAGE_TIMEOUT_MIN`` is above ``PAGE_TIMEOUT_MAX`` the minimum wins, and every timeout stays at ``PAGE_TIMEOUT_MIN``. Every value of the three fields is legal, equal values included. After reset, and whenever ``PAGE_POLICY``, ``PAGE_TIMEOUT``, ``PAGE_TIMEOUT_MIN`` or ``PAGE_TIMEOUT_MAX`` changes, the timeout of every bank starts again at the clamped ``PAGE_TIMEOUT``. A row that is open at the time is measured against the new timeout from the cycle after the change.
 
 Refresh
 ~~~~~~~
@@ -1416,6 +1427,12 @@ Refresh is disabled after reset. Debt limits count per-bank refresh credits. No 
      - CAL_SEQ_ENTRY
      - 0
      - Sequence table index of the calibration instruction.
+
+The debt of a channel is zero until its first initialization sequence has completed, so the REFAB of that sequence pays nothing. From then on, one credit is added every derated tREFIpb outside self-refresh, every REFPB pays one credit and every REFAB pays 16, whichever sequence or engine issues it. The debt never falls below minus ``PULLIN_LIMIT``, and a payment beyond that floor is dropped. A negative debt is set to zero at a self-refresh exit.
+
+In per-bank mode a refresh is requested whenever the debt is above zero. While the channel is idle, further refreshes are pulled in, one after another as the timing set allows, until the debt reaches minus ``PULLIN_LIMIT``. The channel is idle while its read and write queues are empty and no piece is being inserted. Below the postpone limit a refresh goes to a bank not yet refreshed in the current round, and a closed bank without a pending row hit is preferred. An open bank without a pending row hit is closed by a PRE first. A pulled-in request that has not been granted when traffic arrives is withdrawn.
+
+In all-bank mode a REFAB is requested once the debt reaches 16. While the channel is idle it is also pulled in, as long as the debt after it is not below minus ``PULLIN_LIMIT``, and open banks are then closed by a PREA first. No refresh is pulled in during power-down or self-refresh.
 
 Power and PHY
 ~~~~~~~~~~~~~

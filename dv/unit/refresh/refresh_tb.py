@@ -113,7 +113,7 @@ class Model:
         debt = min(debt, 255)
         if sr_exit and debt < 0:
             debt = 0
-        if not cfg.enable:
+        if not cfg.enable or not self.initialized:
             debt = 0
         self.debt = debt
         self.ticks += int(tick)
@@ -766,3 +766,40 @@ async def refresh_all_bank_yields_to_reads(dut):
     assert stats["refpb"] == 0 and stats["refab"] > 0
     assert stats["held"] > 0, "no all-bank refresh or temperature read was held for a read"
     assert stats["near_grants"] > 0, "a read waiting at the arbiter blocked refresh for good"
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def refresh_pull_in_after_init(dut):
+    """The REFAB of initialization pays nothing, so an idle channel pulls in exactly
+    PULLIN_LIMIT refreshes after it, stops there, and pulls in again after traffic."""
+    cfg = Config(pullin=6, temp_enable=0, cal_enable=0)
+    period = T_REFI >> 4
+    bench = Bench(dut, cfg, 71)
+    bench.init_done = False
+    bench.seq_busy = True
+    await bench.start()
+    bench.grant_rate = 1.0
+    bench.pending.append((CMD_REFAB, 0, "seq"))
+    await bench.run_cycles(T_RFCAB + 4)
+    bench.init_done = True
+    bench.seq_busy = False
+
+    for kind, periods in (("idle", 12), ("mixed", 5), ("idle", 12)):
+        ticks = bench.model.ticks
+        refreshes = bench.stats["refpb"]
+        await bench.phase(kind, periods * period)
+        paid = bench.stats["refpb"] - refreshes
+        earned = bench.model.ticks - ticks
+        dut._log.info("%s: %d refreshes for %d credits, debt %d", kind, paid, earned,
+                      bench.model.debt)
+        if kind == "idle":
+            # a credit earned in the last cycles is paid a few cycles later
+            for _ in range(8):
+                if bench.model.debt == -cfg.pullin:
+                    break
+                await bench.cycle()
+            assert bench.model.debt == -cfg.pullin, \
+                f"idle channel left at debt {bench.model.debt}, pull-in limit {cfg.pullin}"
+    assert bench.stats["refpb"] == bench.model.ticks + cfg.pullin, \
+        f"{bench.stats['refpb']} refreshes for {bench.model.ticks} credits"
+    assert bench.stats["pullin"] >= 2 * cfg.pullin, bench.stats
