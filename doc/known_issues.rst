@@ -50,18 +50,6 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K48
      - ``test_sched_slow_bursts``
      - Scheduler unit cases at 4 beats per cycle (project set of point 3). In ``mode_blips_close_no_fresh_row`` urgent reads to open banks arrive every 12 cycles, closer than tRTW (16), so every write mode that the high watermark starts is ended by the next urgent read before a WR can issue. Each write mode opens the writes' row in bank 11 and the next read mode closes it by a conflict precharge for an ordinary read there, so ``acts_without_cas_a`` stops the simulation in cycle 560. Keeping a row that a mode opened for its own queue until its first CAS cures the case but lowers the ACT opportunities used in ``random_traffic_activate_share`` from at least 0.81 to 0.75, so it is not taken. Run alone, ``read_and_write_rows_in_one_bank_slow_bursts`` fails with seed 161 (3 ACTs to one bank without a CAS against the test's bound of 2) and with seed 162 (the harness finds write mode left after one write with no reason in its window, in cycle 273, not yet analysed), and passes with seed 163.
-   * - K60
-     - ``test_page_idle_from_cas``
-     - The adaptive page policy closes a row soon after its first CAS when that CAS comes late. With the reset values (``PAGE_TIMEOUT`` 16), a read whose RD waits 9 cycles behind other CAS commands after its ACT is closed 12 cycles after the RD, and one that waits 20 cycles is closed 7 cycles after it, as soon as tRAS and tRTP allow. The idle time seems to count from the ACT and from later row hits but not from the first CAS. The specification does not say where the idle time starts, and this test takes the reading that every CAS restarts it. ``test_page_adaptive`` counts from the ACT and the row hits only, and passes.
-   * - K61
-     - ``test_page_timeout_set[short]``
-     - The RTL assertion ``timeout_above_min_a`` in ``ydm_sched_page`` stops the simulation in the configuration state, in the cycle in which ``SCHED_PAGE`` is written with ``PAGE_TIMEOUT``, ``PAGE_TIMEOUT_MIN`` and ``PAGE_TIMEOUT_MAX`` all 24. It fires in the same way for a minimum of 15 or 16 with a timeout of 16. Raising ``PAGE_TIMEOUT_MIN`` above its reset value of 4 is a legal register write.
-   * - K62
-     - ``test_page_timeout_set[long]``
-     - As K61, with all three fields at 200.
-   * - K63
-     - ``test_refresh_pull_in``
-     - No refresh is pulled in. After the traffic the channel stays idle for three tREFI with ``PULLIN_LIMIT`` 8, and every REFPB comes exactly one tREFIpb (117 cycles) after the one before, never ahead of its credit (at most one credit behind). Pulling refreshes in is a stated feature of the refresh engine, and it is reached only in the refresh unit test.
 
 Design weaknesses
 -----------------

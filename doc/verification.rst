@@ -107,13 +107,13 @@ The hardest units have testbenches of their own, each with an independent Python
      - Insertion-table model, in-order specification memory and device memory, consistency check every 7 cycles
    * - Scheduler and timing engine
      - ``dv/unit/sched``
-     - Queue stand-in and an independent device timing checker
+     - Queue stand-in, an independent device timing checker and a per-bank model of the adaptive page timeout
    * - Channel data path
      - ``dv/unit/datapath``
      - Cycle model of the PHY interface, write data path and return buffer, and of the arbiter
    * - Refresh engine
      - ``dv/unit/refresh``
-     - Debt, rounds and per-bank refresh age, no credit before initialization, the hold for an idle read on its way in
+     - Debt, rounds and per-bank refresh age, no credit before initialization, pull-in up to the limit after it, the hold for an idle read on its way in
    * - Sequencer and coordinator
      - ``dv/unit/seq``
      - Microcode walker with a PHY handshake model
