@@ -34,8 +34,8 @@ class RefreshAllBank(YdmTest):
         timing = self.cfg.timing[0]
         env.backpressure()
         traffic = mixed_traffic(self.rng, self.blocks(48))
-        await play(env, {p: traffic.items(120) for p in range(self.cfg.num_ports)})
-        await env.clocks(2 * timing.t_refi)
+        await play(env, {p: traffic.items(400) for p in range(self.cfg.num_ports)})
+        await env.clocks(3 * timing.t_refi)
 
         for channel, log in enumerate(env.commands):
             commands = names_after_init(log)
