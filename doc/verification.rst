@@ -138,6 +138,8 @@ Top-level tests
      - Every burst type, size, length class and alignment from every port to every channel
    * - ``test_random_mixed``
      - Random mixed traffic on every port of both builds, with backpressure
+   * - ``test_random_settings[closed_no_fast_act]``, ``test_random_settings[open_short_age]``
+     - ``test_random_mixed`` on the small build with the closed page policy and ``FAST_ACT_EN`` clear, and with the open page policy, an age cap of 64 cycles and write watermarks of 6 and 2 with a batch of 2
    * - ``test_same_address``
      - Forward, hold, merge, WAR and WAW across ports, including a read that hits a partially masked queued write
    * - ``test_dr1_window`` to ``test_dr6_first_cycle``

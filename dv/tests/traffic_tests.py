@@ -123,3 +123,26 @@ class RandomMixed(YdmTest):
         await play(env, per_port)
         stats = env.scoreboard.model.stats
         assert stats["read_pieces"] > 0 and stats["retired"] > 0, dict(stats)
+
+
+@pyuvm.test()
+class RandomClosedNoFastAct(RandomMixed):
+    """RandomMixed with the closed page policy and the fast-path ACT disabled."""
+
+    def settings(self):
+        settings = super().settings()
+        settings.fields["SCHED_PAGE"] = {"page_policy": 1, "fast_act_en": 0}
+        return settings
+
+
+@pyuvm.test()
+class RandomOpenShortAge(RandomMixed):
+    """RandomMixed with the open page policy, an age cap of 64 cycles and low write
+    watermarks, so that urgent entries and mode changes are frequent."""
+
+    def settings(self):
+        settings = super().settings()
+        settings.fields["SCHED_PAGE"] = {"page_policy": 0}
+        settings.fields["SCHED_AGE"] = {"age_cap": 64}
+        settings.fields["SCHED_WM"] = {"wr_high_wm": 6, "wr_low_wm": 2, "min_batch": 2}
+        return settings
