@@ -193,7 +193,7 @@ Top-level tests
    * - ``test_page_timeout[build]``
      - Adaptive page policy with ``PAGE_TIMEOUT_MAX`` lowered to ``PAGE_TIMEOUT`` (16), refresh off. One access to each bank of every channel and a stream of eight row hits to bank 0, 8 cycles apart. Every row must close no earlier than ``PAGE_TIMEOUT_MIN`` idle cycles and no later than ``PAGE_TIMEOUT_MAX`` idle cycles after its last access, and the stream must stay in one row.
    * - ``test_page_adaptive``
-     - Adaptive page policy at the reset values, three rounds of the same stimulus. The first row of a bank, with one access and no history, must close between ``PAGE_TIMEOUT`` and ``PAGE_TIMEOUT`` + 6 idle cycles after its last access, and every other row between ``PAGE_TIMEOUT_MIN`` and ``PAGE_TIMEOUT_MAX`` + 6.
+     - Adaptive page policy at the reset values, three rounds of the same stimulus. The first row of a bank, with one access and no history, must close between ``PAGE_TIMEOUT`` and ``PAGE_TIMEOUT`` + 6 idle cycles after its last access, and every other row between ``PAGE_TIMEOUT_MIN`` and ``PAGE_TIMEOUT_MAX`` + 6. In these two tests the earliest close is counted from the ACT or the last row hit and the latest from the last CAS, because the specification does not say whether the first CAS after the ACT restarts the idle time.
    * - ``test_page_idle_from_cas``
      - As ``test_page_adaptive``, with the idle time counted from every CAS, the first CAS after the ACT included
    * - ``test_page_timeout_set[short]``, ``test_page_timeout_set[long]``
