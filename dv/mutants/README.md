@@ -16,7 +16,7 @@ A survivor gets a new test or is proved equivalent with eqy. At most two survivo
 
 ## Results
 
-The table below comes from two runs of `run.py` with two jobs on a shared machine: M01 to M19 in the first, which was stopped before it wrote its summary and is read from each row's pytest log, and M20 to M30 in the second. All 30 rows built and found their line. 28 were killed and 2 survived. M26 was later run alone against the top-level test now named in its row, because its unit test folder failed only on Verilator warnings of its formal-size build. The last column gives the check that failed. Both survivors change logic that does not reach an output and are waived with their reasons in `waivers.csv`.
+The table below comes from two runs of `run.py` with two jobs on a shared machine: M01 to M19 in the first, which was stopped before it wrote its summary and is read from each row's pytest log, and M20 to M30 in the second. All 30 rows built and found their line. 28 were killed and 2 survived. M26 was later run alone against the top-level test now named in its row, because its unit test folder failed only on Verilator warnings of its formal-size build. After the page policy and refresh debt changes, the seven refresh rows and M26 were run again with one job and all eight were killed. M26's last column is from that run, in which the new RTL assertion stopped it first. The last column gives the check that failed. Both survivors change logic that does not reach an output and are waived with their reasons in `waivers.csv`.
 
 | id | unit | kind | file | result | caught by |
 |---|---|---|---|---|---|
@@ -45,7 +45,7 @@ The table below comes from two runs of `run.py` with two jobs on a shared machin
 | M23 | sched | control | `ydm_sched_mode.sv` | killed | read and write counts against the model |
 | M24 | port | data | `ydm_port_tags.sv` | killed | RTL assertion issued_present_a |
 | M25 | txq | control | `ydm_txq_wr.sv` | killed | queue model mismatch |
-| M26 | sched | data | `ydm_sched_page.sv` | killed | `test_page_adaptive`: a row of bank 0 still open 621 cycles after the latest close allowed |
+| M26 | sched | data | `ydm_sched_page.sv` | killed | `test_page_adaptive`: RTL assertion timeout_in_limits_a |
 | M27 | datapath | data | `ydm_port_arb.sv` | killed | grant rd 000000 wr 000010, expected stream 11 |
 | M28 | txq | data | `ydm_txq_ins.sv` | survived, waived | waived in `waivers.csv` |
 | M29 | sched | data | `ydm_timing.sv` | killed | RTL assertion command_legal_a |
