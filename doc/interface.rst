@@ -512,7 +512,7 @@ The controller holds four timing sets, one per operating point, in the registers
 Power-down and self-refresh
 ---------------------------
 
-When enabled, a channel with no queued work enters power-down after ``POWER_CFG.PD_IDLE`` idle cycles and self-refresh after ``POWER_CFG.SR_IDLE`` idle cycles, through the sequences at their entry points. A request for the channel at a port, a refresh that falls due in power-down, a pending PHY update or retraining, or a switch wakes the channel through the exit sequence. Refresh debt owed at self-refresh entry is kept and repaid after exit.
+When enabled, a channel with no queued work enters power-down after ``POWER_CFG.PD_IDLE`` idle cycles and self-refresh after ``POWER_CFG.SR_IDLE`` idle cycles, through the sequences at their entry points. A request for the channel at a port, a refresh that falls due in power-down, a pending PHY update or retraining, or a switch wakes the channel through the exit sequence. Refresh debt owed at self-refresh entry is kept and repaid after exit. Power-down entry and exit, and the refreshes issued between them, do not restart the idle count, so an idle channel that wakes from power-down only to refresh still reaches self-refresh.
 
 Sequence table
 --------------

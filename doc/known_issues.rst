@@ -50,17 +50,6 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K48
      - ``test_sched_slow_bursts``
      - Scheduler unit cases at 4 beats per cycle (project set of point 3). In ``mode_blips_close_no_fresh_row`` urgent reads to open banks arrive every 12 cycles, closer than tRTW (16), so every write mode that the high watermark starts is ended by the next urgent read before a WR can issue. Each write mode opens the writes' row in bank 11 and the next read mode closes it by a conflict precharge for an ordinary read there, so ``acts_without_cas_a`` stops the simulation in cycle 560. Keeping a row that a mode opened for its own queue until its first CAS cures the case but lowers the ACT opportunities used in ``random_traffic_activate_share`` from at least 0.81 to 0.75, so it is not taken. Run alone, ``read_and_write_rows_in_one_bank_slow_bursts`` fails with seed 161 (3 ACTs to one bank without a CAS against the test's bound of 2) and with seed 162 (the harness finds write mode left after one write with no reason in its window, in cycle 273, not yet analysed), and passes with seed 163.
-   * - K64
-     - ``test_power_idle_refresh``
-     - No SRE within 8,000 cycles after ``SR_ENABLE`` is set. With power-down enabled and the channel idle, the refresh debt sits at the postpone limit. Every three tREFIpb the limit wakes the channel (PDX), three REFPBs issue, and PDE follows in the two-cycle gap between two refresh requests, so every power-down lasts about 185 cycles. The sequencer restarts its idle count at every PDX and PDE, so ``SR_IDLE`` (600) is reached only in a power-down that is longer than that. The test passed before the debt was held at zero until initialization completes, because the power-down that was under way when ``SR_ENABLE`` was set then lasted 611 cycles, against 533 now.
-
-Design weaknesses
------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 40 52
-
    * - Id
      - Item
      - Reason

@@ -167,13 +167,17 @@ module ydm_seq
   logic wake_pd;
   logic wake_sr;
   logic idle_now;
+  logic power_step;
   logic pd_fire;
   logic sr_fire;
 
   assign wake_pd = req_pending_i || maint_req_i || !chan_idle_i;
   assign wake_sr = req_pending_i || upd_pending_i || !chan_idle_i;
-  assign idle_now = init_done_q && !running && !pend_valid_q && chan_idle_i && !req_pending_i
-      && !upd_pending_i;
+  // Power-down entry and exit do not restart the idle count. A refresh that wakes the
+  // channel from power-down would otherwise keep it out of self-refresh.
+  assign power_step = running && ((entry_q == SEQ_PDE) || (entry_q == SEQ_PDX));
+  assign idle_now = init_done_q && (!running || power_step) && !pend_valid_q && chan_idle_i
+      && !req_pending_i && !upd_pending_i;
   assign pd_fire = power_cfg_i.pd_enable && (power_q == PWR_ACTIVE) && !maint_req_i
       && (idle_q >= IDLE_W'(power_cfg_i.pd_idle));
   assign sr_fire = power_cfg_i.sr_enable && (power_q != PWR_SR) && !maint_req_i

@@ -420,17 +420,37 @@ async def seq_hold_switch(dut):
     assert bench.glob[-1]["cur_point"] == 2
 
 
+def power_steps(trace):
+    """Cycles of the sequences that move between active and power-down."""
+    step = [False] * len(trace)
+    t = 1
+    while t < len(trace):
+        if trace[t]["busy"] and not trace[t - 1]["busy"]:
+            end = t
+            while end < len(trace) and trace[end]["busy"]:
+                end += 1
+            if end < len(trace):
+                moves = {trace[t - 1]["power"], trace[end]["power"]}
+                if moves == {PWR_ACTIVE, PWR_PD}:
+                    step[t:end] = [True] * (end - t)
+            t = end
+        t += 1
+    return step
+
+
 def idle_launch(trace, begin, threshold):
     """First cycle at which the channel has been idle for `threshold` cycles."""
-    # idle time counts from the end of the last sequence before `begin`
-    while begin > 0 and not trace[begin - 1]["busy"]:
+    # power-down entry and exit do not restart the idle count
+    step = power_steps(trace)
+    # idle time counts from the end of the last other sequence before `begin`
+    while begin > 0 and (not trace[begin - 1]["busy"] or step[begin - 1]):
         begin -= 1
     count = 0
     for t in range(begin, len(trace)):
         r = trace[t]
-        idle = (r["init_done"] and not r["busy"] and r["chan_idle"] and not r["req_pending"]
-                and not r["upd"])
-        if count >= threshold and idle and not r["maint_req"]:
+        idle = (r["init_done"] and (not r["busy"] or step[t]) and r["chan_idle"]
+                and not r["req_pending"] and not r["upd"])
+        if count >= threshold and idle and not r["busy"] and not r["maint_req"]:
             return t
         count = count + 1 if idle else 0
     raise AssertionError("idle timer never expired")
