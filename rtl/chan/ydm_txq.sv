@@ -106,8 +106,6 @@ module ydm_txq
       .bank_open_i    (bank_open_i),
       .bank_row_i     (bank_row_i),
       .slot_i         (slot_i),
-      .rd_pick_valid_i(rd_pick_valid_i),
-      .rd_pick_idx_i  (rd_pick_idx_i),
       .wr_pick_valid_i(wr_pick_valid_i),
       .wr_pick_idx_i  (wr_pick_idx_i),
       .fwd_req_ready_i(fwd_req_ready_i),
@@ -301,25 +299,86 @@ module ydm_txq
     assign wr_seq_bad[write] = wr_valid_o[write] && (wr_seq_o[write] != wr_tag_q[write][SEQ_W-1:0]);
   end
 
-  // every dependency names a valid, older entry to the same address
+  // last cycle's picks and allocations
+  logic rd_gone_q;
+  logic [RDQ_W-1:0] rd_gone_idx_q;
+  logic wr_gone_q;
+  logic [WRQ_W-1:0] wr_gone_idx_q;
+  logic [RDQ_DEPTH-1:0] rd_new_q;
+  logic [WRQ_DEPTH-1:0] wr_new_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_gone_q <= 1'b0;
+      rd_gone_idx_q <= '0;
+      wr_gone_q <= 1'b0;
+      wr_gone_idx_q <= '0;
+      rd_new_q <= '0;
+      wr_new_q <= '0;
+    end else begin
+      rd_gone_q <= rd_pick_valid_i;
+      rd_gone_idx_q <= rd_pick_idx_i;
+      wr_gone_q <= wr_pick_valid_i;
+      wr_gone_idx_q <= wr_pick_idx_i;
+      rd_new_q <= rd_alloc ? RDQ_DEPTH'(1) << rd_alloc_idx : '0;
+      wr_new_q <= wr_alloc ? WRQ_DEPTH'(1) << wr_alloc_idx : '0;
+    end
+  end
+
+  // Every dependency names a valid, older entry to the same address. The only exception is
+  // an entry allocated in the last cycle that names the entry picked in that cycle, and that
+  // bit is cleared at the end of this cycle.
+  logic [WRQ_DEPTH-1:0] war_stale_bad;
+  logic [WRQ_DEPTH-1:0] waw_stale_bad;
+  logic [RDQ_DEPTH-1:0] hold_stale_bad;
+
   always_comb begin
-    war_bad  = '0;
+    war_bad = '0;
     hold_bad = '0;
+    war_stale_bad = '0;
+    waw_stale_bad = '0;
+    hold_stale_bad = '0;
     for (int write = 0; write < WRQ_DEPTH; write++) begin
       for (int read = 0; read < RDQ_DEPTH; read++) begin
-        if (wr_valid_o[write] && wr_war[write][read] && (!rd_valid_o[read]
-            || rd_addr_o[read] != wr_addr_o[write] || rd_tag_q[read] >= wr_tag_q[write])) begin
+        if (wr_valid_o[write] && wr_war[write][read] && !rd_valid_o[read]
+            && !(wr_new_q[write] && rd_gone_q && rd_gone_idx_q == RDQ_W'(read))) begin
+          war_stale_bad[write] = 1'b1;
+        end
+        if (wr_valid_o[write] && wr_war[write][read] && rd_valid_o[read]
+            && (rd_addr_o[read] != wr_addr_o[write] || rd_tag_q[read] >= wr_tag_q[write])) begin
           war_bad[write] = 1'b1;
+        end
+      end
+      for (int other = 0; other < WRQ_DEPTH; other++) begin
+        if (wr_valid_o[write] && wr_waw[write][other] && !wr_valid_o[other]
+            && !(wr_new_q[write] && wr_gone_q && wr_gone_idx_q == WRQ_W'(other))) begin
+          waw_stale_bad[write] = 1'b1;
         end
       end
     end
     for (int read = 0; read < RDQ_DEPTH; read++) begin
-      if (rd_hold[read] && (!wr_valid_o[rd_hold_idx[read]]
-          || wr_addr_o[rd_hold_idx[read]] != rd_addr_o[read]
+      if (rd_hold[read] && !wr_valid_o[rd_hold_idx[read]]
+          && !(rd_new_q[read] && wr_gone_q && wr_gone_idx_q == rd_hold_idx[read])) begin
+        hold_stale_bad[read] = 1'b1;
+      end
+      if (rd_hold[read] && wr_valid_o[rd_hold_idx[read]]
+          && (wr_addr_o[rd_hold_idx[read]] != rd_addr_o[read]
           || wr_tag_q[rd_hold_idx[read]] >= rd_tag_q[read])) begin
         hold_bad[read] = 1'b1;
       end
     end
+  end
+
+  // an entry held back only by such a stale bit
+  logic [RDQ_DEPTH-1:0] rd_stale;
+  logic [WRQ_DEPTH-1:0] wr_stale;
+
+  for (genvar read = 0; read < RDQ_DEPTH; read++) begin : g_rd_stale
+    assign rd_stale[read] = rd_hold[read] && !wr_valid_o[rd_hold_idx[read]];
+  end
+
+  for (genvar write = 0; write < WRQ_DEPTH; write++) begin : g_wr_stale
+    assign wr_stale[write] = |(wr_war[write] & ~rd_valid_o) || |(wr_waw[write] & ~wr_valid_o);
   end
 `endif
 
@@ -327,6 +386,8 @@ module ydm_txq
   `YDM_ASSERT(wr_seq_a, wr_seq_bad == '0)
   `YDM_ASSERT(war_older_a, war_bad == '0)
   `YDM_ASSERT(hold_older_a, hold_bad == '0)
+  `YDM_ASSERT(stale_one_cycle_a,
+              (war_stale_bad == '0) && (waw_stale_bad == '0) && (hold_stale_bad == '0))
   `YDM_ASSERT(rd_pick_ready_a,
               !rd_pick_valid_i || (rd_valid_o[rd_pick_idx_i] && rd_ready_o[rd_pick_idx_i]))
   `YDM_ASSERT(wr_pick_ready_a,
@@ -477,8 +538,9 @@ module ydm_txq
   `YDM_ASSERT(fwd_latest_a, !fwd_bad)
   `YDM_ASSERT(merge_latest_a, !merge_bad)
   `YDM_ASSERT(latest_youngest_a, latest_old == '0)
-  `YDM_ASSERT(oldest_free_a,
-              ((rd_oldest & ~rd_ready_o) == '0) && ((wr_oldest & ~wr_ready_o & ~wr_pinned) == '0))
+  `YDM_ASSERT(
+      oldest_free_a,
+      ((rd_oldest & ~rd_ready_o & ~rd_stale) == '0) && ((wr_oldest & ~wr_ready_o & ~wr_pinned & ~wr_stale) == '0))
   `YDM_ASSERT(
       piece_once_a,
       (32'(rd_alloc) + 32'(wr_alloc) + 32'(wr_merge) + 32'(wr_pin)) == 32'(u_ins.s2_valid_q))

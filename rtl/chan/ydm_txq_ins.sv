@@ -19,8 +19,6 @@ module ydm_txq_ins
     input logic [NUM_BANKS-1:0] bank_open_i,
     input logic [NUM_BANKS-1:0][ROW_W-1:0] bank_row_i,
     input slot_cmd_t [1:0] slot_i,
-    input logic rd_pick_valid_i,
-    input logic [RDQ_W-1:0] rd_pick_idx_i,
     input logic wr_pick_valid_i,
     input logic [WRQ_W-1:0] wr_pick_idx_i,
     input logic fwd_req_ready_i,
@@ -147,10 +145,12 @@ module ydm_txq_ins
   assign ins_s1_valid_o = s1_wr;
   assign ins_s1_port_o  = ins_i.port;
 
-  // stage 2: picks of this cycle and of the previous one count as issued
+  // Stage 2 decides from registered state only. A new entry can name a read or write that
+  // is picked in the same cycle, and the queues drop that dependency one cycle later from
+  // their registered pick. A slot freed by a pick is not handed out in the next cycle, so
+  // the stale bit never names a new entry.
   logic s2_rd;
   logic s2_wr;
-  logic [RDQ_DEPTH-1:0] rd_pick_onehot;
   logic [WRQ_DEPTH-1:0] wr_pick_onehot;
   logic [RDQ_DEPTH-1:0] rd_ahead;
   logic [WRQ_DEPTH-1:0] wr_ahead;
@@ -158,8 +158,6 @@ module ydm_txq_ins
   logic [WRQ_DEPTH-1:0] latest;
   logic [WRQ_W-1:0] latest_idx;
   logic has_latest;
-  logic latest_gone;
-  logic live;
   logic covered;
   logic full_mask;
   logic merge_ok;
@@ -173,7 +171,6 @@ module ydm_txq_ins
   assign s2_wr = s2_valid_q && s2_q.is_write;
 
   for (genvar read = 0; read < RDQ_DEPTH; read++) begin : g_rd_decode
-    assign rd_pick_onehot[read] = rd_pick_valid_i && (rd_pick_idx_i == RDQ_W'(read));
     assign rd_ahead[read] = s2_ahead_same_q && prev_rd_alloc_q && (prev_rd_idx_q == RDQ_W'(read));
   end
 
@@ -201,7 +198,7 @@ module ydm_txq_ins
       : |(latest & s2_wr_cover_q);
   assign full_mask = &s2_q.mask;
 
-  // pin and merge are decided from registered state only, so the block has no path from the pick
+  // a pin or merge target is blocked from this cycle's pick
   assign merge_ok = s2_wr && has_latest && full_mask && !(|(latest & wr_pinned_i)) && !(|rd_match);
   assign fwd_ok = s2_rd && has_latest && covered && !(|(latest & wr_pin_full_i)) && fwd_req_ready_i;
 
@@ -211,12 +208,8 @@ module ydm_txq_ins
 
   assign wr_cas_block_o = ((merge_ok || fwd_ok) ? latest : '0) | pinned_prev_q;
 
-  // A blocked write picked anyway still counts as gone, so the data stays right. The pick
-  // arrives late in the cycle, so it is compared as an index.
-  assign latest_gone = wr_pick_valid_i && has_latest && (wr_pick_idx_i == latest_idx);
-  assign live = has_latest && !latest_gone;
-  assign merge = merge_ok && !latest_gone;
-  assign fwd = fwd_ok && !latest_gone;
+  assign merge = merge_ok;
+  assign fwd = fwd_ok;
 
   // free entries
   always_comb begin
@@ -238,12 +231,12 @@ module ydm_txq_ins
   assign rd_alloc_o = s2_rd && !fwd;
   assign rd_alloc_idx_o = rd_free_idx;
   assign rd_owner_o = '{port: s2_q.port, ptag: s2_q.ptag, line: s2_q.line};
-  assign rd_hold_o = live;
+  assign rd_hold_o = has_latest;
 
   assign wr_alloc_o = s2_wr && !merge;
   assign wr_alloc_idx_o = wr_free_idx;
-  assign wr_war_o = rd_match & ~rd_pick_onehot;
-  assign wr_waw_o = live ? latest : '0;
+  assign wr_war_o = rd_match;
+  assign wr_waw_o = latest;
   assign wr_merge_o = s2_wr && merge;
   assign wr_pin_o = fwd;
   assign latest_idx_o = latest_idx;

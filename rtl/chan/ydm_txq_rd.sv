@@ -66,13 +66,27 @@ module ydm_txq_rd
   logic [DEPTH-1:0] pick_onehot;
   logic [DEPTH-1:0] release_hold;
   logic [DEPTH-1:0] hit_next;
+  logic wr_picked_q;
+  logic [WR_IDX_W-1:0] wr_picked_idx_q;
+
+  // a read allocated in the cycle its write is picked drops the hold one cycle later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_picked_q <= 1'b0;
+      wr_picked_idx_q <= '0;
+    end else begin
+      wr_picked_q <= wr_pick_valid_i;
+      wr_picked_idx_q <= wr_pick_idx_i;
+    end
+  end
 
   // decode
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_decode
     assign alloc_onehot[entry] = alloc_i && (alloc_idx_i == IDX_W'(entry));
     assign pick_onehot[entry] = pick_valid_i && (pick_idx_i == IDX_W'(entry));
-    assign release_hold[entry] = wr_pick_valid_i && rd_hold_q[entry]
-        && (rd_hold_idx_q[entry] == wr_pick_idx_i);
+    assign release_hold[entry] = rd_hold_q[entry]
+        && ((wr_pick_valid_i && (rd_hold_idx_q[entry] == wr_pick_idx_i))
+        || (wr_picked_q && (rd_hold_idx_q[entry] == wr_picked_idx_q)));
     assign match_o[entry] = rd_valid_q[entry] && (rd_addr_q[entry] == cam_addr_i);
   end
 

@@ -44,6 +44,8 @@ module ydm_txq_urg
 
   // Urgency moves one dependency level per cycle. Dependencies point at older
   // entries, so a chain settles within WRQ_DEPTH cycles and cannot feed itself.
+  // A dependency on an entry picked in the last cycle can still be set for one cycle,
+  // so only valid entries inherit, to keep it off a read allocated into that slot.
   always_comb begin
     wr_inherit_d = '0;
     rd_inherit_d = '0;
@@ -53,6 +55,8 @@ module ydm_txq_urg
         rd_inherit_d |= wr_war_i[write];
       end
     end
+    wr_inherit_d &= wr_valid_i;
+    rd_inherit_d &= rd_valid_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -84,6 +84,9 @@ module ydm_txq_wr
   logic [DEPTH-1:0] unpin_onehot;
   logic [DEPTH-1:0] pick_onehot;
   logic [RD_DEPTH-1:0] rd_pick_onehot;
+  logic rd_picked_q;
+  logic [RD_IDX_W-1:0] rd_picked_idx_q;
+  logic [RD_DEPTH-1:0] rd_picked_onehot;
   logic [DEPTH-1:0] chained;
   logic [DEPTH-1:0] hit_next;
   logic [DEPTH-1:0] oldest;
@@ -101,7 +104,8 @@ module ydm_txq_wr
   end
 
   for (genvar read = 0; read < RD_DEPTH; read++) begin : g_rd_decode
-    assign rd_pick_onehot[read] = rd_pick_valid_i && (rd_pick_idx_i == RD_IDX_W'(read));
+    assign rd_pick_onehot[read]   = rd_pick_valid_i && (rd_pick_idx_i == RD_IDX_W'(read));
+    assign rd_picked_onehot[read] = rd_picked_q && (rd_picked_idx_q == RD_IDX_W'(read));
   end
 
   // row hits follow the issued slots
@@ -150,8 +154,8 @@ module ydm_txq_wr
           wr_mask_q[entry] <= alloc_mask_i;
         end
         wr_hit_q[entry] <= hit_next[entry];
-        wr_war_q[entry] <= wr_war_q[entry] & ~rd_pick_onehot;
-        wr_waw_q[entry] <= wr_waw_q[entry] & ~pick_onehot;
+        wr_war_q[entry] <= wr_war_q[entry] & ~rd_pick_onehot & ~rd_picked_onehot;
+        wr_waw_q[entry] <= wr_waw_q[entry] & ~pick_onehot & ~wr_picked_q;
         if (wr_valid_q[entry] && (now_i == wr_deadline_q[entry])) begin
           wr_age_urgent_q[entry] <= 1'b1;
         end
@@ -170,12 +174,17 @@ module ydm_txq_wr
     end
   end
 
-  // a slot freed by a pick is read out in the next cycle, so it is not handed out before then
+  // A slot freed by a pick is read out in the next cycle, so it is not handed out before
+  // then. The last picks also clear the dependencies of an entry allocated in their cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_picked_q <= '0;
+      rd_picked_q <= 1'b0;
+      rd_picked_idx_q <= '0;
     end else begin
       wr_picked_q <= pick_onehot;
+      rd_picked_q <= rd_pick_valid_i;
+      rd_picked_idx_q <= rd_pick_idx_i;
     end
   end
 
@@ -225,6 +234,11 @@ module ydm_txq_wr
 `ifdef YDM_ASSERT_ON
   logic [DEPTH-1:0] latest_twice;
   logic [DEPTH-1:0] chain_bad;
+  logic [DEPTH-1:0] chained_stale;
+
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_stale
+    assign chained_stale[entry] = |(wr_waw_q[entry] & wr_picked_q);
+  end
 
   always_comb begin
     latest_twice = '0;
@@ -235,8 +249,8 @@ module ydm_txq_wr
             && wr_latest_q[other] && wr_addr_q[entry] == wr_addr_q[other]) begin
           latest_twice[entry] = 1'b1;
         end
-        if (wr_valid_q[entry] && wr_waw_q[entry][other] && (other == entry || !wr_valid_q[other]
-            || wr_latest_q[other] || wr_addr_q[other] != wr_addr_q[entry]
+        if (wr_valid_q[entry] && wr_waw_q[entry][other] && (other == entry
+            || !(wr_valid_q[other] || wr_picked_q[other]) || wr_latest_q[other] || wr_addr_q[other] != wr_addr_q[entry]
             || !older_o[entry][other])) begin
           chain_bad[entry] = 1'b1;
         end
@@ -252,7 +266,7 @@ module ydm_txq_wr
   `YDM_ASSERT(latest_unique_a, latest_twice == '0)
   `YDM_ASSERT(chain_older_a, chain_bad == '0)
   `YDM_ASSERT(latest_valid_a, (wr_latest_q & ~wr_valid_q) == '0)
-  `YDM_ASSERT(oldest_unchained_a, (oldest & chained) == '0)
+  `YDM_ASSERT(oldest_unchained_a, (oldest & chained & ~chained_stale) == '0)
   `YDM_ASSERT(count_matches_a, wr_count_q == ($countones(wr_valid_q)))
   `YDM_ASSERT(alloc_free_a, (alloc_onehot & ~free_o) == '0)
   `YDM_ASSERT(alloc_or_merge_a, !(alloc_i && merge_i))

@@ -182,6 +182,7 @@ class TxqEnv:
         state = self.read_state()
         self.apply_issued_write(state)
         self.check_state(state)
+        self.model.clear_stale()
         if self.cycle % 7 == 0:
             self.consistency_check()
 
@@ -342,17 +343,21 @@ class TxqEnv:
                    "new read entry has the wrong sequence number")
         self.model.rdq[idx] = entry
 
-    def index_of_write(self, entry):
+    def index_of_write(self, entry, gone=False):
         for idx, write in self.model.wrq.items():
             if write is entry:
                 return idx
+        if gone and entry in self.model.gone_wr:
+            return self.model.gone_wr[entry]
         self.fail("write entry not in the model")
         return None
 
-    def index_of_read(self, entry):
+    def index_of_read(self, entry, gone=False):
         for idx, read in self.model.rdq.items():
             if read is entry:
                 return idx
+        if gone:
+            return self.model.gone_rd.get(entry)
         return None
 
     def expected_hit(self, addr):
@@ -405,12 +410,13 @@ class TxqEnv:
                        f"wr_hit_o[{idx}] for {piece.addr:#x}, open rows {self.open_row}")
             war = 0
             for read in entry.war:
-                ridx = self.index_of_read(read)
+                ridx = self.index_of_read(read, gone=entry is self.model.fresh)
                 self.check(ridx is not None, "WAR read is not queued in the model")
                 war |= 1 << ridx
             self.check(state["h_war"][idx] == war,
                        f"WAR vector of write {idx} {state['h_war'][idx]:#x}, expected {war:#x}")
-            waw = 0 if entry.pred is None else 1 << self.index_of_write(entry.pred)
+            waw = 0 if entry.pred is None else 1 << self.index_of_write(
+                entry.pred, gone=entry is self.model.fresh)
             self.check(state["h_waw"][idx] == waw, f"WAW predecessor of write {idx}")
             if model.write_ready(entry):
                 wr_ready |= 1 << idx
@@ -527,7 +533,7 @@ class TxqEnv:
         model = self.model
         rd_entry = model.rdq.get(rd_pick) if rd_pick is not None else None
         wr_entry = model.wrq.get(wr_pick) if wr_pick is not None else None
-        decision = model.decide(piece, rd_entry, wr_entry, fwd_ready)
+        decision = model.decide(piece, wr_entry, fwd_ready)
         kind = decision["kind"]
         piece.serial = model.serial
         model.serial += 1
@@ -576,14 +582,14 @@ class TxqEnv:
         ahead = self.prev_stage2
         if ahead is not None and ahead.addr == piece.addr and self.prev_kind is not None:
             cov[f"b2b_{self.prev_kind}_{kind}"] += 1
-        if decision["gone"]:
+        if decision["picked"]:
             cov[f"{kind}_latest_picked_same_cycle"] += 1
         if (decision["latest"] is None and self.last_wr_pick_addr == piece.addr):
             cov[f"{kind}_latest_picked_prev_cycle"] += 1
         reads = self.model.reads_to(piece.addr)
         if piece.is_write:
-            if rd_entry is not None and rd_entry in reads:
-                cov["war_dropped_same_cycle"] += 1
+            if rd_entry is not None and rd_entry in reads and kind != "merge":
+                cov["war_read_picked_same_cycle"] += 1
             if self.last_rd_pick_addr == piece.addr:
                 cov["war_dropped_prev_cycle"] += 1
             if kind == "chain" and piece.mask == FULL:

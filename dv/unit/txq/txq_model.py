@@ -107,8 +107,9 @@ class WriteEntry:
 class QueueModel:
     """Queue contents after each clock edge, and the stage 2 decision of the insertion table.
 
-    A stage 2 decision sees every pick of earlier cycles as done. A write picked in the
-    same cycle counts as gone and a read picked in the same cycle leaves no WAR bit.
+    A stage 2 decision sees every pick of earlier cycles as done and ignores the picks of
+    its own cycle. A new entry that depends on an entry picked in its cycle keeps that
+    dependency for one cycle, until clear_stale() drops it.
     """
 
     def __init__(self, rdq_depth, wrq_depth):
@@ -117,6 +118,9 @@ class QueueModel:
         self.rdq = {}
         self.wrq = {}
         self.serial = 0
+        self.fresh = None
+        self.gone_rd = {}
+        self.gone_wr = {}
 
     def latest_for(self, addr):
         found = [w for w in self.wrq.values() if w.latest and w.piece.addr == addr]
@@ -143,44 +147,59 @@ class QueueModel:
             return latest
         return None
 
-    def decide(self, piece, rd_pick, wr_pick, fwd_ready):
+    def decide(self, piece, wr_pick, fwd_ready):
         latest = self.latest_for(piece.addr)
-        gone = latest is not None and wr_pick is latest
         target = self.block_target(piece, fwd_ready)
-        live = latest if (latest is not None and not gone) else None
-        decision = {"latest": latest, "gone": gone, "block": target}
+        decision = {"latest": latest, "picked": latest is not None and wr_pick is latest,
+                    "block": target}
         if piece.is_write:
-            if target is not None and not gone:
+            if target is not None:
                 decision["kind"] = "merge"
             else:
-                decision["kind"] = "chain" if live is not None else "new"
-                decision["pred"] = live
-                decision["war"] = {r for r in self.reads_to(piece.addr) if r is not rd_pick}
+                decision["kind"] = "chain" if latest is not None else "new"
+                decision["pred"] = latest
+                decision["war"] = set(self.reads_to(piece.addr))
         else:
-            if target is not None and not gone:
+            if target is not None:
                 decision["kind"] = "forward"
-            elif live is not None:
+            elif latest is not None:
                 decision["kind"] = "held"
             else:
                 decision["kind"] = "clean"
-            decision["hold"] = live
+            decision["hold"] = latest
         return decision
 
     def pick_read(self, idx):
         entry = self.rdq.pop(idx)
+        self.gone_rd[entry] = idx
         for write in self.wrq.values():
-            write.war.discard(entry)
+            if write is not self.fresh:
+                write.war.discard(entry)
         return entry
 
     def pick_write(self, idx):
         entry = self.wrq.pop(idx)
+        self.gone_wr[entry] = idx
         for read in self.rdq.values():
             if read.held_on is entry:
                 read.held_on = None
         for write in self.wrq.values():
-            if write.pred is entry:
+            if write.pred is entry and write is not self.fresh:
                 write.pred = None
         return entry
+
+    def clear_stale(self):
+        """Drop the dependencies of last cycle's new entry on the entries picked with it."""
+        for read in self.rdq.values():
+            if read.held_on is not None and read.held_on in self.gone_wr:
+                read.held_on = None
+        for write in self.wrq.values():
+            write.war -= set(self.gone_rd)
+            if write.pred is not None and write.pred in self.gone_wr:
+                write.pred = None
+        self.gone_rd = {}
+        self.gone_wr = {}
+        self.fresh = None
 
     def insert(self, piece, decision, cycle, write_idx=None):
         if piece.is_write:
@@ -195,6 +214,7 @@ class QueueModel:
                                war=set(decision["war"]), pred=decision["pred"])
             assert write_idx not in self.wrq
             self.wrq[write_idx] = entry
+            self.fresh = entry
             return entry
         if decision["kind"] == "forward":
             decision["latest"].pins += 1

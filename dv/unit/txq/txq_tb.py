@@ -194,9 +194,9 @@ async def dr1_window(dut):
         await idle(env, 2)
         await drain(env)
 
-    expect(env, "clean_latest_picked_prev_cycle", "clean_latest_picked_same_cycle",
-           "new_latest_picked_prev_cycle", "new_latest_picked_same_cycle",
-           "war_dropped_same_cycle", "war_dropped_prev_cycle", "held_forward_refused")
+    expect(env, "clean_latest_picked_prev_cycle", "held_latest_picked_same_cycle",
+           "new_latest_picked_prev_cycle", "chain_latest_picked_same_cycle",
+           "war_read_picked_same_cycle", "war_dropped_prev_cycle", "held_forward_refused")
 
 
 @cocotb.test(timeout_time=2, timeout_unit="sec")
@@ -331,8 +331,8 @@ async def random_mix(dut):
     env.log.info("coverage %s", dict(sorted(env.cov.items())))
     expect(env, "wr_new", "wr_merge", "wr_chain", "rd_clean", "rd_forward", "rd_held",
            "b2b_new_merge", "b2b_new_forward", "b2b_new_held", "b2b_new_chain",
-           "clean_latest_picked_same_cycle", "clean_latest_picked_prev_cycle",
-           "new_latest_picked_same_cycle", "new_latest_picked_prev_cycle",
-           "war_dropped_same_cycle", "war_dropped_prev_cycle", "war_with_held_read",
+           "held_latest_picked_same_cycle", "clean_latest_picked_prev_cycle",
+           "chain_latest_picked_same_cycle", "new_latest_picked_prev_cycle",
+           "war_read_picked_same_cycle", "war_dropped_prev_cycle", "war_with_held_read",
            "held_forward_refused", "rd_urgent_inherited", "wr_urgent_inherited",
            "served_forward", "served_rd", "window_pick")
