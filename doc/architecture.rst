@@ -111,7 +111,7 @@ Each channel numbers the pieces that it inserts from one counter shared by the r
    * - Read, the latest matching write does not cover it
      - New read entry, held on the latest write, eligible when that write issues
 
-A write is eligible when its WAR vector is empty, its WAW predecessor has issued and it is not pinned. The RD of a read clears its bit in every WAR vector. Every dependency points at an older entry, so the oldest entry can always go. The scheduler changes the queues while a piece is between the two stages, so stage 2 also takes the scheduler's picks of the same and the previous cycle: a write picked in that window counts as gone, WAR bits of reads picked in the window are dropped, holds on writes picked in the window start released, and a pin or merge blocks the same cycle's pick of that write.
+A write is eligible when its WAR vector is empty, its WAW predecessor has issued and it is not pinned. The RD of a read clears its bit in every WAR vector. Every dependency points at an older entry, so the oldest entry can always go. The scheduler changes the queues while a piece is between the two stages. Stage 2 sees the picks of earlier cycles in the queue state, so a write picked in the previous cycle is gone and a read picked then is in no WAR vector. Stage 2 decides from registered state only and does not see the picks of its own cycle, to keep the pick off the path into the queue entries. A pin or merge blocks that cycle's pick of its write. Otherwise a new entry can name a read or write that is picked in the same cycle, as a WAR bit, a WAW predecessor or a hold. The queues clear such a bit one cycle later from their registered pick, and the new entry is not eligible until then. A slot freed by a pick is not handed out in the next cycle, so the bit never names a newer entry.
 
 An entry older than the programmed age cap is urgent. A held read makes its write urgent, and urgency passes from a write to the reads of its WAR vector and to its WAW predecessor, so an urgent entry never waits behind one that is not.
 

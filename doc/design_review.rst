@@ -15,8 +15,8 @@ The microarchitecture was reviewed before design work by reviewers who had no pa
    * - DR1
      - A read to A is in insertion stage 1 and finds write W to A as its forward source while the scheduler picks W in the same cycle. Next cycle the read pins W, but W's slot has been read out and freed, a new write to B takes the slot and the forward returns B's bytes. Variants: a WAR bit for a read issued in that window never clears, and a hold on a write issued in that window never releases.
      - data corruption, hang
-     - Insertion stage 2 takes the scheduler's picks of the same and the previous cycle. A write picked in that window counts as gone, so the read enters clean and its RD follows the WR. WAR bits for reads picked in the window are dropped, holds on writes picked in the window start released, and a pin or merge blocks the same cycle's pick of that write.
-     - ``test_dr1_window``, the queue unit test, the scheduler-pipeline Murphi model
+     - Insertion stage 2 sees the picks of the previous cycle in the queue state, so a write picked then is gone and the read enters clean. A pin or merge blocks the same cycle's pick of that write. Any other dependency of a new entry on a read or write picked in the same cycle (WAR bit, WAW predecessor or hold) is cleared one cycle later from the registered pick, and a slot freed by a pick is not handed out in the next cycle. The plan let stage 2 take the picks of its own cycle. That path missed 480 MHz, and the one-cycle clear replaced it.
+     - ``test_dr1_window``, the queue unit test, the queue proof (``make formal``), the scheduler-pipeline Murphi model (of the plan's rule)
    * - DR2
      - Two full-mask writes to A. The second copies its data at the grant into a fresh slot, but the merge decided two stages later keeps the first entry, whose slot holds the old data, so a later read returns the first write's data. A copy in the grant cycle also misses the clock.
      - data corruption, timing

@@ -354,12 +354,14 @@ Properties
      - ``latest_one_a``, ``latest_youngest_a`` (the latest mark is on the youngest queued write to the address)
    * - Dependencies point only at older entries, and every older entry to the address is a dependency
      - ``war_older_a``, ``waw_older_a``, ``hold_older_a``, ``depend_complete_a``, ``read_first_a``, ``write_first_a``, ``merge_source_a``, ``forward_source_a``, ``oldest_free_a``
+   * - A dependency on an entry picked in the cycle that the new entry is decided lasts exactly one cycle, and no other dependency names an entry that has left
+     - ``stale_once_a``
    * - No entry is lost or duplicated
      - ``read_once_a`` and ``write_once_a`` (every piece in stage 2 gives exactly one entry, merge or forward), ``read_free_a``, ``write_free_a``, ``merge_live_a``, ``read_kept_a`` and ``write_kept_a`` (an entry leaves only when picked), ``slot_not_read_a``, ``buffer_slot_a``
    * - Every entry leaves within a bound once picks are fair
      - ``drain_a`` (both queues, stage 2 and the forward engine are empty 12 cycles after intake stops), ``wait_a`` (every entry leaves within 32 cycles while pieces keep arriving)
 
-The other assertions of the harness tie shadow state to design state (stored addresses, order transitivity, forward pins, the stage 1 results carried into stage 2, counts). They are proved like the properties and are what makes the induction close.
+The other assertions of the harness tie shadow state to design state (stored addresses, order transitivity, forward pins, the stage 1 results carried into stage 2, the picks that the queues register, counts). They are proved like the properties and are what makes the induction close.
 
 Tasks and results
 ~~~~~~~~~~~~~~~~~
@@ -440,6 +442,8 @@ Yosys reads only single-expression assertions, so the harness restates the prope
      - ``latest_unique_a`` (``ydm_txq_wr``), ``latest_youngest_a`` (``ydm_txq``)
    * - Dependencies point at older entries
      - ``war_older_a``, ``hold_older_a``, ``wr_in_order_a`` (``ydm_txq``), ``chain_older_a`` (``ydm_txq_wr``)
+   * - A dependency on an entry picked in the cycle of the decision lasts one cycle
+     - ``stale_one_cycle_a`` (``ydm_txq``)
    * - No entry lost or duplicated
      - ``piece_once_a``, ``rd_kept_a``, ``wr_kept_a``, ``rd_alloc_once_a``, ``wr_alloc_once_a`` (``ydm_txq``), ``count_matches_a`` (``ydm_txq_rd``, ``ydm_txq_wr``)
    * - Progress

@@ -410,6 +410,53 @@ module ydm_txq_fv
     end
   end
 
+  // insertion pipeline state against the shadow
+  logic prev_valid_q;
+  logic [CODE_W-1:0] prev_code_q;
+  logic [PIECE_BYTES-1:0] prev_mask_q;
+  logic prev_rd_alloc_q;
+  logic [IDX_W-1:0] prev_rd_idx_q;
+  logic prev_wr_alloc_q;
+  logic prev_wr_merge_q;
+  logic [IDX_W-1:0] prev_wr_idx_q;
+  logic [IDX_W-1:0] prev_latest_q;
+  logic prev_fwd_q;
+  logic rd_picked_q;
+  logic [IDX_W-1:0] rd_picked_idx_q;
+  logic [DEPTH-1:0] rd_next;
+  logic [DEPTH-1:0] wr_next;
+  logic [DEPTH-1:0] stage_bad;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      prev_valid_q <= 1'b0;
+      prev_code_q <= '0;
+      prev_mask_q <= '0;
+      prev_rd_alloc_q <= 1'b0;
+      prev_rd_idx_q <= '0;
+      prev_wr_alloc_q <= 1'b0;
+      prev_wr_merge_q <= 1'b0;
+      prev_wr_idx_q <= '0;
+      prev_latest_q <= '0;
+      prev_fwd_q <= 1'b0;
+      rd_picked_q <= 1'b0;
+      rd_picked_idx_q <= '0;
+    end else begin
+      rd_picked_q <= rd_pick_valid_i;
+      rd_picked_idx_q <= rd_pick_idx_i;
+      prev_valid_q <= s2_valid_q;
+      prev_code_q <= s2_code_q;
+      prev_mask_q <= u_dut.u_ins.s2_q.mask;
+      prev_rd_alloc_q <= rd_alloc;
+      prev_rd_idx_q <= rd_alloc_idx;
+      prev_wr_alloc_q <= wr_alloc;
+      prev_wr_merge_q <= wr_merge;
+      prev_wr_idx_q <= wr_alloc_idx;
+      prev_latest_q <= latest_idx;
+      prev_fwd_q <= fwd_req_valid;
+    end
+  end
+
   // completion of the queued writes in arrival order
   logic [DATA_W-1:0] completed;
   logic [ DEPTH-1:0] wr_watched;
@@ -434,6 +481,19 @@ module ydm_txq_fv
     end
   end
 
+  // entries allocated and picked in the last cycle
+  logic [DEPTH-1:0] rd_new;
+  logic [DEPTH-1:0] wr_new;
+  logic [DEPTH-1:0] rd_gone;
+  logic [DEPTH-1:0] wr_gone;
+
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_last
+    assign rd_new[entry]  = prev_rd_alloc_q && (prev_rd_idx_q == IDX_W'(entry));
+    assign wr_new[entry]  = prev_wr_alloc_q && (prev_wr_idx_q == IDX_W'(entry));
+    assign rd_gone[entry] = rd_picked_q && (rd_picked_idx_q == IDX_W'(entry));
+    assign wr_gone[entry] = wr_picked_q && (wr_picked_idx_q == IDX_W'(entry));
+  end
+
   // entry relations
   logic [DEPTH-1:0] addr_bad;
   logic [DEPTH-1:0] latest_bad;
@@ -441,6 +501,7 @@ module ydm_txq_fv
   logic [DEPTH-1:0] war_bad;
   logic [DEPTH-1:0] waw_bad;
   logic [DEPTH-1:0] hold_bad;
+  logic [DEPTH-1:0] stale_bad;
   logic [DEPTH-1:0] order_bad;
   logic oldest_stuck;
 
@@ -451,6 +512,7 @@ module ydm_txq_fv
     war_bad = '0;
     waw_bad = '0;
     hold_bad = '0;
+    stale_bad = '0;
     order_bad = '0;
     for (int entry = 0; entry < DEPTH; entry++) begin
       logic younger_same;
@@ -471,13 +533,21 @@ module ydm_txq_fv
             latest_twice[entry] = 1'b1;
           end
         end
-        if (wr_valid[entry] && wr_war[entry][other] && (!rd_valid[other]
-            || rd_code_q[other] != wr_code_q[entry] || !rd_before_wr_q[other][entry])) begin
+        if (wr_valid[entry] && wr_war[entry][other] && (rd_code_q[other] != wr_code_q[entry]
+            || !rd_before_wr_q[other][entry])) begin
           war_bad[entry] = 1'b1;
         end
-        if (wr_valid[entry] && wr_waw[entry][other] && (!wr_valid[other]
-            || wr_code_q[other] != wr_code_q[entry] || !wr_before_wr_q[other][entry])) begin
+        if (wr_valid[entry] && wr_war[entry][other] && !rd_valid[other]
+            && !(wr_new[entry] && rd_gone[other])) begin
+          stale_bad[entry] = 1'b1;
+        end
+        if (wr_valid[entry] && wr_waw[entry][other] && (wr_code_q[other] != wr_code_q[entry]
+            || !wr_before_wr_q[other][entry])) begin
           waw_bad[entry] = 1'b1;
+        end
+        if (wr_valid[entry] && wr_waw[entry][other] && !wr_valid[other]
+            && !(wr_new[entry] && wr_gone[other])) begin
+          stale_bad[entry] = 1'b1;
         end
         if (other != entry && rd_valid[entry] && rd_valid[other]
             && rd_before_rd_q[entry][other] == rd_before_rd_q[other][entry]) begin
@@ -491,10 +561,13 @@ module ydm_txq_fv
       if (wr_valid[entry] && (wr_latest[entry] == younger_same)) begin
         latest_bad[entry] = 1'b1;
       end
-      if (rd_hold[entry] && (!wr_valid[rd_hold_idx[entry]]
-          || wr_code_q[rd_hold_idx[entry]] != rd_code_q[entry]
+      if (rd_hold[entry] && (wr_code_q[rd_hold_idx[entry]] != rd_code_q[entry]
           || rd_before_wr_q[entry][rd_hold_idx[entry]])) begin
         hold_bad[entry] = 1'b1;
+      end
+      if (rd_hold[entry] && !wr_valid[rd_hold_idx[entry]]
+          && !(rd_new[entry] && wr_gone[rd_hold_idx[entry]])) begin
+        stale_bad[entry] = 1'b1;
       end
     end
   end
@@ -525,7 +598,17 @@ module ydm_txq_fv
     end
   end
 
-  assign oldest_stuck = |(rd_oldest & ~rd_ready) || |(wr_oldest & ~wr_ready & ~wr_pinned);
+  // an entry allocated in the last cycle can wait one cycle on a dependency picked in that cycle
+  logic [DEPTH-1:0] rd_stale;
+  logic [DEPTH-1:0] wr_stale;
+
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_stale
+    assign rd_stale[entry] = rd_hold[entry] && !wr_valid[rd_hold_idx[entry]];
+    assign wr_stale[entry] = |(wr_war[entry] & ~rd_valid) || |(wr_waw[entry] & ~wr_valid);
+  end
+
+  assign oldest_stuck = |(rd_oldest & ~rd_ready & ~rd_stale)
+      || |(wr_oldest & ~wr_ready & ~wr_pinned & ~wr_stale);
 
   // shadow invariants of the data
   logic [DEPTH-1:0] expect_bad;
@@ -573,53 +656,6 @@ module ydm_txq_fv
     end
 
     assign pins_bad[entry] = 32'(u_dut.u_wr.wr_pins_q[entry]) != 32'(pending);
-  end
-
-  // insertion pipeline state against the shadow
-  logic prev_valid_q;
-  logic [CODE_W-1:0] prev_code_q;
-  logic [PIECE_BYTES-1:0] prev_mask_q;
-  logic prev_rd_alloc_q;
-  logic [IDX_W-1:0] prev_rd_idx_q;
-  logic prev_wr_alloc_q;
-  logic prev_wr_merge_q;
-  logic [IDX_W-1:0] prev_wr_idx_q;
-  logic [IDX_W-1:0] prev_latest_q;
-  logic prev_fwd_q;
-  logic rd_picked_q;
-  logic [IDX_W-1:0] rd_picked_idx_q;
-  logic [DEPTH-1:0] rd_next;
-  logic [DEPTH-1:0] wr_next;
-  logic [DEPTH-1:0] stage_bad;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      prev_valid_q <= 1'b0;
-      prev_code_q <= '0;
-      prev_mask_q <= '0;
-      prev_rd_alloc_q <= 1'b0;
-      prev_rd_idx_q <= '0;
-      prev_wr_alloc_q <= 1'b0;
-      prev_wr_merge_q <= 1'b0;
-      prev_wr_idx_q <= '0;
-      prev_latest_q <= '0;
-      prev_fwd_q <= 1'b0;
-      rd_picked_q <= 1'b0;
-      rd_picked_idx_q <= '0;
-    end else begin
-      rd_picked_q <= rd_pick_valid_i;
-      rd_picked_idx_q <= rd_pick_idx_i;
-      prev_valid_q <= s2_valid_q;
-      prev_code_q <= s2_code_q;
-      prev_mask_q <= u_dut.u_ins.s2_q.mask;
-      prev_rd_alloc_q <= rd_alloc;
-      prev_rd_idx_q <= rd_alloc_idx;
-      prev_wr_alloc_q <= wr_alloc;
-      prev_wr_merge_q <= wr_merge;
-      prev_wr_idx_q <= wr_alloc_idx;
-      prev_latest_q <= latest_idx;
-      prev_fwd_q <= fwd_req_valid;
-    end
   end
 
   // entries leave only when picked and arrive only when allocated
@@ -743,6 +779,16 @@ module ydm_txq_fv
             && !rd_before_wr_q[entry][other] && wr_before_wr_q[rd_hold_idx[entry]][other]) begin
           complete_bad[entry] = 1'b1;
         end
+
+        // a hold or WAW bit on a write picked in the last cycle leaves no older write behind
+        if (rd_hold[entry] && !wr_valid[rd_hold_idx[entry]] && wr_valid[other]
+            && wr_code_q[other] == rd_code_q[entry] && !rd_before_wr_q[entry][other]) begin
+          complete_bad[entry] = 1'b1;
+        end
+        if (wr_valid[entry] && |(wr_waw[entry] & ~wr_valid) && wr_valid[other]
+            && wr_code_q[other] == wr_code_q[entry] && wr_before_wr_q[other][entry]) begin
+          complete_bad[entry] = 1'b1;
+        end
         for (int middle = 0; middle < DEPTH; middle++) begin
           if (wr_valid[entry] && wr_waw[entry][other] && wr_valid[middle]
               && wr_code_q[middle] == wr_code_q[entry] && wr_before_wr_q[other][middle]
@@ -763,10 +809,17 @@ module ydm_txq_fv
   assign depend_ok = {complete_bad == '0, !read_first_bad, !write_first_bad};
 
   // order and bookkeeping
-  logic [28:0] control_ok;
+  logic [30:0] control_ok;
   logic [ 3:0] stage_ok;
 
   assign control_ok = {
+    u_dut.u_wr.wr_picked_q == (wr_picked_q ? DEPTH'(1) << wr_picked_idx_q : '0)
+        && u_dut.u_wr.rd_picked_q == rd_picked_q
+        && (!rd_picked_q || u_dut.u_wr.rd_picked_idx_q == rd_picked_idx_q)
+        && u_dut.u_rd.wr_picked_q == wr_picked_q
+        && (!wr_picked_q || u_dut.u_rd.wr_picked_idx_q == wr_picked_idx_q)
+        && (rd_new & rd_gone) == '0 && (wr_new & wr_gone) == '0,
+    stale_bad == '0,
     (!prev_rd_alloc_q || (prev_valid_q && rd_code_q[prev_rd_idx_q] == prev_code_q))
         && (!prev_wr_alloc_q || (prev_valid_q && wr_code_q[prev_wr_idx_q] == prev_code_q))
         && (!prev_wr_merge_q || (prev_valid_q && wr_code_q[prev_latest_q] == prev_code_q)),
@@ -822,6 +875,9 @@ module ydm_txq_fv
   if (TASK == TASK_ORDER) begin : g_order
     always_ff @(posedge clk_i) begin
       if (rst_ni) begin
+        // a dependency on an entry picked in the cycle of its allocation lasts one cycle
+        stale_once_a : assert (control_ok[29]);
+        picks_last_a : assert (control_ok[30]);
         prev_piece_a : assert (control_ok[28]);
         order_cross_a : assert (control_ok[27]);
         need_watched_a : assert (control_ok[26]);

@@ -121,6 +121,8 @@ class QueueModel:
         self.fresh = None
         self.gone_rd = {}
         self.gone_wr = {}
+        self.refused = set()
+        self.refused_next = set()
 
     def latest_for(self, addr):
         found = [w for w in self.wrq.values() if w.latest and w.piece.addr == addr]
@@ -134,9 +136,12 @@ class QueueModel:
         return [w for w in self.wrq.values() if w.piece.addr == addr]
 
     def block_target(self, piece, fwd_ready):
-        """Entry that stage 2 pins or merges into, decided before the picks of the cycle."""
+        """Entry that stage 2 pins or merges into, decided before the picks of the cycle.
+
+        A write that was aged or held on in the last cycle takes no new pin or merge.
+        """
         latest = self.latest_for(piece.addr)
-        if latest is None:
+        if latest is None or latest in self.refused:
             return None
         if piece.is_write:
             if piece.mask == FULL and latest.pins == 0 and not self.reads_to(piece.addr):
