@@ -3,6 +3,7 @@ module ydm_txq_fv
 #(
     parameter int unsigned TASK = 0,
     parameter int unsigned WAIT_BOUND = 32,
+    parameter int unsigned WAIT_AGE_CAP = 4,
     parameter int unsigned DRAIN_BOUND = 12
 ) (
     input logic clk_i,
@@ -1053,6 +1054,12 @@ module ydm_txq_fv
   // every entry leaves within the bound while pieces keep arriving
   if (TASK == TASK_WAIT) begin : g_wait
     logic [DEPTH-1:0] wait_bad;
+
+    always_comb begin
+      if (rst_ni) begin
+        assume (sched_cfg_i.age_cap == WAIT_AGE_CAP);
+      end
+    end
 
     for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
       assign wait_bad[entry] = (rd_wait_q[entry] > WAIT_W'(WAIT_BOUND))

@@ -76,6 +76,7 @@ module ydm_txq
   logic [WRQ_DEPTH-1:0][RDQ_DEPTH-1:0] wr_war;
   logic [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_waw;
   logic [WRQ_DEPTH-1:0] wr_age_urgent;
+  logic [WRQ_DEPTH-1:0] wr_refuse;
   logic wr_alloc;
   logic [WRQ_W-1:0] wr_alloc_idx;
   logic [RDQ_DEPTH-1:0] wr_alloc_war;
@@ -124,6 +125,7 @@ module ydm_txq
       .wr_latest_i    (wr_latest),
       .wr_pinned_i    (wr_pinned),
       .wr_pin_full_i  (wr_pin_full),
+      .wr_refuse_i    (wr_refuse),
       .wr_free_i      (wr_free),
       .wr_count_i     (wr_count_o),
       .wr_alloc_o     (wr_alloc),
@@ -255,7 +257,8 @@ module ydm_txq
       .wr_war_i       (wr_war),
       .wr_waw_i       (wr_waw),
       .rd_urgent_o    (rd_urgent_o),
-      .wr_urgent_o    (wr_urgent_o)
+      .wr_urgent_o    (wr_urgent_o),
+      .wr_refuse_o    (wr_refuse)
   );
 
   // checks
@@ -394,6 +397,7 @@ module ydm_txq
               !wr_pick_valid_i || (wr_valid_o[wr_pick_idx_i] && wr_ready_o[wr_pick_idx_i]))
   `YDM_ASSERT(wr_pick_unblocked_a, !wr_pick_valid_i || (!wr_cas_block_o[wr_pick_idx_i]))
   `YDM_ASSERT(block_count_a, $countones(wr_cas_block_o) <= 2)
+  `YDM_ASSERT(refused_kept_a, !((wr_merge || wr_pin) && wr_refuse[latest_idx]))
   `YDM_ASSERT(fwd_valid_a, !fwd_req_valid_o || (fwd_req_ready_i))
   `YDM_ASSERT_KNOWN(rdq_ok_known_a, rdq_ok_o)
   `YDM_ASSERT_KNOWN(wrq_ok_known_a, wrq_ok_o)

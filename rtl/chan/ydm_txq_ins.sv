@@ -41,6 +41,7 @@ module ydm_txq_ins
     input logic [WRQ_DEPTH-1:0] wr_latest_i,
     input logic [WRQ_DEPTH-1:0] wr_pinned_i,
     input logic [WRQ_DEPTH-1:0] wr_pin_full_i,
+    input logic [WRQ_DEPTH-1:0] wr_refuse_i,
     input logic [WRQ_DEPTH-1:0] wr_free_i,
     input logic [WRQ_W:0] wr_count_i,
     output logic wr_alloc_o,
@@ -158,6 +159,7 @@ module ydm_txq_ins
   logic [WRQ_DEPTH-1:0] latest;
   logic [WRQ_W-1:0] latest_idx;
   logic has_latest;
+  logic refused;
   logic covered;
   logic full_mask;
   logic merge_ok;
@@ -199,8 +201,11 @@ module ydm_txq_ins
   assign full_mask = &s2_q.mask;
 
   // a pin or merge target is blocked from this cycle's pick
-  assign merge_ok = s2_wr && has_latest && full_mask && !(|(latest & wr_pinned_i)) && !(|rd_match);
-  assign fwd_ok = s2_rd && has_latest && covered && !(|(latest & wr_pin_full_i)) && fwd_req_ready_i;
+  assign refused = |(latest & wr_refuse_i);
+  assign merge_ok = s2_wr && has_latest && full_mask && !(|(latest & wr_pinned_i)) && !(|rd_match)
+      && !refused;
+  assign fwd_ok = s2_rd && has_latest && covered && !(|(latest & wr_pin_full_i)) && fwd_req_ready_i
+      && !refused;
 
   // A scheduler that registers ready vectors still sees last cycle's pin target as ready, so
   // that write stays blocked one more cycle. A merge target may issue, its data is written.

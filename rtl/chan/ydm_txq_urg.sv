@@ -18,7 +18,8 @@ module ydm_txq_urg
     input logic [WRQ_DEPTH-1:0][RDQ_DEPTH-1:0] wr_war_i,
     input logic [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_waw_i,
     output logic [RDQ_DEPTH-1:0] rd_urgent_o,
-    output logic [WRQ_DEPTH-1:0] wr_urgent_o
+    output logic [WRQ_DEPTH-1:0] wr_urgent_o,
+    output logic [WRQ_DEPTH-1:0] wr_refuse_o
 );
 
   logic [WRQ_DEPTH-1:0] held_on;
@@ -59,14 +60,22 @@ module ydm_txq_urg
     rd_inherit_d &= rd_valid_i;
   end
 
+  // A write that is aged or held on takes no new forward or merge from the next cycle on,
+  // so that later pieces to its address cannot keep it from issuing.
+  logic [WRQ_DEPTH-1:0] wr_refuse_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_inherit_q <= '0;
       wr_inherit_q <= '0;
+      wr_refuse_q  <= '0;
     end else begin
       rd_inherit_q <= rd_inherit_d;
       wr_inherit_q <= wr_inherit_d;
+      wr_refuse_q  <= wr_valid_i & (wr_age_urgent_i | held_on);
     end
   end
+
+  assign wr_refuse_o = wr_refuse_q;
 
 endmodule
