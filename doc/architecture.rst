@@ -113,7 +113,7 @@ Each channel numbers the pieces that it inserts from one counter shared by the r
 
 A write is eligible when its WAR vector is empty, its WAW predecessor has issued and it is not pinned. The RD of a read clears its bit in every WAR vector. Every dependency points at an older entry, so the oldest entry can always go. The scheduler changes the queues while a piece is between the two stages. Stage 2 sees the picks of earlier cycles in the queue state, so a write picked in the previous cycle is gone and a read picked then is in no WAR vector. Stage 2 decides from registered state only and does not see the picks of its own cycle, to keep the pick off the path into the queue entries. A pin or merge blocks that cycle's pick of its write. Otherwise a new entry can name a read or write that is picked in the same cycle, as a WAR bit, a WAW predecessor or a hold. The queues clear such a bit one cycle later from their registered pick, and the new entry is not eligible until then. A slot freed by a pick is not handed out in the next cycle, so the bit never names a newer entry.
 
-An entry older than the programmed age cap is urgent. A held read makes its write urgent, and urgency passes from a write to the reads of its WAR vector and to its WAW predecessor, so an urgent entry never waits behind one that is not.
+An entry older than the programmed age cap is urgent. A held read makes its write urgent, and urgency passes from a write to the reads of its WAR vector and to its WAW predecessor, so an urgent entry never waits behind one that is not. A write that was aged or held on in the previous cycle takes no new pin or merge (a register in ``ydm_txq_urg``), so that reads forwarded from it or full writes merged into it cannot keep it from issuing.
 
 Scheduler
 ---------

@@ -151,6 +151,8 @@ Outcomes on one address
 
 Each channel serializes the pieces that reach it. A piece reaches its channel (it *arrives*) once it has won the channel arbiter. Every channel behaves as a sequential byte memory in arrival order: a read piece returns, for every byte it needs, the value written by the last write piece that arrived before it and wrote that byte, or the initial content of the device if there was none. Forwarding from the write queue, merging of full overwrites, holding of reads and the reordering of device commands are not visible at the ports.
 
+Forwarding and merging do not hold a queued write back without bound. A queued write that has reached the age cap (``SCHED_AGE.AGE_CAP``), or on which a queued read waits because the write lacks some of the read's bytes, takes no new forward or merge from the next cycle on. Later reads to its address then wait for it, and later full writes to its address are queued behind it. Pieces that arrive later for its address therefore cannot keep it from issuing.
+
 Arrival order is constrained as follows, and is otherwise free.
 
 * The pieces of one port's read stream arrive in AR order and in address order within a burst (wrapping bursts in their wrap order). The same holds for each port's write stream in AW order.

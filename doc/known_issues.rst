@@ -82,9 +82,6 @@ Design weaknesses
    * - K18
      - The testbench checks that control outputs are low in reset only from the second reset cycle
      - The simulator models the asynchronous reset by its falling edge. Under a random initial state the internal reset net can start low and never fall, so flops are reset only at the first clock edge in reset.
-   * - K19
-     - A queued write can wait without bound while reads forward from it or full writes merge into it
-     - Each forward pins the latest write to its address until the copy is done, and a forward or merge decided in a cycle blocks that cycle's pick of the write. Reads to the address that arrive every other cycle and are forwarded, or full writes that merge, keep the write from issuing past the age cap, because urgency does not stop forwards or merges. The ``wait`` task of ``make formal`` finds such a trace (an entry waiting more than 32 cycles under fair picks), and the run expects that failure.
    * - K49
      - Mutant M26 (the page policy's per-bank loop removed) is stopped only by a build check
      - Its table row counts it as killed because ``dv/unit/sched`` fails, but only the formal-size build of the scheduler fails, on Verilator warnings of unused inputs, while ``test_sched`` passes. No test checks the page-policy timeout, so the mutant is in effect a survivor.

@@ -336,6 +336,8 @@ Environment
      - Up to two requests in flight, completed in request order after any delay
    * - Fair picks (``drain`` and ``wait`` only)
      - In every cycle with an eligible entry the pick is the oldest eligible entry of both queues, and every forward completes in the cycle after its request
+   * - Age cap (``wait`` only)
+     - ``SCHED_AGE.AGE_CAP`` is 4 cycles
    * - Quiet intake (``drain`` only)
      - From a free chosen cycle on, no piece is inserted
 
@@ -359,14 +361,14 @@ Properties
    * - No entry is lost or duplicated
      - ``read_once_a`` and ``write_once_a`` (every piece in stage 2 gives exactly one entry, merge or forward), ``read_free_a``, ``write_free_a``, ``merge_live_a``, ``read_kept_a`` and ``write_kept_a`` (an entry leaves only when picked), ``slot_not_read_a``, ``buffer_slot_a``
    * - Every entry leaves within a bound once picks are fair
-     - ``drain_a`` (both queues, stage 2 and the forward engine are empty 12 cycles after intake stops), ``wait_a`` (every entry leaves within 32 cycles while pieces keep arriving)
+     - ``drain_a`` (both queues, stage 2 and the forward engine are empty 12 cycles after intake stops), ``wait_a`` (every entry leaves within 32 cycles while pieces keep arriving, with an age cap of 4 cycles)
 
 The other assertions of the harness tie shadow state to design state (stored addresses, order transitivity, forward pins, the stage 1 results carried into stage 2, the picks that the queues register, counts). They are proved like the properties and are what makes the induction close.
 
 Tasks and results
 ~~~~~~~~~~~~~~~~~
 
-Each task assumes only properties that an earlier task proves, so the layering is not circular. Every passing task is an unbounded proof: ``abc pdr`` or k-induction, where the depth is the induction length. The two bounded runs must fail.
+Each task assumes only properties that an earlier task proves, so the layering is not circular. Every passing task other than ``wait`` is an unbounded proof: ``abc pdr`` or k-induction, where the depth is the induction length. ``wait`` is a bounded check from reset to the stated depth, and the ``bug`` run must fail.
 
 .. list-table::
    :header-rows: 1
@@ -409,11 +411,11 @@ Each task assumes only properties that an earlier task proves, so the layering i
      - pass
      - 109
    * - ``wait``
-     - ``wait_a`` under fair picks
+     - ``wait_a`` under fair picks and an age cap of 4
      - ``smtbmc yices``, bounded
      - 40
-     - fails at step 38 (K19), expected
-     - 54
+     - pass (no trace to depth 40)
+     - 57
    * - ``bug``
      - ``read_data_a`` and ``forward_data_a`` from reset on a copy with a deliberate test bug
      - ``smtbmc yices``, bounded
@@ -423,7 +425,7 @@ Each task assumes only properties that an earlier task proves, so the layering i
 
 Times are the process times that SymbiYosys reported in one run of ``make formal`` on a shared eight-core machine. ``formal/run.sh`` runs ``drain`` beside the other tasks on a second core, and that run took 4 minutes 36 seconds.
 
-The test bug deletes the condition that no queued read matches the address from the merge rule in a copy of ``ydm_txq_ins.sv``. A read held on a partial write then returns the data of a later full write that merged into it. ``make formal`` fails if the copy cannot be made, if ``read_data_a`` does not catch it, if ``wait`` stops failing, or if any other task does not pass. An undecided task counts as a failure.
+The test bug deletes the condition that no queued read matches the address from the merge rule in a copy of ``ydm_txq_ins.sv``. A read held on a partial write then returns the data of a later full write that merged into it. ``make formal`` fails if the copy cannot be made, if ``read_data_a`` does not catch it, or if any other task does not pass. An undecided task counts as a failure.
 
 Assertions in the RTL
 ~~~~~~~~~~~~~~~~~~~~~
@@ -460,7 +462,7 @@ Not proved
 * Row-hit bits, urgency (``ydm_txq_urg``), deadlines and the age cap, and the sequence numbers and age matrices that the scheduler reads.
 * The write data buffer, the forward engine and the return buffer, which the harness models at the watched byte. ``ydm_wrdata`` and ``ydm_rdret`` are not part of the proof.
 * That the scheduler is fair. The fair pick is an assumption, not the scheduler's policy.
-* A bound on the wait of an entry while pieces keep arriving, which does not hold (K19).
+* The wait bound beyond 40 cycles from reset, or at an age cap other than 4 cycles. A run of ``wait_a`` in prove mode with ``abc pdr`` had not finished after four minutes and was stopped.
 
 Mutants
 -------

@@ -46,13 +46,11 @@ check stage PASS
 check depend PASS
 check data PASS
 check drain PASS
+check wait PASS
 check bug FAIL
 if ! grep -q 'failed assertion .*read_data_a' "$out/bug.log"; then
   echo "formal: the test bug was not caught by read_data_a"
   status=1
 fi
-
-# Known issue K19: a write is starved by forwards and merges to its address.
-check wait FAIL
 
 exit $status
