@@ -385,7 +385,7 @@ Each task assumes only properties that an earlier task proves, so the layering i
      - ``abc pdr``
      - unbounded
      - pass
-     - 65
+     - 80
    * - ``stage``
      - Stage 1 results in stage 2, slot masks, forward cover
      - ``smtbmc yices``
@@ -397,25 +397,25 @@ Each task assumes only properties that an earlier task proves, so the layering i
      - ``smtbmc bitwuzla``
      - k-induction 2
      - pass
-     - 11
+     - 13
    * - ``data``
      - Read data, forward data, completion
      - ``smtbmc yices``
      - k-induction 3
      - pass
-     - 18
+     - 19
    * - ``drain``
      - ``drain_a`` under fair picks
      - ``abc pdr``
      - unbounded
      - pass
-     - 109
+     - 188
    * - ``wait``
      - ``wait_a`` under fair picks and an age cap of 4
      - ``smtbmc yices``, bounded
      - 40
      - pass (no trace to depth 40)
-     - 57
+     - 60
    * - ``bug``
      - ``read_data_a`` and ``forward_data_a`` from reset on a copy with a deliberate test bug
      - ``smtbmc yices``, bounded
@@ -423,7 +423,7 @@ Each task assumes only properties that an earlier task proves, so the layering i
      - fails at step 8, expected
      - 3
 
-Times are the process times that SymbiYosys reported in one run of ``make formal`` on a shared eight-core machine. ``formal/run.sh`` runs ``drain`` beside the other tasks on a second core, and that run took 4 minutes 36 seconds.
+Times are the process times that SymbiYosys reported in one run of ``make formal`` on a shared eight-core machine. ``formal/run.sh`` runs ``drain`` beside the other tasks on a second core. That run took 14 minutes of wall time on a heavily loaded machine.
 
 The test bug deletes the condition that no queued read matches the address from the merge rule in a copy of ``ydm_txq_ins.sv``. A read held on a partial write then returns the data of a later full write that merged into it. ``make formal`` fails if the copy cannot be made, if ``read_data_a`` does not catch it, or if any other task does not pass. An undecided task counts as a failure.
 

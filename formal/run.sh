@@ -8,7 +8,7 @@ cd "$root/formal"
 
 # Deliberate test bug, applied to a copy only: a full write merges into the latest write
 # even though a queued read still waits on it. The bug task must find the wrong read data.
-sed 's/ && !(|rd_match);$/;/' ../rtl/chan/ydm_txq_ins.sv > "$out/ydm_txq_ins_bug.sv"
+sed 's/ && !(|rd_match)$//' ../rtl/chan/ydm_txq_ins.sv > "$out/ydm_txq_ins_bug.sv"
 if cmp -s ../rtl/chan/ydm_txq_ins.sv "$out/ydm_txq_ins_bug.sv"; then
   echo "formal: the merge rule line for the test bug is gone"
   exit 1
