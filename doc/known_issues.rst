@@ -121,10 +121,10 @@ Model checking
    * - K20
      - The Murphi models check that the queues always drain, not that an urgent entry issues within the age cap
      - The starvation bound of the second review's case R2 is left to simulation. The models do not reach a livelock for it at their size.
-   * - K50
-     - The scheduler-pipeline Murphi model keeps the earlier rule for a pick in the cycle of insertion stage 2
-     - The model lets stage 2 see the picks of its own cycle (a write picked then counts as gone, and a hold on it starts released). The RTL now decides stage 2 from registered state and clears such a dependency of the new entry one cycle later, and it refuses new forwards and merges into an aged or held-on write. The queue proof (``make formal``) and the unit and top-level tests cover the RTL rule, but the model has not been updated or run for it.
    * - K21
      - The Murphi models stop at a write queue of two entries
      - A write queue of three does not finish within five minutes (``doc/protocol_models.rst``).
+   * - K50
+     - The scheduler-pipeline Murphi model keeps the earlier rule for a pick in the cycle of insertion stage 2
+     - The model lets stage 2 see the picks of its own cycle (a write picked then counts as gone, and a hold on it starts released). The RTL now decides stage 2 from registered state and clears such a dependency of the new entry one cycle later, and it refuses new forwards and merges into an aged or held-on write. The queue proof (``make formal``) and the unit and top-level tests cover the RTL rule, but the model has not been updated or run for it.
 
