@@ -102,11 +102,8 @@ Figures are setup slack at the slow corner (WC) on the synthesized netlist, with
      - Item
      - Reason
    * - K46
-     - The scheduler's stage 2 and insertion stage 2 do not fit in one cycle: worst slack -559.3 ps, 20,131 failing endpoints in the read and write queues, the scheduler, insertion and refresh
-     - The worst path starts at the sequencer's command register, passes the command check and the maintenance and ACT masks of the scheduler, the 64-entry ACT pick, the fast-activate and maintenance decisions and the CAS pick, and reaches the WAR vectors of the write queue through insertion stage 2, which takes the picks of the same cycle. Not fixed.
-   * - K47
-     - The write data buffer RAM write address and the forward engine fail by -486.1 ps and -319.7 ps (143 endpoints)
-     - They are the end of the K46 path: the slot chosen in insertion stage 2 drives the register-file macros in the cycle it is decided. Registering the buffer write in ``ydm_wrdata`` needs a bypass for a forward copy that reads the slot in the next cycle, and was not done.
+     - The scheduler's stage 2 does not fit in one cycle: worst slack -912.6 ps, 5,980 failing endpoints in the write and read queues, the scheduler and refresh
+     - The worst path starts at the port read request (416.6 ps input budget), passes the refresh engine, the scheduler's issue logic and ACT pick, and reaches the CAS pick at about 2,490 ps. The write queue (5,534 endpoints, -750.2 ps) and the read queue (142 endpoints, -713.8 ps) take no other late input. With the pick at that time their slack leaves about 300 ps after it, for the one-hot decode of the pick index, its fan-out to the valid, WAR, WAW and hold bits, and the clear. The report lists only the five worst paths, so the queue paths were not read one by one. Insertion stage 2, the write data buffer and the forward engine no longer fail. Clearing the WAR and WAW bits from the registered pick, a cycle later, would remove most of that fan-out and has not been tried.
 
 Model checking
 --------------

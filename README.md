@@ -99,22 +99,26 @@ Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libr
 |---|---|---|---|---|---|
 | channel, before the fixes | `make synth-channel` | 269,217 | 39,256.8 | -581.5 ps | 20,275 |
 | channel | `make synth-channel` | 269,471 | 39,281.8 | -559.3 ps | 20,274 |
+| channel, a later run of the same RTL with other units' changes | `make synth-channel` | 277,399 | 40,072.7 | -816.2 ps | 20,317 |
+| channel, insertion stage 2 from registered state | `make synth-channel` | 273,962 | 39,726.7 | -912.6 ps | 5,980 |
 | port arbiter alone, before the fixes | `make synth-port_arb` | 3,795 | 462.7 | +487.1 ps | 0 |
 | port | `make synth-port` | 57,820 | 7,909.4 | +455.4 ps | 0 |
 | registers | `make synth-regs` | 24,369 | 3,157.6 | +1,153.6 ps | 0 |
 | operating-point coordinator | `make synth-opctl` | 97 | 14.3 | +1,197.9 ps | 0 |
 
-Failing endpoints of the channel by unit, from `make synth-channel`:
+Failing endpoints of the channel by unit, from `make synth-channel`, before and after insertion stage 2 was made to decide from registered state:
 
-| unit | failing endpoints | worst slack (WC) |
-|---|---|---|
-| write queue (`u_txq.u_wr`, age matrix included) | 12,751 | -559.3 ps |
-| read queue (`u_txq.u_rd`, age matrix included) | 7,079 | -497.8 ps |
-| write data buffer RAM (`u_wrdata.u_buffer`) | 54 | -486.1 ps |
-| scheduler (`u_sched`) | 236 | -421.0 ps |
-| write data forward engine (`u_wrdata`) | 89 | -319.7 ps |
-| insertion (`u_txq.u_ins`) | 51 | -212.4 ps |
-| refresh (`u_refresh`) | 14 | -176.4 ps |
+| unit | failing endpoints before | worst slack before (WC) | failing endpoints after | worst slack after (WC) |
+|---|---|---|---|---|
+| write queue (`u_txq.u_wr`, age matrix included) | 12,751 | -559.3 ps | 5,534 | -750.2 ps |
+| read queue (`u_txq.u_rd`, age matrix included) | 7,079 | -497.8 ps | 142 | -713.8 ps |
+| write data buffer RAM (`u_wrdata.u_buffer`) | 54 | -486.1 ps | 0 | |
+| scheduler (`u_sched`) | 236 | -421.0 ps | 288 | -912.6 ps |
+| write data forward engine (`u_wrdata`) | 89 | -319.7 ps | 0 | |
+| insertion (`u_txq.u_ins`) | 51 | -212.4 ps | 0 | |
+| refresh (`u_refresh`) | 14 | -176.4 ps | 16 | -444.8 ps |
+
+The "before" columns are the run of 269,471 cells. The scheduler RTL is the same in the last two runs, but its worst path, which ends at the write-mode register, is about 215 ps slower in the last one. The cause has not been analysed.
 
 The paths that leave the port streams through the arbiter, and those from the PHY read data, now pass in the channel. The worst slack from each group of inputs is listed by the report, for example:
 
@@ -126,4 +130,4 @@ The paths that leave the port streams through the arbiter, and those from the PH
 | AXI AR (`ar_i`) through the splitter to the stream head | `make synth-port` | +455.4 ps |
 | channel grant (`rd_gnt_i`) into the port | `make synth-port` | +1,383.2 ps |
 
-The worst failing path of every unit of the channel starts at the sequencer's command register and passes through the scheduler's stage 2 into insertion stage 2 (K46 and K47 in `doc/known_issues.rst`). Timing closure at 480 MHz has not been shown (K4).
+The worst failing path starts at the port read request (`rd_req_valid_i`, with its 416.6 ps input budget), passes the refresh engine, the scheduler's command masks and ACT pick, and reaches the CAS pick at about 2,490 ps. The queue endpoints fail by the same pick, after which the queues add only its one-hot decode, fan-out and clear, about 300 ps (K46 in `doc/known_issues.rst`). Timing closure at 480 MHz has not been shown (K4).
