@@ -18,7 +18,7 @@ Features not built yet
      - The last full ``make coverage`` (eight cores, after ``make test`` of the whole suite) measured 89.7% of lines (598 of 667) and 98.1% of branches (759 of 774), with all 51 cover properties and every cover point hit. Of the 69 missed lines, 58 were in ``rtl/regs/ydm_regs_pkg.sv``, whose register read functions returned from inside their case arms. Verilator 5.052 never counts a case arm whose statement is a return, which a four-line function shows. The functions now assign the word and return it once. The register unit test alone then reaches 93 of the file's 107 lines, which would put the suite at about 96% of lines, but the whole suite has not been run again since.
    * - K4
      - ``make pnr`` and timing sign-off
-     - Layout has not been run. A run of the whole large build (``make synth``) had not reached technology mapping after 90 minutes and was stopped, so the large build is timed unit by unit (``make synth-units``), and a channel fails setup at the slow corner (K46, K47).
+     - Layout has not been run. A run of the whole large build (``make synth``) had not reached technology mapping after 90 minutes and was stopped, so the large build is timed unit by unit (``make synth-units``), and a channel fails setup at the slow corner (K46).
    * - K5
      - CI takes longer than half an hour on eight cores and is estimated to come close to 120 minutes on two
      - A clean-clone run of ``.ci/run`` on eight cores, with a few other builds on the machine, took 2,301 s: 249 s for ``make lint`` and 834 s for ``make elab`` (both beside the tests), 1,588 s for ``make test``, 13 s for ``make coverage``, 160 s for ``make formal`` and 540 s for ``make mutants`` (28 killed, 2 survived and waived). Most of ``make test`` is the C++ compile of the large top-level coverage build. The steps up to ``make formal`` used about 147 CPU minutes and the mutants at most about 70 more, so two cores would need about 110 minutes. No run on two cores has finished.
