@@ -18,7 +18,7 @@ Features not built yet
      - The last full ``make coverage`` (eight cores, after ``make test`` of the whole suite) measured 89.7% of lines (598 of 667) and 98.1% of branches (759 of 774), with all 51 cover properties and every cover point hit. Of the 69 missed lines, 58 were in ``rtl/regs/ydm_regs_pkg.sv``, whose register read functions returned from inside their case arms. Verilator 5.052 never counts a case arm whose statement is a return, which a four-line function shows. The functions now assign the word and return it once. The register unit test alone then reaches 93 of the file's 107 lines, which would put the suite at about 96% of lines, but the whole suite has not been run again since.
    * - K4
      - ``make pnr`` and timing sign-off
-     - Layout has not been run. A run of the whole large build (``make synth``) had not reached technology mapping after 90 minutes and was stopped, so the large build is timed unit by unit (``make synth-units``), and a channel fails setup at the slow corner (K46, K47).
+     - Layout has not been run. A run of the whole large build (``make synth``) had not reached technology mapping after 90 minutes and was stopped, so the large build is timed unit by unit (``make synth-units``), and a channel fails setup at the slow corner (K46).
    * - K5
      - CI takes longer than half an hour on eight cores and is estimated to come close to 120 minutes on two
      - A clean-clone run of ``.ci/run`` on eight cores, with a few other builds on the machine, took 2,301 s: 249 s for ``make lint`` and 834 s for ``make elab`` (both beside the tests), 1,588 s for ``make test``, 13 s for ``make coverage``, 160 s for ``make formal`` and 540 s for ``make mutants`` (28 killed, 2 survived and waived). Most of ``make test`` is the C++ compile of the large top-level coverage build. The steps up to ``make formal`` used about 147 CPU minutes and the mutants at most about 70 more, so two cores would need about 110 minutes. No run on two cores has finished.
@@ -50,6 +50,14 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K48
      - ``test_sched_slow_bursts``
      - Scheduler unit cases at 4 beats per cycle (project set of point 3). In ``mode_blips_close_no_fresh_row`` urgent reads to open banks arrive every 12 cycles, closer than tRTW (16), so every write mode that the high watermark starts is ended by the next urgent read before a WR can issue. Each write mode opens the writes' row in bank 11 and the next read mode closes it by a conflict precharge for an ordinary read there, so ``acts_without_cas_a`` stops the simulation in cycle 560. Keeping a row that a mode opened for its own queue until its first CAS cures the case but lowers the ACT opportunities used in ``random_traffic_activate_share`` from at least 0.81 to 0.75, so it is not taken. Run alone, ``read_and_write_rows_in_one_bank_slow_bursts`` fails with seed 161 (3 ACTs to one bank without a CAS against the test's bound of 2) and with seed 162 (the harness finds write mode left after one write with no reason in its window, in cycle 273, not yet analysed), and passes with seed 163.
+
+Design weaknesses
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 52
+
    * - Id
      - Item
      - Reason
@@ -74,9 +82,6 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K18
      - The testbench checks that control outputs are low in reset only from the second reset cycle
      - The simulator models the asynchronous reset by its falling edge. Under a random initial state the internal reset net can start low and never fall, so flops are reset only at the first clock edge in reset.
-   * - K19
-     - A queued write can wait without bound while reads forward from it or full writes merge into it
-     - Each forward pins the latest write to its address until the copy is done, and a forward or merge decided in a cycle blocks that cycle's pick of the write. Reads to the address that arrive every other cycle and are forwarded, or full writes that merge, keep the write from issuing past the age cap, because urgency does not stop forwards or merges. The ``wait`` task of ``make formal`` finds such a trace (an entry waiting more than 32 cycles under fair picks), and the run expects that failure.
    * - K45
      - The device model's refresh count allows a lag of 8 rounds of 16 refreshes at every postpone limit
      - The allowance is the postpone limit plus the hold headroom that the 144-interval window leaves, and the two always add up to 128 credits. Debt that a controller dropped at a self-refresh exit goes unseen while it and the debt still owed stay within that allowance, so ``test_review_sr_debt`` (largest lag 4 rounds with seed 1) no longer shows on its own that debt kept through self-refresh is repaid.
@@ -94,11 +99,8 @@ Figures are setup slack at the slow corner (WC) on the synthesized netlist, with
      - Item
      - Reason
    * - K46
-     - The scheduler's stage 2 and insertion stage 2 do not fit in one cycle: worst slack -559.3 ps, 20,131 failing endpoints in the read and write queues, the scheduler, insertion and refresh
-     - The worst path starts at the sequencer's command register, passes the command check and the maintenance and ACT masks of the scheduler, the 64-entry ACT pick, the fast-activate and maintenance decisions and the CAS pick, and reaches the WAR vectors of the write queue through insertion stage 2, which takes the picks of the same cycle. Not fixed.
-   * - K47
-     - The write data buffer RAM write address and the forward engine fail by -486.1 ps and -319.7 ps (143 endpoints)
-     - They are the end of the K46 path: the slot chosen in insertion stage 2 drives the register-file macros in the cycle it is decided. Registering the buffer write in ``ydm_wrdata`` needs a bypass for a forward copy that reads the slot in the next cycle, and was not done.
+     - The scheduler's stage 2 does not fit in one cycle: worst slack -912.6 ps, 5,980 failing endpoints in the write and read queues, the scheduler and refresh
+     - The worst path starts at the port read request (416.6 ps input budget), passes the refresh engine, the scheduler's issue logic and ACT pick, and reaches the CAS pick at about 2,490 ps. The write queue (5,534 endpoints, -750.2 ps) and the read queue (142 endpoints, -713.8 ps) take no other late input. With the pick at that time their slack leaves about 300 ps after it, for the one-hot decode of the pick index, its fan-out to the valid, WAR, WAW and hold bits, and the clear. The report lists only the five worst paths, so the queue paths were not read one by one. Insertion stage 2, the write data buffer and the forward engine no longer fail. Clearing the WAR and WAW bits from the registered pick, a cycle later, would remove most of that fan-out and has not been tried.
 
 Model checking
 --------------
@@ -116,4 +118,7 @@ Model checking
    * - K21
      - The Murphi models stop at a write queue of two entries
      - A write queue of three does not finish within five minutes (``doc/protocol_models.rst``).
+   * - K50
+     - The scheduler-pipeline Murphi model keeps the earlier rule for a pick in the cycle of insertion stage 2
+     - The model lets stage 2 see the picks of its own cycle (a write picked then counts as gone, and a hold on it starts released). The RTL now decides stage 2 from registered state and clears such a dependency of the new entry one cycle later, and it refuses new forwards and merges into an aged or held-on write. The queue proof (``make formal``) and the unit and top-level tests cover the RTL rule, but the model has not been updated or run for it.
 
