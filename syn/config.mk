@@ -18,6 +18,11 @@ ydm_params_port_arb := NUM_PORTS 6
 ydm_params_regs := NUM_CHANNELS 4 NUM_PORTS 6 RDQ_DEPTH 64 WRQ_DEPTH 48
 ydm_params_opctl := NUM_CHANNELS 4 NUM_PORTS 6
 
+# top-level glue of the large build, with the channels and ports left as black boxes
+ydm_top_glue := ydm_top
+ydm_params_glue := $(ydm_params_large)
+ydm_blackboxes_glue := ydm_channel ydm_port
+
 # queue units at reduced depths, for layout
 ydm_top_txq_small := ydm_txq
 ydm_params_txq_small := RDQ_DEPTH 32 WRQ_DEPTH 24
@@ -43,6 +48,7 @@ export VERILOG_INCLUDE_DIRS = $(ydm_root)/rtl/include
 export VERILOG_DEFINES = -D YDM_ASAP7_MACROS
 export VERILOG_TOP_PARAMS = $(YDM_PARAMS)
 export SDC_FILE = $(ydm_syn_dir)/constraints.sdc
+export SYNTH_BLACKBOXES = $(ydm_blackboxes_$(YDM_UNIT))
 
 # synthesis
 export SYNTH_HDL_FRONTEND = slang
@@ -51,14 +57,30 @@ export ADDER_MAP_FILE =
 export NUM_CORES ?= $(shell nproc)
 
 # The final mapping runs one ABC per module. A flat channel does not finish in
-# an hour, so the large build and the channel and port units keep their
-# modules. The slang frontend gives every instance a module of its own, so each
-# channel and port of the large build is still mapped separately.
-ydm_hierarchical_large := 1
+# an hour, so the channel and port units keep their modules.
 ydm_hierarchical_channel := 1
 ydm_hierarchical_port := 1
+ydm_hierarchical_glue := 1
 
 export SYNTH_HIERARCHICAL ?= $(or $(ydm_hierarchical_$(YDM_UNIT)),0)
+
+# The size estimate that picks the kept modules stops at a black box, so the
+# glue keeps every module.
+ifeq ($(YDM_UNIT),glue)
+export SYNTH_MINIMUM_KEEP_SIZE =
+endif
+
+# The slang frontend gives every instance a module of its own, so a whole run of
+# the large build maps four channels and six ports and did not finish in 90
+# minutes. The large build is assembled instead from the glue netlist and one
+# netlist each of the channel and the port, which are synthesized at large
+# parameters with index 0. Every copy uses that netlist. The copies differ only
+# in the constant that a piece's channel or port field is compared with, so the
+# assembly is for timing and is not simulated.
+ydm_netlists_large := glue channel port
+
+export SYNTH_NETLIST_FILES = $(foreach unit,$(ydm_netlists_$(YDM_UNIT)),\
+  $(WORK_HOME)/results/$(PLATFORM)/ydm_$(unit)/base/1_2_yosys.v)
 
 # corners
 export CORNER = WC

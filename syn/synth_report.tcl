@@ -13,12 +13,11 @@ foreach inst [[ord::get_db_block] getInsts] {
     incr macros
   }
 }
-# A hierarchical netlist lists every module, and only the top line covers them all.
-set stat [open [file join $::env(REPORTS_DIR) synth_stat.txt]]
-set stat_text [read $stat]
-close $stat
-if {![regexp {Chip area for top module '[^']*': ([0-9.]+)} $stat_text -> area]} {
-  regexp {Chip area for module '[^']*': ([0-9.]+)} $stat_text -> area
+set area 0.0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  set area [expr {$area + [ord::dbu_to_microns [$master getWidth]] * \
+    [ord::dbu_to_microns [$master getHeight]]}]
 }
 puts $out [format "cells %d (macros %d)" $cells $macros]
 puts $out [format "area %.1f um2" $area]
@@ -84,6 +83,52 @@ foreach bus [lsort [dict keys $buses]] {
   }
   puts $out [format "%-28s %10.1f ps  to %s" $bus [get_property $path_end slack] \
     [get_full_name [get_property $path_end endpoint]]]
+}
+
+# Paths between the blocks of an assembled netlist. Registers and macros are
+# grouped by the top-level instance that holds them, and the glue is every
+# instance outside the channels and ports.
+proc block_of {name} {
+  if {[string match {g_chan\[*} $name]} {
+    return channels
+  }
+  if {[string match {g_port\[*} $name]} {
+    return ports
+  }
+  return glue
+}
+
+set blocks [dict create]
+foreach inst [all_registers -cells] {
+  dict lappend blocks [block_of [get_full_name $inst]] $inst
+}
+foreach inst [[ord::get_db_block] getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    dict lappend blocks [block_of [$inst getName]] [sta::find_instance [$inst getName]]
+  }
+}
+if {[dict exists $blocks channels] && [dict exists $blocks ports]} {
+  dict set blocks inputs [all_inputs -no_clocks]
+  dict set blocks outputs [all_outputs]
+  puts $out "\nworst slack between blocks (WC)"
+  foreach from {inputs ports channels glue} {
+    foreach to {ports channels glue outputs} {
+      if {$from eq $to} {
+        continue
+      }
+      set path_end [find_timing_paths -path_delay max -corner WC \
+        -from [dict get $blocks $from] -to [dict get $blocks $to] \
+        -group_path_count 1 -endpoint_path_count 1]
+      if {[llength $path_end] == 0} {
+        puts $out [format "%-8s -> %-8s %10s" $from $to "no path"]
+        continue
+      }
+      puts $out [format "%-8s -> %-8s %10.1f ps  %s -> %s" $from $to \
+        [get_property $path_end slack] \
+        [get_full_name [get_property $path_end startpoint]] \
+        [get_full_name [get_property $path_end endpoint]]]
+    }
+  }
 }
 
 # worst paths
