@@ -49,6 +49,7 @@ export VERILOG_DEFINES = -D YDM_ASAP7_MACROS
 export VERILOG_TOP_PARAMS = $(YDM_PARAMS)
 export SDC_FILE = $(ydm_syn_dir)/constraints.sdc
 export SYNTH_BLACKBOXES = $(ydm_blackboxes_$(YDM_UNIT))
+export SYNTH_CANONICALIZE_TCL = $(if $(SYNTH_BLACKBOXES),$(ydm_syn_dir)/blackbox_params.tcl)
 
 # synthesis
 export SYNTH_HDL_FRONTEND = slang
