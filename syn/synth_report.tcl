@@ -44,14 +44,50 @@ proc unit_of {name} {
   return $unit
 }
 
+# Block of a pin or port in an assembled netlist. A port name has no slash.
+proc block_of {name kind} {
+  if {[string first / $name] < 0} {
+    return $kind
+  }
+  if {[string match {g_chan\[*} $name]} {
+    return channels
+  }
+  if {[string match {g_port\[*} $name]} {
+    return ports
+  }
+  return glue
+}
+
+# A search from a set of pins repeats the arrival search, which takes minutes
+# on the assembled netlist, so that run reads everything from the worst path of
+# each endpoint below the margin instead.
+set assembled [expr {[info exists ::env(SYNTH_NETLIST_FILES)] && $::env(SYNTH_NETLIST_FILES) ne ""}]
+set period [get_property [lindex [all_clocks] 0] period]
+set margin [expr {$assembled ? 0.1 * $period : 0.0}]
+set path_ends [find_timing_paths -path_delay max -corner WC -slack_max $margin \
+  -group_path_count 10000000 -endpoint_path_count 1]
+
 # failing endpoints by unit, with the start of the worst one
-set failing [find_timing_paths -path_delay max -corner WC -slack_max 0 \
-  -group_path_count 1000000 -endpoint_path_count 1]
 set units [dict create]
-foreach path_end $failing {
-  set unit [unit_of [get_full_name [get_property $path_end endpoint]]]
-  set start [unit_of [get_full_name [get_property $path_end startpoint]]]
+set pairs [dict create]
+foreach path_end $path_ends {
+  set end_name [get_full_name [get_property $path_end endpoint]]
+  set start_name [get_full_name [get_property $path_end startpoint]]
   set slack [get_property $path_end slack]
+  set pair "[block_of $start_name inputs] -> [block_of $end_name outputs]"
+  if {![dict exists $pairs $pair]} {
+    dict set pairs $pair [list 0 $slack $start_name $end_name]
+  }
+  lassign [dict get $pairs $pair] count worst worst_from worst_to
+  if {$slack < $worst} {
+    lassign [list $slack $start_name $end_name] worst worst_from worst_to
+  }
+  dict set pairs $pair [list [expr {$count + ($slack < 0)}] $worst $worst_from $worst_to]
+  if {$slack >= 0} {
+    continue
+  }
+  set unit [unit_of $end_name]
+  set start [unit_of $start_name]
   if {![dict exists $units $unit]} {
     dict set units $unit [list 0 $slack $start]
   }
@@ -69,65 +105,28 @@ foreach {unit entry} [lsort -stride 2 -real -index {1 1} $units] {
   puts $out [format "%-40s %8d %12.1f  %s" $unit $count $unit_worst $worst_start]
 }
 
-# worst slack from each input bus
-set buses [dict create]
-foreach port [get_ports -quiet [all_inputs -no_clocks]] {
-  dict set buses [regsub {\[[0-9]+\]$} [get_full_name $port] {}] 1
-}
-puts $out "\nworst slack from each input (WC)"
-foreach bus [lsort [dict keys $buses]] {
-  set path_end [find_timing_paths -path_delay max -corner WC -from [get_ports $bus*] \
-    -group_path_count 1 -endpoint_path_count 1]
-  if {[llength $path_end] == 0} {
-    continue
+if {$assembled} {
+  puts $out [format "\nworst path of each endpoint below %.0f ps, by blocks (WC)" $margin]
+  puts $out [format "%-22s %8s %12s  %s" blocks failing "worst (ps)" "worst path"]
+  foreach {pair entry} [lsort -stride 2 -real -index {1 1} $pairs] {
+    lassign $entry count slack start_name end_name
+    puts $out [format "%-22s %8d %12.1f  %s -> %s" $pair $count $slack $start_name $end_name]
   }
-  puts $out [format "%-28s %10.1f ps  to %s" $bus [get_property $path_end slack] \
-    [get_full_name [get_property $path_end endpoint]]]
-}
-
-# Paths between the blocks of an assembled netlist. Registers and macros are
-# grouped by the top-level instance that holds them, and the glue is every
-# instance outside the channels and ports.
-proc block_of {name} {
-  if {[string match {g_chan\[*} $name]} {
-    return channels
+} else {
+  # worst slack from each input bus
+  set buses [dict create]
+  foreach port [get_ports -quiet [all_inputs -no_clocks]] {
+    dict set buses [regsub {\[[0-9]+\]$} [get_full_name $port] {}] 1
   }
-  if {[string match {g_port\[*} $name]} {
-    return ports
-  }
-  return glue
-}
-
-set blocks [dict create]
-foreach inst [all_registers -cells] {
-  dict lappend blocks [block_of [get_full_name $inst]] $inst
-}
-foreach inst [[ord::get_db_block] getInsts] {
-  if {[[$inst getMaster] isBlock]} {
-    dict lappend blocks [block_of [$inst getName]] [sta::find_instance [$inst getName]]
-  }
-}
-if {[dict exists $blocks channels] && [dict exists $blocks ports]} {
-  dict set blocks inputs [all_inputs -no_clocks]
-  dict set blocks outputs [all_outputs]
-  puts $out "\nworst slack between blocks (WC)"
-  foreach from {inputs ports channels glue} {
-    foreach to {ports channels glue outputs} {
-      if {$from eq $to} {
-        continue
-      }
-      set path_end [find_timing_paths -path_delay max -corner WC \
-        -from [dict get $blocks $from] -to [dict get $blocks $to] \
-        -group_path_count 1 -endpoint_path_count 1]
-      if {[llength $path_end] == 0} {
-        puts $out [format "%-8s -> %-8s %10s" $from $to "no path"]
-        continue
-      }
-      puts $out [format "%-8s -> %-8s %10.1f ps  %s -> %s" $from $to \
-        [get_property $path_end slack] \
-        [get_full_name [get_property $path_end startpoint]] \
-        [get_full_name [get_property $path_end endpoint]]]
+  puts $out "\nworst slack from each input (WC)"
+  foreach bus [lsort [dict keys $buses]] {
+    set path_end [find_timing_paths -path_delay max -corner WC -from [get_ports $bus*] \
+      -group_path_count 1 -endpoint_path_count 1]
+    if {[llength $path_end] == 0} {
+      continue
     }
+    puts $out [format "%-28s %10.1f ps  to %s" $bus [get_property $path_end slack] \
+      [get_full_name [get_property $path_end endpoint]]]
   }
 }
 

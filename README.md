@@ -93,37 +93,48 @@ Every figure was measured on the large build by `make test`, in the test named, 
 
 ### Timing at the slow corner
 
-Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libraries, the 2,083 ps clock and the port budgets of `syn/constraints.sdc` (20% of the period on every input and output). The timing is taken on the synthesized netlist with ideal clocks and no wire parasitics. A run of the whole large build (`make synth`) had not reached technology mapping after 90 minutes and was stopped, so the large build is timed unit by unit: one channel and one port at large parameters, each of which stands for its copies, and the blocks beside them at the top. Paths between the ports and the channels are covered only by the port budgets of each unit. Each figure names the make target that measured it. The channel was measured before and after the fixes in the port arbiter, return buffer, PHY interface and port front end.
+Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libraries, the 2,083 ps clock and the port budgets of `syn/constraints.sdc` (20% of the period on every input and output). The timing is taken on the synthesized netlist with ideal clocks and no wire parasitics. Each figure names the make target that measured it.
 
-| unit | make target | cells | area (µm²) | worst setup slack (WC) | failing endpoints |
+The large build is not synthesized in one run, because the slang frontend gives every instance a module of its own and a whole run did not reach technology mapping in 90 minutes. `make synth` synthesizes one channel and one port at large parameters and the top-level glue (`make synth-glue`, which holds the registers, the coordinator, the six AR address maps, the reset synchronizer and the wiring, with the channels and ports as black boxes). It then links the three netlists into the full large build and times it with the same SDC, so the paths from the ports and the AXI inputs through the glue into the channels are timed cell by cell. Every channel and every port copy uses the netlist synthesized with index 0. The copies differ only in the 2-bit or 3-bit constant that a piece's channel or port field is compared with, so the assembly is used for timing and is never simulated.
+
+| design | make target | cells | area (µm²) | worst setup slack (WC) | failing endpoints |
 |---|---|---|---|---|---|
-| channel, before the fixes | `make synth-channel` | 269,217 | 39,256.8 | -581.5 ps | 20,275 |
-| channel | `make synth-channel` | 269,471 | 39,281.8 | -559.3 ps | 20,274 |
-| port arbiter alone, before the fixes | `make synth-port_arb` | 3,795 | 462.7 | +487.1 ps | 0 |
+| large build, assembled | `make synth` | LARGE_CELLS | LARGE_AREA | LARGE_WNS | LARGE_FEP |
+| top-level glue (registers, coordinator, AR maps, reset synchronizer) | `make synth-glue` | 31,758 | 3,867.7 | GLUE_WNS | GLUE_FEP |
+| channel | `make synth-channel` | 277,399 | 40,072.7 | -816.2 ps | 20,317 |
 | port | `make synth-port` | 57,820 | 7,909.4 | +455.4 ps | 0 |
 | registers | `make synth-regs` | 24,369 | 3,157.6 | +1,153.6 ps | 0 |
 | operating-point coordinator | `make synth-opctl` | 97 | 14.3 | +1,197.9 ps | 0 |
+
+The glue's slack and failing endpoints are taken from the assembled run, because the glue alone has black boxes on both sides of its paths. Of its cells, 7,200 are the six AR address maps and 51 are the top's own wiring logic. The channel figures are from the current RTL, before the scheduler and queue restructuring. An earlier channel (269,471 cells) had a worst slack of -559.3 ps, and the paths from the port streams then passed. The registers and the coordinator were measured alone on an earlier revision.
 
 Failing endpoints of the channel by unit, from `make synth-channel`:
 
 | unit | failing endpoints | worst slack (WC) |
 |---|---|---|
-| write queue (`u_txq.u_wr`, age matrix included) | 12,751 | -559.3 ps |
-| read queue (`u_txq.u_rd`, age matrix included) | 7,079 | -497.8 ps |
-| write data buffer RAM (`u_wrdata.u_buffer`) | 54 | -486.1 ps |
-| scheduler (`u_sched`) | 236 | -421.0 ps |
-| write data forward engine (`u_wrdata`) | 89 | -319.7 ps |
-| insertion (`u_txq.u_ins`) | 51 | -212.4 ps |
-| refresh (`u_refresh`) | 14 | -176.4 ps |
+| write queue (`u_txq.u_wr`) | 11,623 | -816.2 ps |
+| write queue age matrix (`u_txq.u_wr.u_age`) | 1,128 | -756.5 ps |
+| write data buffer RAM (`u_wrdata.u_buffer`) | 54 | -747.8 ps |
+| read queue (`u_txq.u_rd`) | 5,063 | -713.7 ps |
+| scheduler mode (`u_sched.u_mode`) | 34 | -697.4 ps |
+| read queue age matrix (`u_txq.u_rd.u_age`) | 2,016 | -672.1 ps |
+| write data forward engine (`u_wrdata`) | 89 | -638.7 ps |
+| scheduler issue (`u_sched.u_issue`) | 240 | -578.7 ps |
+| insertion (`u_txq.u_ins`) | 51 | -486.7 ps |
+| refresh (`u_refresh`) | 16 | -328.2 ps |
+| scheduler (`u_sched`) | 3 | -240.7 ps |
 
-The paths that leave the port streams through the arbiter, and those from the PHY read data, now pass in the channel. The worst slack from each group of inputs is listed by the report, for example:
+The worst path of the channel starts at a port's read stream valid (`rd_req_valid_i`), passes the channel's pending-read decode, the refresh engine's hold for an incoming read, the scheduler's maintenance and ACT decisions, the 64-entry write ACT pick and the issue stage, and ends in the WAR vectors of the write queue through insertion stage 2. The same path from `read_soon_i` fails by -773.4 ps. Inputs of the port and the channel that are not in this path pass, for example:
 
 | path | make target | worst setup slack (WC) |
 |---|---|---|
-| port read and write streams (`rd_req_i`, `wr_req_i`) through the arbiter | `make synth-channel` | +344.6 ps |
-| PHY read data (`phy_rddata_i`) to the fill outputs | `make synth-channel` | +1,035.1 ps |
-| PHY read valid (`phy_rddata_valid_i`) | `make synth-channel` | +1,185.9 ps |
+| port read and write streams (`rd_req_valid_i`, `rd_req_i`) | `make synth-channel` | -816.2 ps, -807.4 ps |
+| AR decode for the refresh hold (`read_soon_i`) | `make synth-channel` | -773.4 ps |
+| PHY read data (`phy_rddata_i`) to the fill outputs | `make synth-channel` | +1,035.7 ps |
+| PHY read valid (`phy_rddata_valid_i`) | `make synth-channel` | +1,234.0 ps |
 | AXI AR (`ar_i`) through the splitter to the stream head | `make synth-port` | +455.4 ps |
 | channel grant (`rd_gnt_i`) into the port | `make synth-port` | +1,383.2 ps |
 
-The worst failing path of every unit of the channel starts at the sequencer's command register and passes through the scheduler's stage 2 into insertion stage 2 (K46 and K47 in `doc/known_issues.rst`). Timing closure at 480 MHz has not been shown (K4).
+CROSS_BLOCK_TEXT
+
+Timing closure at 480 MHz has not been shown (K4, K46, K47 and K70 in `doc/known_issues.rst`).
