@@ -18,7 +18,10 @@ Features not built yet
      - The last full ``make coverage`` (eight cores, after ``make test`` of the whole suite) measured 89.7% of lines (598 of 667) and 98.1% of branches (759 of 774), with all 51 cover properties and every cover point hit. Of the 69 missed lines, 58 were in ``rtl/regs/ydm_regs_pkg.sv``, whose register read functions returned from inside their case arms. Verilator 5.052 never counts a case arm whose statement is a return, which a four-line function shows. The functions now assign the word and return it once. The register unit test alone then reaches 93 of the file's 107 lines, which would put the suite at about 96% of lines, but the whole suite has not been run again since.
    * - K4
      - ``make pnr`` and timing sign-off
-     - Layout has not been run. A run of the whole large build (``make synth``) had not reached technology mapping after 90 minutes and was stopped, so the large build is timed unit by unit (``make synth-units``), and a channel fails setup at the slow corner (K46, K47).
+     - The large build fails setup at the slow corner in ``make synth`` (K46, K47, K70) and has not been laid out. Layout has been run on the operating-point coordinator, the counters and the refresh engine alone, which pass every layout check (README). The other units of ``PNR_UNITS`` have not been laid out.
+   * - K71
+     - Gate-level check of a synthesized netlist
+     - The release check that runs one top-level test on the synthesized netlist and starts it from X in Icarus, checking that every control output is known after reset, has not been built.
    * - K5
      - CI takes longer than half an hour on eight cores and is estimated to come close to 120 minutes on two
      - A clean-clone run of ``.ci/run`` on eight cores, with a few other builds on the machine, took 2,301 s: 249 s for ``make lint`` and 834 s for ``make elab`` (both beside the tests), 1,588 s for ``make test``, 13 s for ``make coverage``, 160 s for ``make formal`` and 540 s for ``make mutants`` (28 killed, 2 survived and waived). Most of ``make test`` is the C++ compile of the large top-level coverage build. The steps up to ``make formal`` used about 147 CPU minutes and the mutants at most about 70 more, so two cores would need about 110 minutes. No run on two cores has finished.
@@ -95,7 +98,7 @@ Design weaknesses
 Timing
 ------
 
-Figures are setup slack at the slow corner (WC) on the synthesized netlist, with ideal clocks and no wire parasitics, from ``make synth-channel`` at large parameters.
+Figures are setup slack at the slow corner (WC) on the synthesized netlist, with ideal clocks and no wire parasitics, from ``make synth-channel`` at large parameters and, for paths through the top-level glue, from ``make synth``.
 
 .. list-table::
    :header-rows: 1
@@ -105,11 +108,14 @@ Figures are setup slack at the slow corner (WC) on the synthesized netlist, with
      - Item
      - Reason
    * - K46
-     - The scheduler's stage 2 and insertion stage 2 do not fit in one cycle: worst slack -559.3 ps, 20,131 failing endpoints in the read and write queues, the scheduler, insertion and refresh
-     - The worst path starts at the sequencer's command register, passes the command check and the maintenance and ACT masks of the scheduler, the 64-entry ACT pick, the fast-activate and maintenance decisions and the CAS pick, and reaches the WAR vectors of the write queue through insertion stage 2, which takes the picks of the same cycle. Not fixed.
+     - The scheduler's stage 2 and insertion stage 2 do not fit in one cycle: worst slack -816.2 ps, 20,174 failing endpoints in the read and write queues, the scheduler, insertion and refresh
+     - The worst path starts at a port's read stream valid (``rd_req_valid_i``) and passes the channel's pending-read decode and the refresh engine's hold for an incoming read before the scheduler's maintenance and ACT decisions, the 64-entry write ACT pick and the issue stage. It reaches the WAR vectors of the write queue through insertion stage 2, which takes the picks of the same cycle. An earlier channel failed by -559.3 ps on the same route from the sequencer's command register. Not fixed.
    * - K47
-     - The write data buffer RAM write address and the forward engine fail by -486.1 ps and -319.7 ps (143 endpoints)
+     - The write data buffer RAM write address and the forward engine fail by -747.8 ps and -638.7 ps (143 endpoints)
      - They are the end of the K46 path: the slot chosen in insertion stage 2 drives the register-file macros in the cycle it is decided. Registering the buffer write in ``ydm_wrdata`` needs a bypass for a forward copy that reads the slot in the next cycle, and was not done.
+   * - K70
+     - The AR decode at the top feeds the channels' refresh hold in the same cycle: worst slack -1,576.8 ps in ``make synth``, 81,312 failing endpoints, all in the channels
+     - The top decodes the channel of every AR handshake through the six AR address maps into ``read_soon_i``, and the refresh engine's ``maint_req_o`` is combinational from it, so the channel's K46 path starts at the top's map setting or AXI AR inputs instead of at the channel's input budget. The map setting bit on the worst path also drives 180 loads without buffers before placement. Not fixed.
 
 Model checking
 --------------

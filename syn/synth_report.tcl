@@ -112,6 +112,27 @@ if {$assembled} {
     lassign $entry count slack start_name end_name
     puts $out [format "%-22s %8d %12.1f  %s -> %s" $pair $count $slack $start_name $end_name]
   }
+
+  # The glue's paths into the channels hide behind the configuration registers
+  # at most endpoints, so the AR inputs and the ports are searched on their own.
+  set port_regs {}
+  foreach inst [all_registers -cells] {
+    if {[string match {g_port\[*} [get_full_name $inst]]} {
+      lappend port_regs $inst
+    }
+  }
+  puts $out "\nworst path into the channels from (WC)"
+  foreach {name from} [list s_axi_ar_i [get_ports s_axi_ar_i*] ports $port_regs] {
+    set path_end [find_timing_paths -path_delay max -corner WC -from $from \
+      -group_path_count 1 -endpoint_path_count 1]
+    if {[llength $path_end] == 0} {
+      puts $out [format "%-12s no path" $name]
+      continue
+    }
+    puts $out [format "%-12s %10.1f ps  %s -> %s" $name [get_property $path_end slack] \
+      [get_full_name [get_property $path_end startpoint]] \
+      [get_full_name [get_property $path_end endpoint]]]
+  }
 } else {
   # worst slack from each input bus
   set buses [dict create]

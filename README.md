@@ -99,14 +99,14 @@ The large build is not synthesized in one run, because the slang frontend gives 
 
 | design | make target | cells | area (µm²) | worst setup slack (WC) | failing endpoints |
 |---|---|---|---|---|---|
-| large build, assembled | `make synth` | LARGE_CELLS | LARGE_AREA | LARGE_WNS | LARGE_FEP |
-| top-level glue (registers, coordinator, AR maps, reset synchronizer) | `make synth-glue` | 31,758 | 3,867.7 | GLUE_WNS | GLUE_FEP |
+| large build, assembled | `make synth` | 1,488,274 (120 macros) | 212,964.5 | -1,576.8 ps | 81,312 |
+| top-level glue (registers, coordinator, AR maps, reset synchronizer) | `make synth-glue` | 31,758 | 3,867.7 | above +208 ps at its own endpoints | 0 |
 | channel | `make synth-channel` | 277,399 | 40,072.7 | -816.2 ps | 20,317 |
 | port | `make synth-port` | 57,820 | 7,909.4 | +455.4 ps | 0 |
 | registers | `make synth-regs` | 24,369 | 3,157.6 | +1,153.6 ps | 0 |
 | operating-point coordinator | `make synth-opctl` | 97 | 14.3 | +1,197.9 ps | 0 |
 
-The glue's slack and failing endpoints are taken from the assembled run, because the glue alone has black boxes on both sides of its paths. Of its cells, 7,200 are the six AR address maps and 51 are the top's own wiring logic. The channel figures are from the current RTL, before the scheduler and queue restructuring. An earlier channel (269,471 cells) had a worst slack of -559.3 ps, and the paths from the port streams then passed. The registers and the coordinator were measured alone on an earlier revision.
+The glue's slack and failing endpoints are taken from the assembled run, because the glue alone has black boxes on both sides of its paths. Every failing endpoint of the assembly is in a channel. Of its cells, 7,200 are the six AR address maps and 51 are the top's own wiring logic. The channel figures are from the current RTL, before the scheduler and queue restructuring. An earlier channel (269,471 cells) had a worst slack of -559.3 ps, and the paths from the port streams then passed. The registers and the coordinator were measured alone on an earlier revision.
 
 Failing endpoints of the channel by unit, from `make synth-channel`:
 
@@ -135,6 +135,26 @@ The worst path of the channel starts at a port's read stream valid (`rd_req_vali
 | AXI AR (`ar_i`) through the splitter to the stream head | `make synth-port` | +455.4 ps |
 | channel grant (`rd_gnt_i`) into the port | `make synth-port` | +1,383.2 ps |
 
-CROSS_BLOCK_TEXT
+The assembled run reports the worst path of every endpoint with less than 208 ps (10% of the period) of slack, grouped by the blocks where it starts and ends. Searching from a chosen set of startpoints repeats the arrival search over 1.5 million cells, so only two such searches are made, from the AXI AR inputs and from the ports' registers.
+
+| from | to | failing endpoints | worst setup slack (WC) | worst path | make target |
+|---|---|---|---|---|---|
+| glue | channels | 81,312 | -1,576.8 ps | map setting (`u_regs/cfg_o[482]`) through the AR address map of port 3 and the `read_soon` decode into the channel's refresh hold, scheduler and insertion stage 2, ending in the write queue's WAR vectors | `make synth` |
+| channels | ports | 0 | +100.9 ps | PHY read order FIFO pointer to a port's R sequencer | `make synth` |
+| channels | channels | 0 | +116.7 ps | insertion stage 2 valid to the return buffer quota flags | `make synth` |
+
+The path from the map setting carries about 660 ps of unbuffered fanout, because one inverter in the register block drives 180 loads before placement. The rest of it is the K46 path of the channel, which now starts at the top's AR decode instead of at the channel's `read_soon_i` budget (K70).
 
 Timing closure at 480 MHz has not been shown (K4, K46, K47 and K70 in `doc/known_issues.rst`).
+
+### Layout
+
+`make pnr-<unit>` runs the stock flow to the end on one unit of `PNR_UNITS` (`syn/Makefile.inc`) with the same config and SDC, and `syn/pnr_check.tcl` then checks the routed design with wire parasitics and propagated clocks. A unit passes with every net routed, no router DRC violation and no negative setup or hold slack at the slow (WC) and fast (BC) corners. `make pnr` runs every unit of the list. The units below were run one at a time.
+
+| unit | make target | cells after synthesis | unrouted nets | router violations | setup slack WC / BC | hold slack WC / BC |
+|---|---|---|---|---|---|---|
+| operating-point coordinator | `make pnr-opctl` | 97 | 0 | 0 | +1,143.1 / +1,197.4 ps | +82.8 / +37.5 ps |
+| counters | `make pnr-counters` | 4,358 | 0 | 0 | +1,277.1 / +1,503.6 ps | +48.8 / +37.0 ps |
+| refresh engine | `make pnr-refresh` | 5,968 | run not finished | | | |
+
+The other units of the list have not been laid out. The large build passes no layout, because its channel fails setup already after synthesis.
