@@ -50,8 +50,8 @@ These targets are not run in CI:
 | target | what it runs |
 |---|---|
 | `make model` | the Murphi models of the queue ordering rules (needs rumur) |
-| `make synth` | synthesis of the large build with the OpenROAD flow scripts on ASAP7 |
-| `make synth-units` | the same for a channel and a port at large parameters and the register blocks, one unit at a time (`make synth-channel` and so on) |
+| `make synth` | synthesis of a channel, a port and the top-level glue at large parameters with the OpenROAD flow scripts on ASAP7, and timing of the large build linked from them |
+| `make synth-units` | synthesis and timing of a channel and a port at large parameters and of the register blocks, one unit at a time (`make synth-channel` and so on) |
 | `make pnr` | place and route of selected units from one config and SDC in `syn/` |
 
 `YDM_JOBS` sets the compile jobs of the shared top-level builds, and `YDM_COVERAGE=0` builds the test models without coverage.
@@ -106,7 +106,7 @@ The large build is not synthesized in one run, because the slang frontend gives 
 | registers | `make synth-regs` | 24,369 | 3,157.6 | +1,153.6 ps | 0 |
 | operating-point coordinator | `make synth-opctl` | 97 | 14.3 | +1,197.9 ps | 0 |
 
-The glue's slack and failing endpoints are taken from the assembled run, because the glue alone has black boxes on both sides of its paths. Every failing endpoint of the assembly is in a channel. Of its cells, 7,200 are the six AR address maps and 51 are the top's own wiring logic. The channel figures are from the current RTL, before the scheduler and queue restructuring. An earlier channel (269,471 cells) had a worst slack of -559.3 ps, and the paths from the port streams then passed. The registers and the coordinator were measured alone on an earlier revision.
+The glue's slack and failing endpoints are taken from the assembled run, because the glue alone has black boxes on both sides of its paths. Every failing endpoint of the assembly is in a channel. Of its cells, 7,200 are the six AR address maps and 51 are the top's own wiring logic. The channel figures are from the current RTL. An earlier revision of the channel (269,471 cells) had a worst slack of -559.3 ps, and the paths from the port streams then passed. The registers and the coordinator were measured alone on an earlier revision.
 
 Failing endpoints of the channel by unit, from `make synth-channel`:
 
