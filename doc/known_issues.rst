@@ -115,7 +115,7 @@ Figures are setup slack at the slow corner (WC) on the synthesized netlist, with
      - They are the end of the K46 path: the slot chosen in insertion stage 2 drives the register-file macros in the cycle it is decided. Registering the buffer write in ``ydm_wrdata`` needs a bypass for a forward copy that reads the slot in the next cycle, and was not done.
    * - K70
      - The AR decode at the top feeds the channels' refresh hold in the same cycle: worst slack -1,576.8 ps in ``make synth``, 81,312 failing endpoints, all in the channels
-     - The top decodes the channel of every AR handshake through the six AR address maps into ``read_soon_i``, and the refresh engine's ``maint_req_o`` is combinational from it, so the channel's K46 path starts at the top's map setting or AXI AR inputs instead of at the channel's input budget. The map setting bit on the worst path also drives 180 loads without buffers before placement. Not fixed.
+     - The top decodes the channel of every AR handshake through the six AR address maps into ``read_soon_i``, and the refresh engine's ``maint_req_o`` is combinational from it, so the channel's K46 path starts at the top's map setting or AXI AR inputs instead of at the channel's input budget. From the AR address inputs the path fails by -1,266.6 ps, and from a port's ARREADY register by -649.7 ps. The map setting bit on the worst path also drives 180 loads without buffers before placement. Not fixed.
 
 Model checking
 --------------

@@ -140,10 +140,12 @@ The assembled run reports the worst path of every endpoint with less than 208 ps
 | from | to | failing endpoints | worst setup slack (WC) | worst path | make target |
 |---|---|---|---|---|---|
 | glue | channels | 81,312 | -1,576.8 ps | map setting (`u_regs/cfg_o[482]`) through the AR address map of port 3 and the `read_soon` decode into the channel's refresh hold, scheduler and insertion stage 2, ending in the write queue's WAR vectors | `make synth` |
+| AXI AR inputs (`s_axi_ar_i`) | channels | searched alone | -1,266.6 ps | AR address through the AR address map and the `read_soon` decode into the channel's refresh hold, ending in the same WAR vectors | `make synth` |
+| ports | channels | searched alone | -649.7 ps | a port's ARREADY register (`ar_ready_q`) through the `read_soon` decode into the same route | `make synth` |
 | channels | ports | 0 | +100.9 ps | PHY read order FIFO pointer to a port's R sequencer | `make synth` |
 | channels | channels | 0 | +116.7 ps | insertion stage 2 valid to the return buffer quota flags | `make synth` |
 
-The path from the map setting carries about 660 ps of unbuffered fanout, because one inverter in the register block drives 180 loads before placement. The rest of it is the K46 path of the channel, which now starts at the top's AR decode instead of at the channel's `read_soon_i` budget (K70).
+The path from the map setting carries about 660 ps of unbuffered fanout, because one inverter in the register block drives 180 loads before placement. The rest of it, like the paths from the AR inputs and from ARREADY, is the K46 path of the channel, which starts at the top's AR decode instead of at the channel's `read_soon_i` budget (K70). The channel's input budget of 20% of the period does not hold for `read_soon_i`, because its decode is combinational from the AXI inputs at the top.
 
 Timing closure at 480 MHz has not been shown (K4, K46, K47 and K70 in `doc/known_issues.rst`).
 
