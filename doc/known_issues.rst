@@ -18,7 +18,10 @@ Features not built yet
      - The last full ``make coverage`` (eight cores, after ``make test`` of the whole suite) measured 89.7% of lines (598 of 667) and 98.1% of branches (759 of 774), with all 51 cover properties and every cover point hit. Of the 69 missed lines, 58 were in ``rtl/regs/ydm_regs_pkg.sv``, whose register read functions returned from inside their case arms. Verilator 5.052 never counts a case arm whose statement is a return, which a four-line function shows. The functions now assign the word and return it once. The register unit test alone then reaches 93 of the file's 107 lines, which would put the suite at about 96% of lines, but the whole suite has not been run again since.
    * - K4
      - ``make pnr`` and timing sign-off
-     - Layout has not been run. A run of the whole large build (``make synth``) had not reached technology mapping after 90 minutes and was stopped, so the large build is timed unit by unit (``make synth-units``), and a channel fails setup at the slow corner (K46).
+     - The large build fails setup at the slow corner in ``make synth`` (K46, K70) and has not been laid out. Layout has been run on the operating-point coordinator, the counters and the refresh engine alone, which pass every layout check (README). The other units of ``PNR_UNITS`` have not been laid out.
+   * - K71
+     - Gate-level check of a synthesized netlist
+     - The release check that runs one top-level test on the synthesized netlist and starts it from X in Icarus, checking that every control output is known after reset, has not been built.
    * - K5
      - CI takes longer than half an hour on eight cores and is estimated to come close to 120 minutes on two
      - A clean-clone run of ``.ci/run`` on eight cores, with a few other builds on the machine, took 2,301 s: 249 s for ``make lint`` and 834 s for ``make elab`` (both beside the tests), 1,588 s for ``make test``, 13 s for ``make coverage``, 160 s for ``make formal`` and 540 s for ``make mutants`` (28 killed, 2 survived and waived). Most of ``make test`` is the C++ compile of the large top-level coverage build. The steps up to ``make formal`` used about 147 CPU minutes and the mutants at most about 70 more, so two cores would need about 110 minutes. No run on two cores has finished.
@@ -89,7 +92,7 @@ Design weaknesses
 Timing
 ------
 
-Figures are setup slack at the slow corner (WC) on the synthesized netlist, with ideal clocks and no wire parasitics, from ``make synth-channel`` at large parameters.
+Figures are setup slack at the slow corner (WC) on the synthesized netlist, with ideal clocks and no wire parasitics, from ``make synth-channel`` at large parameters and, for paths through the top-level glue, from ``make synth``.
 
 .. list-table::
    :header-rows: 1
@@ -101,6 +104,9 @@ Figures are setup slack at the slow corner (WC) on the synthesized netlist, with
    * - K46
      - The scheduler's stage 2 does not fit in one cycle: worst slack -912.6 ps, 5,980 failing endpoints in the write and read queues, the scheduler and refresh
      - The worst path starts at the port read request (416.6 ps input budget), passes the refresh engine, the scheduler's issue logic and ACT pick, and reaches the CAS pick at about 2,490 ps. The write queue (5,534 endpoints, -750.2 ps) and the read queue (142 endpoints, -713.8 ps) take no other late input. With the pick at that time their slack leaves about 300 ps after it, for the one-hot decode of the pick index, its fan-out to the valid, WAR, WAW and hold bits, and the clear. The report lists only the five worst paths, so the queue paths were not read one by one. Insertion stage 2, the write data buffer and the forward engine no longer fail. Clearing the WAR and WAW bits from the registered pick, a cycle later, would remove most of that fan-out and has not been tried.
+   * - K70
+     - The AR decode at the top feeds the channels' refresh hold in the same cycle: worst slack -1,576.8 ps in ``make synth``, 81,312 failing endpoints, all in the channels
+     - The top decodes the channel of every AR handshake through the six AR address maps into ``read_soon_i``, and the refresh engine's ``maint_req_o`` is combinational from it, so the channel's K46 path starts at the top's map setting or AXI AR inputs instead of at the channel's input budget. From the AR address inputs the path fails by -1,266.6 ps, and from a port's ARREADY register by -649.7 ps. The map setting bit on the worst path also drives 180 loads without buffers before placement. Not fixed.
 
 Model checking
 --------------

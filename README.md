@@ -50,8 +50,8 @@ These targets are not run in CI:
 | target | what it runs |
 |---|---|
 | `make model` | the Murphi models of the queue ordering rules (needs rumur) |
-| `make synth` | synthesis of the large build with the OpenROAD flow scripts on ASAP7 |
-| `make synth-units` | the same for a channel and a port at large parameters and the register blocks, one unit at a time (`make synth-channel` and so on) |
+| `make synth` | synthesis of a channel, a port and the top-level glue at large parameters with the OpenROAD flow scripts on ASAP7, and timing of the large build linked from them |
+| `make synth-units` | synthesis and timing of a channel and a port at large parameters and of the register blocks, one unit at a time (`make synth-channel` and so on) |
 | `make pnr` | place and route of selected units from one config and SDC in `syn/` |
 
 `YDM_JOBS` sets the compile jobs of the shared top-level builds, and `YDM_COVERAGE=0` builds the test models without coverage.
@@ -93,14 +93,18 @@ Every figure was measured on the large build by `make test`, in the test named, 
 
 ### Timing at the slow corner
 
-Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libraries, the 2,083 ps clock and the port budgets of `syn/constraints.sdc` (20% of the period on every input and output). The timing is taken on the synthesized netlist with ideal clocks and no wire parasitics. A run of the whole large build (`make synth`) had not reached technology mapping after 90 minutes and was stopped, so the large build is timed unit by unit: one channel and one port at large parameters, each of which stands for its copies, and the blocks beside them at the top. Paths between the ports and the channels are covered only by the port budgets of each unit. Each figure names the make target that measured it. The channel was measured before and after the fixes in the port arbiter, return buffer, PHY interface and port front end.
+Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libraries, the 2,083 ps clock and the port budgets of `syn/constraints.sdc` (20% of the period on every input and output). The timing is taken on the synthesized netlist with ideal clocks and no wire parasitics. Each figure names the make target that measured it.
 
-| unit | make target | cells | area (µm²) | worst setup slack (WC) | failing endpoints |
+The large build is not synthesized in one run, because the slang frontend gives every instance a module of its own and a whole run did not reach technology mapping in 90 minutes. `make synth` synthesizes one channel and one port at large parameters and the top-level glue (`make synth-glue`, which holds the registers, the coordinator, the six AR address maps, the reset synchronizer and the wiring, with the channels and ports as black boxes). It then links the three netlists into the full large build and times it with the same SDC, so the paths from the ports and the AXI inputs through the glue into the channels are timed cell by cell. Every channel and every port copy uses the netlist synthesized with index 0. The copies differ only in the 2-bit or 3-bit constant that a piece's channel or port field is compared with, so the assembly is used for timing and is never simulated.
+
+| design | make target | cells | area (µm²) | worst setup slack (WC) | failing endpoints |
 |---|---|---|---|---|---|
 | channel, before the fixes | `make synth-channel` | 269,217 | 39,256.8 | -581.5 ps | 20,275 |
-| channel | `make synth-channel` | 269,471 | 39,281.8 | -559.3 ps | 20,274 |
-| channel, a later run of the same RTL with other units' changes | `make synth-channel` | 277,399 | 40,072.7 | -816.2 ps | 20,317 |
+| channel, earlier revision | `make synth-channel` | 269,471 | 39,281.8 | -559.3 ps | 20,274 |
+| channel, with the refresh hold for an incoming read | `make synth-channel` | 277,399 | 40,072.7 | -816.2 ps | 20,317 |
 | channel, insertion stage 2 from registered state | `make synth-channel` | 273,962 | 39,726.7 | -912.6 ps | 5,980 |
+| large build, assembled, before insertion stage 2 decided from registered state | `make synth` | 1,488,274 (120 macros) | 212,964.5 | -1,576.8 ps | 81,312 |
+| top-level glue (registers, coordinator, AR maps, reset synchronizer) | `make synth-glue` | 31,758 | 3,867.7 | above +208 ps at its own endpoints | 0 |
 | port arbiter alone, before the fixes | `make synth-port_arb` | 3,795 | 462.7 | +487.1 ps | 0 |
 | port | `make synth-port` | 57,820 | 7,909.4 | +455.4 ps | 0 |
 | registers | `make synth-regs` | 24,369 | 3,157.6 | +1,153.6 ps | 0 |
@@ -120,14 +124,41 @@ Failing endpoints of the channel by unit, from `make synth-channel`, before and 
 
 The "before" columns are the run of 269,471 cells. The scheduler RTL is the same in the last two runs, but its worst path, which ends at the write-mode register, is about 215 ps slower in the last one. The cause has not been analysed.
 
-The paths that leave the port streams through the arbiter, and those from the PHY read data, now pass in the channel. The worst slack from each group of inputs is listed by the report, for example:
+The worst path of the channel starts at a port's read stream valid (`rd_req_valid_i`), passes the channel's pending-read decode, the refresh engine's hold for an incoming read, the scheduler's maintenance and ACT decisions, the 64-entry write ACT pick and the issue stage, and ends in the WAR vectors of the write queue through insertion stage 2. The same path from `read_soon_i` fails by -773.4 ps. Inputs of the port and the channel that are not in this path pass, for example:
 
 | path | make target | worst setup slack (WC) |
 |---|---|---|
-| port read and write streams (`rd_req_i`, `wr_req_i`) through the arbiter | `make synth-channel` | +344.6 ps |
-| PHY read data (`phy_rddata_i`) to the fill outputs | `make synth-channel` | +1,035.1 ps |
-| PHY read valid (`phy_rddata_valid_i`) | `make synth-channel` | +1,185.9 ps |
+| port read and write streams (`rd_req_valid_i`, `rd_req_i`) | `make synth-channel` | -816.2 ps, -807.4 ps |
+| AR decode for the refresh hold (`read_soon_i`) | `make synth-channel` | -773.4 ps |
+| PHY read data (`phy_rddata_i`) to the fill outputs | `make synth-channel` | +1,035.7 ps |
+| PHY read valid (`phy_rddata_valid_i`) | `make synth-channel` | +1,234.0 ps |
 | AXI AR (`ar_i`) through the splitter to the stream head | `make synth-port` | +455.4 ps |
 | channel grant (`rd_gnt_i`) into the port | `make synth-port` | +1,383.2 ps |
 
-The worst failing path starts at the port read request (`rd_req_valid_i`, with its 416.6 ps input budget), passes the refresh engine, the scheduler's command masks and ACT pick, and reaches the CAS pick at about 2,490 ps. The queue endpoints fail by the same pick, after which the queues add only its one-hot decode, fan-out and clear, about 300 ps (K46 in `doc/known_issues.rst`). Timing closure at 480 MHz has not been shown (K4).
+The worst failing path starts at the port read request (`rd_req_valid_i`, with its 416.6 ps input budget), passes the refresh engine, the scheduler's command masks and ACT pick, and reaches the CAS pick at about 2,490 ps. The queue endpoints fail by the same pick, after which the queues add only its one-hot decode, fan-out and clear, about 300 ps (K46 in `doc/known_issues.rst`).
+
+The assembled run reports the worst path of every endpoint with less than 208 ps (10% of the period) of slack, grouped by the blocks where it starts and ends. Searching from a chosen set of startpoints repeats the arrival search over 1.5 million cells, so only two such searches are made, from the AXI AR inputs and from the ports' registers.
+
+| from | to | failing endpoints | worst setup slack (WC) | worst path | make target |
+|---|---|---|---|---|---|
+| glue | channels | 81,312 | -1,576.8 ps | map setting (`u_regs/cfg_o[482]`) through the AR address map of port 3 and the `read_soon` decode into the channel's refresh hold, scheduler and insertion stage 2, ending in the write queue's WAR vectors | `make synth` |
+| AXI AR inputs (`s_axi_ar_i`) | channels | searched alone | -1,266.6 ps | AR address through the AR address map and the `read_soon` decode into the channel's refresh hold, ending in the same WAR vectors | `make synth` |
+| ports | channels | searched alone | -649.7 ps | a port's ARREADY register (`ar_ready_q`) through the `read_soon` decode into the same route | `make synth` |
+| channels | ports | 0 | +100.9 ps | PHY read order FIFO pointer to a port's R sequencer | `make synth` |
+| channels | channels | 0 | +116.7 ps | insertion stage 2 valid to the return buffer quota flags | `make synth` |
+
+The path from the map setting carries about 660 ps of unbuffered fanout, because one inverter in the register block drives 180 loads before placement. The rest of it, like the paths from the AR inputs and from ARREADY, is the K46 path of the channel, which starts at the top's AR decode instead of at the channel's `read_soon_i` budget (K70). The channel's input budget of 20% of the period does not hold for `read_soon_i`, because its decode is combinational from the AXI inputs at the top.
+
+Timing closure at 480 MHz has not been shown (K4, K46 and K70 in `doc/known_issues.rst`).
+
+### Layout
+
+`make pnr-<unit>` runs the stock flow to the end on one unit of `PNR_UNITS` (`syn/Makefile.inc`) with the same config and SDC, and `syn/pnr_check.tcl` then checks the routed design with wire parasitics and propagated clocks. A unit passes with every net routed, no router DRC violation and no negative setup or hold slack at the slow (WC) and fast (BC) corners. `make pnr` runs every unit of the list. The units below were run one at a time.
+
+| unit | make target | cells after synthesis | unrouted nets | router violations | setup slack WC / BC | hold slack WC / BC |
+|---|---|---|---|---|---|---|
+| operating-point coordinator | `make pnr-opctl` | 97 | 0 | 0 | +1,143.1 / +1,197.4 ps | +82.8 / +37.5 ps |
+| counters | `make pnr-counters` | 4,358 | 0 | 0 | +1,277.1 / +1,503.6 ps | +48.8 / +37.0 ps |
+| refresh engine | `make pnr-refresh` | 5,968 | run not finished | | | |
+
+The other units of the list have not been laid out. The large build passes no layout, because its channel fails setup already after synthesis.
