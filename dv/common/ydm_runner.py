@@ -1,6 +1,10 @@
 """Build and run one cocotb test module on Verilator with the project's RTL."""
 
+import fcntl
+import hashlib
 import os
+import shutil
+from contextlib import contextmanager
 from pathlib import Path
 
 from cocotb_tools.runner import Verilator, get_results
@@ -10,13 +14,51 @@ RTL = Path(os.environ.get("YDM_RTL", ROOT / "rtl"))
 BUILD = Path(os.environ.get("YDM_BUILD", ROOT / "build")) / "sim"
 
 COVER = ROOT / "dv" / "cover"
+PUBLIC_CONFIG = Path(__file__).resolve().parent / "ydm_public.vlt"
+CCACHE = Path(os.environ.get("CCACHE_DIR", ROOT / "build" / "ccache"))
+
+# Constructors and coverage registration run once, so they are compiled without optimization.
+# -O1 compiles the evaluation code in about 80% of the time of -Os, and the tests run as fast.
+MAKE_OPTIONS = ["OPT_SLOW=-O0", "OPT_FAST=-O1"]
 
 LARGE = {"NUM_CHANNELS": 4, "NUM_PORTS": 6, "RDQ_DEPTH": 64, "WRQ_DEPTH": 48}
 SMALL = {"NUM_CHANNELS": 1, "NUM_PORTS": 2, "RDQ_DEPTH": 32, "WRQ_DEPTH": 24}
 
 
+@contextmanager
+def _locked(path):
+    path.parent.mkdir(parents=True, exist_ok=True)
+    with open(path, "w") as handle:
+        fcntl.flock(handle, fcntl.LOCK_EX)
+        try:
+            yield
+        finally:
+            fcntl.flock(handle, fcntl.LOCK_UN)
+
+
+def _digest(kwargs, options):
+    files = [Path(source) for source in kwargs.get("sources", [])]
+    for include in kwargs.get("includes", []):
+        files += sorted(Path(include).rglob("*"))
+    files += [Path(arg) for arg in kwargs.get("build_args", []) if str(arg).endswith(".vlt")]
+    files.append(PUBLIC_CONFIG)
+    digest = hashlib.sha256()
+    for path in files:
+        if path.is_file():
+            digest.update(str(path).encode())
+            digest.update(path.read_bytes())
+    for key in ("hdl_toplevel", "parameters", "defines", "build_args", "includes"):
+        digest.update(repr(kwargs.get(key)).encode())
+    digest.update(repr(options).encode())
+    return digest.hexdigest()
+
+
 class _Verilator(Verilator):
-    """Verilator, optionally without --public-flat-rw.
+    """Verilator with builds shared by name, optionally without --public-flat-rw.
+
+    A build directory is compiled once for its sources and options. Parallel pytest workers
+    wait on a lock while one of them compiles, and later runs reuse the build while its sources
+    are unchanged.
 
     Making every signal public slows the C++ build of the full controller several times over.
     Top-level tests therefore keep only the ports visible, and the few signals that a testbench
@@ -24,16 +66,33 @@ class _Verilator(Verilator):
     """
 
     public_all = True
+    make_jobs = None
+    up_to_date = False
+
+    def build(self, **kwargs):
+        build_dir = Path(kwargs["build_dir"])
+        stamp = build_dir / "ydm_build.sha256"
+        with _locked(build_dir.parent / f"{build_dir.name}.lock"):
+            digest = _digest(kwargs, (self.public_all, MAKE_OPTIONS))
+            binary = build_dir / kwargs["hdl_toplevel"]
+            self.up_to_date = stamp.exists() and stamp.read_text() == digest and binary.exists()
+            super().build(**kwargs)
+            stamp.write_text(digest)
 
     def _build_command(self):
+        # an up-to-date build still goes through build() for the runner's own settings
+        if self.up_to_date:
+            return []
         commands = super()._build_command()
-        # Constructors and coverage registration run once, and at -Os they take most of the
-        # C++ compile time of the large build.
-        if commands and commands[-1] and commands[-1][0] == "make":
-            commands[-1].append("OPT_SLOW=-O0")
+        make = commands[-1]
+        make += MAKE_OPTIONS
+        if self.make_jobs and "-j" in make:
+            make[make.index("-j") + 1] = str(self.make_jobs)
+        if shutil.which("ccache"):
+            make += ["OBJCACHE=ccache", f"CCACHE_DIR={CCACHE}"]
         if not self.public_all:
             commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
-            commands[0].insert(1, str(Path(__file__).resolve().parent / "ydm_public.vlt"))
+            commands[0].insert(1, str(PUBLIC_CONFIG))
         return commands
 
 
@@ -62,13 +121,15 @@ def cover_binds(sources):
 
 def run(name, toplevel, module, sources=None, parameters=None, defines=None,
         testcase=None, seed=1, extra_build_args=(), test_dir=None, extra_env=None,
-        public_all=True):
-    """Build `toplevel` into build/sim/<name> and run cocotb test module `module`.
+        public_all=True, make_jobs=None):
+    """Build `toplevel` into build/sim/<name>, unless that build is up to date, and run cocotb
+    test module `module`.
 
     Fails (assertion) unless at least one test ran and none failed.
     """
     runner = _Verilator()
     runner.public_all = public_all
+    runner.make_jobs = make_jobs
     build_dir = BUILD / name
     srcs = list(sources) if sources is not None else rtl_files()
     srcs += cover_binds(srcs)
@@ -80,6 +141,8 @@ def run(name, toplevel, module, sources=None, parameters=None, defines=None,
         "-Wno-lint",
         "-Wno-style",
         "-O2",
+        # the compile time of a C++ function grows much faster than its length
+        "--output-split-cfuncs", "300",
         str(RTL / "lint" / "ydm.vlt"),
         *(["--coverage-line", "--coverage-user"] if coverage_on() else []),
         *extra_build_args,

@@ -26,7 +26,7 @@ def test_sched():
 
 
 def test_sched_slow_bursts():
-    run("sched_slow_bursts", "ydm_sched_tb", "sched_tests",
+    run("sched", "ydm_sched_tb", "sched_tests",
         sources=SOURCES, test_dir=HERE, testcase=",".join(SLOW_BURSTS))
 
 
