@@ -5,6 +5,5 @@ read_slang -D SYNTHESIS -F $filelist --top ydm_top
 hierarchy -check -top ydm_top
 yosys proc
 flatten
-opt_clean
 check -assert -noinit
 select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
