@@ -58,11 +58,10 @@ def apply(row, rtl):
 
 
 def builds(rtl):
-    # The large build takes five times longer to read, and the unit harness build that follows
-    # catches what the small build does not.
+    # slang elaborates the small build in well under a second, and the unit harness build that
+    # follows catches what it does not
     result = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-         str(rtl / "lint" / "ydm.vlt"), "-F", str(rtl / "ydm_small.f"), "--top-module", "ydm_top"],
+        ["slang", "--quiet", "-F", str(rtl / "ydm_small.f"), "--top", "ydm_top"],
         capture_output=True, text=True)
     return result.returncode == 0
 

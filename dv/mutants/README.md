@@ -2,7 +2,7 @@
 
 `table.csv` lists deliberate test bugs: one-line faults applied to a copy of `rtl/`, never to the product, to show that the named test catches them. `draw.py` drew the lines once with shuf from a fixed random source and picked each fault from its fixed operator list, half of them on control lines. The table was committed before any run. A row leaves it only if it does not build or its line is gone, and later draws only add rows.
 
-`make mutants` runs `run.py`, which applies each row to its own copy under `build/mutants/` and runs the test folder named in the row with pytest, stopping at the first failure. Lines move while the RTL is edited, so the old text is looked up in its file rather than by line number. It is taken when it is the only copy in the file, or the copy nearest the listed line within 60 lines. A copy that does not pass Verilator on the small build, or whose unit harness does not compile, does not build.
+`make mutants` runs `run.py`, which applies each row to its own copy under `build/mutants/` and runs the test folder named in the row with pytest, stopping at the first failure. Lines move while the RTL is edited, so the old text is looked up in its file rather than by line number. It is taken when it is the only copy in the file, or the copy nearest the listed line within 60 lines. A copy that slang cannot elaborate as the small build, or whose unit harness does not compile, does not build.
 
 | result | meaning | counts as |
 |---|---|---|
