@@ -26,7 +26,7 @@ test:
 	@mkdir -p $(BUILD_DIR)/sim
 	rm -f $(TEST_STAMP)
 	find $(BUILD_DIR)/sim -name coverage.dat -delete
-	python3 -m pytest -n $(PYTEST_JOBS) -q dv
+	python3 -m pytest -n $(PYTEST_JOBS) -q --durations=20 dv
 	touch $(TEST_STAMP)
 
 coverage:
