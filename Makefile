@@ -21,13 +21,14 @@ elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
 	yosys -q -l $(BUILD_DIR)/elab/$*.log -c syn/elab.tcl -- rtl/ydm_$*.f
 
-# every test build is a coverage build, so coverage reads the data of the last run
+# Every test build is a coverage build, so coverage reads the data of the last run. The stamp
+# is set even when a test fails, so that make coverage never runs the whole suite a second time.
 test:
 	@mkdir -p $(BUILD_DIR)/sim
 	rm -f $(TEST_STAMP)
 	find $(BUILD_DIR)/sim -name coverage.dat -delete
-	python3 -m pytest -n $(PYTEST_JOBS) -q --durations=20 dv
-	touch $(TEST_STAMP)
+	python3 -m pytest -n $(PYTEST_JOBS) -q --durations=20 dv; status=$$?; \
+	touch $(TEST_STAMP); exit $$status
 
 coverage:
 	@test -f $(TEST_STAMP) || $(MAKE) --no-print-directory test
