@@ -17,8 +17,8 @@ Features not built yet
      - ``make pnr`` and timing sign-off
      - Layout has not been run. A run of the whole large build (``make synth``) had not reached technology mapping after 90 minutes and was stopped, so the large build is timed unit by unit (``make synth-units``), and a channel fails setup at the slow corner (K46, K47).
    * - K5
-     - CI takes longer than half an hour on eight cores and is estimated to come close to 120 minutes on two
-     - A clean-clone run of ``.ci/run`` on eight cores, with a few other builds on the machine, took 2,301 s: 249 s for ``make lint`` and 834 s for ``make elab`` (both beside the tests), 1,588 s for ``make test``, 13 s for ``make coverage``, 160 s for ``make formal`` and 540 s for ``make mutants`` (28 killed, 2 survived and waived). Most of ``make test`` is the C++ compile of the large top-level coverage build. The steps up to ``make formal`` used about 147 CPU minutes and the mutants at most about 70 more, so two cores would need about 110 minutes. No run on two cores has finished.
+     - CI time on eight cores has not been measured since the build changes
+     - A clean-clone run of ``.ci/run`` pinned to two cores (``taskset -c 6,7``) took 3,146 s with every step passing, beside other builds on the machine: 2,303 s for ``make test``, 13 s for ``make coverage``, 166 s for ``make formal`` and 664 s for ``make mutants``, with ``make lint`` (294 s) and ``make elab`` (777 s) beside the tests. It used 5,159 s of CPU in all, against about 8,800 s up to ``make formal`` before the changes. The last eight-core run (2,301 s) was made before the changes, so the half-hour aim on eight cores is not shown.
 
 Failing tests
 -------------

@@ -40,7 +40,7 @@ The test command is `make lint elab test coverage formal mutants`. `.ci/run` run
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds, failing on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make test` | every unit and top-level test (`python3 -m pytest -n auto -q dv`). Every test model is built with coverage on, and the 20,000-cycle target tests run on the large build only |
+| `make test` | every unit and top-level test (`python3 -m pytest -n auto -q --durations=20 dv`). Every test model is built once with coverage on and shared by the tests that use it, and the 20,000-cycle target tests run on the large build only |
 | `make coverage` | merges the coverage data of the last `make test` (running it first if there is none) and fails below 90% of RTL lines or branches, or on a missed cover point without a listed reason |
 | `make formal` | the SymbiYosys proofs of the queues and hazard tracker at the formal size |
 | `make mutants` | applies each deliberate test bug of `dv/mutants/table.csv` to a copy of the RTL and runs its unit test (`dv/mutants/README.md`) |
@@ -58,18 +58,27 @@ These targets are not run in CI:
 
 ### CI time
 
-CI aims at half an hour on eight cores and must stay well inside 120 minutes on two. `.ci/run` runs lint and elaboration beside the tests, shares one compiled model per top-level build among its tests, and uses that coverage build for `make coverage`. Each step's time is written to `build/ci_times.txt`.
+CI aims at half an hour on eight cores and must stay well inside 120 minutes on two. `.ci/run` runs lint and elaboration beside the tests and writes each step's wall time and CPU time (the sum over all its processes) to `build/ci_times.txt`. Most of the CPU time goes to the C++ compile of the test models, which is kept down as follows:
 
-| machine | step | time |
-|---|---|---|
-| eight cores, clean clone, a few other builds running | `make lint` (beside the tests) | 249 s |
-| same | `make elab` (beside the tests) | 834 s |
-| same | `make test` | 1,588 s |
-| same | `make coverage` | 13 s |
-| same | `make formal` | 160 s |
-| same | `make mutants` | 540 s |
-| same | whole CI, `make coverage` failing at 89.7% of lines (K1) | 2,301 s |
-| two cores | whole CI | not measured, about 110 minutes by CPU time (K5) |
+- A build directory is compiled once for its sources and options. The first test that needs it compiles it while the others wait, so the two top-level builds and the scheduler's unit build are each compiled once per run.
+- Verilator splits the generated functions at 300 statements, because the compile time of a C++ function grows much faster than its length. The evaluation code is compiled at `-O1` and the code that runs once at `-O0`.
+- ccache keeps the Verilator run-time objects, which every test model and every mutant compiles with the same flags.
+- The coverage build is the test build, and the 20,000-cycle target tests run on the large build only.
+
+Without the split, one file of the small build's evaluation code took 74 s to compile at `-Os`, 26 s at `-O1` and 6 s at `-O0`. With it, the whole small model compiles in 142 s of CPU at `-Os` and 119 s at `-O1`, and a 38,000-cycle small-build test ran as fast at `-O1` as at `-Os` and about 65% slower at `-O0`. The elaboration check no longer runs `opt_clean`, which cost more than it saved `check` (75 s of CPU for the small build before, 63 s after).
+
+| run | step | wall time | CPU time |
+|---|---|---|---|
+| two cores (`taskset -c 6,7`), clean clone | `make lint` (beside the tests) | 294 s | 86 s |
+| same | `make elab` (beside the tests) | 777 s | 350 s |
+| same | `make test` | 2,303 s | 3,428 s |
+| same | `make coverage` | 13 s | 12 s |
+| same | `make formal` | 166 s | 231 s |
+| same | `make mutants` (28 killed, 2 survived and waived) | 664 s | 1,052 s |
+| same | whole CI after the package installs, every step passing | 3,146 s | 5,159 s |
+| eight cores, clean clone, before these changes | whole CI | 2,301 s | about 8,800 s up to `make formal` |
+
+The two-core run shared its cores with other builds on the machine (load average about 25 on eight cores), so its wall times are an upper bound. Its `make coverage` measured 96.3% of the RTL lines (642 of 667) and 98.1% of the branches (759 of 774), with all 51 cover properties and all 13 cover points hit. No run on eight cores has been made since these changes (K5).
 
 ## Documents
 
