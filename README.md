@@ -62,10 +62,10 @@ CI aims at half an hour on eight cores and must stay well inside 120 minutes on 
 
 - A build directory is compiled once for its sources and options. The first test that needs it compiles it while the others wait, so the two top-level builds and the scheduler's unit build are each compiled once per run.
 - Verilator splits the generated functions at 300 statements, because the compile time of a C++ function grows much faster than its length. The evaluation code is compiled at `-O1` and the code that runs once at `-O0`.
-- ccache keeps the Verilator run-time objects, which every test model and every mutant compiles with the same flags.
+- ccache keeps the Verilator run-time objects, which every test model and every mutant compiles with the same flags. `.ci/run` installs it, and the test runner uses it whenever it is on PATH (cache in `build/ccache`).
 - The coverage build is the test build, and the 20,000-cycle target tests run on the large build only.
 
-Without the split, one file of the small build's evaluation code took 74 s to compile at `-Os`, 26 s at `-O1` and 6 s at `-O0`. With it, the whole small model compiles in 142 s of CPU at `-Os` and 119 s at `-O1`, and a 38,000-cycle small-build test ran as fast at `-O1` as at `-Os` and about 65% slower at `-O0`. The elaboration check no longer runs `opt_clean`, which cost more than it saved `check` (75 s of CPU for the small build before, 63 s after).
+Without the split, one file of the small build's evaluation code took 74 s to compile at `-Os`, 26 s at `-O1` and 6 s at `-O0`. With it, the whole small model compiles in 142 s of CPU at `-Os` and 119 s at `-O1`, and `test_switch_storm[small]` ran about as fast at `-O1` as at `-Os` (within the spread of repeated runs) and about 65% slower at `-O0`. The elaboration check no longer runs `opt_clean`, which cost more than it saved `check` (75 s of CPU for the small build before, 63 s after).
 
 | run | step | wall time | CPU time |
 |---|---|---|---|
