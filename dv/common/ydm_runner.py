@@ -76,6 +76,8 @@ class _Verilator(Verilator):
             digest = _digest(kwargs, (self.public_all, MAKE_OPTIONS))
             binary = build_dir / kwargs["hdl_toplevel"]
             self.up_to_date = stamp.exists() and stamp.read_text() == digest and binary.exists()
+            if not self.up_to_date:
+                stamp.unlink(missing_ok=True)
             super().build(**kwargs)
             stamp.write_text(digest)
 
