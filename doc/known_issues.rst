@@ -13,9 +13,6 @@ Features not built yet
    * - Id
      - Item
      - Reason
-   * - K1
-     - Line coverage below 90% in the last full run
-     - The last full ``make coverage`` (eight cores, after ``make test`` of the whole suite) measured 89.7% of lines (598 of 667) and 98.1% of branches (759 of 774), with all 51 cover properties and every cover point hit. Of the 69 missed lines, 58 were in ``rtl/regs/ydm_regs_pkg.sv``, whose register read functions returned from inside their case arms. Verilator 5.052 never counts a case arm whose statement is a return, which a four-line function shows. The functions now assign the word and return it once. The register unit test alone then reaches 93 of the file's 107 lines, which would put the suite at about 96% of lines, but the whole suite has not been run again since.
    * - K4
      - ``make pnr`` and timing sign-off
      - The large build fails setup at the slow corner in ``make synth`` (K46, K70) and has not been laid out. Layout has been run on the operating-point coordinator, the counters and the refresh engine alone, which pass every layout check (README). The other units of ``PNR_UNITS`` have not been laid out.
@@ -23,8 +20,8 @@ Features not built yet
      - Gate-level check of a synthesized netlist
      - The release check that runs one top-level test on the synthesized netlist and starts it from X in Icarus, checking that every control output is known after reset, has not been built.
    * - K5
-     - CI takes longer than half an hour on eight cores and is estimated to come close to 120 minutes on two
-     - A clean-clone run of ``.ci/run`` on eight cores, with a few other builds on the machine, took 2,301 s: 249 s for ``make lint`` and 834 s for ``make elab`` (both beside the tests), 1,588 s for ``make test``, 13 s for ``make coverage``, 160 s for ``make formal`` and 540 s for ``make mutants`` (28 killed, 2 survived and waived). Most of ``make test`` is the C++ compile of the large top-level coverage build. The steps up to ``make formal`` used about 147 CPU minutes and the mutants at most about 70 more, so two cores would need about 110 minutes. No run on two cores has finished.
+     - CI time on eight cores has not been measured since the build changes
+     - A clean-clone run of ``.ci/run`` pinned to two cores (``taskset -c 6,7``) took 3,146 s with every step passing, beside other builds on the machine: 2,303 s for ``make test``, 13 s for ``make coverage``, 166 s for ``make formal`` and 664 s for ``make mutants``, with ``make lint`` (294 s) and ``make elab`` (777 s) beside the tests. It used 5,159 s of CPU in all, against about 8,800 s up to ``make formal`` before the changes. The last eight-core run (2,301 s) was made before the changes, so the half-hour aim on eight cores is not shown.
 
 Failing tests
 -------------
