@@ -264,7 +264,28 @@ module ydm_sched
     end
   end
 
-  // stage 2, oldest picks
+  // Urgent entries rank ahead of the others and the age matrix orders each group. The rank is
+  // formed from registered state beside stage 2, so the pick waits on no reduction of the
+  // candidates.
+  logic [RDQ_DEPTH-1:0][RDQ_DEPTH-1:0] rd_rank;
+  logic [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_rank;
+
+  always_comb begin
+    for (int i = 0; i < RDQ_DEPTH; i++) begin
+      for (int j = 0; j < RDQ_DEPTH; j++) begin
+        rd_rank[i][j] = rd_urgent_q[j] ? (!rd_urgent_q[i] || rd_older_i[i][j]) :
+            (!rd_urgent_q[i] && rd_older_i[i][j]);
+      end
+    end
+    for (int i = 0; i < WRQ_DEPTH; i++) begin
+      for (int j = 0; j < WRQ_DEPTH; j++) begin
+        wr_rank[i][j] = wr_urgent_q[j] ? (!wr_urgent_q[i] || wr_older_i[i][j]) :
+            (!wr_urgent_q[i] && wr_older_i[i][j]);
+      end
+    end
+  end
+
+  // stage 2, first picks
   logic rd_cas_valid, wr_cas_valid, rd_act_valid, wr_act_valid;
   logic [RDQ_DEPTH-1:0] rd_cas_onehot, rd_act_onehot;
   logic [WRQ_DEPTH-1:0] wr_cas_onehot, wr_act_onehot;
@@ -280,8 +301,7 @@ module ydm_sched
       .DEPTH(RDQ_DEPTH)
   ) u_rd_cas_pick (
       .cand_i  (rd_cas_cand),
-      .urgent_i(rd_urgent_q),
-      .older_i (rd_older_i),
+      .rank_i  (rd_rank),
       .valid_o (rd_cas_valid),
       .onehot_o(rd_cas_onehot),
       .idx_o   (rd_cas_idx)
@@ -291,8 +311,7 @@ module ydm_sched
       .DEPTH(WRQ_DEPTH)
   ) u_wr_cas_pick (
       .cand_i  (wr_cas_cand),
-      .urgent_i(wr_urgent_q),
-      .older_i (wr_older_i),
+      .rank_i  (wr_rank),
       .valid_o (wr_cas_valid),
       .onehot_o(wr_cas_onehot),
       .idx_o   (wr_cas_idx)
@@ -302,8 +321,7 @@ module ydm_sched
       .DEPTH(RDQ_DEPTH)
   ) u_rd_act_pick (
       .cand_i  (rd_act_cand),
-      .urgent_i(rd_urgent_q),
-      .older_i (rd_older_i),
+      .rank_i  (rd_rank),
       .valid_o (rd_act_valid),
       .onehot_o(rd_act_onehot),
       .idx_o   (rd_act_idx)
@@ -313,8 +331,7 @@ module ydm_sched
       .DEPTH(WRQ_DEPTH)
   ) u_wr_act_pick (
       .cand_i  (wr_act_cand),
-      .urgent_i(wr_urgent_q),
-      .older_i (wr_older_i),
+      .rank_i  (wr_rank),
       .valid_o (wr_act_valid),
       .onehot_o(wr_act_onehot),
       .idx_o   (wr_act_idx)
@@ -346,6 +363,12 @@ module ydm_sched
 
   assign rd_act_urgent = (rd_act_cand & rd_urgent_q) != '0;
   assign wr_act_urgent = (wr_act_cand & wr_urgent_q) != '0;
+
+  // activate candidates registered by stage 1, for the fast activate
+  logic queue_act;
+
+  assign queue_act = ((act_write ? rd_act_alt_q : rd_act_q) != '0) ||
+      ((act_write ? wr_act_q : wr_act_alt_q) != '0);
 
   // stage 2, slot packing and the slot register
   logic cas_valid;
@@ -379,6 +402,7 @@ module ydm_sched
       .upd_prea_i      (upd_prea_i),
       .fast_valid_i    (fast_valid_i),
       .fast_addr_i     (fast_addr_i),
+      .queue_act_i     (queue_act),
       .cas_bank_block_o(cas_bank_block),
       .act_bank_block_o(act_bank_block),
       .cas_allowed_o   (cas_allowed),
@@ -447,5 +471,15 @@ module ydm_sched
       wr_pick_valid_o |-> (wr_valid_i[wr_pick_idx_o] && wr_ready_i[wr_pick_idx_o] && wr_hit_i[wr_pick_idx_o] && !wr_cas_block_i[wr_pick_idx_o]))
   `YDM_ASSERT(rd_pick_onehot_a, $onehot0(rd_cas_onehot))
   `YDM_ASSERT(wr_pick_onehot_a, $onehot0(wr_cas_onehot))
+  `YDM_ASSERT(rd_act_onehot_a, $onehot0(rd_act_onehot))
+  `YDM_ASSERT(wr_act_onehot_a, $onehot0(wr_act_onehot))
+  `YDM_ASSERT(rd_pick_found_a, rd_cas_valid |-> (rd_cas_onehot != '0))
+  `YDM_ASSERT(wr_pick_found_a, wr_cas_valid |-> (wr_cas_onehot != '0))
+  `YDM_ASSERT(rd_act_found_a, rd_act_valid |-> (rd_act_onehot != '0))
+  `YDM_ASSERT(wr_act_found_a, wr_act_valid |-> (wr_act_onehot != '0))
+  `YDM_ASSERT(rd_urgent_first_a,
+              ((rd_cas_cand & rd_urgent_q) != '0) |-> ((rd_cas_onehot & rd_urgent_q) != '0))
+  `YDM_ASSERT(wr_urgent_first_a,
+              ((wr_cas_cand & wr_urgent_q) != '0) |-> ((wr_cas_onehot & wr_urgent_q) != '0))
 
 endmodule

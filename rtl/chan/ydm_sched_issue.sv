@@ -32,6 +32,7 @@ module ydm_sched_issue
     input logic upd_prea_i,
     input logic fast_valid_i,
     input dram_addr_t fast_addr_i,
+    input logic queue_act_i,
 
     // candidate masks for this cycle
     output logic [NUM_BANKS-1:0] cas_bank_block_o,
@@ -139,6 +140,7 @@ module ydm_sched_issue
   /* verilator lint_on UNUSEDSIGNAL */
 
   // stage 2, sequencer and maintenance
+  logic seq_req;
   logic seq_ok;
   logic maint_ok;
   logic maint_per_bank;
@@ -148,7 +150,10 @@ module ydm_sched_issue
   logic [BANK_W-1:0] maint_bank;
   logic [NUM_BANKS-1:0] maint_bank_onehot;
 
-  assign seq_ok = seq_cmd_req_i && cmd_ready(seq_cmd_i) && !upd_hold_i;
+  // A sequencer request keeps every other source off the slots until it is granted, so the
+  // candidate masks see the request flop and not the result of its timing check.
+  assign seq_req = seq_cmd_req_i && !upd_hold_i;
+  assign seq_ok  = seq_req && cmd_ready(seq_cmd_i);
 
   // a retraining hold closes the open banks itself, because nothing else may issue under it
   phy_cmd_t upd_prea_cmd;
@@ -161,12 +166,14 @@ module ydm_sched_issue
   end
 
   assign upd_prea_ok = upd_hold_i && upd_prea_i && cmd_ready(upd_prea_cmd);
-  assign maint_ok = maint_req_i && cmd_ready(maint_cmd_i) && !upd_hold_i && !seq_ok;
+  assign maint_ok = maint_req_i && cmd_ready(maint_cmd_i) && !upd_hold_i && !seq_req;
   assign maint_refpb = maint_cmd_i.cmd == CMD_REFPB;
   assign maint_pre = maint_cmd_i.cmd == CMD_PRE;
   assign maint_per_bank = maint_refpb || maint_pre;
   assign maint_alone = !maint_per_bank;
   assign maint_bank = {maint_cmd_i.bg, maint_cmd_i.ba};
+  // The bank of a per-bank request leaves the candidates while the request waits, which keeps
+  // the maintenance timing check off the pick path.
   assign maint_bank_onehot = (maint_ok && maint_per_bank) ? NUM_BANKS'(1) << maint_bank : '0;
 
   // stage 2, masks from the commands on the slots
@@ -195,13 +202,15 @@ module ydm_sched_issue
 
   assign fast_bank = bank_of(fast_addr_i);
   assign act_any = rd_act_valid_i || wr_act_valid_i;
-  assign fast_ok = fast_act_en_i && fast_valid_i && act_allowed && !seq_ok &&
+  assign fast_ok = fast_act_en_i && fast_valid_i && act_allowed && !seq_req &&
       !bank_open_q[fast_bank] && !bank_block_i[fast_bank] && act_rdy_q[fast_bank] &&
       !prev_close_q[fast_bank];
 
-  // below the urgent limit the fast activate goes ahead of a refresh it would collide with
+  // Below the urgent limit the fast activate goes ahead of a refresh it would collide with. It
+  // is taken only when stage 1 registered no activate candidate, so neither it nor the
+  // maintenance grant waits for the activate picks.
   assign maint_yields = maint_refpb || maint_alone || (maint_bank == fast_bank);
-  assign use_fast = fast_ok && !act_any && !(maint_ok && maint_urgent_i && maint_yields);
+  assign use_fast = fast_ok && !queue_act_i && !(maint_ok && maint_urgent_i && maint_yields);
   assign maint_go = maint_ok && !(use_fast && maint_yields);
 
   // stage 2, precharge pick
@@ -229,7 +238,7 @@ module ydm_sched_issue
   assign cas_write = write_mode_i;
   assign cas_addr = cas_write ? wr_cas_addr_i : rd_cas_addr_i;
   assign cas_bank = bank_of(cas_addr);
-  assign cas_valid = (cas_write ? wr_cas_valid_i : rd_cas_valid_i) && !seq_ok &&
+  assign cas_valid = (cas_write ? wr_cas_valid_i : rd_cas_valid_i) && !seq_req &&
       !(maint_go && maint_alone);
 
   // urgent activates of the other queue go ahead of ordinary ones of the current queue
@@ -241,9 +250,10 @@ module ydm_sched_issue
     end
   end
   assign act_addr = use_fast ? fast_addr_i : (act_write ? wr_act_addr_i : rd_act_addr_i);
-  assign act_valid = (use_fast || act_any) && !seq_ok && !(maint_go && (maint_refpb || maint_alone));
+  assign act_valid = (use_fast || act_any) && !seq_req &&
+      !(maint_go && (maint_refpb || maint_alone));
 
-  assign pre_valid = (pre_req != '0) && !seq_ok && !(maint_go && (maint_pre || maint_alone)) &&
+  assign pre_valid = (pre_req != '0) && !seq_req && !(maint_go && (maint_pre || maint_alone)) &&
       !(cas_valid && (pre_bank == cas_bank));
 
   assign place_act = act_valid && (32'(maint_go) + 32'(cas_valid) < SLOTS);
@@ -435,6 +445,11 @@ module ydm_sched_issue
   `YDM_ASSERT(no_traffic_in_hold_a, $past(hold_i) |-> !(slot_cas[0] || slot_cas[1]) || $past
                                     (seq_ok || maint_go))
   `YDM_ASSERT(fast_bank_free_a, use_fast |-> !bank_block_i[fast_bank])
+  `YDM_ASSERT(fast_without_queue_act_a, use_fast |-> !act_any)
+  `YDM_ASSERT(seq_request_alone_a, seq_req |-> !(maint_go || cas_valid || act_valid || pre_valid))
+  `YDM_ASSERT(
+      maint_bank_masked_a,
+      (maint_go && maint_per_bank) |-> (cas_bank_block[maint_bank] && act_bank_block[maint_bank]))
 
   // activates from the queues to one bank without a CAS to it
 `ifdef YDM_ASSERT_ON

@@ -59,8 +59,7 @@ module ydm_sched_mode
       .DEPTH(RDQ_DEPTH)
   ) u_rd_urgent (
       .cand_i  (rd_urgent_elig),
-      .urgent_i('0),
-      .older_i (rd_older_i),
+      .rank_i  (rd_older_i),
       .valid_o (rd_urgent_any),
       .onehot_o(rd_urgent_onehot),
       .idx_o   (rd_urgent_idx)
@@ -70,8 +69,7 @@ module ydm_sched_mode
       .DEPTH(WRQ_DEPTH)
   ) u_wr_urgent (
       .cand_i  (wr_urgent_elig),
-      .urgent_i('0),
-      .older_i (wr_older_i),
+      .rank_i  (wr_older_i),
       .valid_o (wr_urgent_any),
       .onehot_o(wr_urgent_onehot),
       .idx_o   (wr_urgent_idx)

@@ -5,22 +5,15 @@ module ydm_sched_pick #(
     localparam int unsigned IDX_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic [DEPTH-1:0]            cand_i,
-    input  logic [DEPTH-1:0]            urgent_i,
-    input  logic [DEPTH-1:0][DEPTH-1:0] older_i,
+    // rank_i[i][j] is set when entry j goes ahead of entry i
+    input  logic [DEPTH-1:0][DEPTH-1:0] rank_i,
     output logic                        valid_o,
     output logic [DEPTH-1:0]            onehot_o,
     output logic [IDX_W-1:0]            idx_o
 );
 
-  logic [DEPTH-1:0] urgent_cand;
-  logic [DEPTH-1:0] field;
-
-  // urgent entries first, then the oldest through the age matrix
-  assign urgent_cand = cand_i & urgent_i;
-  assign field = (urgent_cand != '0) ? urgent_cand : cand_i;
-
-  for (genvar i = 0; i < DEPTH; i++) begin : g_oldest
-    assign onehot_o[i] = field[i] && ((field & older_i[i]) == '0);
+  for (genvar i = 0; i < DEPTH; i++) begin : g_first
+    assign onehot_o[i] = cand_i[i] && ((cand_i & rank_i[i]) == '0);
   end
 
   assign valid_o = cand_i != '0;
