@@ -75,6 +75,7 @@ module ydm_sched
   logic [NUM_BANKS-1:0] urgent_miss;
   logic [RDQ_DEPTH-1:0] rd_cas_q, rd_act_q, rd_act_alt_q, rd_urgent_q;
   logic [WRQ_DEPTH-1:0] wr_cas_q, wr_act_q, wr_act_alt_q, wr_urgent_q;
+  logic [NUM_BANKS-1:0] rd_cas_bank_q, wr_cas_bank_q, rd_act_bank_q, wr_act_bank_q;
 
   assign urgent_miss = rd_urgent_miss | wr_urgent_miss;
 
@@ -104,6 +105,8 @@ module ydm_sched
       .urgent_miss_o(rd_urgent_miss),
       .urgent_hit_o (rd_urgent_hit),
       .cas_q_o      (rd_cas_q),
+      .cas_bank_q_o (rd_cas_bank_q),
+      .act_bank_q_o (rd_act_bank_q),
       .act_q_o      (rd_act_q),
       .act_alt_q_o  (rd_act_alt_q),
       .urgent_q_o   (rd_urgent_q)
@@ -132,10 +135,18 @@ module ydm_sched
       .urgent_miss_o(wr_urgent_miss),
       .urgent_hit_o (wr_urgent_hit),
       .cas_q_o      (wr_cas_q),
+      .cas_bank_q_o (wr_cas_bank_q),
+      .act_bank_q_o (wr_act_bank_q),
       .act_q_o      (wr_act_q),
       .act_alt_q_o  (wr_act_alt_q),
       .urgent_q_o   (wr_urgent_q)
   );
+
+  // The modes take the picks a cycle late, so that the lock and the batch count do not wait
+  // for the CAS pick.
+  logic prev_rd_q, prev_wr_q;
+  logic [RDQ_W-1:0] prev_rd_idx_q;
+  logic [WRQ_W-1:0] prev_wr_idx_q;
 
   // read and write modes
   ydm_sched_mode #(
@@ -158,10 +169,10 @@ module ydm_sched
       .wr_older_i     (wr_older_i),
       .rd_count_i     (rd_count_i),
       .wr_count_i     (wr_count_i),
-      .rd_pick_valid_i(rd_pick_valid_o),
-      .rd_pick_idx_i  (rd_pick_idx_o),
-      .wr_pick_valid_i(wr_pick_valid_o),
-      .wr_pick_idx_i  (wr_pick_idx_o),
+      .rd_pick_valid_i(prev_rd_q),
+      .rd_pick_idx_i  (prev_rd_idx_q),
+      .wr_pick_valid_i(prev_wr_q),
+      .wr_pick_idx_i  (prev_wr_idx_q),
       .fresh_hit_i    (fresh_hit_q),
       .write_mode_o   (write_mode),
       .act_write_o    (act_write)
@@ -232,9 +243,6 @@ module ydm_sched
   // stage 2, candidates masked by the commands on the slots
   logic [NUM_BANKS-1:0] cas_bank_block, act_bank_block;
   logic cas_allowed, act_allowed;
-  logic prev_rd_q, prev_wr_q;
-  logic [RDQ_W-1:0] prev_rd_idx_q;
-  logic [WRQ_W-1:0] prev_wr_idx_q;
 
   logic [RDQ_DEPTH-1:0] rd_cas_cand, rd_act_cand, rd_just_issued;
   logic [WRQ_DEPTH-1:0] wr_cas_cand, wr_act_cand, wr_just_issued;
@@ -270,18 +278,17 @@ module ydm_sched
   logic [RDQ_DEPTH-1:0][RDQ_DEPTH-1:0] rd_rank;
   logic [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_rank;
 
-  always_comb begin
-    for (int i = 0; i < RDQ_DEPTH; i++) begin
-      for (int j = 0; j < RDQ_DEPTH; j++) begin
-        rd_rank[i][j] = rd_urgent_q[j] ? (!rd_urgent_q[i] || rd_older_i[i][j]) :
-            (!rd_urgent_q[i] && rd_older_i[i][j]);
-      end
+  for (genvar i = 0; i < RDQ_DEPTH; i++) begin : g_rd_rank
+    for (genvar j = 0; j < RDQ_DEPTH; j++) begin : g_col
+      assign rd_rank[i][j] = rd_urgent_q[j] ? (!rd_urgent_q[i] || rd_older_i[i][j]) :
+          (!rd_urgent_q[i] && rd_older_i[i][j]);
     end
-    for (int i = 0; i < WRQ_DEPTH; i++) begin
-      for (int j = 0; j < WRQ_DEPTH; j++) begin
-        wr_rank[i][j] = wr_urgent_q[j] ? (!wr_urgent_q[i] || wr_older_i[i][j]) :
-            (!wr_urgent_q[i] && wr_older_i[i][j]);
-      end
+  end
+
+  for (genvar i = 0; i < WRQ_DEPTH; i++) begin : g_wr_rank
+    for (genvar j = 0; j < WRQ_DEPTH; j++) begin : g_col
+      assign wr_rank[i][j] = wr_urgent_q[j] ? (!wr_urgent_q[i] || wr_older_i[i][j]) :
+          (!wr_urgent_q[i] && wr_older_i[i][j]);
     end
   end
 
@@ -403,6 +410,8 @@ module ydm_sched
       .fast_valid_i    (fast_valid_i),
       .fast_addr_i     (fast_addr_i),
       .queue_act_i     (queue_act),
+      .cas_bank_i      (rd_cas_bank_q | wr_cas_bank_q),
+      .act_bank_i      (rd_act_bank_q | wr_act_bank_q),
       .cas_bank_block_o(cas_bank_block),
       .act_bank_block_o(act_bank_block),
       .cas_allowed_o   (cas_allowed),

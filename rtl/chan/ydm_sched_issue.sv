@@ -33,6 +33,8 @@ module ydm_sched_issue
     input logic fast_valid_i,
     input dram_addr_t fast_addr_i,
     input logic queue_act_i,
+    input logic [NUM_BANKS-1:0] cas_bank_i,
+    input logic [NUM_BANKS-1:0] act_bank_i,
 
     // candidate masks for this cycle
     output logic [NUM_BANKS-1:0] cas_bank_block_o,
@@ -147,6 +149,8 @@ module ydm_sched_issue
   logic maint_refpb;
   logic maint_pre;
   logic maint_alone;
+  logic maint_bank_clear;
+  logic maint_ready;
   logic [BANK_W-1:0] maint_bank;
   logic [NUM_BANKS-1:0] maint_bank_onehot;
 
@@ -166,14 +170,18 @@ module ydm_sched_issue
   end
 
   assign upd_prea_ok = upd_hold_i && upd_prea_i && cmd_ready(upd_prea_cmd);
-  assign maint_ok = maint_req_i && cmd_ready(maint_cmd_i) && !upd_hold_i && !seq_req;
+  // A per-bank command waits while stage 1 holds a CAS candidate for its bank, and a precharge
+  // also while it holds an activate candidate there, so no candidate needs a mask from the
+  // maintenance timing check. A refresh never shares a cycle with an activate.
+  assign maint_bank_clear = !(maint_per_bank && cas_bank_i[maint_bank]) &&
+      !(maint_pre && act_bank_i[maint_bank]);
+  assign maint_ready = cmd_ready(maint_cmd_i);
+  assign maint_ok = maint_req_i && maint_ready && maint_bank_clear && !upd_hold_i && !seq_req;
   assign maint_refpb = maint_cmd_i.cmd == CMD_REFPB;
   assign maint_pre = maint_cmd_i.cmd == CMD_PRE;
   assign maint_per_bank = maint_refpb || maint_pre;
   assign maint_alone = !maint_per_bank;
   assign maint_bank = {maint_cmd_i.bg, maint_cmd_i.ba};
-  // The bank of a per-bank request leaves the candidates while the request waits, which keeps
-  // the maintenance timing check off the pick path.
   assign maint_bank_onehot = (maint_ok && maint_per_bank) ? NUM_BANKS'(1) << maint_bank : '0;
 
   // stage 2, masks from the commands on the slots
@@ -185,8 +193,8 @@ module ydm_sched_issue
   assign cas_allowed_o = cas_allowed;
   assign act_allowed_o = act_allowed;
 
-  assign cas_bank_block = prev_close_q | prev_bank_act_q | bank_block_i | maint_bank_onehot;
-  assign act_bank_block = prev_close_q | bank_block_i | maint_bank_onehot;
+  assign cas_bank_block = prev_close_q | prev_bank_act_q | bank_block_i;
+  assign act_bank_block = prev_close_q | bank_block_i;
   assign pre_bank_block = prev_bank_act_q | prev_bank_cas_q | bank_block_i | maint_bank_onehot;
   assign cas_allowed = traffic_en && !prev_cas_q && !prev_global_q;
   assign act_allowed = traffic_en && !prev_act_q && !prev_global_q;
@@ -447,9 +455,10 @@ module ydm_sched_issue
   `YDM_ASSERT(fast_bank_free_a, use_fast |-> !bank_block_i[fast_bank])
   `YDM_ASSERT(fast_without_queue_act_a, use_fast |-> !act_any)
   `YDM_ASSERT(seq_request_alone_a, seq_req |-> !(maint_go || cas_valid || act_valid || pre_valid))
-  `YDM_ASSERT(
-      maint_bank_masked_a,
-      (maint_go && maint_per_bank) |-> (cas_bank_block[maint_bank] && act_bank_block[maint_bank]))
+  `YDM_ASSERT(maint_act_apart_a, (maint_go && maint_per_bank && place_act) |-> (bank_of(act_addr
+                                 ) != maint_bank))
+  `YDM_ASSERT(maint_cas_apart_a,
+              (maint_go && maint_per_bank && cas_valid) |-> (cas_bank != maint_bank))
 
   // activates from the queues to one bank without a CAS to it
 `ifdef YDM_ASSERT_ON

@@ -28,6 +28,8 @@ module ydm_sched_ready
     output logic       [NUM_BANKS-1:0] urgent_miss_o,
     output logic       [NUM_BANKS-1:0] urgent_hit_o,
     output logic       [    DEPTH-1:0] cas_q_o,
+    output logic       [NUM_BANKS-1:0] cas_bank_q_o,
+    output logic       [NUM_BANKS-1:0] act_bank_q_o,
     output logic       [    DEPTH-1:0] act_q_o,
     output logic       [    DEPTH-1:0] act_alt_q_o,
     output logic       [    DEPTH-1:0] urgent_q_o
@@ -67,6 +69,8 @@ module ydm_sched_ready
   logic [DEPTH-1:0] cas_d;
   logic [DEPTH-1:0] act_d;
   logic [DEPTH-1:0] act_alt_d;
+  logic [NUM_BANKS-1:0] cas_bank_d;
+  logic [NUM_BANKS-1:0] act_bank_d;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
@@ -84,17 +88,31 @@ module ydm_sched_ready
     end
   end
 
+  // banks with a candidate
+  always_comb begin
+    cas_bank_d = '0;
+    act_bank_d = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      cas_bank_d |= cas_d[i] ? bank_onehot[i] : '0;
+      act_bank_d |= act_d[i] ? bank_onehot[i] : '0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cas_q_o     <= '0;
-      act_q_o     <= '0;
-      act_alt_q_o <= '0;
-      urgent_q_o  <= '0;
+      cas_q_o      <= '0;
+      cas_bank_q_o <= '0;
+      act_bank_q_o <= '0;
+      act_q_o      <= '0;
+      act_alt_q_o  <= '0;
+      urgent_q_o   <= '0;
     end else begin
-      cas_q_o     <= cas_d;
-      act_q_o     <= act_d;
-      act_alt_q_o <= act_alt_d;
-      urgent_q_o  <= eligible & urgent_i;
+      cas_q_o      <= cas_d;
+      cas_bank_q_o <= cas_bank_d;
+      act_bank_q_o <= act_bank_d;
+      act_q_o      <= act_d;
+      act_alt_q_o  <= act_alt_d;
+      urgent_q_o   <= eligible & urgent_i;
     end
   end
 
