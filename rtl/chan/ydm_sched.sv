@@ -278,17 +278,12 @@ module ydm_sched
   logic [RDQ_DEPTH-1:0][RDQ_DEPTH-1:0] rd_rank;
   logic [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_rank;
 
-  for (genvar i = 0; i < RDQ_DEPTH; i++) begin : g_rd_rank
-    for (genvar j = 0; j < RDQ_DEPTH; j++) begin : g_col
-      assign rd_rank[i][j] = rd_urgent_q[j] ? (!rd_urgent_q[i] || rd_older_i[i][j]) :
-          (!rd_urgent_q[i] && rd_older_i[i][j]);
+  always_comb begin
+    for (int i = 0; i < RDQ_DEPTH; i++) begin
+      rd_rank[i] = rd_urgent_q[i] ? (rd_urgent_q & rd_older_i[i]) : (rd_urgent_q | rd_older_i[i]);
     end
-  end
-
-  for (genvar i = 0; i < WRQ_DEPTH; i++) begin : g_wr_rank
-    for (genvar j = 0; j < WRQ_DEPTH; j++) begin : g_col
-      assign wr_rank[i][j] = wr_urgent_q[j] ? (!wr_urgent_q[i] || wr_older_i[i][j]) :
-          (!wr_urgent_q[i] && wr_older_i[i][j]);
+    for (int i = 0; i < WRQ_DEPTH; i++) begin
+      wr_rank[i] = wr_urgent_q[i] ? (wr_urgent_q & wr_older_i[i]) : (wr_urgent_q | wr_older_i[i]);
     end
   end
 
