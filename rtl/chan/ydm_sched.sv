@@ -142,8 +142,7 @@ module ydm_sched
       .urgent_q_o   (wr_urgent_q)
   );
 
-  // The modes take the picks a cycle late, so that the lock and the batch count do not wait
-  // for the CAS pick.
+  // picks of the previous cycle
   logic prev_rd_q, prev_wr_q;
   logic [RDQ_W-1:0] prev_rd_idx_q;
   logic [WRQ_W-1:0] prev_wr_idx_q;
@@ -169,10 +168,10 @@ module ydm_sched
       .wr_older_i     (wr_older_i),
       .rd_count_i     (rd_count_i),
       .wr_count_i     (wr_count_i),
-      .rd_pick_valid_i(prev_rd_q),
-      .rd_pick_idx_i  (prev_rd_idx_q),
-      .wr_pick_valid_i(prev_wr_q),
-      .wr_pick_idx_i  (prev_wr_idx_q),
+      .rd_pick_valid_i(rd_pick_valid_o),
+      .rd_pick_idx_i  (rd_pick_idx_o),
+      .wr_pick_valid_i(wr_pick_valid_o),
+      .wr_pick_idx_i  (wr_pick_idx_o),
       .fresh_hit_i    (fresh_hit_q),
       .write_mode_o   (write_mode),
       .act_write_o    (act_write)
