@@ -93,12 +93,12 @@ Every figure was measured on the large build by `make test`, in the test named, 
 
 ### Timing at the slow corner
 
-Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libraries, the 2,083 ps clock and the port budgets of `syn/constraints.sdc` (20% of the period on every input and output). The timing is taken on the synthesized netlist with ideal clocks and no wire parasitics. A run of the whole large build (`make synth`) had not reached technology mapping after 90 minutes and was stopped, so the large build is timed unit by unit: one channel and one port at large parameters, each of which stands for its copies, and the blocks beside them at the top. Paths between the ports and the channels are covered only by the port budgets of each unit. Each figure names the make target that measured it. The channel was measured before and after the fixes in the port arbiter, return buffer, PHY interface and port front end.
+Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libraries, the 2,083 ps clock and the port budgets of `syn/constraints.sdc` (20% of the period on every input and output). The timing is taken on the synthesized netlist with ideal clocks and no wire parasitics. A run of the whole large build (`make synth`) had not reached technology mapping after 90 minutes and was stopped, so the large build is timed unit by unit: one channel and one port at large parameters, each of which stands for its copies, and the blocks beside them at the top. Paths between the ports and the channels are covered only by the port budgets of each unit. Each figure names the make target that measured it. The channel was measured before and after the restructuring of the scheduler's stage 2.
 
 | unit | make target | cells | area (µm²) | worst setup slack (WC) | failing endpoints |
 |---|---|---|---|---|---|
-| channel, before the fixes | `make synth-channel` | 269,217 | 39,256.8 | -581.5 ps | 20,275 |
-| channel | `make synth-channel` | 269,471 | 39,281.8 | -559.3 ps | 20,274 |
+| channel, before the scheduler restructuring | `make synth-channel` | 277,399 | 40,072.7 | -816.2 ps | 20,317 |
+| channel | `make synth-channel` | 277,543 | 40,368.9 | -11.4 ps | 107 |
 | port arbiter alone, before the fixes | `make synth-port_arb` | 3,795 | 462.7 | +487.1 ps | 0 |
 | port | `make synth-port` | 57,820 | 7,909.4 | +455.4 ps | 0 |
 | registers | `make synth-regs` | 24,369 | 3,157.6 | +1,153.6 ps | 0 |
@@ -108,22 +108,18 @@ Failing endpoints of the channel by unit, from `make synth-channel`:
 
 | unit | failing endpoints | worst slack (WC) |
 |---|---|---|
-| write queue (`u_txq.u_wr`, age matrix included) | 12,751 | -559.3 ps |
-| read queue (`u_txq.u_rd`, age matrix included) | 7,079 | -497.8 ps |
-| write data buffer RAM (`u_wrdata.u_buffer`) | 54 | -486.1 ps |
-| scheduler (`u_sched`) | 236 | -421.0 ps |
-| write data forward engine (`u_wrdata`) | 89 | -319.7 ps |
-| insertion (`u_txq.u_ins`) | 51 | -212.4 ps |
-| refresh (`u_refresh`) | 14 | -176.4 ps |
+| write queue pin counters (`u_txq.u_wr`) | 107 | -11.4 ps |
+
+The scheduler, refresh engine, read queue, insertion and write data path have no failing endpoint in that run. The run was made with the read and write modes taking the CAS picks a cycle late, which the RTL no longer does (K46 in `doc/known_issues.rst`).
 
 The paths that leave the port streams through the arbiter, and those from the PHY read data, now pass in the channel. The worst slack from each group of inputs is listed by the report, for example:
 
 | path | make target | worst setup slack (WC) |
 |---|---|---|
-| port read and write streams (`rd_req_i`, `wr_req_i`) through the arbiter | `make synth-channel` | +344.6 ps |
+| port read and write streams (`rd_req_i`, `wr_req_i`) through the arbiter | `make synth-channel` | +214.3 ps |
 | PHY read data (`phy_rddata_i`) to the fill outputs | `make synth-channel` | +1,035.1 ps |
 | PHY read valid (`phy_rddata_valid_i`) | `make synth-channel` | +1,185.9 ps |
 | AXI AR (`ar_i`) through the splitter to the stream head | `make synth-port` | +455.4 ps |
 | channel grant (`rd_gnt_i`) into the port | `make synth-port` | +1,383.2 ps |
 
-The worst failing path of every unit of the channel starts at the sequencer's command register and passes through the scheduler's stage 2 into insertion stage 2 (K46 and K47 in `doc/known_issues.rst`). Timing closure at 480 MHz has not been shown (K4).
+The remaining failing path starts at insertion's registered write index and returns into insertion stage 2 through the scheduler's write CAS pick (K46 in `doc/known_issues.rst`). Timing closure at 480 MHz has not been shown (K4).
