@@ -99,8 +99,8 @@ Figures are setup slack at the slow corner (WC) on the synthesized netlist, with
      - Item
      - Reason
    * - K46
-     - The scheduler's stage 2 does not fit in one cycle: worst slack -912.6 ps, 5,980 failing endpoints in the write and read queues, the scheduler and refresh
-     - The worst path starts at the port read request (416.6 ps input budget), passes the refresh engine, the scheduler's issue logic and ACT pick, and reaches the CAS pick at about 2,490 ps. The write queue (5,534 endpoints, -750.2 ps) and the read queue (142 endpoints, -713.8 ps) take no other late input. With the pick at that time their slack leaves about 300 ps after it, for the one-hot decode of the pick index, its fan-out to the valid, WAR, WAW and hold bits, and the clear. The report lists only the five worst paths, so the queue paths were not read one by one. Insertion stage 2, the write data buffer and the forward engine no longer fail. Clearing the WAR and WAW bits from the registered pick, a cycle later, would remove most of that fan-out and has not been tried.
+     - Insertion stage 2 takes the scheduler's picks of the same cycle, and the write queue's pin counters fail by -11.4 ps (107 endpoints)
+     - The path starts at insertion's registered write index, passes the merge and forward decision (``wr_cas_block``), the scheduler's write CAS candidates, pick and CAS grant, and returns into insertion stage 2 and the pin counters. The run was made with the read and write modes taking the CAS picks a cycle late. The RTL now gives the modes the picks of the same cycle again, because the registered picks lowered the utilization of ``random_traffic_activate_share`` from 0.634 to 0.590. The mode endpoints were not timed in that form. On the worst path the write pick's valid arrives at 1,537 ps, and the lock compare and mode change behind it are about ten gate levels by reading the RTL, so the mode registers may fail by a small margin.
    * - K70
      - The AR decode at the top feeds the channels' refresh hold in the same cycle: worst slack -1,576.8 ps in ``make synth``, 81,312 failing endpoints, all in the channels
      - The top decodes the channel of every AR handshake through the six AR address maps into ``read_soon_i``, and the refresh engine's ``maint_req_o`` is combinational from it, so the channel's K46 path starts at the top's map setting or AXI AR inputs instead of at the channel's input budget. From the AR address inputs the path fails by -1,266.6 ps, and from a port's ARREADY register by -649.7 ps. The map setting bit on the worst path also drives 180 loads without buffers before placement. Not fixed.

@@ -114,6 +114,7 @@ The large build is not synthesized in one run, because the slang frontend gives 
 | channel, insertion stage 2 from registered state | `make synth-channel` | 273,962 | 39,726.7 | -912.6 ps | 5,980 |
 | large build, assembled, before insertion stage 2 decided from registered state | `make synth` | 1,488,274 (120 macros) | 212,964.5 | -1,576.8 ps | 81,312 |
 | top-level glue (registers, coordinator, AR maps, reset synchronizer) | `make synth-glue` | 31,758 | 3,867.7 | above +208 ps at its own endpoints | 0 |
+| channel, scheduler stage 2 restructured, with the modes taking the CAS picks a cycle late and the earlier insertion stage 2 | `make synth-channel` | 277,543 | 40,368.9 | -11.4 ps | 107 |
 | port arbiter alone, before the fixes | `make synth-port_arb` | 3,795 | 462.7 | +487.1 ps | 0 |
 | port | `make synth-port` | 57,820 | 7,909.4 | +455.4 ps | 0 |
 | registers | `make synth-regs` | 24,369 | 3,157.6 | +1,153.6 ps | 0 |
