@@ -172,7 +172,7 @@ Idle read latency
 
 An idle read is a one-piece read to a closed bank that is not being refreshed, in a channel whose queues are empty. Its ACT is issued 3 cycles after the AR handshake and its RD tRCD cycles later. At ratio 16 with a tRCD of 9 cycles, the first R beat leaves RL + 14 cycles after the handshake, where RL is the read latency of the active timing set.
 
-Refresh below the postpone limit does not add to this. A per-bank or all-bank refresh, precharge-all, MRR or MPC of the refresh engine that would be issued in the cycles after the AR handshake, up to the cycle of the read's ACT, is held back, so that the ACT keeps its place 3 cycles after the handshake. The hold lasts at most 6 cycles in a row, because a piece can wait at the arbiter, and it never applies at the limit, so it cannot delay refresh past the postpone limit. A maintenance command issued in the cycle of the AR handshake was decided before the read could be seen, and it still counts. When its spacing to an ACT (tPBR2ACT, tMRR, tRPab or tRFCab) is longer than 3 cycles, the read takes the queue path, and its ACT follows 7 cycles after the handshake, or later if that spacing ends later.
+Refresh below the postpone limit does not add to this. A per-bank or all-bank refresh, precharge-all, MRR or MPC of the refresh engine that would be issued in the cycles after the AR handshake, up to the cycle of the read's ACT, is held back, so that the ACT keeps its place 3 cycles after the handshake. The hold lasts at most 6 cycles in a row, because a piece can wait at the arbiter, and it never applies at the limit, so it cannot delay refresh past the postpone limit. In the cycle of the handshake the channel is not yet known, so every idle channel holds its refresh in that cycle. A maintenance command issued in the cycle of the AR handshake was decided before the read could be seen, and it still counts. When its spacing to an ACT (tPBR2ACT, tMRR, tRPab or tRFCab) is longer than 3 cycles, the read takes the queue path, and its ACT follows 7 cycles after the handshake, or later if that spacing ends later.
 
 Refresh that can no longer wait goes ahead of an idle read. This is a per-bank refresh at the postpone limit or at a bank's own deadline, an all-bank refresh at the limit in all-bank mode, and the all-bank fallback. The read's ACT follows as soon as the timing set allows. With the debt at the postpone limit, the first R beat leaves at most the following number of cycles later than without refresh:
 

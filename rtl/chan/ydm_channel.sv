@@ -29,6 +29,7 @@ module ydm_channel
   output chan_counters_t                         counters_o,
 
   // port streams
+  input  logic                                   read_any_i,
   input  logic                                   read_soon_i,
   input  logic      [NUM_PORTS-1:0]              rd_req_valid_i,
   input  rd_piece_t [NUM_PORTS-1:0]              rd_req_i,
@@ -192,7 +193,9 @@ module ydm_channel
 
   assign req_pending = rd_pending || wr_pending;
 
-  // a read from its AR handshake (cycle 0) through the split (cycle 1) to the arbiter
+  // A read is seen from its AR handshake (cycle 0) through the split (cycle 1) to the arbiter.
+  // In cycle 0 only the handshake of any port is known, because the address map at the top is
+  // too slow to feed the refresh hold in the same cycle, so every channel holds then.
   logic read_soon_q;
   logic read_near;
 
@@ -204,7 +207,7 @@ module ydm_channel
     end
   end
 
-  assign read_near = read_soon_i || read_soon_q || rd_pending;
+  assign read_near = read_any_i || read_soon_q || rd_pending;
 
   // no maintenance command may reach the device before it is initialized
   assign refresh_quiet = seq_bus_own || !status_o.init_done;

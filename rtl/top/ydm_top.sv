@@ -259,6 +259,9 @@ module ydm_top
   // channel of each accepted AR, so that a channel sees an idle read two cycles before its arbiter
   logic [NUM_PORTS-1:0][CHAN_W-1:0] ar_chan;
   logic [NUM_CHANNELS-1:0]          read_soon;
+  logic                             read_any;
+
+  assign read_any = |(s_axi_arvalid_i & s_axi_arready_o);
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ar_map
     dram_addr_t ar_dram;
@@ -311,6 +314,7 @@ module ydm_top
       .empty_o           (chan_empty[c]),
       .status_o          (status[c]),
       .counters_o        (counters[c]),
+      .read_any_i        (read_any),
       .read_soon_i       (read_soon[c]),
       .rd_req_valid_i    (rd_req_valid),
       .rd_req_i          (rd_req),
