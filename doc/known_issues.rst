@@ -18,7 +18,7 @@ Features not built yet
      - Layout has not been run. A run of the whole large build (``make synth``) had not reached technology mapping after 90 minutes and was stopped, so the large build is timed unit by unit (``make synth-units``), and a channel fails setup at the slow corner (K46, K47).
    * - K5
      - CI time on eight cores has not been measured since the build changes
-     - A clean-clone run of ``.ci/run`` pinned to two cores (``taskset -c 6,7``) took 3,146 s with every step passing, beside other builds on the machine: 2,303 s for ``make test``, 13 s for ``make coverage``, 166 s for ``make formal`` and 664 s for ``make mutants``, with ``make lint`` (294 s) and ``make elab`` (777 s) beside the tests. It used 5,159 s of CPU in all, against about 8,800 s up to ``make formal`` before the changes. The last eight-core run (2,301 s) was made before the changes, so the half-hour aim on eight cores is not shown.
+     - A clean-clone run of ``.ci/run`` pinned to two cores (``taskset -c 6,7``) took 3,146 s with every step passing, beside other builds on the machine: 2,303 s for ``make test``, 13 s for ``make coverage``, 166 s for ``make formal`` and 664 s for ``make mutants``, with ``make lint`` (294 s) and ``make elab`` (777 s) beside the tests. It used 5,159 s of CPU in all, against about 8,800 s up to ``make formal`` before the changes. A run pinned to three cores took 2,623 s (5,617 s of CPU), also with every step passing. The last eight-core run (2,301 s) was made before the changes, so the half-hour aim on eight cores is not shown.
 
 Failing tests
 -------------

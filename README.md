@@ -76,9 +76,16 @@ Without the split, one file of the small build's evaluation code took 74 s to co
 | same | `make formal` | 166 s | 231 s |
 | same | `make mutants` (28 killed, 2 survived and waived) | 664 s | 1,052 s |
 | same | whole CI after the package installs, every step passing | 3,146 s | 5,159 s |
+| three cores (`taskset -c 0,1,2`), clean clone | `make lint` (beside the tests) | 220 s | 81 s |
+| same | `make elab` (beside the tests) | 685 s | 302 s |
+| same | `make test` | 1,794 s | 3,462 s |
+| same | `make coverage` | 19 s | 18 s |
+| same | `make formal` | 170 s | 298 s |
+| same | `make mutants` (28 killed, 2 survived and waived) | 640 s | 1,456 s |
+| same | whole CI after the package installs, every step passing | 2,623 s | 5,617 s |
 | eight cores, clean clone, before these changes | whole CI | 2,301 s | about 8,800 s up to `make formal` |
 
-The two-core run shared its cores with other builds on the machine (load average about 25 on eight cores), so its wall times are an upper bound. Its `make coverage` measured 96.3% of the RTL lines (642 of 667) and 98.1% of the branches (759 of 774), with all 51 cover properties and all 13 cover points hit. No run on eight cores has been made since these changes (K5).
+Both runs shared their cores with other builds on the machine (load average about 20 to 25 on eight cores), so their wall times are upper bounds. Each `make coverage` measured 96.3% of the RTL lines (642 of 667) and 98.1% of the branches (759 of 774), with all 51 cover properties and all 13 cover points hit. No run on eight cores has been made since these changes, so the half-hour aim is not yet shown (K5).
 
 ## Documents
 
