@@ -85,7 +85,7 @@ Without the split, one file of the small build's evaluation code took 74 s to co
 | same | whole CI after the package installs, every step passing | 2,623 s | 5,617 s |
 | eight cores, clean clone, before these changes | whole CI | 2,301 s | about 8,800 s up to `make formal` |
 
-Both runs shared their cores with other builds on the machine (load average about 20 to 25 on eight cores), so their wall times are upper bounds. Each `make coverage` measured 96.3% of the RTL lines (642 of 667) and 98.1% of the branches (759 of 774), with all 51 cover properties and all 13 cover points hit. No run on eight cores has been made since these changes, so the half-hour aim is not yet shown (K5).
+The two-core and three-core runs shared their cores with other builds on the machine (load average about 20 to 25 on eight cores), so their wall times are upper bounds. Each of them measured in `make coverage` 96.3% of the RTL lines (642 of 667) and 98.1% of the branches (759 of 774), with all 51 cover properties and all 13 cover points hit. No run on eight cores has been made since these changes, so the half-hour aim is not yet shown (K5).
 
 ## Documents
 
