@@ -50,6 +50,12 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K48
      - ``test_sched_slow_bursts``
      - Scheduler unit cases at 4 beats per cycle (project set of point 3). In ``mode_blips_close_no_fresh_row`` urgent reads to open banks arrive every 12 cycles, closer than tRTW (16), so every write mode that the high watermark starts is ended by the next urgent read before a WR can issue. Each write mode opens the writes' row in bank 11 and the next read mode closes it by a conflict precharge for an ordinary read there, so ``acts_without_cas_a`` stops the simulation in cycle 560. Keeping a row that a mode opened for its own queue until its first CAS cures the case but lowers the ACT opportunities used in ``random_traffic_activate_share`` from at least 0.81 to 0.75, so it is not taken. Run alone, ``read_and_write_rows_in_one_bank_slow_bursts`` fails with seed 161 (3 ACTs to one bank without a CAS against the test's bound of 2) and with seed 162 (the harness finds write mode left after one write with no reason in its window, in cycle 273, not yet analysed), and passes with seed 163.
+   * - K63
+     - ``test_refresh_pull_in``
+     - No refresh is pulled in after initialization. The REFAB of the initialization sequence is still counted as 16 credits, so the debt starts at the pull-in limit and an idle channel after traffic issues one REFPB every tREFIpb (117 cycles), never ahead of its credit. The specification's refresh section does not count that REFAB. Holding the debt at zero until initialization completes makes this test pass, but it was taken out again because of K73.
+   * - K72
+     - ``test_refresh_pull_in_after_init``
+     - Refresh unit case of the same rule as K63: after initialization an idle channel must pull in exactly PULLIN_LIMIT refreshes.
 
 Design weaknesses
 -----------------
@@ -85,6 +91,9 @@ Design weaknesses
    * - K45
      - The device model's refresh count allows a lag of 8 rounds of 16 refreshes at every postpone limit
      - The allowance is the postpone limit plus the hold headroom that the 144-interval window leaves, and the two always add up to 128 credits. Debt that a controller dropped at a self-refresh exit goes unseen while it and the debt still owed stay within that allowance, so ``test_review_sr_debt`` (largest lag 4 rounds with seed 1) no longer shows on its own that debt kept through self-refresh is repaid.
+   * - K73
+     - The scheduler can still repeat ACT and PRE to one bank without a CAS when refresh is pulled in more often
+     - With the refresh debt held at zero until initialization completes (the fix for K63), ``test_points_traffic`` stops on ``acts_without_cas_a`` in channel 0, bank 7, and ``test_switch_storm_hold[small]`` finds two switches with no AXI handshake between them on one port. Both pass with the earlier debt rule, which the RTL keeps. The cause has not been analysed. It is probably the livelock of K48 reached through different refresh timing.
 
 Timing
 ------

@@ -158,8 +158,7 @@ module ydm_refresh
     if (sr_exit && (debt_d < 0)) begin
       debt_d = '0;
     end
-    // the REFAB of the initialization sequence is not counted as pulled-in credit
-    if (!enable || !init_done_i) begin
+    if (!enable) begin
       debt_d = '0;
     end
   end

@@ -20,7 +20,7 @@ SLOW_BURSTS = ("mode_blips_close_no_fresh_row", "read_and_write_rows_in_one_bank
 
 def test_sched():
     others = "|".join(SLOW_BURSTS)
-    run("sched", "ydm_sched_tb", ["sched_tests", "page_tests"],
+    run("sched", "ydm_sched_tb", ["sched_tests", "sched_page_tests"],
         sources=SOURCES, test_dir=HERE,
         extra_env={"COCOTB_TEST_FILTER": rf"^(?!.*({others})).*$"})
 
