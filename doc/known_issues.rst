@@ -15,13 +15,13 @@ Features not built yet
      - Reason
    * - K4
      - ``make pnr`` and timing sign-off
-     - The large build fails setup at the slow corner in ``make synth`` (K46, K70) and has not been laid out. Layout has been run on the operating-point coordinator, the counters and the refresh engine alone, which pass every layout check (README). The other units of ``PNR_UNITS`` have not been laid out.
-   * - K71
-     - Gate-level check of a synthesized netlist
-     - The release check that runs one top-level test on the synthesized netlist and starts it from X in Icarus, checking that every control output is known after reset, has not been built.
+     - The channel fails setup at the slow corner after synthesis (K46), and the large build has not been laid out. The operating-point coordinator, the counters and the refresh engine pass every layout check alone (README). The other units of ``PNR_UNITS`` have not been laid out.
    * - K5
      - CI time on eight cores has not been measured since the build changes
      - A clean-clone run of ``.ci/run`` pinned to two cores (``taskset -c 6,7``) took 3,146 s with every step passing, beside other builds on the machine: 2,303 s for ``make test``, 13 s for ``make coverage``, 166 s for ``make formal`` and 664 s for ``make mutants``, with ``make lint`` (294 s) and ``make elab`` (777 s) beside the tests. It used 5,159 s of CPU in all, against about 8,800 s up to ``make formal`` before the changes. A run pinned to three cores took 2,623 s (5,617 s of CPU), also with every step passing. The last eight-core run (2,301 s) was made before the changes, so the half-hour aim on eight cores is not shown.
+   * - K71
+     - Gate-level check of a synthesized netlist
+     - The release check that runs one top-level test on the synthesized netlist and starts it from X in Icarus, checking that every control output is known after reset, has not been built.
 
 Failing tests
 -------------
@@ -43,10 +43,7 @@ Each test below fails and stays in the suite as an expected failure of ``make te
      - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 29 of 30 samples, but 29 cycles in one, in which a REFPB of another bank below the postpone limit issues in the cycle of the AR handshake. That refresh was decided a cycle before the read could be seen, and the read's ACT then waits for tPBR2ACT. Refreshes that would issue after the handshake are held for the read. The target is RL + 14 = 26 cycles.
    * - K33
      - ``test_target_random``
-     - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, on the top point's test set (tRRD 2, tFAW 10) reach 60.7% to 61.2% data-bus utilization per channel over 20,000 cycles against the target of 65%, with 80.3% to 83.2% of the ACT opportunities allowed by tRRD and tFAW used. Every master offers an AR or AW in every cycle and is held off in 81% to 92% of them, so the limit is in the controller. From the command logs, 6% to 8% of the ACTs are closed again before any CAS. The age cap of 512 cycles is reached under this load: in the scheduler's unit test of the same traffic those unused ACTs nearly vanish when the age cap is raised to 4,000 cycles, so most of them follow mode changes and precharges made for urgent entries.
-   * - K44
-     - ``test_qos_aging``
-     - Starvation bound exceeded. Five ports at QoS 15 with 14 reads and 14 writes each in flight to random rows of channel 0 keep both queues full, while port 5 at QoS 0 keeps one read and one write in flight (AGE_LIMIT 64, AGE_CAP 512). A low-QoS write waits up to 828 cycles from AW to B against AGE_LIMIT + AGE_CAP = 576, and a write waits up to 1,167 cycles from its B to its WR against twice AGE_CAP = 1,024. Only five other writes entered the channel while that low-QoS write had aged, so the write queue stayed full and the wait comes from the few WRs issued while both queues are full rather than from the arbiter's order. The specification states neither bound, so the test uses these until it does.
+     - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, on the top point's test set (tRRD 2, tFAW 10) reach 61.7% to 62.4% data-bus utilization per channel over 20,000 cycles against the target of 65%, with 81.6% to 83.6% of the ACT opportunities allowed by tRRD and tFAW used. Every master offers an AR or AW in every cycle and is held off in 81% to 92% of them, so the limit is in the controller. From the command logs, 6% to 8% of the ACTs are closed again before any CAS. The age cap of 512 cycles is reached under this load: in the scheduler's unit test of the same traffic those unused ACTs nearly vanish when the age cap is raised to 4,000 cycles, so most of them follow mode changes and precharges made for urgent entries.
    * - K48
      - ``test_sched_slow_bursts``
      - Scheduler unit cases at 4 beats per cycle (project set of point 3). In ``mode_blips_close_no_fresh_row`` urgent reads to open banks arrive every 12 cycles, closer than tRTW (16), so every write mode that the high watermark starts is ended by the next urgent read before a WR can issue. Each write mode opens the writes' row in bank 11 and the next read mode closes it by a conflict precharge for an ordinary read there, so ``acts_without_cas_a`` stops the simulation in cycle 560. Keeping a row that a mode opened for its own queue until its first CAS cures the case but lowers the ACT opportunities used in ``random_traffic_activate_share`` from at least 0.81 to 0.75, so it is not taken. Run alone, ``read_and_write_rows_in_one_bank_slow_bursts`` fails with seed 161 (3 ACTs to one bank without a CAS against the test's bound of 2) and with seed 162 (the harness finds write mode left after one write with no reason in its window, in cycle 273, not yet analysed), and passes with seed 163.
@@ -94,6 +91,9 @@ Design weaknesses
    * - K73
      - The scheduler can still repeat ACT and PRE to one bank without a CAS when refresh is pulled in more often
      - With the refresh debt held at zero until initialization completes (the fix for K63), ``test_points_traffic`` stops on ``acts_without_cas_a`` in channel 0, bank 7, and ``test_switch_storm_hold[small]`` finds two switches with no AXI handshake between them on one port. Both pass with the earlier debt rule, which the RTL keeps. The cause has not been analysed. It is probably the livelock of K48 reached through different refresh timing.
+   * - K74
+     - Cover point CP6 (a switch requested with full write queues and refresh debt at its limit) was missed in the last full run
+     - ``test_switch_full_queues`` checks from the counters that the write queue reached its 48 entries and that the debt was at the limit at the switch request, and it passes, but the cover property needs both in the exact cycle in which the sequencer starts the switch. Since insertion stage 2 decides from registered state, the two no longer meet in that cycle. Which of them is missing there has not been analysed.
 
 Timing
 ------
@@ -108,11 +108,11 @@ Figures are setup slack at the slow corner (WC) on the synthesized netlist, with
      - Item
      - Reason
    * - K46
-     - Insertion stage 2 takes the scheduler's picks of the same cycle, and the write queue's pin counters fail by -11.4 ps (107 endpoints)
-     - The path starts at insertion's registered write index, passes the merge and forward decision (``wr_cas_block``), the scheduler's write CAS candidates, pick and CAS grant, and returns into insertion stage 2 and the pin counters. The run was made with the read and write modes taking the CAS picks a cycle late. The RTL now gives the modes the picks of the same cycle again, because the registered picks lowered the utilization of ``random_traffic_activate_share`` from 0.634 to 0.590. The mode endpoints were not timed in that form. On the worst path the write pick's valid arrives at 1,537 ps, and the lock compare and mode change behind it are about ten gate levels by reading the RTL, so the mode registers may fail by a small margin.
+     - The scheduler's write CAS pick and the modes' lock registers do not fit in one cycle behind the merge and forward block: worst slack -238.5 ps, 1,254 failing endpoints
+     - The path starts at insertion's stage 2 valid, passes the merge and forward decision that blocks a write from the CAS pick (``wr_cas_block``), the write CAS candidates and pick, and ends in the read and write modes' lock registers (34 endpoints, -238.5 ps) and in the write queue's entry updates (1,220 endpoints, -28.0 ps). Giving the modes the picks a cycle late brought the channel to -11.4 ps, but lowered the utilization of the scheduler's ``random_traffic_activate_share`` case from 0.634 to 0.590, so it was not kept. Deciding the block from stage 1 state, a cycle ahead, has not been tried. This is the second round of fixes on this path (-816.2 ps before it).
    * - K70
-     - The AR decode at the top feeds the channels' refresh hold in the same cycle: worst slack -1,576.8 ps in ``make synth``, 81,312 failing endpoints, all in the channels
-     - The top decodes the channel of every AR handshake through the six AR address maps into ``read_soon_i``, and the refresh engine's ``maint_req_o`` is combinational from it, so the channel's K46 path starts at the top's map setting or AXI AR inputs instead of at the channel's input budget. From the AR address inputs the path fails by -1,266.6 ps, and from a port's ARREADY register by -649.7 ps. The map setting bit on the worst path also drives 180 loads without buffers before placement. Not fixed.
+     - Paths through the top-level glue have not been timed since the channel's refresh hold was changed
+     - The assembled ``make synth`` run (-1,576.8 ps) showed the AR address maps at the top feeding the channels' refresh hold in the handshake cycle. The channel now registers its own read indication (``read_soon_i``, +1,636.4 ps of slack to that register) and uses only the AR handshake of any port in that cycle (``read_any_i``, +216.3 ps in ``make synth-channel``), but the assembly has not been run again. A map setting bit drove 180 loads without buffers before placement in that run.
 
 Model checking
 --------------

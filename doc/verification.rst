@@ -234,19 +234,19 @@ Figures measured by the tests below on the stated build, with the seeds of the s
      - Result
    * - ``test_qos_aging``
      - large
-     - Longest wait of the QoS 0 port's writes at the arbiter (AW to B), over 92 writes. Five writes of other ports entered the channel while the worst one had aged.
+     - Longest wait of the QoS 0 port's writes at the arbiter (AW to B), over 103 writes. Eight writes of other ports entered the channel while the worst one had aged.
      - 576 cycles (AGE_LIMIT 64 + AGE_CAP 512)
-     - 828 cycles, fails (K44)
+     - 387 cycles
    * - ``test_qos_aging``
      - large
-     - Longest time a write spends in the queue (B to WR), over 1,339 writes
+     - Longest time a write spends in the queue (B to WR), over 1,572 writes
      - 1,024 cycles (twice AGE_CAP)
-     - 1,167 cycles, fails (K44)
+     - 894 cycles
    * - ``test_qos_aging``
      - large
-     - Longest AR to RD, over 1,349 reads (QoS 0 port alone 1,046)
+     - Longest AR to RD, over 1,280 reads (QoS 0 port alone 824)
      - 1,600 cycles
-     - 1,267 cycles
+     - 1,118 cycles
    * - ``test_return_path_stall``
      - large
      - R beats per cycle of ports 1 to 5, port 0 idle and port 0 stalled with 64 reads held

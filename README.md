@@ -103,8 +103,8 @@ Every figure was measured on the large build by `make test`, in the test named, 
 | target | requirement | measured | timing set | test |
 |---|---|---|---|---|
 | sequential 64-byte reads, one port, one channel, refresh running, 20,000 cycles | at least 90% data-bus utilization | 100% | point 0: tCCD_S 2, RL 12, tREFI 1,872, tRFCpb 68 | `test_target_sequential` |
-| six ports, uniform random 64-byte accesses, two reads per write | at least 65% per channel | 60.7% to 61.2%, with 80.3% to 83.2% of the ACT opportunities used (missed, K33) | point 0: tRRD 2, tFAW 10, tRCD 9, tRP 9, tRAS 21 | `test_target_random` |
-| operating-point switch with full queues, beyond drain and PHY lock | at most 150 cycles | 81 cycles | point 0 to point 1, PHY lock 300 cycles | `test_switch_full_queues` |
+| six ports, uniform random 64-byte accesses, two reads per write | at least 65% per channel | 61.7% to 62.4%, with 81.6% to 83.6% of the ACT opportunities used (missed, K33) | point 0: tRRD 2, tFAW 10, tRCD 9, tRP 9, tRAS 21 | `test_target_random` |
+| operating-point switch with full queues, beyond drain and PHY lock | at most 150 cycles | 65 cycles | point 0 to point 1, PHY lock 300 cycles | `test_switch_full_queues` |
 | idle read to a closed bank, AR handshake to first R beat | at most RL + 14 = 26 cycles | 26 cycles in 29 of 30 samples, 29 in one where a REFPB of another bank issues in the cycle of the AR handshake (missed, K32) | point 0: RL 12, tRCD 9, tPBR2ACT 4 | `test_target_idle_latency` |
 
 ### Timing at the slow corner
@@ -115,58 +115,40 @@ The large build is not synthesized in one run, because the slang frontend gives 
 
 | design | make target | cells | area (µm²) | worst setup slack (WC) | failing endpoints |
 |---|---|---|---|---|---|
-| channel, before the fixes | `make synth-channel` | 269,217 | 39,256.8 | -581.5 ps | 20,275 |
-| channel, earlier revision | `make synth-channel` | 269,471 | 39,281.8 | -559.3 ps | 20,274 |
+| channel, first run | `make synth-channel` | 269,217 | 39,256.8 | -581.5 ps | 20,275 |
 | channel, with the refresh hold for an incoming read | `make synth-channel` | 277,399 | 40,072.7 | -816.2 ps | 20,317 |
-| channel, insertion stage 2 from registered state | `make synth-channel` | 273,962 | 39,726.7 | -912.6 ps | 5,980 |
-| large build, assembled, before insertion stage 2 decided from registered state | `make synth` | 1,488,274 (120 macros) | 212,964.5 | -1,576.8 ps | 81,312 |
+| channel, current RTL | `make synth-channel` | 273,922 | 40,335.9 | -238.5 ps | 1,254 |
+| large build, assembled, with the channel of 277,399 cells | `make synth` | 1,488,274 (120 macros) | 212,964.5 | -1,576.8 ps | 81,312 |
 | top-level glue (registers, coordinator, AR maps, reset synchronizer) | `make synth-glue` | 31,758 | 3,867.7 | above +208 ps at its own endpoints | 0 |
-| channel, scheduler stage 2 restructured, with the modes taking the CAS picks a cycle late and the earlier insertion stage 2 | `make synth-channel` | 277,543 | 40,368.9 | -11.4 ps | 107 |
-| port arbiter alone, before the fixes | `make synth-port_arb` | 3,795 | 462.7 | +487.1 ps | 0 |
 | port | `make synth-port` | 57,820 | 7,909.4 | +455.4 ps | 0 |
 | registers | `make synth-regs` | 24,369 | 3,157.6 | +1,153.6 ps | 0 |
 | operating-point coordinator | `make synth-opctl` | 97 | 14.3 | +1,197.9 ps | 0 |
 
-Failing endpoints of the channel by unit, from `make synth-channel`, before and after insertion stage 2 was made to decide from registered state:
+Failing endpoints of the channel by unit, from `make synth-channel`, before and after the restructuring of the scheduler's stage 2 and insertion stage 2:
 
-| unit | failing endpoints before | worst slack before (WC) | failing endpoints after | worst slack after (WC) |
+| unit | failing endpoints before | worst slack before (WC) | failing endpoints now | worst slack now (WC) |
 |---|---|---|---|---|
-| write queue (`u_txq.u_wr`, age matrix included) | 12,751 | -559.3 ps | 5,534 | -750.2 ps |
-| read queue (`u_txq.u_rd`, age matrix included) | 7,079 | -497.8 ps | 142 | -713.8 ps |
-| write data buffer RAM (`u_wrdata.u_buffer`) | 54 | -486.1 ps | 0 | |
-| scheduler (`u_sched`) | 236 | -421.0 ps | 288 | -912.6 ps |
-| write data forward engine (`u_wrdata`) | 89 | -319.7 ps | 0 | |
-| insertion (`u_txq.u_ins`) | 51 | -212.4 ps | 0 | |
-| refresh (`u_refresh`) | 14 | -176.4 ps | 16 | -444.8 ps |
+| write queue (`u_txq.u_wr`, age matrix included) | 12,751 | -816.2 ps | 1,220 | -28.0 ps |
+| read queue (`u_txq.u_rd`, age matrix included) | 7,079 | -713.7 ps | 0 | |
+| write data buffer RAM (`u_wrdata.u_buffer`) | 54 | -747.8 ps | 0 | |
+| write data forward engine (`u_wrdata`) | 89 | -638.7 ps | 0 | |
+| scheduler (`u_sched`) | 277 | -697.4 ps | 34 | -238.5 ps |
+| insertion (`u_txq.u_ins`) | 51 | -486.7 ps | 0 | |
+| refresh (`u_refresh`) | 16 | -328.2 ps | 0 | |
 
-The "before" columns are the run of 269,471 cells. The scheduler RTL is the same in the last two runs, but its worst path, which ends at the write-mode register, is about 215 ps slower in the last one. The cause has not been analysed.
+The "before" columns are the run of 277,399 cells. Its worst path started at a port's read stream valid and passed the channel's pending-read decode, the refresh engine's hold for an incoming read, the scheduler's maintenance and ACT decisions, the 64-entry ACT pick and the CAS grant into insertion stage 2, which took the picks of the same cycle. Now the sequencer, maintenance and fast-path grants are decided without the ACT pick, insertion stage 2 decides from registered state and has the picks of its own cycle applied a cycle later, and the refresh hold takes a registered read indication. The remaining worst path starts at insertion's stage 2 valid, passes the merge and forward block (`wr_cas_block`) into the scheduler's write CAS pick and ends in the write and read modes' lock registers (K46).
 
-The worst path of the channel starts at a port's read stream valid (`rd_req_valid_i`), passes the channel's pending-read decode, the refresh engine's hold for an incoming read, the scheduler's maintenance and ACT decisions, the 64-entry write ACT pick and the issue stage, and ends in the WAR vectors of the write queue through insertion stage 2. The same path from `read_soon_i` fails by -773.4 ps. Inputs of the port and the channel that are not in this path pass, for example:
+Inputs of the channel and the port pass, for example:
 
 | path | make target | worst setup slack (WC) |
 |---|---|---|
-| port read and write streams (`rd_req_valid_i`, `rd_req_i`) | `make synth-channel` | -816.2 ps, -807.4 ps |
-| AR decode for the refresh hold (`read_soon_i`) | `make synth-channel` | -773.4 ps |
-| PHY read data (`phy_rddata_i`) to the fill outputs | `make synth-channel` | +1,035.7 ps |
-| PHY read valid (`phy_rddata_valid_i`) | `make synth-channel` | +1,234.0 ps |
+| port read stream (`rd_req_valid_i`) into the scheduler | `make synth-channel` | +173.5 ps |
+| AR handshake at any port (`read_any_i`) into the refresh hold | `make synth-channel` | +216.3 ps |
+| PHY read data (`phy_rddata_i`) to the fill outputs | `make synth-channel` | +1,035.1 ps |
 | AXI AR (`ar_i`) through the splitter to the stream head | `make synth-port` | +455.4 ps |
 | channel grant (`rd_gnt_i`) into the port | `make synth-port` | +1,383.2 ps |
 
-The worst failing path starts at the port read request (`rd_req_valid_i`, with its 416.6 ps input budget), passes the refresh engine, the scheduler's command masks and ACT pick, and reaches the CAS pick at about 2,490 ps. The queue endpoints fail by the same pick, after which the queues add only its one-hot decode, fan-out and clear, about 300 ps (K46 in `doc/known_issues.rst`).
-
-The assembled run reports the worst path of every endpoint with less than 208 ps (10% of the period) of slack, grouped by the blocks where it starts and ends. Searching from a chosen set of startpoints repeats the arrival search over 1.5 million cells, so only two such searches are made, from the AXI AR inputs and from the ports' registers.
-
-| from | to | failing endpoints | worst setup slack (WC) | worst path | make target |
-|---|---|---|---|---|---|
-| glue | channels | 81,312 | -1,576.8 ps | map setting (`u_regs/cfg_o[482]`) through the AR address map of port 3 and the `read_soon` decode into the channel's refresh hold, scheduler and insertion stage 2, ending in the write queue's WAR vectors | `make synth` |
-| AXI AR inputs (`s_axi_ar_i`) | channels | searched alone | -1,266.6 ps | AR address through the AR address map and the `read_soon` decode into the channel's refresh hold, ending in the same WAR vectors | `make synth` |
-| ports | channels | searched alone | -649.7 ps | a port's ARREADY register (`ar_ready_q`) through the `read_soon` decode into the same route | `make synth` |
-| channels | ports | 0 | +100.9 ps | PHY read order FIFO pointer to a port's R sequencer | `make synth` |
-| channels | channels | 0 | +116.7 ps | insertion stage 2 valid to the return buffer quota flags | `make synth` |
-
-The path from the map setting carries about 660 ps of unbuffered fanout, because one inverter in the register block drives 180 loads before placement. The rest of it, like the paths from the AR inputs and from ARREADY, is the K46 path of the channel, which starts at the top's AR decode instead of at the channel's `read_soon_i` budget (K70). The channel's input budget of 20% of the period does not hold for `read_soon_i`, because its decode is combinational from the AXI inputs at the top.
-
-Timing closure at 480 MHz has not been shown (K4, K46 and K70 in `doc/known_issues.rst`).
+The assembled run was made before the fixes. Its worst paths ran from the AXI AR inputs and the map settings through the AR address maps into the channels' refresh hold (-1,576.8 ps), which now ends in a register at the channel's input (`read_soon_i`). The assembly has not been run since (K70). Paths from the channels to the ports passed there (+100.9 ps). Timing closure at 480 MHz has not been shown (K4, K46 and K70 in `doc/known_issues.rst`).
 
 ### Layout
 
@@ -176,6 +158,6 @@ Timing closure at 480 MHz has not been shown (K4, K46 and K70 in `doc/known_issu
 |---|---|---|---|---|---|---|
 | operating-point coordinator | `make pnr-opctl` | 97 | 0 | 0 | +1,143.1 / +1,197.4 ps | +82.8 / +37.5 ps |
 | counters | `make pnr-counters` | 4,358 | 0 | 0 | +1,277.1 / +1,503.6 ps | +48.8 / +37.0 ps |
-| refresh engine | `make pnr-refresh` | 5,968 | run not finished | | | |
+| refresh engine | `make pnr-refresh` | 5,968 | 0 | 0 | +323.6 / +1,061.6 ps | +83.9 / +37.3 ps |
 
 The other units of the list have not been laid out. The large build passes no layout, because its channel fails setup already after synthesis.
