@@ -17,8 +17,8 @@ Features not built yet
      - ``make pnr`` and timing sign-off
      - The channel fails setup at the slow corner after synthesis (K46), and the large build has not been laid out. The operating-point coordinator, the counters and the refresh engine pass every layout check alone (README). The other units of ``PNR_UNITS`` have not been laid out.
    * - K5
-     - CI time on eight cores has not been measured since the build changes
-     - A clean-clone run of ``.ci/run`` pinned to two cores (``taskset -c 6,7``) took 3,146 s with every step passing, beside other builds on the machine: 2,303 s for ``make test``, 13 s for ``make coverage``, 166 s for ``make formal`` and 664 s for ``make mutants``, with ``make lint`` (294 s) and ``make elab`` (777 s) beside the tests. It used 5,159 s of CPU in all, against about 8,800 s up to ``make formal`` before the changes. A run pinned to three cores took 2,623 s (5,617 s of CPU), also with every step passing. The last eight-core run (2,301 s) was made before the changes, so the half-hour aim on eight cores is not shown.
+     - CI time on two cores has not been measured for the current suite
+     - A clean-clone run of ``.ci/run`` on eight cores took 1,368 s and 6,769 s of CPU, beside other builds on the machine: 145 s for ``make lint`` and 663 s for ``make elab`` (both beside the tests), 897 s for ``make test``, 19 s for ``make coverage``, 178 s for ``make formal`` and 274 s for ``make mutants``. Its coverage step failed on cover point CP6, which K74 now lists, and every other step passed. The run pinned to two cores (3,146 s) was made before 25 top-level tests were added. By CPU time the current suite needs about an hour on two cores.
    * - K71
      - Gate-level check of a synthesized netlist
      - The release check that runs one top-level test on the synthesized netlist and starts it from X in Icarus, checking that every control output is known after reset, has not been built.
