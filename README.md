@@ -140,8 +140,8 @@ The assembled run reports the worst path of every endpoint with less than 208 ps
 | from | to | failing endpoints | worst setup slack (WC) | worst path | make target |
 |---|---|---|---|---|---|
 | glue | channels | 81,312 | -1,576.8 ps | map setting (`u_regs/cfg_o[482]`) through the AR address map of port 3 and the `read_soon` decode into the channel's refresh hold, scheduler and insertion stage 2, ending in the write queue's WAR vectors | `make synth` |
-| AXI AR inputs (`s_axi_ar_i`) | channels | searched alone | -1,266.6 ps | AR address through the AR address map and the `read_soon` decode into the channel's refresh hold, ending in the same WAR vectors | `make synth` |
-| ports | channels | searched alone | -649.7 ps | a port's ARREADY register (`ar_ready_q`) through the `read_soon` decode into the same route | `make synth` |
+| AXI AR inputs (`s_axi_ar_i`) | channels | not counted | -1,266.6 ps | AR address through the AR address map and the `read_soon` decode into the channel's refresh hold, ending in the same WAR vectors | `make synth` |
+| ports | channels | not counted | -649.7 ps | a port's ARREADY register (`ar_ready_q`) through the `read_soon` decode into the same route | `make synth` |
 | channels | ports | 0 | +100.9 ps | PHY read order FIFO pointer to a port's R sequencer | `make synth` |
 | channels | channels | 0 | +116.7 ps | insertion stage 2 valid to the return buffer quota flags | `make synth` |
 
@@ -157,6 +157,6 @@ Timing closure at 480 MHz has not been shown (K4, K46, K47 and K70 in `doc/known
 |---|---|---|---|---|---|---|
 | operating-point coordinator | `make pnr-opctl` | 97 | 0 | 0 | +1,143.1 / +1,197.4 ps | +82.8 / +37.5 ps |
 | counters | `make pnr-counters` | 4,358 | 0 | 0 | +1,277.1 / +1,503.6 ps | +48.8 / +37.0 ps |
-| refresh engine | `make pnr-refresh` | 5,968 | run not finished | | | |
+| refresh engine | `make pnr-refresh` | 5,968 | 0 | 0 | +323.6 / +1,061.6 ps | +83.9 / +37.3 ps |
 
 The other units of the list have not been laid out. The large build passes no layout, because its channel fails setup already after synthesis.
