@@ -113,15 +113,15 @@ if {$assembled} {
     puts $out [format "%-22s %8d %12.1f  %s -> %s" $pair $count $slack $start_name $end_name]
   }
 
-  # The glue's paths into the channels hide behind the configuration registers
-  # at most endpoints, so the AR inputs and the ports are searched on their own.
+  # Paths from the AR inputs and the ports into the channels hide behind the
+  # configuration registers at most endpoints, so they are searched on their own.
   set port_regs {}
   foreach inst [all_registers -cells] {
     if {[string match {g_port\[*} [get_full_name $inst]]} {
       lappend port_regs $inst
     }
   }
-  puts $out "\nworst path into the channels from (WC)"
+  puts $out "\nworst path from (WC)"
   foreach {name from} [list s_axi_ar_i [get_ports s_axi_ar_i*] ports $port_regs] {
     set path_end [find_timing_paths -path_delay max -corner WC -from $from \
       -group_path_count 1 -endpoint_path_count 1]
