@@ -19,12 +19,12 @@ Features not built yet
    * - K4
      - ``make pnr`` and timing sign-off
      - The large build fails setup at the slow corner in ``make synth`` (K46, K47, K70) and has not been laid out. Layout has been run on the operating-point coordinator, the counters and the refresh engine alone, which pass every layout check (README). The other units of ``PNR_UNITS`` have not been laid out.
-   * - K71
-     - Gate-level check of a synthesized netlist
-     - The release check that runs one top-level test on the synthesized netlist and starts it from X in Icarus, checking that every control output is known after reset, has not been built.
    * - K5
      - CI takes longer than half an hour on eight cores and is estimated to come close to 120 minutes on two
      - A clean-clone run of ``.ci/run`` on eight cores, with a few other builds on the machine, took 2,301 s: 249 s for ``make lint`` and 834 s for ``make elab`` (both beside the tests), 1,588 s for ``make test``, 13 s for ``make coverage``, 160 s for ``make formal`` and 540 s for ``make mutants`` (28 killed, 2 survived and waived). Most of ``make test`` is the C++ compile of the large top-level coverage build. The steps up to ``make formal`` used about 147 CPU minutes and the mutants at most about 70 more, so two cores would need about 110 minutes. No run on two cores has finished.
+   * - K71
+     - Gate-level check of a synthesized netlist
+     - The release check that runs one top-level test on the synthesized netlist and starts it from X in Icarus, checking that every control output is known after reset, has not been built.
 
 Failing tests
 -------------
