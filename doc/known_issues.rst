@@ -18,7 +18,7 @@ Features not built yet
      - The channel fails setup at the slow corner after synthesis (K46), and the large build has not been laid out. The operating-point coordinator, the counters and the refresh engine pass every layout check alone (README). The other units of ``PNR_UNITS`` have not been laid out.
    * - K5
      - CI time on two cores has not been measured for the current suite
-     - A clean-clone run of ``.ci/run`` on eight cores took 1,368 s and 6,769 s of CPU, beside other builds on the machine: 145 s for ``make lint`` and 663 s for ``make elab`` (both beside the tests), 897 s for ``make test``, 19 s for ``make coverage``, 178 s for ``make formal`` and 274 s for ``make mutants``. Its coverage step failed on cover point CP6, which K74 now lists, and every other step passed. The run pinned to two cores (3,146 s) was made before 25 top-level tests were added. By CPU time the current suite needs about an hour on two cores.
+     - A clean-clone run of ``.ci/run`` on eight cores took 1,184 s and 6,592 s of CPU with every step passing, beside other builds on the machine: 105 s for ``make lint`` and 437 s for ``make elab`` (both beside the tests), 726 s for ``make test``, 17 s for ``make coverage``, 185 s for ``make formal`` and 256 s for ``make mutants``. The run pinned to two cores (3,146 s) was made before 25 top-level tests were added. By CPU time the current suite needs about an hour on two cores.
    * - K71
      - Gate-level check of a synthesized netlist
      - The release check that runs one top-level test on the synthesized netlist and starts it from X in Icarus, checking that every control output is known after reset, has not been built.

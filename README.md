@@ -84,13 +84,13 @@ Without the split, one file of the small build's evaluation code took 74 s to co
 | same | `make mutants` (28 killed, 2 survived and waived) | 640 s | 1,456 s |
 | same | whole CI after the package installs, every step passing | 2,623 s | 5,617 s |
 | eight cores, clean clone, before these changes | whole CI | 2,301 s | about 8,800 s up to `make formal` |
-| eight cores, clean clone, current suite | `make lint` (beside the tests) | 145 s | 101 s |
-| same | `make elab` (beside the tests) | 663 s | 387 s |
-| same | `make test` (222 passed, 6 expected failures) | 897 s | 4,449 s |
-| same | `make coverage` (failed on cover point CP6, listed since as K74) | 19 s | 19 s |
-| same | `make formal` | 178 s | 341 s |
-| same | `make mutants` (28 killed, 2 survived and waived) | 274 s | 1,472 s |
-| same | whole CI after the package installs | 1,368 s | 6,769 s |
+| eight cores, clean clone, current suite | `make lint` (beside the tests) | 105 s | 98 s |
+| same | `make elab` (beside the tests) | 437 s | 385 s |
+| same | `make test` (223 passed, 6 expected failures) | 726 s | 4,285 s |
+| same | `make coverage` | 17 s | 17 s |
+| same | `make formal` | 185 s | 374 s |
+| same | `make mutants` (28 killed, 2 survived and waived) | 256 s | 1,433 s |
+| same | whole CI after the package installs, every step passing | 1,184 s | 6,592 s |
 
 The two-core and three-core runs were made before 25 top-level tests were added. The eight-core run has them, and by its CPU time the current suite needs about an hour on two cores (K5).
 
