@@ -506,6 +506,31 @@ Mutants
 
 ``dv/mutants/table.csv`` holds 30 one-line faults drawn once across the units, half in control logic. These are deliberate test bugs, applied only to a copy of the RTL. ``make mutants`` applies each to its own copy and runs the test named in its row (``dv/mutants/README.md``), a unit test folder or, for M26, ``test_page_adaptive``. A mutant is killed when that test fails, the testbench's cycle watchdog included. A copy that does not build or runs past the wall-clock limit is never a kill, and a row whose old text is gone from its file is reported as such. A survivor gets a new test or an equivalence proof with eqy, and at most two may be waived with a reason. The results of the current table are recorded in ``dv/mutants/README.md``: 28 of the 30 rows were killed, and the two survivors (M20 and M28) change logic that reaches no output and are waived.
 
+CI time
+-------
+
+``.ci/run`` runs lint and elaboration beside the tests and writes each step's wall time and CPU time (summed over its processes) to ``build/ci_times.txt``. Each test model is compiled once per run and shared by its tests, Verilator splits the generated functions at 300 statements and compiles them at ``-O1``, and ccache keeps the Verilator run-time objects. The last clean-clone runs of ``.ci/run`` were these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cores
+     - Lint
+     - Elaboration
+     - Test
+     - Coverage
+     - Formal
+     - Mutants
+     - Whole run
+   * - 8
+     - 105 s
+     - 437 s
+     - 726 s
+     - 17 s
+     - 185 s
+     - 256 s
+     - 1,184 s
+
 What is not run
 ---------------
 

@@ -54,47 +54,7 @@ These targets are not run in CI:
 | `make synth-units` | synthesis and timing of a channel and a port at large parameters and of the register blocks, one unit at a time (`make synth-channel` and so on) |
 | `make pnr` | place and route of selected units from one config and SDC in `syn/` |
 
-`YDM_JOBS` sets the compile jobs of the shared top-level builds, and `YDM_COVERAGE=0` builds the test models without coverage.
-
-### CI time
-
-CI aims at half an hour on eight cores and must stay well inside 120 minutes on two. `.ci/run` runs lint and elaboration beside the tests and writes each step's wall time and CPU time (the sum over all its processes) to `build/ci_times.txt`. Most of the CPU time goes to the C++ compile of the test models, which is kept down as follows:
-
-- A build directory is compiled once for its sources and options. The first test that needs it compiles it while the others wait, so the two top-level builds and the scheduler's unit build are each compiled once per run.
-- Verilator splits the generated functions at 300 statements, because the compile time of a C++ function grows much faster than its length. The evaluation code is compiled at `-O1` and the code that runs once at `-O0`.
-- ccache keeps the Verilator run-time objects, which every test model and every mutant compiles with the same flags. `.ci/run` installs it, and the test runner uses it whenever it is on PATH (cache in `build/ccache`).
-- The coverage build is the test build, and the 20,000-cycle target tests run on the large build only.
-
-Without the split, one file of the small build's evaluation code took 74 s to compile at `-Os`, 26 s at `-O1` and 6 s at `-O0`. With it, the whole small model compiles in 142 s of CPU at `-Os` and 119 s at `-O1`, and `test_switch_storm[small]` ran about as fast at `-O1` as at `-Os` (within the spread of repeated runs) and about 65% slower at `-O0`. The elaboration check no longer runs `opt_clean`, which cost more than it saved `check` (75 s of CPU for the small build before, 63 s after).
-
-| run | step | wall time | CPU time |
-|---|---|---|---|
-| two cores (`taskset -c 6,7`), clean clone | `make lint` (beside the tests) | 294 s | 86 s |
-| same | `make elab` (beside the tests) | 777 s | 350 s |
-| same | `make test` | 2,303 s | 3,428 s |
-| same | `make coverage` | 13 s | 12 s |
-| same | `make formal` | 166 s | 231 s |
-| same | `make mutants` (28 killed, 2 survived and waived) | 664 s | 1,052 s |
-| same | whole CI after the package installs, every step passing | 3,146 s | 5,159 s |
-| three cores (`taskset -c 0,1,2`), clean clone | `make lint` (beside the tests) | 220 s | 81 s |
-| same | `make elab` (beside the tests) | 685 s | 302 s |
-| same | `make test` | 1,794 s | 3,462 s |
-| same | `make coverage` | 19 s | 18 s |
-| same | `make formal` | 170 s | 298 s |
-| same | `make mutants` (28 killed, 2 survived and waived) | 640 s | 1,456 s |
-| same | whole CI after the package installs, every step passing | 2,623 s | 5,617 s |
-| eight cores, clean clone, before these changes | whole CI | 2,301 s | about 8,800 s up to `make formal` |
-| eight cores, clean clone, current suite | `make lint` (beside the tests) | 105 s | 98 s |
-| same | `make elab` (beside the tests) | 437 s | 385 s |
-| same | `make test` (223 passed, 6 expected failures) | 726 s | 4,285 s |
-| same | `make coverage` | 17 s | 17 s |
-| same | `make formal` | 185 s | 374 s |
-| same | `make mutants` (28 killed, 2 survived and waived) | 256 s | 1,433 s |
-| same | whole CI after the package installs, every step passing | 1,184 s | 6,592 s |
-
-The two-core and three-core runs were made before 25 top-level tests were added. The eight-core run has them, and by its CPU time the current suite needs about an hour on two cores (K5).
-
-The two-core and three-core runs shared their cores with other builds on the machine (load average about 20 to 25 on eight cores), so their wall times are upper bounds. Each of them measured in `make coverage` 96.3% of the RTL lines (642 of 667) and 98.1% of the branches (759 of 774), with all 51 cover properties and all 13 cover points hit. No run on eight cores has been made since these changes, so the half-hour aim is not yet shown (K5).
+`YDM_JOBS` sets the compile jobs of the shared top-level builds, and `YDM_COVERAGE=0` builds the test models without coverage. CI takes about 20 minutes on eight cores (`doc/verification.rst` lists the last runs).
 
 ## Documents
 
