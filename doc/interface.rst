@@ -52,6 +52,29 @@ There is one clock domain, so a reset of one clock domain is the full reset. Whi
 
 When reset ends, the controller is in the configuration state (see below). The APB port accepts accesses from the first cycle after reset ends. The AXI ports hold ``AWREADY``, ``WREADY`` and ``ARREADY`` low until initialization completes. Everything that was in flight when reset was asserted is discarded: accepted bursts that were not answered are never answered, and the contents of the device are not defined by the controller (the device is initialized again).
 
+A reset ends every sequence, handshake and power state of the controller, whatever was running when it was asserted. A sequence is never resumed after reset, so a switch cut short by reset raises no ``SWITCH_DONE``. The controller then treats the device as uninitialized. It issues no PDX, SRX or other command until the PHY initialization handshake of the next initialization has completed, so a reset taken in power-down or self-refresh is left by that handshake alone. The PHY must return the device to its power-up state in that handshake, whether it was in power-down, in self-refresh or in the middle of a frequency change. No refresh is issued from reset until initialization completes. A PHY that still holds ``phy_freq_ack_i`` or ``phy_init_done_i`` from before the reset drops it because the request or start is low, and the controller raises neither again until it has seen it low.
+
+Every initialization runs at operating point 0, so after a reset the controller and the PHY interface run at point 0, also when the reset was taken in the middle of a switch or after a switch to another point. Until the load step of the initialization sequence the active timing set is all zero, which is harmless because no command is issued before the PHY handshake. The load step copies the programmed set of point 0, and its ratio, RL and WL are in force from the first command after the handshake. While ``phy_init_start_o`` is high, ``phy_freq_point_o`` carries 0 and ``phy_freq_ratio_o`` the ratio of the active set, and the PHY must initialize at that point and ratio, whatever point it was locked at before. An initialization sequence must therefore place ``OP_LOAD`` before ``OP_PHYINIT``.
+
+Every register returns to its reset value, including the four timing sets, the sequence table (all ``OP_END``) and its entry points. After a reset software must program the timing sets, the static settings and the sequence table again, request ``CTRL.INIT``, and treat the contents of the device as lost. To return to the point that was in use before the reset, it requests a switch to that point once ``STATUS.CFG_STATE`` has fallen.
+
+.. list-table:: First cycle in which each port accepts a transfer after reset
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Port
+     - First accepting cycle
+     - State seen
+   * - APB
+     - First cycle after reset ends
+     - Every register reads its reset value. ``STATUS`` reads ``CFG_STATE`` 1, ``SWITCH_BUSY`` 0, ``SWITCH_IGNORED`` 0 and ``CUR_POINT`` 0, and every ``CHAN_STATUS`` reads ``INIT_DONE`` 0, ``SEQ_BUSY`` 0, ``POWER`` 0 (active) and ``POINT`` 0.
+   * - AXI (AW, W, AR)
+     - Cycle after ``STATUS.CFG_STATE`` falls at the end of initialization
+     - Every channel is active at point 0 with the programmed set of point 0 in force. ``CHAN_STATUS`` reads ``INIT_DONE`` 1, ``POWER`` 0 and ``POINT`` 0. A transfer accepted in this cycle is served like any later one.
+   * - PHY
+     - Not a transfer port. In reset every control output is low, and ``phy_freq_point_o`` and ``phy_freq_ratio_o`` are 0 (``RATIO_16``)
+     - The first output raised after reset is ``phy_init_start_o`` of the initialization sequence, with point 0 and the ratio of the active set.
+
 Configuration state
 -------------------
 
@@ -288,11 +311,11 @@ Each channel ``c`` has its own PHY interface. The PHY owns CK and WCK and the en
    * - ``phy_freq_point_o[c]``
      - out
      - 2
-     - Target operating point, valid with the request
+     - Target operating point, valid with the request and with ``phy_init_start_o``
    * - ``phy_freq_ratio_o[c]``
      - out
      - ``ratio_e``
-     - Target beats-per-cycle ratio, valid with the request
+     - Target beats-per-cycle ratio, valid with the request and with ``phy_init_start_o``
    * - ``phy_freq_ack_i[c]``
      - in
      - 1
@@ -504,7 +527,7 @@ The PHY raises ``phy_upd_req_i`` (or ``phy_retrain_req_i``) and holds it until i
 Initialization
 ~~~~~~~~~~~~~~
 
-The initialization sequence raises ``phy_init_start_o`` and holds it until ``phy_init_done_i`` is high. It then drops the start, and the PHY drops done in response. No command is issued between the start and the done.
+The initialization sequence raises ``phy_init_start_o`` and holds it until ``phy_init_done_i`` is high. It then drops the start, and the PHY drops done in response. No command is issued between the start and the done. While the start is high, ``phy_freq_point_o`` and ``phy_freq_ratio_o`` are stable and give the point and ratio at which the PHY initializes. They are point 0 and the ratio of the active set, because every initialization runs at point 0, also one requested after a drain to the configuration state.
 
 Operating points
 ----------------
@@ -589,7 +612,7 @@ Each channel runs the microcode in the 64-word sequence table from the entry poi
      - 15
      - End of sequence
 
-Each instruction takes one cycle plus its wait. ``OP_FREQ`` and ``OP_PHYINIT`` hold their request until the PHY responds. A switch sequence places ``OP_LOAD`` before ``OP_FREQ``, so the request carries the new ratio, and no command is issued between them. The mode-register values in the table are the same for every point, so software rewrites the switch sequence before each switch when the values differ.
+Each instruction takes one cycle plus its wait. ``OP_FREQ`` and ``OP_PHYINIT`` hold their request until the PHY responds. A switch sequence places ``OP_LOAD`` before ``OP_FREQ``, so the request carries the new ratio, and no command is issued between them. An initialization sequence places ``OP_LOAD`` before ``OP_PHYINIT`` for the same reason. The mode-register values in the table are the same for every point, so software rewrites the switch sequence before each switch when the values differ.
 
 Registers
 ---------

@@ -361,8 +361,12 @@ module ydm_seq
             end
           end
           OP_PHYINIT: begin
+            // The PHY keeps its own lock across a controller reset, so the start carries the
+            // point and ratio to initialize at on the frequency target lines.
             if (!init_start_q && !phy_init_done_i) begin
               init_start_q <= 1'b1;
+              freq_point_q <= point_q;
+              freq_ratio_q <= tset_i.ratio;
             end else if (done) begin
               init_start_q <= 1'b0;
               phy_ready_q  <= 1'b1;

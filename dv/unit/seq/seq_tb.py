@@ -276,6 +276,10 @@ class Bench:
                 assert trace[raise_at + 1]["init"], f"{where}: no init start"
                 finished = first(raise_at + 1, lambda r: r["done"])
                 assert not trace[finished + 1]["init"], f"{where}: init start held"
+                for t in range(raise_at + 1, finished + 1):
+                    r = trace[t]
+                    assert (r["freq_point"], r["freq_ratio"]) == \
+                        (point, POINT_RATIO[self.active_point[c]]), f"{where}: init target at {t}"
                 self.phy_ready[c] = True
                 end = finished + wait
             elif op == OP_LOAD:
@@ -538,6 +542,13 @@ async def seq_drain_to_configuration(dut):
     bench = Bench(dut, 7)
     await bench.start()
     await bench.init()
+    # leave the PHY at another point and ratio than the next initialization
+    bench.pulse("switch_req_i", bench.now + 1, point=3)
+    await bench.run(3)
+    await bench.run_until(lambda: not bench.glob[-1]["switch_busy"], 2000)
+    await bench.run(2)
+    assert all(bench.trace[c][-1]["freq_point"] == 3 and bench.trace[c][-1]["freq_ratio"]
+               == POINT_RATIO[3] for c in range(NUM_CHANNELS))
     bench.chan_idle[0] = 0
     bench.port_idle = 0b01
     bench.pulse("drain_req_i", bench.now + 1)
