@@ -52,7 +52,7 @@ Hierarchy
      - Open rows, per-bank and channel timing counters, the active timing set
    * - ``ydm_refresh``
      - one per channel
-     - Per-bank refresh rounds, debt, all-bank fallback, temperature derating, calibration
+     - Bank choice, refresh requests and bank blocking, temperature reads and derating, calibration, and in ``ydm_refresh_credit`` the credit interval, debt, all-bank fallback and per-bank rounds and ages
    * - ``ydm_seq``
      - one per channel
      - Microcode engine, idle timers, power state

@@ -31,6 +31,7 @@ chan/ydm_timing_pkg.sv
 chan/ydm_timing_cnt.sv
 chan/ydm_timing_bank.sv
 chan/ydm_timing.sv
+chan/ydm_refresh_credit.sv
 chan/ydm_refresh.sv
 chan/ydm_seq.sv
 chan/ydm_phy_if.sv

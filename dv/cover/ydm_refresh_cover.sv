@@ -28,8 +28,8 @@ bind ydm_refresh ydm_refresh_cover u_cover (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .at_limit_i (at_limit),
-    .fallback_i (fallback_q),
-    .pullin_i   (debt_q <= 0),
+    .fallback_i (fallback),
+    .pullin_i   (debt <= 0),
     .maint_req_i(maint_req_o),
     .maint_gnt_i(maint_gnt_i),
     .maint_cmd_i(maint_cmd_o)

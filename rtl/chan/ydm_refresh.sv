@@ -27,19 +27,12 @@ module ydm_refresh
 );
 
   localparam int unsigned DEBT_W = 10;
-  localparam int unsigned AGE_W = 7;
-  localparam int unsigned REFI_W = 12;
-  localparam int unsigned RFC_W = 8;
-  localparam int unsigned MRR_CNT_W = 3;
   localparam int unsigned TIMER_W = 24;
-  localparam int unsigned FALLBACK_W = 16;
+  localparam int unsigned MRR_CNT_W = 3;
   localparam int unsigned GAP_CYCLES = 2;
   localparam int unsigned READ_HOLD_W = 3;
   localparam logic [READ_HOLD_W-1:0] READ_HOLD_MAX = 3'd6;
-  localparam logic signed [DEBT_W-1:0] DEBT_MAX = 10'sd255;
   localparam logic signed [DEBT_W-1:0] REFAB_CREDIT = 10'sd16;
-  localparam logic [AGE_W-1:0] AGE_MAX = '1;
-  localparam logic [AGE_W-1:0] ROUND_TICKS = AGE_W'(NUM_BANKS);
 
   typedef enum logic [1:0] {
     REQ_IDLE,
@@ -52,13 +45,11 @@ module ydm_refresh
   logic per_bank;
   logic signed [DEBT_W-1:0] postpone_limit;
   logic signed [DEBT_W-1:0] pullin_floor;
-  logic [AGE_W-1:0] deadline;
 
   assign enable = refresh_cfg_i.enable;
   assign per_bank = refresh_cfg_i.per_bank;
   assign postpone_limit = DEBT_W'(refresh_cfg_i.postpone_limit);
   assign pullin_floor = -DEBT_W'(refresh_cfg_i.pullin_limit);
-  assign deadline = AGE_W'(refresh_cfg_i.postpone_limit) + ROUND_TICKS;
 
   // commands issued this cycle
   logic [NUM_BANKS-1:0] refpb_seen;
@@ -89,163 +80,39 @@ module ydm_refresh
   logic refab_seen;
   assign refab_seen = (refab_count != '0);
 
-  // power transitions
-  power_e power_prev_q;
-  logic   sr_exit;
-  logic   accrue;
-
-  assign sr_exit = (power_prev_q == PWR_SR) && (power_i != PWR_SR);
-
-  // The device owes no refresh before initialization, so no credit accrues until it completes,
-  // even when refresh was enabled first.
-  assign accrue  = enable && init_done_i && (power_i != PWR_SR);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      power_prev_q <= PWR_ACTIVE;
-    end else begin
-      power_prev_q <= power_i;
-    end
-  end
-
-  // derated refresh interval
-  logic [2:0] derate_shift_q;
-  logic [REFI_W-1:0] refi_pb;
-  logic [REFI_W-1:0] period_last_q;
-  logic [REFI_W-1:0] interval_q;
-  logic tick;
-
-  assign refi_pb = tset_i.t_refi[15:4] >> derate_shift_q;
-  assign tick = accrue && (interval_q >= period_last_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      // all ones until the interval is first loaded, so no credit issues out of reset
-      period_last_q <= '1;
-      interval_q <= '0;
-    end else begin
-      period_last_q <= (refi_pb == '0) ? '0 : refi_pb - 1'b1;
-      if (!accrue) begin
-        interval_q <= interval_q;
-      end else if (tick) begin
-        interval_q <= '0;
-      end else begin
-        interval_q <= interval_q + 1'b1;
-      end
-    end
-  end
-
-  // debt
-  logic signed [DEBT_W-1:0] debt_q;
-  logic signed [DEBT_W-1:0] debt_d;
-  logic signed [DEBT_W-1:0] debt_sum;
-  logic signed [DEBT_W-1:0] payment;
+  // credit, debt and bank ages
+  logic signed [DEBT_W-1:0] debt;
   logic at_limit;
-
-  assign payment  = DEBT_W'(refpb_count) + (DEBT_W'(refab_count) <<< 4);
-  assign debt_sum = debt_q + DEBT_W'(tick) - payment;
-  assign at_limit = enable && (debt_q >= postpone_limit);
-
-  always_comb begin
-    debt_d = debt_sum;
-    if (debt_d < pullin_floor) begin
-      debt_d = pullin_floor;
-    end
-    if (debt_d > DEBT_MAX) begin
-      debt_d = DEBT_MAX;
-    end
-    // pulled-in credit is not carried across self-refresh
-    if (sr_exit && (debt_d < 0)) begin
-      debt_d = '0;
-    end
-    if (!enable) begin
-      debt_d = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      debt_q <= '0;
-    end else begin
-      debt_q <= debt_d;
-    end
-  end
-
-  assign debt_o = (debt_q < 0) ? 8'd0 : debt_q[7:0];
-
-  // fallback to all-bank refresh
-  logic [FALLBACK_W-1:0] limit_cycles_q;
-  logic fallback_q;
-  logic fallback_due;
-
-  assign fallback_due = (refresh_cfg_i.fallback_cycles != '0)
-      && (limit_cycles_q >= refresh_cfg_i.fallback_cycles);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      limit_cycles_q <= '0;
-      fallback_q <= 1'b0;
-    end else begin
-      if (!at_limit || refab_seen) begin
-        limit_cycles_q <= '0;
-      end else if (limit_cycles_q != '1) begin
-        limit_cycles_q <= limit_cycles_q + 1'b1;
-      end
-      if (!enable || refab_seen) begin
-        fallback_q <= 1'b0;
-      end else if (fallback_due || sr_exit) begin
-        fallback_q <= 1'b1;
-      end
-    end
-  end
-
-  // per-bank age, round and refresh busy
-  logic [NUM_BANKS-1:0][AGE_W-1:0] age_q;
-  logic [NUM_BANKS-1:0][RFC_W-1:0] rfc_q;
-  logic [NUM_BANKS-1:0] round_q;
-  logic [NUM_BANKS-1:0] round_d;
+  logic fallback;
   logic [NUM_BANKS-1:0] forced;
+  logic [NUM_BANKS-1:0] aged;
+  logic [NUM_BANKS-1:0] round_done;
   logic [NUM_BANKS-1:0] in_refresh;
+  logic [2:0] derate_shift_q;
 
-  always_comb begin
-    round_d = refab_seen ? '1 : (round_q | refpb_seen);
-    if (round_d == '1) begin
-      round_d = '0;
-    end
-  end
+  ydm_refresh_credit #(
+      .DEBT_W(DEBT_W)
+  ) u_credit (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .refresh_cfg_i (refresh_cfg_i),
+      .tset_i        (tset_i),
+      .init_done_i   (init_done_i),
+      .power_i       (power_i),
+      .derate_shift_i(derate_shift_q),
+      .refpb_seen_i  (refpb_seen),
+      .refpb_count_i (refpb_count),
+      .refab_count_i (refab_count),
+      .debt_o        (debt),
+      .at_limit_o    (at_limit),
+      .fallback_o    (fallback),
+      .forced_o      (forced),
+      .aged_o        (aged),
+      .round_done_o  (round_done),
+      .in_refresh_o  (in_refresh)
+  );
 
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    assign forced[b] = enable && per_bank && (age_q[b] >= deadline);
-    assign in_refresh[b] = (rfc_q[b] != '0);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        age_q[b] <= '0;
-        rfc_q[b] <= '0;
-      end else begin
-        if (refab_seen || refpb_seen[b] || !enable) begin
-          age_q[b] <= '0;
-        end else if (tick && (age_q[b] != AGE_MAX)) begin
-          age_q[b] <= age_q[b] + 1'b1;
-        end
-        if (refab_seen) begin
-          rfc_q[b] <= tset_i.t_rfcab;
-        end else if (refpb_seen[b]) begin
-          rfc_q[b] <= tset_i.t_rfcpb;
-        end else if (in_refresh[b]) begin
-          rfc_q[b] <= rfc_q[b] - 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      round_q <= '0;
-    end else begin
-      round_q <= round_d;
-    end
-  end
+  assign debt_o = (debt < 0) ? 8'd0 : debt[7:0];
 
   // periodic temperature read and calibration
   logic [TIMER_W-1:0] temp_timer_q;
@@ -346,19 +213,14 @@ module ydm_refresh
 
   assign closed_free = ~bank_open_i & ~hit_pending_i & ~in_refresh;
   assign open_free   = bank_open_i & ~hit_pending_i & ~in_refresh;
-  assign round_pool  = ~round_q & ~in_refresh;
+  assign round_pool  = ~round_done & ~in_refresh;
   assign urgent_pool = (forced != '0) ? forced : round_pool;
   assign closed_pick = first_bank(round_pool & closed_free);
   assign open_pick   = first_bank(round_pool & open_free);
 
   // at the limit, banks older than a round go first, so fewer of them reach their deadline together
-  logic [NUM_BANKS-1:0] aged;
   logic [NUM_BANKS-1:0] aged_pool;
   logic [NUM_BANKS-1:0] limit_pool;
-
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_aged
-    assign aged[b] = (age_q[b] >= ROUND_TICKS);
-  end
 
   assign aged_pool  = urgent_pool & aged;
   assign limit_pool = (aged_pool != '0) ? aged_pool : urgent_pool;
@@ -402,12 +264,12 @@ module ydm_refresh
   assign cal_instr = seq_instr_t'(seq_table_i[refresh_cfg_i.cal_seq_entry]);
   assign allowed = !seq_busy_i && (power_i != PWR_SR);
   assign in_pd = (power_i == PWR_PD);
-  assign urgent_all = enable && (fallback_q || (!per_bank && at_limit));
+  assign urgent_all = enable && (fallback || (!per_bank && at_limit));
   assign urgent_bank = enable && per_bank && ((forced != '0) || at_limit || hold_valid_q);
-  assign want_pb = enable && per_bank && ((debt_q > 0) || (chan_idle_i && (debt_q > pullin_floor)));
+  assign want_pb = enable && per_bank && ((debt > 0) || (chan_idle_i && (debt > pullin_floor)));
   assign want_ab = enable && !per_bank
-      && ((debt_q >= REFAB_CREDIT)
-          || (chan_idle_i && ((debt_q - REFAB_CREDIT) >= pullin_floor)));
+      && ((debt >= REFAB_CREDIT)
+          || (chan_idle_i && ((debt - REFAB_CREDIT) >= pullin_floor)));
   assign urgent_target = hold_valid_q ? hold_bank_q : urgent_pick[BANK_W-1:0];
   assign urgent_target_ok = hold_valid_q || urgent_pick[BANK_W];
 
@@ -483,7 +345,7 @@ module ydm_refresh
   logic refresh_due;
   logic cmd_is_refresh;
 
-  assign refresh_due = per_bank ? (debt_q > 0) : (debt_q >= REFAB_CREDIT);
+  assign refresh_due = per_bank ? (debt > 0) : (debt >= REFAB_CREDIT);
   assign cmd_is_refresh = cmd_q.cmd inside {CMD_REFPB, CMD_PRE, CMD_PREA, CMD_REFAB};
 
   always_comb begin
@@ -573,7 +435,7 @@ module ydm_refresh
     if (hold_valid_q) begin
       bank_block_o[hold_bank_q] = 1'b1;
     end
-    if (all_block_q || fallback_q) begin
+    if (all_block_q || fallback) begin
       bank_block_o = '1;
     end
   end
@@ -605,11 +467,10 @@ module ydm_refresh
   logic unused_inputs;
   assign unused_inputs = ^{tset_i, cal_instr, seq_table_i, temp_field[MR_DATA_W-1:3], refresh_cfg_i.paydown_threshold};
 
-  // debt stays within its limits
-  `YDM_ASSERT(debt_above_floor_a, debt_q >= pullin_floor)
+  // debt at the limit is served
   `YDM_ASSERT(
       debt_served_at_limit_a,
-      (enable && (debt_q > postpone_limit) && (req_state_q == REQ_IDLE) && allowed && (in_refresh == '0)) |=> (maint_req_o && maint_urgent_o))
+      (enable && (debt > postpone_limit) && (req_state_q == REQ_IDLE) && allowed && (in_refresh == '0)) |=> (maint_req_o && maint_urgent_o))
 
   // no request for a bank in refresh
   `YDM_ASSERT(no_req_bank_in_refresh_a,
@@ -620,7 +481,7 @@ module ydm_refresh
 
   // urgency only at the limit
   `YDM_ASSERT(urgent_at_limit_a,
-              maint_urgent_o |-> (at_limit || (forced != '0) || fallback_q || hold_valid_q))
+              maint_urgent_o |-> (at_limit || (forced != '0) || fallback || hold_valid_q))
   `YDM_ASSERT(urgent_bank_blocked_a,
               (maint_urgent_o && (maint_cmd_o.cmd inside {CMD_REFPB, CMD_PRE})) |-> bank_block_o[{
               maint_cmd_o.bg, maint_cmd_o.ba}])

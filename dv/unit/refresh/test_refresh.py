@@ -4,7 +4,8 @@ from common.ydm_runner import RTL, run
 
 HERE = Path(__file__).resolve().parent
 
-SOURCES = [RTL / "pkg" / "ydm_pkg.sv", RTL / "chan" / "ydm_refresh.sv", HERE / "tb_refresh.sv"]
+SOURCES = [RTL / "pkg" / "ydm_pkg.sv", RTL / "chan" / "ydm_refresh_credit.sv",
+           RTL / "chan" / "ydm_refresh.sv", HERE / "tb_refresh.sv"]
 
 
 # a case that runs as its own item, so that it can fail alone

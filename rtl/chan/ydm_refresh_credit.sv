@@ -1,0 +1,218 @@
+`include "ydm_assert.svh"
+
+module ydm_refresh_credit
+  import ydm_pkg::*;
+#(
+    parameter int unsigned DEBT_W = 10
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input refresh_cfg_t refresh_cfg_i,
+    input timing_set_t tset_i,
+    input logic init_done_i,
+    input power_e power_i,
+    input logic [2:0] derate_shift_i,
+    input logic [NUM_BANKS-1:0] refpb_seen_i,
+    input logic [1:0] refpb_count_i,
+    input logic [1:0] refab_count_i,
+    output logic signed [DEBT_W-1:0] debt_o,
+    output logic at_limit_o,
+    output logic fallback_o,
+    output logic [NUM_BANKS-1:0] forced_o,
+    output logic [NUM_BANKS-1:0] aged_o,
+    output logic [NUM_BANKS-1:0] round_done_o,
+    output logic [NUM_BANKS-1:0] in_refresh_o
+);
+
+  localparam int unsigned AGE_W = 7;
+  localparam int unsigned REFI_W = 12;
+  localparam int unsigned RFC_W = 8;
+  localparam int unsigned FALLBACK_W = 16;
+  localparam logic signed [DEBT_W-1:0] DEBT_MAX = DEBT_W'(255);
+  localparam logic [AGE_W-1:0] AGE_MAX = '1;
+  localparam logic [AGE_W-1:0] ROUND_TICKS = AGE_W'(NUM_BANKS);
+
+  // settings
+  logic enable;
+  logic per_bank;
+  logic signed [DEBT_W-1:0] postpone_limit;
+  logic signed [DEBT_W-1:0] pullin_floor;
+  logic [AGE_W-1:0] deadline;
+
+  assign enable = refresh_cfg_i.enable;
+  assign per_bank = refresh_cfg_i.per_bank;
+  assign postpone_limit = DEBT_W'(refresh_cfg_i.postpone_limit);
+  assign pullin_floor = -DEBT_W'(refresh_cfg_i.pullin_limit);
+  assign deadline = AGE_W'(refresh_cfg_i.postpone_limit) + ROUND_TICKS;
+
+  logic refab_seen;
+  assign refab_seen = (refab_count_i != '0);
+
+  // power transitions
+  power_e power_prev_q;
+  logic   sr_exit;
+  logic   accrue;
+
+  assign sr_exit = (power_prev_q == PWR_SR) && (power_i != PWR_SR);
+
+  // The device owes no refresh before initialization, so no credit accrues until it completes,
+  // even when refresh was enabled first.
+  assign accrue  = enable && init_done_i && (power_i != PWR_SR);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      power_prev_q <= PWR_ACTIVE;
+    end else begin
+      power_prev_q <= power_i;
+    end
+  end
+
+  // derated refresh interval
+  logic [REFI_W-1:0] refi_pb;
+  logic [REFI_W-1:0] period_last_q;
+  logic [REFI_W-1:0] interval_q;
+  logic tick;
+
+  assign refi_pb = tset_i.t_refi[15:4] >> derate_shift_i;
+  assign tick = accrue && (interval_q >= period_last_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      // all ones until the interval is first loaded, so no credit issues out of reset
+      period_last_q <= '1;
+      interval_q <= '0;
+    end else begin
+      period_last_q <= (refi_pb == '0) ? '0 : refi_pb - 1'b1;
+      if (!accrue) begin
+        interval_q <= interval_q;
+      end else if (tick) begin
+        interval_q <= '0;
+      end else begin
+        interval_q <= interval_q + 1'b1;
+      end
+    end
+  end
+
+  // debt
+  logic signed [DEBT_W-1:0] debt_q;
+  logic signed [DEBT_W-1:0] debt_d;
+  logic signed [DEBT_W-1:0] debt_sum;
+  logic signed [DEBT_W-1:0] payment;
+
+  assign payment  = DEBT_W'(refpb_count_i) + (DEBT_W'(refab_count_i) <<< 4);
+  assign debt_sum = debt_q + DEBT_W'(tick) - payment;
+
+  always_comb begin
+    debt_d = debt_sum;
+    if (debt_d < pullin_floor) begin
+      debt_d = pullin_floor;
+    end
+    if (debt_d > DEBT_MAX) begin
+      debt_d = DEBT_MAX;
+    end
+    // pulled-in credit is not carried across self-refresh
+    if (sr_exit && (debt_d < 0)) begin
+      debt_d = '0;
+    end
+    if (!enable) begin
+      debt_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      debt_q <= '0;
+    end else begin
+      debt_q <= debt_d;
+    end
+  end
+
+  assign debt_o = debt_q;
+  assign at_limit_o = enable && (debt_q >= postpone_limit);
+
+  // fallback to all-bank refresh
+  logic [FALLBACK_W-1:0] limit_cycles_q;
+  logic fallback_q;
+  logic fallback_due;
+
+  assign fallback_due = (refresh_cfg_i.fallback_cycles != '0)
+      && (limit_cycles_q >= refresh_cfg_i.fallback_cycles);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_cycles_q <= '0;
+      fallback_q <= 1'b0;
+    end else begin
+      if (!at_limit_o || refab_seen) begin
+        limit_cycles_q <= '0;
+      end else if (limit_cycles_q != '1) begin
+        limit_cycles_q <= limit_cycles_q + 1'b1;
+      end
+      if (!enable || refab_seen) begin
+        fallback_q <= 1'b0;
+      end else if (fallback_due || sr_exit) begin
+        fallback_q <= 1'b1;
+      end
+    end
+  end
+
+  assign fallback_o = fallback_q;
+
+  // per-bank age, round and refresh busy
+  logic [NUM_BANKS-1:0][AGE_W-1:0] age_q;
+  logic [NUM_BANKS-1:0][RFC_W-1:0] rfc_q;
+  logic [NUM_BANKS-1:0] round_q;
+  logic [NUM_BANKS-1:0] round_d;
+
+  always_comb begin
+    round_d = refab_seen ? '1 : (round_q | refpb_seen_i);
+    if (round_d == '1) begin
+      round_d = '0;
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    assign forced_o[b] = enable && per_bank && (age_q[b] >= deadline);
+    assign aged_o[b] = (age_q[b] >= ROUND_TICKS);
+    assign in_refresh_o[b] = (rfc_q[b] != '0);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        age_q[b] <= '0;
+        rfc_q[b] <= '0;
+      end else begin
+        if (refab_seen || refpb_seen_i[b] || !enable) begin
+          age_q[b] <= '0;
+        end else if (tick && (age_q[b] != AGE_MAX)) begin
+          age_q[b] <= age_q[b] + 1'b1;
+        end
+        if (refab_seen) begin
+          rfc_q[b] <= tset_i.t_rfcab;
+        end else if (refpb_seen_i[b]) begin
+          rfc_q[b] <= tset_i.t_rfcpb;
+        end else if (in_refresh_o[b]) begin
+          rfc_q[b] <= rfc_q[b] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_q <= '0;
+    end else begin
+      round_q <= round_d;
+    end
+  end
+
+  assign round_done_o = round_q;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{tset_i, refresh_cfg_i};
+
+  // debt stays within its limits
+  `YDM_ASSERT(debt_above_floor_a, debt_q >= pullin_floor)
+  `YDM_ASSERT(debt_below_max_a, debt_q <= DEBT_MAX)
+  `YDM_ASSERT(debt_zero_disabled_a, !enable |=> (debt_q == '0))
+
+endmodule

@@ -23,12 +23,12 @@ The table below comes from two runs of `run.py` with two jobs on a shared machin
 | M01 | regs | control | `ydm_regs.sv` | killed | register model mismatch |
 | M02 | seq | data | `ydm_seq.sv` | killed | bus not owned |
 | M03 | datapath | control | `ydm_port_arb.sv` | killed | grant rd 000100 wr 000000, expected stream 11 |
-| M04 | refresh | data | `ydm_refresh.sv` | killed | bank 6 unrefreshed for 26 tREFIpb (bound 25) |
+| M04 | refresh | data | `ydm_refresh_credit.sv` | killed | bank 6 unrefreshed for 26 tREFIpb (bound 25) |
 | M05 | sched | control | `ydm_timing.sv` | killed | sequencer SRE never granted |
 | M06 | seq | control | `ydm_opctl.sv` | killed | the sequencer testbench stopped on an index error in its own trace check |
 | M07 | refresh | control | `ydm_refresh.sv` | killed | urgent request below the limit |
 | M08 | sched | data | `ydm_timing.sv` | killed | drain left 64 reads and 48 writes |
-| M09 | refresh | control | `ydm_refresh.sv` | killed | debt_o 1, model -3 |
+| M09 | refresh | control | `ydm_refresh_credit.sv` | killed | debt_o 1, model -3 |
 | M10 | datapath | control | `ydm_port_arb.sv` | killed | ins_valid_o |
 | M11 | refresh | data | `ydm_refresh.sv` | killed | bank 1 unrefreshed for 38 tREFIpb (bound 37) |
 | M12 | txq | data | `ydm_txq_ins.sv` | killed | queue model mismatch |
