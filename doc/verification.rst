@@ -318,7 +318,7 @@ The tests must reach each of these. The queue unit test also asserts that it hit
      - sequencer unit test, ``test_power_wake``, ``test_power_idle_refresh``
    * - CP13
      - Refresh at the postpone limit, pull-in, all-bank fallback
-     - refresh unit test, ``test_refresh_fallback`` (the limit and the fallback). No top-level test reaches a pull-in (K63).
+     - refresh unit test, ``test_refresh_fallback`` (the limit and the fallback), ``test_refresh_pull_in``
 
 Coverage
 --------

@@ -114,7 +114,8 @@ module ydm_refresh_credit
     if (sr_exit && (debt_d < 0)) begin
       debt_d = '0;
     end
-    if (!enable) begin
+    // the REFAB of the initialization sequence is not counted as pulled-in credit
+    if (!enable || !init_done_i) begin
       debt_d = '0;
     end
   end
@@ -213,6 +214,6 @@ module ydm_refresh_credit
   // debt stays within its limits
   `YDM_ASSERT(debt_above_floor_a, debt_q >= pullin_floor)
   `YDM_ASSERT(debt_below_max_a, debt_q <= DEBT_MAX)
-  `YDM_ASSERT(debt_zero_disabled_a, !enable |=> (debt_q == '0))
+  `YDM_ASSERT(debt_zero_disabled_a, (!enable || !init_done_i) |=> (debt_q == '0))
 
 endmodule
