@@ -180,10 +180,13 @@ module ydm_refresh
       end else if (temp_wait_q && mrr_valid_i) begin
         if (temp_skip_q == '0) begin
           temp_wait_q <= 1'b0;
-          derate_shift_q <= refresh_cfg_i.derate[temp_field[2:0]];
         end else begin
           temp_skip_q <= temp_skip_q - 1'b1;
         end
+      end
+      // data that arrives in the grant cycle of the next read is still used
+      if (temp_wait_q && mrr_valid_i && (temp_skip_q == '0)) begin
+        derate_shift_q <= refresh_cfg_i.derate[temp_field[2:0]];
       end
       if (!refresh_cfg_i.temp_enable) begin
         derate_shift_q <= '0;

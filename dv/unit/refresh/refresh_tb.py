@@ -216,6 +216,7 @@ class Bench:
         self.prev_power = PWR_ACTIVE
         self.held_bank = None
         self.stats = {"refpb": 0, "refab": 0, "mrr": 0, "mpc": 0, "urgent": 0, "forced": 0,
+                      "temp_skipped": 0, "seq_skipped": 0,
                       "pullin": 0, "max_age": 0, "max_debt": 0, "fallback": 0, "seq_refab": 0,
                       "held": 0, "near_grants": 0}
         self.expect_refab = False
@@ -349,6 +350,11 @@ class Bench:
             banks.apply(scmd, sbank, now)
             if scmd == CMD_MRR:
                 is_temp = source == "maint"
+                if is_temp:
+                    # data still to come from earlier reads is skipped, a temperature read's too
+                    for at, (earlier, earlier_temp) in self.mrr_returns.items():
+                        self.stats["temp_skipped" if earlier_temp else "seq_skipped"] += 1
+                        self.mrr_returns[at] = (earlier, False)
                 data = self.rng.getrandbits(8)
                 self.mrr_returns[now + READ_LATENCY] = (data, is_temp)
             if source == "maint":
@@ -803,3 +809,26 @@ async def refresh_pull_in_after_init(dut):
     assert bench.stats["refpb"] == bench.model.ticks + cfg.pullin, \
         f"{bench.stats['refpb']} refreshes for {bench.model.ticks} credits"
     assert bench.stats["pullin"] >= 2 * cfg.pullin, bench.stats
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def refresh_temperature_skips_earlier_reads(dut):
+    """Temperature reads closer together than the read latency, and sequences that end just
+    after their own MRR: only the data of the latest temperature read sets the derating."""
+    cfg = Config(temp_interval=7, derate=[0, 1, 0, 1, 0, 1, 0, 1], cal_enable=0)
+    bench = Bench(dut, cfg, 51)
+    await bench.start()
+    for index in range(24):
+        await bench.phase("idle" if index % 2 else "mixed", 97 + 13 * index)
+        bench.seq_busy = True
+        bench.debt_relax = max(bench.debt_relax, 12)
+        await bench.run_cycles(3)
+        while bench.pending:
+            await bench.cycle()
+        bench.pending.append((CMD_MRR, 0, "seq"))
+        await bench.run_cycles(1 + index % 3)
+        bench.seq_busy = False
+    stats = bench.stats
+    dut._log.info("stats %s", stats)
+    assert stats["temp_skipped"] > 0, "no temperature read overtaken by the next"
+    assert stats["seq_skipped"] > 0, "no sequence read ahead of a temperature read"
