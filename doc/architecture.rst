@@ -133,6 +133,8 @@ Refresh and maintenance
 
 The refresh engine earns one credit every derated tREFIpb once initialization has completed, and its debt moves between minus the pull-in limit and the postpone limit. Below the limit it offers a refresh to a closed bank without pending row hits when credit is owed, and pulls refreshes in only while the channel is idle. At the limit, or when a bank reaches its own deadline, the target bank is blocked for traffic, closed and refreshed, and the request goes ahead of every row command.
 
+The credit interval, the debt, the fallback timer and the per-bank rounds, ages and refresh-busy counters are kept in ``ydm_refresh_credit``, which sees only the commands on the slots, the power state and the derating shift. ``ydm_refresh`` chooses the bank, raises and withdraws the request, blocks banks and runs the temperature and calibration timers. The MRR data carries no tag, so the engine counts the MRRs in flight when its temperature read is granted and takes the value from the data that follows them.
+
 An idle read would lose its fast-path ACT to any refresh issued in the few cycles before it, because tPBR2ACT applies to every other bank. The top level therefore tells every channel of an AR handshake at any port in its cycle, and, a cycle later, the channel that the first piece maps to, which keeps the indication while the piece waits at the arbiter. While it is present and the channel is idle, the refresh engine withholds a request below the limit from the scheduler, for at most 6 cycles in a row. The address map is too slow to reach the maintenance grant in the handshake cycle, so the channel's own indication is registered and only the handshake itself, a few gates from the AXI inputs, is used in that cycle.
 
 Verification access

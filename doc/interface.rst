@@ -534,6 +534,8 @@ Operating points
 
 The controller holds four timing sets, one per operating point, in the registers. The active set is copied from the programmed set of the target point only by the load step of a sequence, so a change to a programmed set takes effect at the next switch. An operating-point switch (``CTRL.SWITCH`` with a target point) runs the switch sequence on every channel: intake is blocked, the queues are drained or held, every bank is precharged, the programmed mode-register writes are issued, the PHY frequency handshake runs, the new timing set is loaded and intake resumes. No accepted transfer is lost, duplicated or reordered by a switch. A switch requested while a sequence runs is ignored and flagged in ``STATUS.SWITCH_IGNORED``.
 
+The coordinator takes a switch request only when initialization has completed and neither a switch nor a drain to the configuration state is running. A request in the configuration state (initialization included), during a switch or during a drain, or written together with ``CTRL.INIT``, is ignored. An ignored request starts no sequence on any channel and leaves ``STATUS.SWITCH_BUSY``, ``STATUS.CUR_POINT``, every ``CHAN_STATUS`` and the PHY ports as they would be without it, and a switch that is running completes at its own target point. It sets ``STATUS.SWITCH_IGNORED`` (and so ``irq_o`` when ``IRQ_ENABLE.SWITCH_IGNORED`` is set) in time for the next APB access to read it. ``CHAN_STATUS.SWITCH_IGNORED`` is not set by a request that the coordinator ignores. A switch requested while a channel runs a power-down or self-refresh sequence is not ignored. It waits for that sequence and the exit sequence and then runs. ``CTRL.DRAIN`` written together with a switch that is taken has no effect.
+
 Power-down and self-refresh
 ---------------------------
 
@@ -1458,6 +1460,8 @@ The debt of a channel is zero until its first initialization sequence has comple
 In per-bank mode a refresh is requested whenever the debt is above zero. While the channel is idle, further refreshes are pulled in, one after another as the timing set allows, until the debt reaches minus ``PULLIN_LIMIT``. The channel is idle while its read and write queues are empty and no piece is being inserted. Below the postpone limit a refresh goes to a bank not yet refreshed in the current round, and a closed bank without a pending row hit is preferred. An open bank without a pending row hit is closed by a PRE first. A pulled-in request that has not been granted when traffic arrives is withdrawn.
 
 In all-bank mode a REFAB is requested once the debt reaches 16. While the channel is idle it is also pulled in, as long as the debt after it is not below minus ``PULLIN_LIMIT``, and open banks are then closed by a PREA first. No refresh is pulled in during power-down or self-refresh.
+
+With ``TEMP_ENABLE`` set, the engine requests an MRR of ``TEMP_MR_ADDR`` every ``TEMP_INTERVAL`` cycles. Read data returns in issue order. A temperature MRR issued in cycle ``s`` skips the data of every earlier MRR whose last data cycle is ``s - 1`` or later, whether a sequence or an earlier temperature read issued it, and takes the value from the first data cycle of its own MRR. An earlier temperature read skipped in this way sets no derating. The value is masked with ``TEMP_MASK``, shifted right by ``TEMP_SHIFT``, and its low three bits select ``DERATE[i]``, which shifts T_REFI right. The new tREFIpb applies from the third cycle after the last data cycle of that MRR, and the interval that is running is measured against it, so a credit falls due at once if the interval has already reached the new value. Clearing ``TEMP_ENABLE`` returns the shift to 0. At the ports this is seen as the spacing of refresh credits, and so of REFPB commands, after the data of the engine's own MRR.
 
 Power and PHY
 ~~~~~~~~~~~~~

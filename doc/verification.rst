@@ -113,10 +113,10 @@ The hardest units have testbenches of their own, each with an independent Python
      - Cycle model of the PHY interface, write data path and return buffer, and of the arbiter
    * - Refresh engine
      - ``dv/unit/refresh``
-     - Debt, rounds and per-bank refresh age, no credit before initialization, pull-in up to the limit after it, the hold for an idle read on its way in
+     - Debt, rounds and per-bank refresh age, no credit before initialization, pull-in up to the limit after it, the hold for an idle read on its way in, temperature data taken only from the latest temperature read
    * - Sequencer and coordinator
      - ``dv/unit/seq``
-     - Microcode walker with a PHY handshake model
+     - Microcode walker with a PHY handshake model, which also checks the point and ratio presented with the PHY initialization start
    * - Registers and counters
      - ``dv/unit/regs``
      - Register file model built from the register map
@@ -319,6 +319,12 @@ The tests must reach each of these. The queue unit test also asserts that it hit
    * - CP13
      - Refresh at the postpone limit, pull-in, all-bank fallback
      - refresh unit test, ``test_refresh_fallback`` (the limit and the fallback), ``test_refresh_pull_in``
+   * - CP15
+     - A switch request ignored because a sequence is running (initialization or a switch)
+     - sequencer unit test. No top-level test yet.
+   * - CP16
+     - A temperature read that skips the data of an earlier mode-register read still in flight (a sequence's or an earlier temperature read's)
+     - refresh unit test. No top-level test yet.
 
 Coverage
 --------

@@ -8,7 +8,8 @@ module ydm_refresh_cover
     input logic pullin_i,
     input logic maint_req_i,
     input logic maint_gnt_i,
-    input phy_cmd_t maint_cmd_i
+    input phy_cmd_t maint_cmd_i,
+    input logic temp_skip_step_i
 );
 
   logic issued;
@@ -21,16 +22,19 @@ module ydm_refresh_cover
       issued && pullin_i && (maint_cmd_i.cmd == CMD_REFPB));
   refresh_fallback_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
       issued && fallback_i && (maint_cmd_i.cmd == CMD_REFAB));
+  temp_skip_step_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      temp_skip_step_i);
 
 endmodule
 
 bind ydm_refresh ydm_refresh_cover u_cover (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .at_limit_i (at_limit),
-    .fallback_i (fallback),
-    .pullin_i   (debt <= 0),
-    .maint_req_i(maint_req_o),
-    .maint_gnt_i(maint_gnt_i),
-    .maint_cmd_i(maint_cmd_o)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .at_limit_i      (at_limit),
+    .fallback_i      (fallback),
+    .pullin_i        (debt <= 0),
+    .maint_req_i     (maint_req_o),
+    .maint_gnt_i     (maint_gnt_i),
+    .maint_cmd_i     (maint_cmd_o),
+    .temp_skip_step_i(!temp_granted && temp_wait_q && mrr_valid_i && (temp_skip_q != '0))
 );

@@ -320,10 +320,20 @@ class Bench:
         if point is not None:
             self.pulses["switch_point"] = point
 
-    async def init(self):
+    async def init(self, switch_after=None):
         start = self.now
         self.pulse("init_req_i", start)
+        if switch_after is not None:
+            self.pulse("switch_req_i", start + switch_after, point=2)
         await self.run_until(lambda: not self.glob[-1]["cfg"], 3000)
+        if switch_after is not None:
+            # a switch requested while initialization runs is ignored and starts nothing
+            at = start + switch_after
+            assert self.trace[0][at]["busy"], "switch request not inside initialization"
+            assert self.ignored_pulses(start) == [at + 1], "switch during initialization"
+            assert not any(self.glob[t]["switch_busy"] for t in range(start, self.now))
+            assert not any(self.trace[c][t]["ignored"] for c in range(NUM_CHANNELS)
+                           for t in range(start, self.now)), "channel flagged the request"
         ends = []
         for c in range(NUM_CHANNELS):
             assert self.busy_rise(c, start) == start + 2, f"channel {c}: init start latency"
@@ -354,7 +364,7 @@ async def seq_init_and_switch(dut):
     assert bench.ignored_pulses(at - 1) == [at + 1] and bench.glob[-1]["switch_busy"] == 0
     assert not any(bench.trace[c][-1]["busy"] for c in range(NUM_CHANNELS))
 
-    await bench.init()
+    await bench.init(switch_after=40)
 
     rng = random.Random(5)
     for point in (2, 3, 1, 0):
