@@ -52,7 +52,7 @@ There is one clock domain, so a reset of one clock domain is the full reset. Whi
 
 When reset ends, the controller is in the configuration state (see below). The APB port accepts accesses from the first cycle after reset ends. The AXI ports hold ``AWREADY``, ``WREADY`` and ``ARREADY`` low until initialization completes. Everything that was in flight when reset was asserted is discarded: accepted bursts that were not answered are never answered, and the contents of the device are not defined by the controller (the device is initialized again).
 
-A reset ends every sequence, handshake and power state of the controller, whatever was running when it was asserted. A sequence is never resumed after reset, so a switch cut short by reset raises no ``SWITCH_DONE``. The controller then treats the device as uninitialized. It issues no PDX, SRX or other command until the PHY initialization handshake of the next initialization has completed, so a reset taken in power-down or self-refresh is left by that handshake alone. The PHY must return the device to its power-up state in that handshake, whether it was in power-down, in self-refresh or in the middle of a frequency change. No refresh is issued from reset until initialization completes. A PHY that still holds ``phy_freq_ack_i`` or ``phy_init_done_i`` from before the reset drops it because the request or start is low, and the controller raises neither again until it has seen it low.
+A reset ends every sequence, handshake and power state of the controller, whatever was running when it was asserted. A sequence is never resumed after reset, so a switch cut short by reset raises no ``SWITCH_DONE``. The controller then treats the device as uninitialized. It issues no PDX, SRX or other command until the PHY initialization handshake of the next initialization has completed, so a reset taken in power-down or self-refresh is left by that handshake alone. The PHY must return the device to its power-up state in that handshake, whether it was in power-down, in self-refresh or in the middle of a frequency change. The refresh engine issues no command from reset until initialization completes, so the only refreshes before then are those of the initialization sequence. A PHY that still holds ``phy_freq_ack_i`` or ``phy_init_done_i`` from before the reset drops it because the request or start is low, and the controller raises neither again until it has seen it low.
 
 Every initialization runs at operating point 0, so after a reset the controller and the PHY interface run at point 0, also when the reset was taken in the middle of a switch or after a switch to another point. Until the load step of the initialization sequence the active timing set is all zero, which is harmless because no command is issued before the PHY handshake. The load step copies the programmed set of point 0, and its ratio, RL and WL are in force from the first command after the handshake. While ``phy_init_start_o`` is high, ``phy_freq_point_o`` carries 0 and ``phy_freq_ratio_o`` the ratio of the active set, and the PHY must initialize at that point and ratio, whatever point it was locked at before. An initialization sequence must therefore place ``OP_LOAD`` before ``OP_PHYINIT``.
 
