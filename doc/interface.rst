@@ -73,7 +73,7 @@ Every register returns to its reset value, including the four timing sets, the s
      - Every channel is active at point 0 with the programmed set of point 0 in force. ``CHAN_STATUS`` reads ``INIT_DONE`` 1, ``POWER`` 0 and ``POINT`` 0. A transfer accepted in this cycle is served like any later one.
    * - PHY
      - Not a transfer port. In reset every control output is low, and ``phy_freq_point_o`` and ``phy_freq_ratio_o`` are 0 (``RATIO_16``)
-     - The first output raised after reset is ``phy_init_start_o`` of the initialization sequence, with point 0 and the ratio of the active set.
+     - The initialization sequence raises ``phy_init_start_o`` with point 0 and the ratio of the active set, and no command slot is valid before that handshake has completed.
 
 Configuration state
 -------------------
