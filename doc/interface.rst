@@ -52,6 +52,29 @@ There is one clock domain, so a reset of one clock domain is the full reset. Whi
 
 When reset ends, the controller is in the configuration state (see below). The APB port accepts accesses from the first cycle after reset ends. The AXI ports hold ``AWREADY``, ``WREADY`` and ``ARREADY`` low until initialization completes. Everything that was in flight when reset was asserted is discarded: accepted bursts that were not answered are never answered, and the contents of the device are not defined by the controller (the device is initialized again).
 
+A reset ends every sequence, handshake and power state of the controller, whatever was running when it was asserted. A sequence is never resumed after reset, so a switch cut short by reset raises no ``SWITCH_DONE``. The controller then treats the device as uninitialized. It issues no PDX, SRX or other command until the PHY initialization handshake of the next initialization has completed, so a reset taken in power-down or self-refresh is left by that handshake alone. The PHY must return the device to its power-up state in that handshake, whether it was in power-down, in self-refresh or in the middle of a frequency change. The refresh engine issues no command from reset until initialization completes, so the only refreshes before then are those of the initialization sequence. A PHY that still holds ``phy_freq_ack_i`` or ``phy_init_done_i`` from before the reset drops it because the request or start is low, and the controller raises neither again until it has seen it low.
+
+Every initialization runs at operating point 0, so after a reset the controller and the PHY interface run at point 0, also when the reset was taken in the middle of a switch or after a switch to another point. Until the load step of the initialization sequence the active timing set is all zero, which is harmless because no command is issued before the PHY handshake. The load step copies the programmed set of point 0, and its ratio, RL and WL are in force from the first command after the handshake. While ``phy_init_start_o`` is high, ``phy_freq_point_o`` carries 0 and ``phy_freq_ratio_o`` the ratio of the active set, and the PHY must initialize at that point and ratio, whatever point it was locked at before. An initialization sequence must therefore place ``OP_LOAD`` before ``OP_PHYINIT``.
+
+Every register returns to its reset value, including the four timing sets, the sequence table (all ``OP_END``) and its entry points. After a reset software must program the timing sets, the static settings and the sequence table again, request ``CTRL.INIT``, and treat the contents of the device as lost. To return to the point that was in use before the reset, it requests a switch to that point once ``STATUS.CFG_STATE`` has fallen.
+
+.. list-table:: First cycle in which each port accepts a transfer after reset
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Port
+     - First accepting cycle
+     - State seen
+   * - APB
+     - First cycle after reset ends
+     - Every register reads its reset value. ``STATUS`` reads ``CFG_STATE`` 1, ``SWITCH_BUSY`` 0, ``SWITCH_IGNORED`` 0 and ``CUR_POINT`` 0, and every ``CHAN_STATUS`` reads ``INIT_DONE`` 0, ``SEQ_BUSY`` 0, ``POWER`` 0 (active) and ``POINT`` 0.
+   * - AXI (AW, W, AR)
+     - Cycle after ``STATUS.CFG_STATE`` falls at the end of initialization
+     - Every channel is active at point 0 with the programmed set of point 0 in force. ``CHAN_STATUS`` reads ``INIT_DONE`` 1, ``POWER`` 0 and ``POINT`` 0. A transfer accepted in this cycle is served like any later one.
+   * - PHY
+     - Not a transfer port. In reset every control output is low, and ``phy_freq_point_o`` and ``phy_freq_ratio_o`` are 0 (``RATIO_16``)
+     - The initialization sequence raises ``phy_init_start_o`` with point 0 and the ratio of the active set, and no command slot is valid before that handshake has completed.
+
 Configuration state
 -------------------
 
@@ -288,11 +311,11 @@ Each channel ``c`` has its own PHY interface. The PHY owns CK and WCK and the en
    * - ``phy_freq_point_o[c]``
      - out
      - 2
-     - Target operating point, valid with the request
+     - Target operating point, valid with the request and with ``phy_init_start_o``
    * - ``phy_freq_ratio_o[c]``
      - out
      - ``ratio_e``
-     - Target beats-per-cycle ratio, valid with the request
+     - Target beats-per-cycle ratio, valid with the request and with ``phy_init_start_o``
    * - ``phy_freq_ack_i[c]``
      - in
      - 1
@@ -504,12 +527,14 @@ The PHY raises ``phy_upd_req_i`` (or ``phy_retrain_req_i``) and holds it until i
 Initialization
 ~~~~~~~~~~~~~~
 
-The initialization sequence raises ``phy_init_start_o`` and holds it until ``phy_init_done_i`` is high. It then drops the start, and the PHY drops done in response. No command is issued between the start and the done.
+The initialization sequence raises ``phy_init_start_o`` and holds it until ``phy_init_done_i`` is high. It then drops the start, and the PHY drops done in response. No command is issued between the start and the done. While the start is high, ``phy_freq_point_o`` and ``phy_freq_ratio_o`` are stable and give the point and ratio at which the PHY initializes. They are point 0 and the ratio of the active set, because every initialization runs at point 0, also one requested after a drain to the configuration state.
 
 Operating points
 ----------------
 
 The controller holds four timing sets, one per operating point, in the registers. The active set is copied from the programmed set of the target point only by the load step of a sequence, so a change to a programmed set takes effect at the next switch. An operating-point switch (``CTRL.SWITCH`` with a target point) runs the switch sequence on every channel: intake is blocked, the queues are drained or held, every bank is precharged, the programmed mode-register writes are issued, the PHY frequency handshake runs, the new timing set is loaded and intake resumes. No accepted transfer is lost, duplicated or reordered by a switch. A switch requested while a sequence runs is ignored and flagged in ``STATUS.SWITCH_IGNORED``.
+
+The coordinator takes a switch request only when initialization has completed and neither a switch nor a drain to the configuration state is running. A request in the configuration state (initialization included), during a switch or during a drain, or written together with ``CTRL.INIT``, is ignored. An ignored request starts no sequence on any channel and leaves ``STATUS.SWITCH_BUSY``, ``STATUS.CUR_POINT``, every ``CHAN_STATUS`` and the PHY ports as they would be without it, and a switch that is running completes at its own target point. It sets ``STATUS.SWITCH_IGNORED`` (and so ``irq_o`` when ``IRQ_ENABLE.SWITCH_IGNORED`` is set) in time for the next APB access to read it. ``CHAN_STATUS.SWITCH_IGNORED`` is not set by a request that the coordinator ignores. A switch requested while a channel runs a power-down or self-refresh sequence is not ignored. It waits for that sequence and the exit sequence and then runs. ``CTRL.DRAIN`` written together with a switch that is taken has no effect.
 
 Power-down and self-refresh
 ---------------------------
@@ -589,7 +614,7 @@ Each channel runs the microcode in the 64-word sequence table from the entry poi
      - 15
      - End of sequence
 
-Each instruction takes one cycle plus its wait. ``OP_FREQ`` and ``OP_PHYINIT`` hold their request until the PHY responds. A switch sequence places ``OP_LOAD`` before ``OP_FREQ``, so the request carries the new ratio, and no command is issued between them. The mode-register values in the table are the same for every point, so software rewrites the switch sequence before each switch when the values differ.
+Each instruction takes one cycle plus its wait. ``OP_FREQ`` and ``OP_PHYINIT`` hold their request until the PHY responds. A switch sequence places ``OP_LOAD`` before ``OP_FREQ``, so the request carries the new ratio, and no command is issued between them. An initialization sequence places ``OP_LOAD`` before ``OP_PHYINIT`` for the same reason. The mode-register values in the table are the same for every point, so software rewrites the switch sequence before each switch when the values differ.
 
 Registers
 ---------
@@ -1435,6 +1460,8 @@ The debt of a channel is zero until its first initialization sequence has comple
 In per-bank mode a refresh is requested whenever the debt is above zero. While the channel is idle, further refreshes are pulled in, one after another as the timing set allows, until the debt reaches minus ``PULLIN_LIMIT``. The channel is idle while its read and write queues are empty and no piece is being inserted. Below the postpone limit a refresh goes to a bank not yet refreshed in the current round, and a closed bank without a pending row hit is preferred. An open bank without a pending row hit is closed by a PRE first. A pulled-in request that has not been granted when traffic arrives is withdrawn.
 
 In all-bank mode a REFAB is requested once the debt reaches 16. While the channel is idle it is also pulled in, as long as the debt after it is not below minus ``PULLIN_LIMIT``, and open banks are then closed by a PREA first. No refresh is pulled in during power-down or self-refresh.
+
+With ``TEMP_ENABLE`` set, the engine requests an MRR of ``TEMP_MR_ADDR`` every ``TEMP_INTERVAL`` cycles. Read data returns in issue order. A temperature MRR issued in cycle ``s`` skips the data of every earlier MRR whose last data cycle is ``s - 1`` or later, whether a sequence or an earlier temperature read issued it, and takes the value from the first data cycle of its own MRR. An earlier temperature read skipped in this way sets no derating. The value is masked with ``TEMP_MASK``, shifted right by ``TEMP_SHIFT``, and its low three bits select ``DERATE[i]``, which shifts T_REFI right. The new tREFIpb applies from the third cycle after the last data cycle of that MRR, and the interval that is running is measured against it, so a credit falls due at once if the interval has already reached the new value. Clearing ``TEMP_ENABLE`` returns the shift to 0. At the ports this is seen as the spacing of refresh credits, and so of REFPB commands, after the data of the engine's own MRR.
 
 Power and PHY
 ~~~~~~~~~~~~~

@@ -276,6 +276,10 @@ class Bench:
                 assert trace[raise_at + 1]["init"], f"{where}: no init start"
                 finished = first(raise_at + 1, lambda r: r["done"])
                 assert not trace[finished + 1]["init"], f"{where}: init start held"
+                for t in range(raise_at + 1, finished + 1):
+                    r = trace[t]
+                    assert (r["freq_point"], r["freq_ratio"]) == \
+                        (point, POINT_RATIO[self.active_point[c]]), f"{where}: init target at {t}"
                 self.phy_ready[c] = True
                 end = finished + wait
             elif op == OP_LOAD:
@@ -316,10 +320,20 @@ class Bench:
         if point is not None:
             self.pulses["switch_point"] = point
 
-    async def init(self):
+    async def init(self, switch_after=None):
         start = self.now
         self.pulse("init_req_i", start)
+        if switch_after is not None:
+            self.pulse("switch_req_i", start + switch_after, point=2)
         await self.run_until(lambda: not self.glob[-1]["cfg"], 3000)
+        if switch_after is not None:
+            # a switch requested while initialization runs is ignored and starts nothing
+            at = start + switch_after
+            assert self.trace[0][at]["busy"], "switch request not inside initialization"
+            assert self.ignored_pulses(start) == [at + 1], "switch during initialization"
+            assert not any(self.glob[t]["switch_busy"] for t in range(start, self.now))
+            assert not any(self.trace[c][t]["ignored"] for c in range(NUM_CHANNELS)
+                           for t in range(start, self.now)), "channel flagged the request"
         ends = []
         for c in range(NUM_CHANNELS):
             assert self.busy_rise(c, start) == start + 2, f"channel {c}: init start latency"
@@ -350,7 +364,7 @@ async def seq_init_and_switch(dut):
     assert bench.ignored_pulses(at - 1) == [at + 1] and bench.glob[-1]["switch_busy"] == 0
     assert not any(bench.trace[c][-1]["busy"] for c in range(NUM_CHANNELS))
 
-    await bench.init()
+    await bench.init(switch_after=40)
 
     rng = random.Random(5)
     for point in (2, 3, 1, 0):
@@ -538,6 +552,13 @@ async def seq_drain_to_configuration(dut):
     bench = Bench(dut, 7)
     await bench.start()
     await bench.init()
+    # leave the PHY at another point and ratio than the next initialization
+    bench.pulse("switch_req_i", bench.now + 1, point=3)
+    await bench.run(3)
+    await bench.run_until(lambda: not bench.glob[-1]["switch_busy"], 2000)
+    await bench.run(2)
+    assert all(bench.trace[c][-1]["freq_point"] == 3 and bench.trace[c][-1]["freq_ratio"]
+               == POINT_RATIO[3] for c in range(NUM_CHANNELS))
     bench.chan_idle[0] = 0
     bench.port_idle = 0b01
     bench.pulse("drain_req_i", bench.now + 1)
