@@ -200,8 +200,11 @@ module ydm_txq_ins
       : |(latest & s2_wr_cover_q);
   assign full_mask = &s2_q.mask;
 
-  // a pin or merge target is blocked from this cycle's pick
-  assign refused = |(latest & wr_refuse_i);
+  // Stage 1 blocked the pick of this cycle for every write that stage 2 can pin or merge
+  // into, so a target outside that block takes neither and the piece is queued instead.
+  logic [WRQ_DEPTH-1:0] block_ahead_q;
+
+  assign refused = |(latest & (wr_refuse_i | ~block_ahead_q));
   assign merge_ok = s2_wr && has_latest && full_mask && !(|(latest & wr_pinned_i)) && !(|rd_match)
       && !refused;
   assign fwd_ok = s2_rd && has_latest && covered && !(|(latest & wr_pin_full_i)) && fwd_req_ready_i
@@ -211,7 +214,7 @@ module ydm_txq_ins
   // that write stays blocked one more cycle. A merge target may issue, its data is written.
   logic [WRQ_DEPTH-1:0] pinned_prev_q;
 
-  assign wr_cas_block_o = ((merge_ok || fwd_ok) ? latest : '0) | pinned_prev_q;
+  assign wr_cas_block_o = block_ahead_q | pinned_prev_q;
 
   assign merge = merge_ok;
   assign fwd = fwd_ok;
@@ -252,6 +255,25 @@ module ydm_txq_ins
   assign fwd_req_slot_o = latest_idx;
   assign fwd_req_owner_o = rd_owner_o;
 
+  // Block for the next cycle, from the piece in stage 1. Its latest write then is the slot
+  // that stage 2 writes now if that piece is a write to the same address, and otherwise the
+  // latest write that matches now. A write refused now is still refused then.
+  logic [WRQ_DEPTH-1:0] ahead_slot;
+  logic [WRQ_DEPTH-1:0] block_target;
+  logic block_cover;
+  logic block_take;
+  logic [WRQ_DEPTH-1:0] block_ahead_d;
+
+  for (genvar write = 0; write < WRQ_DEPTH; write++) begin : g_ahead_slot
+    assign ahead_slot[write] = wb_slot_o == WRQ_W'(write);
+  end
+
+  assign block_target = (ahead_same && s2_wr) ? ahead_slot
+      : (wr_match_i & wr_latest_i & ~wr_refuse_i);
+  assign block_cover = (ahead_same && s2_wr) ? ahead_cover : |(block_target & wr_cover_i);
+  assign block_take = (s1_wr && (&ins_i.mask)) || (s1_rd && block_cover);
+  assign block_ahead_d = block_take ? block_target : '0;
+
   // new entry fields
   logic [0:0] s2_hit;
   logic [0:0] new_hit;
@@ -278,6 +300,7 @@ module ydm_txq_ins
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pinned_prev_q <= '0;
+      block_ahead_q <= '0;
       prev_rd_alloc_q <= 1'b0;
       prev_rd_idx_q <= '0;
       prev_wr_alloc_q <= 1'b0;
@@ -287,6 +310,7 @@ module ydm_txq_ins
       now_q <= '0;
     end else begin
       pinned_prev_q <= fwd ? latest : '0;
+      block_ahead_q <= block_ahead_d;
       prev_rd_alloc_q <= rd_alloc_o;
       prev_rd_idx_q <= rd_alloc_idx_o;
       prev_wr_alloc_q <= wr_alloc_o;
@@ -327,6 +351,10 @@ module ydm_txq_ins
   `YDM_ASSERT(rd_room_a, !rd_alloc_o || (|rd_free_i))
   `YDM_ASSERT(wr_room_a, !wr_alloc_o || (|wr_free_i))
   `YDM_ASSERT(block_honoured_a, !(|(wr_cas_block_o & wr_pick_onehot)))
+  `YDM_ASSERT(target_blocked_a, !(merge || fwd) || ((latest & ~wr_cas_block_o) == '0))
+  `YDM_ASSERT(block_ahead_a, !(s2_valid_q && has_latest && (|(latest & ~wr_refuse_i)) &&
+                               (s2_wr ? full_mask : covered)) || ((latest & ~block_ahead_q) == '0))
+  `YDM_ASSERT(block_ahead_onehot_a, $onehot0(block_ahead_q))
   `YDM_ASSERT(wb_slot_not_read_a, !(wb_we_o && wr_picked_q && (wb_slot_o == wr_picked_idx_q)))
   `YDM_ASSERT(merge_not_picked_a, !wr_merge_o || (!(|(latest & wr_pick_onehot))))
   `YDM_ASSERT(rd_grant_room_a,

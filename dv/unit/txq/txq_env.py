@@ -70,6 +70,8 @@ class TxqEnv:
         self.last_ok = (True, True)
         self.pending_read = None
         self.pinned_prev = None
+        self.block_idx = None
+        self.block_idx_next = None
 
         # scheduler stand-in
         self.stale_rd_ready = 0
@@ -182,6 +184,8 @@ class TxqEnv:
         state = self.read_state()
         self.apply_issued_write(state)
         self.model.refused = self.model.refused_next
+        self.model.blocked = self.model.blocked_next
+        self.block_idx = self.block_idx_next
         self.check_state(state)
         self.model.clear_stale()
         if self.cycle % 7 == 0:
@@ -236,12 +240,9 @@ class TxqEnv:
             captured = None
 
         block = self.out.wr_cas_block_o
-        target = None
-        if self.stage2 is not None:
-            target = self.model.block_target(self.stage2, fwd_ready)
         expected_block = 0
-        if target is not None:
-            expected_block |= 1 << self.index_of_write(target)
+        if self.block_idx is not None:
+            expected_block |= 1 << self.block_idx
         if self.pinned_prev is not None and self.pinned_prev in self.model.wrq.values():
             expected_block |= 1 << self.index_of_write(self.pinned_prev)
         self.check(block == expected_block,
@@ -261,6 +262,13 @@ class TxqEnv:
         # stage 2 decision
         self.stage2_check(rd_pick, wr_pick, fwd_ready, state)
         self.capture = captured
+
+        # block of the next cycle
+        blocked = self.model.block_ahead(self.stage1)
+        self.model.blocked_next = blocked
+        self.block_idx_next = self.index_of_write(blocked) if blocked is not None else None
+        if blocked is not None and wr_pick is not None and self.model.wrq.get(wr_pick) is blocked:
+            self.cov["block_ahead_picked"] += 1
 
         # picks take effect at the edge
         self.cas_slot = None

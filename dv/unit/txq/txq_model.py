@@ -123,6 +123,8 @@ class QueueModel:
         self.gone_wr = {}
         self.refused = set()
         self.refused_next = set()
+        self.blocked = None
+        self.blocked_next = None
 
     def latest_for(self, addr):
         found = [w for w in self.wrq.values() if w.latest and w.piece.addr == addr]
@@ -138,10 +140,11 @@ class QueueModel:
     def block_target(self, piece, fwd_ready):
         """Entry that stage 2 pins or merges into, decided before the picks of the cycle.
 
-        A write that was aged or held on in the last cycle takes no new pin or merge.
+        A write that was aged or held on in the last cycle takes no new pin or merge, and
+        neither does a write that stage 1 did not block from this cycle's pick.
         """
         latest = self.latest_for(piece.addr)
-        if latest is None or latest in self.refused:
+        if latest is None or latest in self.refused or latest is not self.blocked:
             return None
         if piece.is_write:
             if piece.mask == FULL and latest.pins == 0 and not self.reads_to(piece.addr):
@@ -151,6 +154,21 @@ class QueueModel:
         if covered and fwd_ready and latest.pins < PIN_MAX:
             return latest
         return None
+
+    def block_ahead(self, piece):
+        """Write that the piece in stage 1 blocks from the next cycle's pick.
+
+        Called after this cycle's stage 2 decision and before this cycle's picks: the latest
+        write to the address that the piece could pin or merge into, unless it is refused.
+        """
+        if piece is None:
+            return None
+        latest = self.latest_for(piece.addr)
+        if latest is None or latest in self.refused:
+            return None
+        if piece.is_write:
+            return latest if piece.mask == FULL else None
+        return latest if (piece.mask & ~latest.mask) == 0 else None
 
     def decide(self, piece, wr_pick, fwd_ready):
         latest = self.latest_for(piece.addr)

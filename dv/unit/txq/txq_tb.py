@@ -136,12 +136,18 @@ async def dr1_window(dut):
     await idle(env, 2)
     await drain(env)
 
-    # covered read with the forward queue busy, write picked while the read is in stage 2
+    # covered read with the forward queue busy: stage 1 has blocked the write for the cycle
+    # of stage 2 already, so the read is held and the write issues one cycle later
     await ready_write(A, FULL)
     await env.step(ins=env.new_read(A, LOW_HALF), pick=None)
     env.p_fwd_ready = 0.0
-    await env.step(pick=pick_of("wr", A))
+    write_a = env.model.latest_for(A)
+    await env.step(pick=None)
+    assert env.block_idx is not None and env.model.wrq.get(env.block_idx) is write_a, \
+        "the write of a covered read is not blocked in the cycle of stage 2"
+    assert env.stage2.outcome == "held", f"read {env.stage2.outcome}, expected held"
     env.p_fwd_ready = 1.0
+    await env.step(pick=pick_of("wr", A))
     await idle(env, 2)
     await drain(env)
 
