@@ -810,10 +810,15 @@ module ydm_txq_fv
   assign depend_ok = {complete_bad == '0, !read_first_bad, !write_first_bad};
 
   // order and bookkeeping
-  logic [30:0] control_ok;
+  logic [32:0] control_ok;
   logic [ 3:0] stage_ok;
 
   assign control_ok = {
+    !(u_dut.u_ins.s2_valid_q && u_dut.u_ins.has_latest
+        && |(u_dut.u_ins.latest & ~u_dut.u_ins.wr_refuse_i)
+        && (u_dut.u_ins.s2_wr ? u_dut.u_ins.full_mask : u_dut.u_ins.covered))
+        || (u_dut.u_ins.latest & ~u_dut.u_ins.block_ahead_q) == '0,
+    !(wr_merge || fwd_req_valid) || wr_cas_block[latest_idx],
     u_dut.u_wr.wr_picked_q == (wr_picked_q ? DEPTH'(1) << wr_picked_idx_q : '0)
         && u_dut.u_wr.rd_picked_q == rd_picked_q
         && (!rd_picked_q || u_dut.u_wr.rd_picked_idx_q == rd_picked_idx_q)
@@ -876,6 +881,10 @@ module ydm_txq_fv
   if (TASK == TASK_ORDER) begin : g_order
     always_ff @(posedge clk_i) begin
       if (rst_ni) begin
+        // stage 1 blocked every write that stage 2 may pin or merge into
+        block_ahead_a : assert (control_ok[32]);
+        target_blocked_a : assert (control_ok[31]);
+
         // a dependency on an entry picked in the cycle of its allocation lasts one cycle
         stale_once_a : assert (control_ok[29]);
         picks_last_a : assert (control_ok[30]);

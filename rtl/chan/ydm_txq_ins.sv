@@ -334,6 +334,11 @@ module ydm_txq_ins
   assign wrq_ok_o = wr_claim < (WRQ_W + 2)'(WRQ_DEPTH);
 
   // checks
+  logic target_open;
+
+  assign target_open = s2_valid_q && has_latest && (|(latest & ~wr_refuse_i))
+      && (s2_wr ? full_mask : covered);
+
   logic wr_picked_q;
   logic [WRQ_W-1:0] wr_picked_idx_q;
 
@@ -352,8 +357,7 @@ module ydm_txq_ins
   `YDM_ASSERT(wr_room_a, !wr_alloc_o || (|wr_free_i))
   `YDM_ASSERT(block_honoured_a, !(|(wr_cas_block_o & wr_pick_onehot)))
   `YDM_ASSERT(target_blocked_a, !(merge || fwd) || ((latest & ~wr_cas_block_o) == '0))
-  `YDM_ASSERT(block_ahead_a, !(s2_valid_q && has_latest && (|(latest & ~wr_refuse_i)) &&
-                               (s2_wr ? full_mask : covered)) || ((latest & ~block_ahead_q) == '0))
+  `YDM_ASSERT(block_ahead_a, !target_open || ((latest & ~block_ahead_q) == '0))
   `YDM_ASSERT(block_ahead_onehot_a, $onehot0(block_ahead_q))
   `YDM_ASSERT(wb_slot_not_read_a, !(wb_we_o && wr_picked_q && (wb_slot_o == wr_picked_idx_q)))
   `YDM_ASSERT(merge_not_picked_a, !wr_merge_o || (!(|(latest & wr_pick_onehot))))

@@ -260,6 +260,61 @@ async def review_case_1(dut):
     expect(env, "war_with_held_read", "wr_chain", "rd_held")
 
 
+async def hammer(env, cycles, make_piece, lag):
+    """Offer a piece to one address in every cycle that has room, and check that every
+    queued write issues within the age cap plus `lag` cycles of its insertion."""
+    issued = 0
+    worst = 0
+    for _ in range(cycles):
+        piece = make_piece()
+        if piece is not None and not env.last_ok[1 if piece.is_write else 0]:
+            if not piece.is_write:
+                env.free_lines.append(piece.line)
+                del env.by_line[piece.line]
+            piece = None
+        before = set(env.model.wrq.values())
+        await env.step(ins=piece)
+        issued += len(before - set(env.model.wrq.values()))
+        for write in env.model.wrq.values():
+            wait = env.cycle - write.born
+            worst = max(worst, wait)
+            assert wait <= env.age_cap + lag, \
+                f"cycle {env.cycle}: write {write.piece.serial} queued for {wait} cycles"
+    return issued, worst
+
+
+@cocotb.test(timeout_time=5, timeout_unit="sec")
+async def review_case_13(dut):
+    age_cap = 16
+    lag = 12
+    env = await make_env(dut, 16, age_cap=age_cap)
+    env.p_fwd_service = 1.0
+    env.p_pick = 1.0
+    env.p_urgent = 1.0
+
+    # poll loop of reads on a written line
+    await put(env, env.new_write(A, FULL, port=0))
+    issued, worst = await hammer(env, 20 * age_cap, lambda: env.new_read(A, FULL, port=1), lag)
+    env.log.info(f"poll loop: {issued} writes issued, longest wait {worst} cycles")
+    assert issued >= 1, "the polled write did not issue"
+    await drain(env)
+
+    # full overwrites of one line from two ports on alternate cycles, and reads of it
+    ports = iter(range(1 << 30))
+    issued, worst = await hammer(
+        env, 20 * age_cap, lambda: env.new_write(A, FULL, port=next(ports) % 2), lag)
+    env.log.info(f"overwrites: {issued} writes issued, longest wait {worst} cycles")
+    assert issued >= 10, f"only {issued} writes issued under alternating overwrites"
+    turn = iter(range(1 << 30))
+    issued, worst = await hammer(
+        env, 20 * age_cap, lambda: (env.new_write(A, FULL, port=0) if next(turn) % 2
+                                    else env.new_read(A, FULL, port=1)), lag)
+    env.log.info(f"overwrites and reads: {issued} writes issued, longest wait {worst} cycles")
+    assert issued >= 10, f"only {issued} writes issued under overwrites and reads"
+    await drain(env)
+    expect(env, "held_forward_refused", "wr_merge", "rd_forward", "wr_chain")
+
+
 @cocotb.test(timeout_time=5, timeout_unit="sec")
 async def full_queues(dut):
     env = await make_env(dut, 16)
