@@ -111,9 +111,13 @@ Each channel numbers the pieces that it inserts from one counter shared by the r
    * - Read, the latest matching write does not cover it
      - New read entry, held on the latest write, eligible when that write issues
 
-A write is eligible when its WAR vector is empty, its WAW predecessor has issued and it is not pinned. The RD of a read clears its bit in every WAR vector. Every dependency points at an older entry, so the oldest entry can always go. The scheduler changes the queues while a piece is between the two stages. Stage 2 sees the picks of earlier cycles in the queue state, so a write picked in the previous cycle is gone and a read picked then is in no WAR vector. Stage 2 decides from registered state only and does not see the picks of its own cycle, to keep the pick off the path into the queue entries. A pin or merge blocks that cycle's pick of its write. Otherwise a new entry can name a read or write that is picked in the same cycle, as a WAR bit, a WAW predecessor or a hold. The queues clear such a bit one cycle later from their registered pick, and the new entry is not eligible until then. A slot freed by a pick is not handed out in the next cycle, so the bit never names a newer entry.
+A write is eligible when its WAR vector is empty, its WAW predecessor has issued and it is not pinned. The RD of a read clears its bit in every WAR vector. Every dependency points at an older entry, so the oldest entry can always go. The scheduler changes the queues while a piece is between the two stages. Stage 2 sees the picks of earlier cycles in the queue state, so a write picked in the previous cycle is gone and a read picked then is in no WAR vector. Stage 2 decides from registered state only and does not see the picks of its own cycle, to keep the pick off the path into the queue entries. A pin or merge blocks that cycle's pick of its write, so the write stays queued. Otherwise a new entry can name a read or write that is picked in the same cycle, as a WAR bit, a WAW predecessor or a hold. The queues clear such a bit one cycle later from their registered pick, and the new entry is not eligible until then. A slot freed by a pick is not handed out in the next cycle, so the bit never names a newer entry.
 
-An entry older than the programmed age cap is urgent. A held read makes its write urgent, and urgency passes from a write to the reads of its WAR vector and to its WAW predecessor, so an urgent entry never waits behind one that is not. A write that was aged or held on in the previous cycle takes no new pin or merge (a register in ``ydm_txq_urg``), so that reads forwarded from it or full writes merged into it cannot keep it from issuing.
+The block of a pin or merge target (``wr_cas_block``) is decided in stage 1 and registered, so the write CAS pick and the write queue's entry updates start from flops. Stage 1 blocks one write for the next cycle, the write that its piece could pin or merge into in stage 2. That is the latest write to the piece's address when the piece is a write with a full mask, or a read whose bytes that write covers. When the piece in stage 2 is a write to the same address, the latest write is the slot that stage 2 writes in that cycle (its new entry or merge target). Otherwise it is the latest write that matches in the queue, and a refused write (see below) is not blocked. Stage 2 pins or merges only into a write that stage 1 blocked, and otherwise queues the piece as a held read or a chained write. A write picked in the cycle of stage 1 is gone when stage 2 decides.
+
+The block is exact for safety and may be wider than needed. Only a write inserted to the same address takes the latest mark, so the latest write in the cycle of stage 2 is the one that stage 1 found, or the slot that stage 2 wrote in the stage 1 cycle. A refused write stays refused until it issues, because aging and a held read both last that long. Therefore every write that stage 2 can pin or merge into was blocked, and the check in stage 2 never turns a pin or merge away (``block_ahead_a`` and ``target_blocked_a``, proved by ``make formal``). The block is kept when stage 2 then neither pins nor merges, because the forward engine had no room, the write was pinned to its limit, or a read to the address was queued. Such a write waits one cycle. A pinned write is also blocked in the cycle after the pin, because the scheduler's registered ready vectors still show it ready.
+
+An entry older than the programmed age cap is urgent. A held read makes its write urgent, and urgency passes from a write to the reads of its WAR vector and to its WAW predecessor, so an urgent entry never waits behind one that is not. A write that was aged or held on in the previous cycle takes no new pin or merge (a register in ``ydm_txq_urg``), and stage 1 no longer blocks it. Reads that poll its address then enter held, and full writes to it chain behind it, so they cannot keep it from issuing.
 
 Scheduler
 ---------

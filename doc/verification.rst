@@ -397,6 +397,8 @@ Properties
      - ``stale_once_a``
    * - No entry is lost or duplicated
      - ``read_once_a`` and ``write_once_a`` (every piece in stage 2 gives exactly one entry, merge or forward), ``read_free_a``, ``write_free_a``, ``merge_live_a``, ``read_kept_a`` and ``write_kept_a`` (an entry leaves only when picked), ``slot_not_read_a``, ``buffer_slot_a``
+   * - Stage 1 blocked every write that stage 2 can pin or merge into, so the pick of that cycle never takes it
+     - ``block_ahead_a`` (a latest write that is not refused and that the piece in stage 2 could take is blocked), ``target_blocked_a`` (a pin or merge target is in ``wr_cas_block_o``)
    * - Every entry leaves within a bound once picks are fair
      - ``drain_a`` (both queues, stage 2 and the forward engine are empty 12 cycles after intake stops), ``wait_a`` (every entry leaves within 32 cycles while pieces keep arriving, with an age cap of 4 cycles)
 

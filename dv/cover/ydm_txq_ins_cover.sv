@@ -15,7 +15,9 @@ module ydm_txq_ins_cover #(
     input logic [WRQ_W-1:0] latest_idx_i,
     input logic [WRQ_DEPTH-1:0] s2_wr_match_i,
     input logic wr_picked_i,
-    input logic [WRQ_W-1:0] wr_picked_idx_i
+    input logic [WRQ_W-1:0] wr_picked_idx_i,
+    input logic [WRQ_DEPTH-1:0] block_ahead_i,
+    input logic refused_i
 );
 
   // insertion table rows
@@ -43,6 +45,12 @@ module ydm_txq_ins_cover #(
   dr1_pick_prev_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
       (s2_rd_i || s2_wr_i) && wr_picked_i && s2_wr_match_i[wr_picked_idx_i]);
 
+  // block from stage 1 with neither pin nor merge, and a refused latest write
+  block_unused_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      (s2_rd_i || s2_wr_i) && (block_ahead_i != '0) && !merge_i && !fwd_i);
+  block_refused_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      (s2_rd_i || s2_wr_i) && has_latest_i && refused_i && (block_ahead_i == '0));
+
 endmodule
 
 bind ydm_txq_ins ydm_txq_ins_cover #(
@@ -52,7 +60,7 @@ bind ydm_txq_ins ydm_txq_ins_cover #(
     .rst_ni         (rst_ni),
     .s2_rd_i        (s2_rd),
     .s2_wr_i        (s2_wr),
-    .has_latest_i         (live),
+    .has_latest_i   (has_latest),
     .covered_i      (covered),
     .merge_i        (merge),
     .fwd_i          (fwd),
@@ -61,5 +69,7 @@ bind ydm_txq_ins ydm_txq_ins_cover #(
     .latest_idx_i   (latest_idx),
     .s2_wr_match_i  (s2_wr_match_q),
     .wr_picked_i    (wr_picked_q),
-    .wr_picked_idx_i(wr_picked_idx_q)
+    .wr_picked_idx_i(wr_picked_idx_q),
+    .block_ahead_i  (block_ahead_q),
+    .refused_i      (|(latest & wr_refuse_i))
 );
