@@ -424,13 +424,13 @@ Each task assumes only properties that an earlier task proves, so the layering i
      - ``abc pdr``
      - unbounded
      - pass
-     - 80
+     - 113
    * - ``stage``
      - Stage 1 results in stage 2, slot masks, forward cover
      - ``smtbmc yices``
      - k-induction 3
      - pass
-     - 6
+     - 5
    * - ``depend``
      - Complete dependencies, issue order of reads and writes
      - ``smtbmc bitwuzla``
@@ -442,27 +442,27 @@ Each task assumes only properties that an earlier task proves, so the layering i
      - ``smtbmc yices``
      - k-induction 3
      - pass
-     - 19
+     - 23
    * - ``drain``
      - ``drain_a`` under fair picks
      - ``abc pdr``
      - unbounded
      - pass
-     - 188
+     - 230
    * - ``wait``
      - ``wait_a`` under fair picks and an age cap of 4
      - ``smtbmc yices``, bounded
      - 40
      - pass (no trace to depth 40)
-     - 60
+     - 68
    * - ``bug``
      - ``read_data_a`` and ``forward_data_a`` from reset on a copy with a deliberate test bug
      - ``smtbmc yices``, bounded
      - 12
      - fails at step 8, expected
-     - 3
+     - 2
 
-Times are the process times that SymbiYosys reported in one run of ``make formal`` on a shared eight-core machine. ``formal/run.sh`` runs ``drain`` beside the other tasks on a second core. That run took 14 minutes of wall time on a heavily loaded machine.
+Times are the process times that SymbiYosys reported in one run of ``make formal`` on a shared eight-core machine. ``formal/run.sh`` runs ``drain`` beside the other tasks on a second core. That run took 15 minutes of wall time on a heavily loaded machine.
 
 The test bug deletes the condition that no queued read matches the address from the merge rule in a copy of ``ydm_txq_ins.sv``. A read held on a partial write then returns the data of a later full write that merged into it. ``make formal`` fails if the copy cannot be made, if ``read_data_a`` does not catch it, or if any other task does not pass. An undecided task counts as a failure.
 
