@@ -262,9 +262,13 @@ async def review_case_1(dut):
 
 async def hammer(env, cycles, make_piece, lag):
     """Offer a piece to one address in every cycle that has room, and check that every
-    queued write issues within the age cap plus `lag` cycles of its insertion."""
+    queued write issues within the age cap plus `lag` cycles of its insertion, plus two
+    cycles for each entry that was queued ahead of it. The scheduler stand-in sees an
+    entry ready two cycles after the pick that releases it, so a chain of dependent
+    entries to one address issues at one entry every two cycles."""
     issued = 0
     worst = 0
+    ahead = {}
     for _ in range(cycles):
         piece = make_piece()
         if piece is not None and not env.last_ok[1 if piece.is_write else 0]:
@@ -276,10 +280,15 @@ async def hammer(env, cycles, make_piece, lag):
         await env.step(ins=piece)
         issued += len(before - set(env.model.wrq.values()))
         for write in env.model.wrq.values():
+            if write not in ahead:
+                ahead[write] = sum(1 for entry in (*env.model.rdq.values(),
+                                                   *env.model.wrq.values())
+                                   if entry.born < write.born)
             wait = env.cycle - write.born
-            worst = max(worst, wait)
-            assert wait <= env.age_cap + lag, \
-                f"cycle {env.cycle}: write {write.piece.serial} queued for {wait} cycles"
+            worst = max(worst, wait - 2 * ahead[write])
+            assert wait <= env.age_cap + lag + 2 * ahead[write], \
+                f"cycle {env.cycle}: write {write.piece.serial} queued for {wait} cycles " \
+                f"behind {ahead[write]} entries"
     return issued, worst
 
 
@@ -291,11 +300,13 @@ async def review_case_13(dut):
     env.p_fwd_service = 1.0
     env.p_pick = 1.0
     env.p_urgent = 1.0
+    env.p_window = 0.0
 
     # poll loop of reads on a written line
     await put(env, env.new_write(A, FULL, port=0))
     issued, worst = await hammer(env, 20 * age_cap, lambda: env.new_read(A, FULL, port=1), lag)
-    env.log.info(f"poll loop: {issued} writes issued, longest wait {worst} cycles")
+    env.log.info(f"poll loop: {issued} writes issued, longest wait {worst} cycles "
+                 "beyond two per entry ahead")
     assert issued >= 1, "the polled write did not issue"
     await drain(env)
 
@@ -303,13 +314,15 @@ async def review_case_13(dut):
     ports = iter(range(1 << 30))
     issued, worst = await hammer(
         env, 20 * age_cap, lambda: env.new_write(A, FULL, port=next(ports) % 2), lag)
-    env.log.info(f"overwrites: {issued} writes issued, longest wait {worst} cycles")
+    env.log.info(f"overwrites: {issued} writes issued, longest wait {worst} cycles "
+                 "beyond two per entry ahead")
     assert issued >= 10, f"only {issued} writes issued under alternating overwrites"
     turn = iter(range(1 << 30))
     issued, worst = await hammer(
         env, 20 * age_cap, lambda: (env.new_write(A, FULL, port=0) if next(turn) % 2
                                     else env.new_read(A, FULL, port=1)), lag)
-    env.log.info(f"overwrites and reads: {issued} writes issued, longest wait {worst} cycles")
+    env.log.info(f"overwrites and reads: {issued} writes issued, longest wait {worst} "
+                 "cycles beyond two per entry ahead")
     assert issued >= 10, f"only {issued} writes issued under overwrites and reads"
     await drain(env)
     expect(env, "held_forward_refused", "wr_merge", "rd_forward", "wr_chain")
