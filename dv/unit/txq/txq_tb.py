@@ -136,12 +136,18 @@ async def dr1_window(dut):
     await idle(env, 2)
     await drain(env)
 
-    # covered read with the forward queue busy, write picked while the read is in stage 2
+    # covered read with the forward queue busy: stage 1 has blocked the write for the cycle
+    # of stage 2 already, so the read is held and the write issues one cycle later
     await ready_write(A, FULL)
     await env.step(ins=env.new_read(A, LOW_HALF), pick=None)
     env.p_fwd_ready = 0.0
-    await env.step(pick=pick_of("wr", A))
+    write_a = env.model.latest_for(A)
+    await env.step(pick=None)
+    assert env.block_idx is not None and env.model.wrq.get(env.block_idx) is write_a, \
+        "the write of a covered read is not blocked in the cycle of stage 2"
+    assert env.stage2.outcome == "held", f"read {env.stage2.outcome}, expected held"
     env.p_fwd_ready = 1.0
+    await env.step(pick=pick_of("wr", A))
     await idle(env, 2)
     await drain(env)
 
@@ -252,6 +258,74 @@ async def review_case_1(dut):
         env.p_pick = 0.3 + 0.1 * round_index
         await drain(env)
     expect(env, "war_with_held_read", "wr_chain", "rd_held")
+
+
+async def hammer(env, cycles, make_piece, lag):
+    """Offer a piece to one address in every cycle that has room, and check that every
+    queued write issues within the age cap plus `lag` cycles of its insertion, plus two
+    cycles for each entry that was queued ahead of it. The scheduler stand-in sees an
+    entry ready two cycles after the pick that releases it, so a chain of dependent
+    entries to one address issues at one entry every two cycles."""
+    issued = 0
+    worst = 0
+    ahead = {}
+    for _ in range(cycles):
+        piece = make_piece()
+        if piece is not None and not env.last_ok[1 if piece.is_write else 0]:
+            if not piece.is_write:
+                env.free_lines.append(piece.line)
+                del env.by_line[piece.line]
+            piece = None
+        before = set(env.model.wrq.values())
+        await env.step(ins=piece)
+        issued += len(before - set(env.model.wrq.values()))
+        for write in env.model.wrq.values():
+            if write not in ahead:
+                ahead[write] = sum(1 for entry in (*env.model.rdq.values(),
+                                                   *env.model.wrq.values())
+                                   if entry.born < write.born)
+            wait = env.cycle - write.born
+            worst = max(worst, wait - 2 * ahead[write])
+            assert wait <= env.age_cap + lag + 2 * ahead[write], \
+                f"cycle {env.cycle}: write {write.piece.serial} queued for {wait} cycles " \
+                f"behind {ahead[write]} entries"
+    return issued, worst
+
+
+@cocotb.test(timeout_time=5, timeout_unit="sec")
+async def review_case_13(dut):
+    age_cap = 16
+    lag = 12
+    env = await make_env(dut, 16, age_cap=age_cap)
+    env.p_fwd_service = 1.0
+    env.p_pick = 1.0
+    env.p_urgent = 1.0
+    env.p_window = 0.0
+
+    # poll loop of reads on a written line
+    await put(env, env.new_write(A, FULL, port=0))
+    issued, worst = await hammer(env, 20 * age_cap, lambda: env.new_read(A, FULL, port=1), lag)
+    env.log.info(f"poll loop: {issued} writes issued, longest wait {worst} cycles "
+                 "beyond two per entry ahead")
+    assert issued >= 1, "the polled write did not issue"
+    await drain(env)
+
+    # full overwrites of one line from two ports on alternate cycles, and reads of it
+    ports = iter(range(1 << 30))
+    issued, worst = await hammer(
+        env, 20 * age_cap, lambda: env.new_write(A, FULL, port=next(ports) % 2), lag)
+    env.log.info(f"overwrites: {issued} writes issued, longest wait {worst} cycles "
+                 "beyond two per entry ahead")
+    assert issued >= 10, f"only {issued} writes issued under alternating overwrites"
+    turn = iter(range(1 << 30))
+    issued, worst = await hammer(
+        env, 20 * age_cap, lambda: (env.new_write(A, FULL, port=0) if next(turn) % 2
+                                    else env.new_read(A, FULL, port=1)), lag)
+    env.log.info(f"overwrites and reads: {issued} writes issued, longest wait {worst} "
+                 "cycles beyond two per entry ahead")
+    assert issued >= 10, f"only {issued} writes issued under overwrites and reads"
+    await drain(env)
+    expect(env, "held_forward_refused", "wr_merge", "rd_forward", "wr_chain")
 
 
 @cocotb.test(timeout_time=5, timeout_unit="sec")
