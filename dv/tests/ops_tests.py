@@ -52,7 +52,8 @@ def hot_writes(test, rng, count, port, banks=(0, 1)):
 @pyuvm.test()
 class SwitchFullQueues(YdmTest):
     """An operating-point switch requested with full write queues and refresh debt at its
-    limit, the debt built up behind a PHY update that holds the command bus. From the
+    limit, the debt built up behind a PHY update that still holds the command bus when the
+    switch is requested. From the
     request to the first command at the new point at most 150 cycles beyond the drain and
     the PHY lock time, and nothing lost."""
 
@@ -67,8 +68,9 @@ class SwitchFullQueues(YdmTest):
                                        "postpone_limit": self.postpone, "pullin_limit": 2,
                                        "paydown_threshold": 2}
         refi = settings.timing[0].t_refi // 16
-        # long enough to use up pulled-in refreshes and reach the limit
-        hold = (self.postpone + 3) * refi
+        # long enough to use up pulled-in refreshes and reach the limit, and then to leave
+        # a few intervals for the switch request
+        hold = (self.postpone + 6) * refi
         self.upd_schedule = {c: [(UPDATE_AT, "update", hold)]
                              for c in range(settings.num_channels)}
         return settings
@@ -93,10 +95,23 @@ class SwitchFullQueues(YdmTest):
         filler = {p: hot_writes(self, self.rng, per_channel * self.cfg.num_channels // ports, p)
                   for p in range(ports)}
         traffic = cocotb.start_soon(play(env, filler))
-        await wait_grants(env, 1)
 
-        _, before = await env.snapshot_counters()
+        # the switch is requested while the update still holds the bus, so that neither a
+        # write nor a refresh can issue between the debt reaching its limit and the start
+        # of the sequence
+        regmap = self.cfg.regmap
+        while True:
+            await env.apb.write("CTRL", regmap["CTRL"].pack(snapshot=1))
+            await env.clocks(2)
+            debts = [(await env.apb.read_fields(f"CNT{c}_REFRESH_DEBT"))["refresh_debt"]
+                     for c in range(self.cfg.num_channels)]
+            if all(debt >= self.postpone for debt in debts):
+                break
+            assert read_int(env.dut.phy_upd_ack_o) == granted, \
+                f"update ended with refresh debt {debts} below the limit"
+        held = read_int(env.dut.phy_upd_ack_o) == granted
         requested, finished = await switch(env, 1)
+        _, before = await env.snapshot_counters()
         await env.clocks(200)
         self.running = False
         await stream
@@ -116,7 +131,7 @@ class SwitchFullQueues(YdmTest):
                             "freq_request": freq["request"], "ack": freq["ack"],
                             "first_command": freq["first_command"], "lock": lock,
                             "overhead": overhead, "wrq_peak": before[channel]["wrq_occ_peak"],
-                            "debt_at_request": before[channel]["refresh_debt"],
+                            "debt_at_request": debts[channel],
                             "debt_peak": before[channel]["refresh_debt_peak"]})
         worst = max(f["overhead"] for f in figures)
         env.record("test_switch_full_queues", overhead_max=worst, target=150,
@@ -127,6 +142,7 @@ class SwitchFullQueues(YdmTest):
         traffic = Traffic(self.rng, self.blocks(32), ids=4, read_share=0.5)
         await play(env, {p: traffic.items(20) for p in range(ports)})
 
+        assert held, "the update ended before the switch request"
         for figure in figures:
             assert figure["debt_at_request"] >= self.postpone, \
                 f"precondition: refresh debt {figure['debt_at_request']} below the limit at " \

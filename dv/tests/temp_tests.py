@@ -1,0 +1,118 @@
+import random
+
+import cocotb
+import pyuvm
+
+from env.base_test import YdmTest
+from env.sequences import Traffic, play
+
+from feature_tests import PERIODIC_DELAY, RefreshAudit, spacings
+
+
+@pyuvm.test()
+class TempDerateSteps(YdmTest):
+    """The temperature read by the periodic MRR falls back after each rise, so the derating
+    shift steps down as well as up, and a change of value that keeps the table's shift
+    leaves the rate alone. The index is bits 7:5 of the value (TEMP_MASK 0xE0, TEMP_SHIFT
+    5). Traffic comes in bursts with idle gaps long enough for power-down.
+
+    Every temperature MRR is at least TEMP_INTERVAL minus 200 cycles after the previous one,
+    and at most TEMP_INTERVAL plus 200 when no power-down lies between them. From one
+    interval after the first MRR of a phase, the phase issues at least three quarters of
+    its derated REFPB credits, and after a step down at most its credits plus the postpone
+    and pull-in limits, so a rate kept from the hotter phase is caught. The device model
+    checks every bank against the derated window, and no channel runs ahead of its credits
+    by more than the pull-in limit."""
+
+    max_cycles = 60_000
+    interval = 700
+    postpone = 8
+    pullin = 2
+    # (mode register value, cycles); index = value >> 5
+    schedule = [(0xA0, 6000), (0x7F, 4000), (0x40, 6000), (0xFF, 5000), (0x1F, 6000)]
+    derate = {0: 0, 1: 0, 2: 0, 3: 1, 4: 1, 5: 1, 6: 1, 7: 1}
+
+    def settings(self):
+        settings = super().settings()
+        settings.fields["REF_CTRL"] = {"enable": 1, "per_bank": 1, "temp_enable": 1,
+                                       "postpone_limit": self.postpone,
+                                       "pullin_limit": self.pullin}
+        settings.fields["REF_TEMP"] = {"temp_interval": self.interval}
+        settings.fields["REF_TEMP_MR"] = {"temp_mr_addr": 4, "temp_mask": 0xE0,
+                                          "temp_shift": 5}
+        settings.fields["REF_DERATE"] = {f"derate{i}": s for i, s in self.derate.items()}
+        settings.fields["POWER_CTRL"] = {"pd_enable": 1, "sr_enable": 0}
+        settings.fields["POWER_PD_IDLE"] = {"pd_idle": 64}
+        return settings
+
+    def shift_of(self, value):
+        return self.derate[(value & 0xE0) >> 5]
+
+    async def bursts(self, rng):
+        blocks = self.blocks(48)
+        traffic = Traffic(rng, blocks, ids=4, read_share=0.6, lengths=(1, 2))
+        while self.running:
+            await play(self.env, {p: traffic.items(10) for p in range(self.cfg.num_ports)})
+            await self.env.clocks(rng.randrange(300, 1100))
+
+    async def body(self):
+        env = self.env
+        timing = self.cfg.timing[self.cfg.init_point]
+        audit = RefreshAudit(env, slack=2)
+        self.running = True
+        traffic = cocotb.start_soon(self.bursts(random.Random(self.rng.random())))
+
+        phases = []
+        for value, cycles in self.schedule:
+            shift = self.shift_of(value)
+            for device in env.devices:
+                device.set_temperature(value, shift)
+            start = env.cycle
+            await env.clocks(cycles)
+            phases.append((start, env.cycle, value, shift))
+        self.running = False
+        await traffic
+
+        temp_mr = self.cfg.field_value("REF_TEMP_MR", "temp_mr_addr")
+        figures = []
+        for channel, log in enumerate(env.commands):
+            reads = [c for c, _, cmd in log if cmd.name == "MRR" and cmd.mr_addr == temp_mr]
+            power_downs = [c for c, _, cmd in log if cmd.name == "PDE"]
+            assert len(reads) >= 3, f"channel {channel}: {len(reads)} temperature reads"
+            for earlier, later in zip(reads, reads[1:]):
+                gap = later - earlier
+                assert gap >= self.interval - PERIODIC_DELAY, \
+                    f"channel {channel}: temperature reads in cycles {earlier} and {later}, " \
+                    f"interval {self.interval}"
+                if not any(earlier < c < later for c in power_downs):
+                    assert gap <= self.interval + PERIODIC_DELAY, \
+                        f"channel {channel}: temperature reads in cycles {earlier} and " \
+                        f"{later} with no power-down between, interval {self.interval}"
+
+            rates = []
+            previous_shift = None
+            for start, end, value, shift in phases:
+                first = next((c for c in reads if c >= start), end)
+                settled = first + self.interval
+                count = sum(1 for c, _, cmd in log
+                            if cmd.name == "REFPB" and settled <= c < end)
+                span = max(end - settled, 0)
+                credits = span * (16 << shift) / timing.t_refi
+                step_down = previous_shift is not None and shift < previous_shift
+                rates.append({"value": value, "shift": shift, "cycles": span, "refpb": count,
+                              "credits": round(credits, 1), "step_down": step_down})
+                previous_shift = shift
+                assert count >= 0.75 * credits, \
+                    f"channel {channel}: {count} REFPB at shift {shift} over {span} cycles, " \
+                    f"credits {credits:.1f}"
+                if step_down:
+                    assert count <= credits + self.postpone + self.pullin + 2, \
+                        f"channel {channel}: {count} REFPB after the shift stepped down to " \
+                        f"{shift}, credits {credits:.1f}"
+            figures.append({"channel": channel, "temp_reads": len(reads),
+                            "gaps": spacings(reads), "power_downs": len(power_downs),
+                            "phases": rates})
+        env.record("test_temp_derate_steps", build=self.build, channels=figures,
+                   most_ahead=audit.worst)
+        self.logger.info(f"derating steps: {figures}")
+        assert any(f["power_downs"] for f in figures), "no power-down between the bursts"
