@@ -157,7 +157,15 @@ Top-level tests
    * - ``test_reset_mid_switch[build]``
      - A switch to point 1 under traffic with backpressure, and reset asserted once every channel has issued a mode-register write of the switch, before the frequency handshake. Bursts and an APB read of ``STATUS`` are presented from the first cycle after reset. The controller must be back in the configuration state at point 0, and it initializes again and carries traffic.
    * - ``test_switch_full_queues``
-     - Operating-point switch with full write queues and refresh debt at its limit
+     - Operating-point switch with full write queues and refresh debt at its limit. The switch is requested while a PHY update still holds the command bus, once the debt read from the counters of every channel has reached the postpone limit, so that no write or refresh can issue before the sequence starts.
+   * - ``test_reset_in_traffic[build]``, ``test_reset_in_power_down``, ``test_reset_in_self_refresh``, ``test_reset_in_switch[build]``
+     - Reset asserted under random traffic with backpressure, with every channel in power-down, with every channel in self-refresh, and during the frequency handshake of a switch from point 1 to point 2. A write and a read of one piece wait at the ports from the first cycle after reset and are checked against the reference model. After reset the APB read started in reset completes at once, every register reads its reset value (``STATUS`` and ``CHAN_STATUS`` as the clock and reset section gives them), no AXI handshake or command comes before the next initialization, the PHY point and ratio outputs are 0 in reset, and that initialization presents point 0 with the ratio of set 0 at ``phy_init_start_o``. Every channel then reads ``INIT_DONE`` 1, ``POWER`` 0 and ``POINT`` 0, and the device model checks the traffic that follows against set 0.
+   * - ``test_address_map_fields[build]``
+     - Four address maps on the large build and three on the small build, programmed in turn after ``CTRL.DRAIN``, with every field away from its reset position in one of them and every bank index bit hashed in one and not in another. The memory size is raised so that every row and column bit is reached. For each map a write and then a read of 24 random pieces must reach the channel, bank, row and column that the test computes from the programmed fields, taken from the WR and RD commands and the ACT before them.
+   * - ``test_switch_ignored[build]``
+     - A switch requested during initialization and one requested during a switch to point 1 under traffic. Each sets ``STATUS.SWITCH_IGNORED``, ``IRQ_STATUS.SWITCH_IGNORED`` (with ``irq_o``) and every channel's ``CHAN_STATUS.SWITCH_IGNORED``, and the running sequence ends at its own point with no frequency handshake to the ignored one. The flag clears by W1C, and a later switch to the ignored point runs.
+   * - ``test_temp_derate_steps``
+     - Temperature values that raise and lower the derating shift, and one change of value that keeps it, with power-down between traffic bursts. Temperature reads are ``TEMP_INTERVAL`` apart within 200 cycles unless a power-down lies between them, each phase issues at least three quarters of its derated REFPB credits, and a phase after a step down at most its credits plus the postpone and pull-in limits.
    * - ``test_partial_masked_read``
      - Reads that arrive while a write with a partial byte mask is queued, inside, across and outside its written bytes and over the whole piece, from both ports, with a second partial write chained behind the first
    * - ``test_refresh_meets_row_hits``
@@ -271,7 +279,7 @@ Figures measured by the tests below on the stated build, with the seeds of the s
 Cover points
 ------------
 
-The tests must reach each of these. The queue unit test also asserts that it hit every insertion-table row and every DR1 timing case. Each point is a set of ``cover property`` statements in ``dv/cover``, bound into the module that holds the event, and ``make coverage`` reports it hit only when every one of its properties was hit in some test (``dv/cover/points.csv``).
+The tests must reach each of these. The queue unit test also asserts that it hit every insertion-table row and every DR1 timing case. Each point is a set of ``cover property`` statements in ``dv/cover``, bound into the module that holds the event (immediate ``cover`` statements for the address map, which has no clock), and ``make coverage`` reports it hit only when every one of its properties was hit in some test (``dv/cover/points.csv``).
 
 .. list-table::
    :header-rows: 1
@@ -319,6 +327,9 @@ The tests must reach each of these. The queue unit test also asserts that it hit
    * - CP13
      - Refresh at the postpone limit, pull-in, all-bank fallback
      - refresh unit test, ``test_refresh_fallback`` (the limit and the fallback). No top-level test reaches a pull-in (K63).
+   * - CP14
+     - Address map: every channel, bank-group, bank, row and column field away from its reset position, and every bank index bit with hashing on and off, each with its source bit set
+     - ``test_address_map_fields`` (the channel fields on the large build only)
 
 Coverage
 --------
