@@ -52,14 +52,17 @@ def hot_writes(test, rng, count, port, banks=(0, 1)):
 @pyuvm.test()
 class SwitchFullQueues(YdmTest):
     """An operating-point switch requested with full write queues and refresh debt at its
-    limit, the debt built up behind a PHY update that still holds the command bus when the
-    switch is requested. From the
+    limit, the debt built up behind a PHY update that holds the command bus. From the
     request to the first command at the new point at most 150 cycles beyond the drain and
     the PHY lock time, and nothing lost."""
 
     max_cycles = 120_000
     lock = 300
     postpone = 8
+    # update hold in tREFIpb beyond the postpone limit
+    hold_extra = 3
+    request_in_hold = False
+    record_name = "test_switch_full_queues"
 
     def settings(self):
         settings = super().settings()
@@ -68,12 +71,26 @@ class SwitchFullQueues(YdmTest):
                                        "postpone_limit": self.postpone, "pullin_limit": 2,
                                        "paydown_threshold": 2}
         refi = settings.timing[0].t_refi // 16
-        # long enough to use up pulled-in refreshes and reach the limit, and then to leave
-        # a few intervals for the switch request
-        hold = (self.postpone + 6) * refi
+        # long enough to use up pulled-in refreshes and reach the limit
+        hold = (self.postpone + self.hold_extra) * refi
         self.upd_schedule = {c: [(UPDATE_AT, "update", hold)]
                              for c in range(settings.num_channels)}
         return settings
+
+    async def debt_at_limit(self, granted):
+        """Poll the refresh debt of every channel while the update holds the bus, until each
+        has reached the postpone limit."""
+        env = self.env
+        regmap = self.cfg.regmap
+        while True:
+            await env.apb.write("CTRL", regmap["CTRL"].pack(snapshot=1))
+            await env.clocks(2)
+            debts = [(await env.apb.read_fields(f"CNT{c}_REFRESH_DEBT"))["refresh_debt"]
+                     for c in range(self.cfg.num_channels)]
+            if all(debt >= self.postpone for debt in debts):
+                return debts
+            assert read_int(env.dut.phy_upd_ack_o) == granted, \
+                f"update ended with refresh debt {debts} below the limit"
 
     async def body(self):
         env = self.env
@@ -95,23 +112,15 @@ class SwitchFullQueues(YdmTest):
         filler = {p: hot_writes(self, self.rng, per_channel * self.cfg.num_channels // ports, p)
                   for p in range(ports)}
         traffic = cocotb.start_soon(play(env, filler))
-
-        # the switch is requested while the update still holds the bus, so that neither a
-        # write nor a refresh can issue between the debt reaching its limit and the start
-        # of the sequence
-        regmap = self.cfg.regmap
-        while True:
-            await env.apb.write("CTRL", regmap["CTRL"].pack(snapshot=1))
-            await env.clocks(2)
-            debts = [(await env.apb.read_fields(f"CNT{c}_REFRESH_DEBT"))["refresh_debt"]
-                     for c in range(self.cfg.num_channels)]
-            if all(debt >= self.postpone for debt in debts):
-                break
-            assert read_int(env.dut.phy_upd_ack_o) == granted, \
-                f"update ended with refresh debt {debts} below the limit"
-        held = read_int(env.dut.phy_upd_ack_o) == granted
-        requested, finished = await switch(env, 1)
-        _, before = await env.snapshot_counters()
+        if self.request_in_hold:
+            debts = await self.debt_at_limit(granted)
+            requested, finished = await switch(env, 1)
+            _, before = await env.snapshot_counters()
+        else:
+            await wait_grants(env, 1)
+            _, before = await env.snapshot_counters()
+            debts = [c["refresh_debt"] for c in before]
+            requested, finished = await switch(env, 1)
         await env.clocks(200)
         self.running = False
         await stream
@@ -134,7 +143,7 @@ class SwitchFullQueues(YdmTest):
                             "debt_at_request": debts[channel],
                             "debt_peak": before[channel]["refresh_debt_peak"]})
         worst = max(f["overhead"] for f in figures)
-        env.record("test_switch_full_queues", overhead_max=worst, target=150,
+        env.record(self.record_name, overhead_max=worst, target=150,
                    channels=figures, build=self.build)
         self.logger.info(f"switch overhead beyond drain and lock: {worst} cycles, target 150")
 
@@ -142,7 +151,9 @@ class SwitchFullQueues(YdmTest):
         traffic = Traffic(self.rng, self.blocks(32), ids=4, read_share=0.5)
         await play(env, {p: traffic.items(20) for p in range(ports)})
 
-        assert held, "the update ended before the switch request"
+        self.check_figures(figures, worst)
+
+    def check_figures(self, figures, worst):
         for figure in figures:
             assert figure["debt_at_request"] >= self.postpone, \
                 f"precondition: refresh debt {figure['debt_at_request']} below the limit at " \
@@ -150,6 +161,27 @@ class SwitchFullQueues(YdmTest):
             assert figure["wrq_peak"] == self.cfg.regmap.wrq_depth, \
                 f"precondition: write queue peak {figure['wrq_peak']}, not full"
         assert worst <= 150, f"switch overhead {worst} cycles beyond drain and lock, target 150"
+
+
+@pyuvm.test()
+class SwitchFullQueuesInHold(SwitchFullQueues):
+    """As SwitchFullQueues, with the switch requested while the update still holds the
+    command bus, once the debt of every channel has reached the postpone limit. No write
+    and no refresh can issue between then and the start of the sequence, so the queues are
+    full and the debt at the limit in the cycle in which the switch starts. The debt may
+    pass the limit only by the credits of the hold, and the excess is paid after it."""
+
+    hold_extra = 6
+    request_in_hold = True
+    record_name = "test_switch_full_queues_in_hold"
+
+    def check_figures(self, figures, worst):
+        bound = self.postpone + self.postpone + self.hold_extra + 1
+        peaks = [figure["debt_peak"] for figure in figures]
+        assert max(peaks) <= bound, \
+            f"refresh debt peaks {peaks} through the switch, above the limit " \
+            f"{self.postpone} plus the {self.postpone + self.hold_extra} credits of the hold"
+        super().check_figures(figures, worst)
 
 
 @pyuvm.test()

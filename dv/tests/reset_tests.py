@@ -17,10 +17,11 @@ RATIO_BITS = 2
 
 class PhyWatch:
     """Samples the PHY outputs of every channel once a cycle: the point and ratio presented
-    with each rising phy_init_start_o, and any non-zero point or ratio while in reset.
+    with each rising phy_init_start_o, which must be point 0 and the ratio of set 0, and any
+    non-zero point or ratio while in reset.
 
-    The PHY initializes the device at the point that the controller presents with the start,
-    so the device model is moved to that point there."""
+    The PHY initializes the device at the point presented with the start, so the device
+    model is moved to point 0 there."""
 
     def __init__(self, env):
         self.env = env
@@ -28,6 +29,7 @@ class PhyWatch:
         self.done = []
         self.in_reset = []
         self.running = True
+        self.ratio = RATIO_CODE[env.settings.timing[0].ratio]
         channels = env.settings.num_channels
         self._start_q = [0] * channels
         self._done_q = [0] * channels
@@ -51,9 +53,12 @@ class PhyWatch:
                     self.in_reset.append((env.cycle, channel, point, ratio))
                 if start and not self._start_q[channel]:
                     self.starts.append((env.cycle, channel, point, ratio))
-                    if 0 <= point < len(device.sets):
-                        device.point = point
-                        device.t = device.sets[point]
+                    if (point, ratio) != (0, self.ratio):
+                        env.fail(f"channel {channel}: initialization presents point {point} "
+                                 f"ratio code {ratio}, expected point 0 ratio code "
+                                 f"{self.ratio}")
+                    device.point = 0
+                    device.t = device.sets[0]
                 if done and not self._done_q[channel]:
                     self.done.append((env.cycle, channel))
                 self._start_q[channel] = start
@@ -166,17 +171,12 @@ class ResetCase(YdmTest):
                 f"CHAN_STATUS{channel} after initialization: {values}"
 
         watch.running = False
-        ratio = RATIO_CODE[self.cfg.timing[0].ratio]
         assert not watch.in_reset, \
             f"PHY point or ratio not 0 in reset (cycle, channel, point, ratio): " \
             f"{watch.in_reset[:4]}"
-        starts = {channel: (point, code) for _, channel, point, code in watch.starts}
-        assert sorted(starts) == list(range(self.cfg.num_channels)), \
+        started = sorted({channel for _, channel, _, _ in watch.starts})
+        assert started == list(range(self.cfg.num_channels)), \
             f"initialization starts after reset: {watch.starts}"
-        for channel, (point, code) in starts.items():
-            assert (point, code) == (0, ratio), \
-                f"channel {channel}: initialization at point {point} ratio code {code}, " \
-                f"expected point 0 ratio code {ratio}"
         last_done = max(cycle for cycle, _ in watch.done)
         assert self.first_handshake is not None and self.first_handshake > last_done, \
             f"first AXI handshake in cycle {self.first_handshake}, PHY initialization done " \

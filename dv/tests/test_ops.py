@@ -27,3 +27,7 @@ def test_review_refresh_age():
 
 def test_review_urgent_mode():
     run_top("ReviewUrgentMode", "small", "ops_tests")
+
+
+def test_switch_full_queues_in_hold():
+    run_top("SwitchFullQueuesInHold", "large", "ops_tests")
