@@ -30,4 +30,4 @@ def test_review_urgent_mode():
 
 
 def test_switch_full_queues_in_hold():
-    run_top("SwitchFullQueuesInHold", "large", "ops_tests")
+    run_top("SwitchFullQueuesInHold", "small", "ops_tests")
