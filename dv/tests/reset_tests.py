@@ -133,9 +133,9 @@ class ResetCase(YdmTest):
 
         watch = PhyWatch(env)
         self.first_handshake = None
-        reset_at = env.cycle
         await env.reset(during_reset=self.first_accesses)
         released = env.cycle
+        marks = [len(log) for log in env.commands]
         env.monitor.listeners.append(self.handshake_listener)
 
         # APB from the first cycle after reset
@@ -155,7 +155,7 @@ class ResetCase(YdmTest):
         await env.configure(initialize_now=False)
         assert self.first_handshake is None, \
             f"AXI handshake in cycle {self.first_handshake} in the configuration state"
-        assert all(not log or log[-1][0] < reset_at for log in env.commands), \
+        assert [len(log) for log in env.commands] == marks, \
             "command issued after reset before initialization"
         await env.apb.write("CTRL", regmap["CTRL"].pack(init=1, switch_point=0))
         for _ in range(5000):
@@ -181,6 +181,8 @@ class ResetCase(YdmTest):
         assert self.first_handshake is not None and self.first_handshake > last_done, \
             f"first AXI handshake in cycle {self.first_handshake}, PHY initialization done " \
             f"in cycle {last_done}"
+        self.logger.info(f"after reset: initialization starts {watch.starts}, PHY done "
+                         f"{watch.done}, first AXI handshake in cycle {self.first_handshake}")
         await traffic_round(self, 4)
         for device in env.devices:
             assert device.point == 0, f"device {device.channel} at point {device.point}"
