@@ -31,8 +31,8 @@ async def wait_grants(env, count, limit=40_000):
         await env.clocks(16)
 
 
-def cas_before(commands, cycle):
-    cycles = [c for c, _, cmd in commands if cmd.name in ("RD", "WR") and c < cycle]
+def cas_before(commands, cycle, names=("RD", "WR")):
+    cycles = [c for c, _, cmd in commands if cmd.name in names and c < cycle]
     return max(cycles) if cycles else None
 
 
@@ -63,6 +63,8 @@ class SwitchFullQueues(YdmTest):
     hold_extra = 3
     request_in_hold = False
     record_name = "test_switch_full_queues"
+    # commands whose last one before the frequency request ends the drain
+    drain_commands = ("RD", "WR")
 
     def settings(self):
         settings = super().settings()
@@ -127,8 +129,8 @@ class SwitchFullQueues(YdmTest):
         await traffic
 
         # the switch joins every channel, so the drain ends with the last channel's last CAS
-        drains = [cas_before(env.commands[c], phy.freq_log[-1]["request"]) or requested
-                  for c, phy in enumerate(env.phys)]
+        drains = [cas_before(env.commands[c], phy.freq_log[-1]["request"], self.drain_commands)
+                  or requested for c, phy in enumerate(env.phys)]
         drained = max(drains + [requested])
         figures = []
         for channel, phy in enumerate(env.phys):
@@ -169,11 +171,15 @@ class SwitchFullQueuesInHold(SwitchFullQueues):
     command bus, once the debt of every channel has reached the postpone limit. No write
     and no refresh can issue between then and the start of the sequence, so the queues are
     full and the debt at the limit in the cycle in which the switch starts. The debt may
-    pass the limit only by the credits of the hold, and the excess is paid after it."""
+    pass the limit only by the credits of the hold, and the excess is paid after it.
+
+    The drain step of the switch also pays the debt down to PAYDOWN_THRESHOLD, which here
+    takes longer than the queues, so the drain ends with its last CAS or refresh."""
 
     hold_extra = 6
     request_in_hold = True
     record_name = "test_switch_full_queues_in_hold"
+    drain_commands = ("RD", "WR", "REFPB", "REFAB")
 
     def check_figures(self, figures, worst):
         bound = self.postpone + self.postpone + self.hold_extra + 1
