@@ -22,15 +22,17 @@ module ydm_addr_map_cover
   localparam logic [PIECE_POS_W-1:0] ResetBa1 = 9;
   localparam logic [PIECE_POS_W-1:0] ResetRow = PIECE_POS_W'(10 + $clog2(NUM_CHANNELS));
 
-  // the module has no clock, so every point is an immediate cover on its ports
-  logic [63:0] piece;
-  logic        mapped;
-  logic [BANK_W-1:0] bank;
-  logic [BANK_W-1:0] source;
+  localparam int unsigned NumPositions = 1 << PIECE_POS_W;
 
-  assign piece = 64'(addr_i >> PIECE_OFS_W);
+  // the module has no clock, so every point is an immediate cover on its ports
+  logic [NumPositions-1:0] piece;
+  logic                    mapped;
+  logic [      BANK_W-1:0] bank;
+  logic [      BANK_W-1:0] source;
+
+  assign piece  = NumPositions'(addr_i >> PIECE_OFS_W);
   assign mapped = !out_of_range_o;
-  assign bank = {addr_o.bg, addr_o.ba};
+  assign bank   = {addr_o.bg, addr_o.ba};
 
   always_comb begin
     for (int b = 0; b < BANK_W; b++) begin
