@@ -1,3 +1,5 @@
+import random
+
 import cocotb
 import pyuvm
 
@@ -180,6 +182,12 @@ class SwitchFullQueuesInHold(SwitchFullQueues):
     request_in_hold = True
     record_name = "test_switch_full_queues_in_hold"
     drain_commands = ("RD", "WR", "REFPB", "REFAB")
+
+    def build_phase(self):
+        super().build_phase()
+        # the stimulus of SwitchFullQueues at its seed, whose writes stall a channel's drain
+        # on the large build
+        self.rng = random.Random(self.seed * 7919 + len(SwitchFullQueues.__name__))
 
     def check_figures(self, figures, worst):
         bound = self.postpone + self.postpone + self.hold_extra + 1
