@@ -159,7 +159,7 @@ Top-level tests
    * - ``test_switch_full_queues``
      - Operating-point switch with full write queues and refresh debt at its limit
    * - ``test_switch_full_queues_in_hold[build]``
-     - As ``test_switch_full_queues``, with the switch requested while the PHY update still holds the command bus, once the debt read from the counters of every channel has reached the postpone limit. No write or refresh can issue before the sequence starts, so both conditions hold in the cycle in which it starts. The refresh debt peak through the switch must stay within the postpone limit plus the credits of the hold. The drain step also pays the debt down to ``PAYDOWN_THRESHOLD``, so the drain is taken to end with its last CAS or refresh before the frequency request.
+     - As ``test_switch_full_queues`` and with its traffic, on both builds, with the switch requested while the PHY update still holds the command bus, once the debt read from the counters of every channel has reached the postpone limit. No write or refresh can issue before the sequence starts, so both conditions hold in the cycle in which it starts. The refresh debt peak through the switch must stay within the postpone limit plus the credits of the hold. The drain step also pays the debt down to ``PAYDOWN_THRESHOLD``, so the drain is taken to end with its last CAS or refresh before the frequency request.
    * - ``test_reset_in_traffic[build]``, ``test_reset_in_power_down``, ``test_reset_in_self_refresh``, ``test_reset_in_switch[build]``
      - Reset asserted under random traffic with backpressure, with every channel in power-down, with every channel in self-refresh, and during the frequency handshake of a switch from point 1 to point 2. A write and a read of one piece wait at the ports from the first cycle after reset and are checked against the reference model. After reset the APB read started in reset completes at once, every register reads its reset value (``STATUS`` and ``CHAN_STATUS`` as the clock and reset section gives them), no AXI handshake or command comes before the next initialization, the PHY point and ratio outputs are 0 in reset, and that initialization presents point 0 with the ratio of set 0 at ``phy_init_start_o``. Every channel then reads ``INIT_DONE`` 1, ``POWER`` 0 and ``POINT`` 0, and the device model checks the traffic that follows against set 0.
    * - ``test_address_map_fields[build]``
