@@ -2,7 +2,7 @@ import cocotb
 import pyuvm
 
 from env.base_test import YdmTest
-from env.config import initialize
+from env.config import initialize, load_programs
 from env.monitor import read_int
 from env.sequences import Traffic, play
 
@@ -32,6 +32,14 @@ class SwitchIgnored(YdmTest):
 
     max_cycles = 80_000
     initialize = False
+
+    def mode_register_writes(self, since):
+        return [sum(1 for _, _, cmd in log[mark:] if cmd.name == "MRW")
+                for log, mark in zip(self.env.commands, since)]
+
+    def program_writes(self, name):
+        programs, _ = load_programs()
+        return sum(1 for step in programs[name] if step.get("cmd") == "MRW")
 
     def frequency_points(self):
         return [[entry["point"] for entry in phy.freq_log] for phy in self.env.phys]
@@ -89,6 +97,9 @@ class SwitchIgnored(YdmTest):
             f"after initialization with an ignored switch: {status}"
         assert self.frequency_points() == [[]] * self.cfg.num_channels, \
             f"frequency handshakes during initialization: {self.frequency_points()}"
+        writes = self.mode_register_writes([0] * self.cfg.num_channels)
+        assert writes == [self.program_writes("init")] * self.cfg.num_channels, \
+            f"MRW per channel in initialization with an ignored switch: {writes}"
         await self.clear_ignored("initialization")
 
         # during a switch under traffic
@@ -102,6 +113,7 @@ class SwitchIgnored(YdmTest):
         traffic = cocotb.start_soon(play(env, {p: stream(self.rng)
                                                for p in range(self.cfg.num_ports)}))
         await env.clocks(400)
+        marks = [len(log) for log in env.commands]
         await apb.write("CTRL", ctrl.pack(switch=1, switch_point=1))
         await wait_sequences(env, "switch")
         status = await apb.read_fields("STATUS")
@@ -115,6 +127,11 @@ class SwitchIgnored(YdmTest):
         assert status["cur_point"] == 1, f"switch ended at point {status['cur_point']}, not 1"
         assert self.frequency_points() == [[1]] * self.cfg.num_channels, \
             f"frequency handshakes {self.frequency_points()}, expected one to point 1"
+        writes = self.mode_register_writes(marks)
+        assert writes == [self.program_writes("switch")] * self.cfg.num_channels, \
+            f"MRW per channel in a switch with an ignored request: {writes}"
+        held = await apb.read_fields("CTRL")
+        assert held["switch_point"] == 2, f"CTRL.SWITCH_POINT reads {held['switch_point']}"
         channels = await chan_status(env)
         assert all(c["point"] == 1 for c in channels), f"channel points {channels}"
         assert all(device.point == 1 for device in env.devices), \
