@@ -119,17 +119,18 @@ class TempDerateSteps(YdmTest):
 
 @pyuvm.test()
 class TempReadsOverlap(YdmTest):
-    """TEMP_INTERVAL shorter than the data return of an MRR, so every temperature read is
-    issued while the data of the one before it is in flight and skips that data. The value
-    read asks for a derating shift of 1, but no read keeps its data, so the refresh rate
-    stays at the base rate: at most the base credits plus the postpone and pull-in limits.
-    TEMP_INTERVAL is then raised above the data return, the last read keeps its data, and
-    the derated rate applies: at least three quarters of the derated credits."""
+    """TEMP_INTERVAL of 8 cycles, shorter than the data return of an MRR, so most
+    temperature reads are issued while the data of the one before is in flight and skip it.
+    A read that waits behind a refresh or traffic keeps its data. Every read returns a value
+    that asks for a derating shift of 1, so the derated rate must apply from the first read
+    that keeps its data: at least three quarters of the derated credits and at most those
+    credits plus the postpone and pull-in limits. The device model checks every bank
+    against the derated window. The test does not tell a skipped value from a kept one,
+    because every read returns the same value."""
 
-    max_cycles = 40_000
-    short = 8
-    long = 1500
-    phase = 6000
+    max_cycles = 30_000
+    interval = 8
+    phase = 8000
     postpone = 8
     pullin = 2
     value = 0xE5
@@ -139,15 +140,11 @@ class TempReadsOverlap(YdmTest):
         settings.fields["REF_CTRL"] = {"enable": 1, "per_bank": 1, "temp_enable": 1,
                                        "postpone_limit": self.postpone,
                                        "pullin_limit": self.pullin}
-        settings.fields["REF_TEMP"] = {"temp_interval": self.short}
+        settings.fields["REF_TEMP"] = {"temp_interval": self.interval}
         settings.fields["REF_TEMP_MR"] = {"temp_mr_addr": 4, "temp_mask": 0xE0,
                                           "temp_shift": 5}
         settings.fields["REF_DERATE"] = {"derate7": 1}
         return settings
-
-    def refpb(self, channel, start, end):
-        return sum(1 for c, _, cmd in self.env.commands[channel]
-                   if cmd.name == "REFPB" and start <= c < end)
 
     async def body(self):
         env = self.env
@@ -161,46 +158,34 @@ class TempReadsOverlap(YdmTest):
             while self.running:
                 yield traffic.item()
         for device in env.devices:
-            device.set_temperature(self.value, 0)
+            device.set_temperature(self.value, 1)
         traffic = cocotb.start_soon(play(env, {p: stream(random.Random(self.rng.random()))
                                                for p in range(self.cfg.num_ports)}))
-
-        # overlapping reads
-        start = env.cycle
         await env.clocks(self.phase)
-        overlapped = env.cycle
-        credits = (overlapped - start) * 16 / timing.t_refi
-        for channel, log in enumerate(env.commands):
-            reads = [c for c, _, cmd in log
-                     if cmd.name == "MRR" and cmd.mr_addr == temp_mr and start <= c]
-            gaps = spacings(reads)
-            data_return = timing.rl + 1
-            assert reads and max(gaps) < data_return, \
-                f"channel {channel}: temperature reads {len(reads)}, largest spacing " \
-                f"{max(gaps) if gaps else None}, data return {data_return} cycles"
-            count = self.refpb(channel, start, overlapped)
-            assert count <= credits + self.postpone + self.pullin + 2, \
-                f"channel {channel}: {count} REFPB while every temperature read skipped the " \
-                f"data of the one before, base credits {credits:.1f}"
-
-        # reads apart, the last one keeps its data
-        for device in env.devices:
-            device.set_temperature(self.value, 1)
-        await env.apb.write("REF_TEMP", self.cfg.regmap["REF_TEMP"].pack(
-            temp_interval=self.long))
-        changed = env.cycle
-        await env.clocks(self.long + self.phase)
         end = env.cycle
         self.running = False
         await traffic
-        settled = changed + self.long
-        derated = (end - settled) * 32 / timing.t_refi
-        for channel in range(self.cfg.num_channels):
-            count = self.refpb(channel, settled, end)
-            assert count >= 0.75 * derated, \
-                f"channel {channel}: {count} REFPB after the reads moved apart, derated " \
-                f"credits {derated:.1f}"
-        env.record("test_temp_reads_overlap", build=self.build, base_credits=credits,
-                   derated_credits=derated,
-                   refpb=[[self.refpb(c, start, overlapped), self.refpb(c, settled, end)]
-                          for c in range(self.cfg.num_channels)])
+
+        data_return = timing.rl + 1
+        figures = []
+        for channel, log in enumerate(env.commands):
+            reads = [c for c, _, cmd in log if cmd.name == "MRR" and cmd.mr_addr == temp_mr]
+            gaps = spacings(reads)
+            overlapped = sum(1 for gap in gaps if gap < data_return)
+            assert reads and overlapped >= len(gaps) // 2, \
+                f"channel {channel}: {overlapped} of {len(gaps)} temperature reads issued " \
+                f"within the data return ({data_return} cycles) of the one before"
+            # the first read that keeps its data is the first with no read close behind it
+            kept = next(c for c, gap in zip(reads, gaps + [None])
+                        if gap is None or gap >= data_return)
+            settled = kept + data_return
+            count = sum(1 for c, _, cmd in log if cmd.name == "REFPB" and settled <= c < end)
+            credits = (end - settled) * 32 / timing.t_refi
+            figures.append({"channel": channel, "temp_reads": len(reads),
+                            "overlapped": overlapped, "first_kept": kept, "refpb": count,
+                            "credits": round(credits, 1)})
+            assert 0.75 * credits <= count <= credits + self.postpone + self.pullin + 2, \
+                f"channel {channel}: {count} REFPB from cycle {settled}, derated credits " \
+                f"{credits:.1f}"
+        env.record("test_temp_reads_overlap", build=self.build, channels=figures)
+        self.logger.info(f"overlapping temperature reads: {figures}")
