@@ -167,7 +167,7 @@ Top-level tests
    * - ``test_switch_ignored[build]``
      - A switch requested during initialization and one requested during a switch to point 1 under traffic. Each sets ``STATUS.SWITCH_IGNORED``, ``IRQ_STATUS.SWITCH_IGNORED`` (with ``irq_o``), and the running sequence ends at its own point with no frequency handshake to the ignored one. The flag clears by W1C, and a later switch to the ignored point runs.
    * - ``test_temp_reads_overlap``
-     - ``TEMP_INTERVAL`` of 8 cycles, shorter than the data return of an MRR, so every temperature read skips the data of the one before it. The value read asks for a derating shift of 1, and the REFPB count must stay within the base credits plus the postpone and pull-in limits. With ``TEMP_INTERVAL`` then raised to 1,500 cycles the last read keeps its data, and at least three quarters of the derated credits must follow.
+     - ``TEMP_INTERVAL`` of 8 cycles, shorter than the data return of an MRR, so most temperature reads skip the data of the one before. Every read returns a value that asks for a derating shift of 1, and from the first read that keeps its data the REFPB count must reach three quarters of the derated credits and stay within them plus the postpone and pull-in limits. The test does not tell a skipped value from a kept one.
    * - ``test_temp_derate_steps``
      - Temperature values that raise and lower the derating shift, and one change of value that keeps it, with power-down between traffic bursts. Temperature reads are ``TEMP_INTERVAL`` apart within 200 cycles unless a power-down lies between them, each phase issues at least three quarters of its derated REFPB credits, and a phase after a step down at most its credits plus the postpone and pull-in limits.
    * - ``test_partial_masked_read``
