@@ -165,7 +165,7 @@ Top-level tests
    * - ``test_address_map_fields[build]``
      - Four address maps on the large build and three on the small build, programmed in turn after ``CTRL.DRAIN``, with every field away from its reset position in one of them and every bank index bit hashed in one and not in another. The memory size is raised so that every row and column bit is reached. For each map a write and then a read of 24 random pieces must reach the channel, bank, row and column that the test computes from the programmed fields, taken from the WR and RD commands and the ACT before them.
    * - ``test_switch_ignored[build]``
-     - A switch requested during initialization and one requested during a switch to point 1 under traffic. Each sets ``STATUS.SWITCH_IGNORED``, ``IRQ_STATUS.SWITCH_IGNORED`` (with ``irq_o``), and the running sequence ends at its own point with no frequency handshake to the ignored one. The flag clears by W1C, and a later switch to the ignored point runs.
+     - A switch requested during initialization and one requested during a switch to point 1 under traffic. Each must set ``STATUS.SWITCH_IGNORED`` in time for the next APB access, and ``IRQ_STATUS.SWITCH_IGNORED`` (with ``irq_o``), and leave ``CHAN_STATUS.SWITCH_IGNORED`` clear. The running sequence ends at its own point, with the mode-register writes of one sequence and no frequency handshake to the ignored point. The flag clears by W1C, and a later switch to the ignored point runs.
    * - ``test_temp_reads_overlap``
      - ``TEMP_INTERVAL`` of 8 cycles, shorter than the data return of an MRR, so most temperature reads skip the data of the one before. Every read returns a value that asks for a derating shift of 1, and from the first read that keeps its data the REFPB count must reach three quarters of the derated credits and stay within them plus the postpone and pull-in limits. The test does not tell a skipped value from a kept one.
    * - ``test_temp_derate_steps``

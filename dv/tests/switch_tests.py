@@ -2,7 +2,7 @@ import cocotb
 import pyuvm
 
 from env.base_test import YdmTest
-from env.config import initialize, load_programs
+from env.config import load_programs
 from env.monitor import read_int
 from env.sequences import Traffic, play
 
@@ -26,7 +26,8 @@ async def wait_sequences(env, where, polls=200):
 class SwitchIgnored(YdmTest):
     """A switch requested while a sequence runs is ignored: once during initialization and
     once during a running switch, under traffic. Each sets STATUS.SWITCH_IGNORED (the bit
-    IRQ_STATUS.SWITCH_IGNORED, which drives irq_o when enabled). The ignored target is never taken: no frequency handshake
+    IRQ_STATUS.SWITCH_IGNORED, which drives irq_o when enabled) in time for the next APB
+    access, and leaves CHAN_STATUS.SWITCH_IGNORED clear. The ignored target is never taken: no frequency handshake
     goes to it, the running sequence ends at its own point, and the flag clears by W1C. A
     later switch to the ignored target still runs."""
 
@@ -46,8 +47,6 @@ class SwitchIgnored(YdmTest):
 
     async def expect_ignored(self, where):
         env = self.env
-        # the flag passes through the coordinator and the register block first
-        await env.clocks(16)
         status = await env.apb.read_fields("STATUS")
         irq = await env.apb.read_fields("IRQ_STATUS")
         channels = await chan_status(env)
@@ -57,9 +56,10 @@ class SwitchIgnored(YdmTest):
             self.problems.append(f"{where}: IRQ_STATUS.SWITCH_IGNORED clear")
         if read_int(env.dut.irq_o) != 1:
             self.problems.append(f"{where}: irq_o low with the interrupt enabled")
-        # the specification does not say when a channel's own flag is set, so it is only logged
-        self.logger.info(f"{where}: CHAN_STATUS.SWITCH_IGNORED "
-                         f"{[values['switch_ignored'] for values in channels]}")
+        flags = [values["switch_ignored"] for values in channels]
+        if any(flags):
+            self.problems.append(f"{where}: CHAN_STATUS.SWITCH_IGNORED {flags} for a request "
+                                 f"that the coordinator ignored")
 
     async def clear_ignored(self, where):
         env = self.env
@@ -90,9 +90,11 @@ class SwitchIgnored(YdmTest):
         await apb.write("CTRL", ctrl.pack(init=1, switch_point=self.cfg.init_point))
         await wait_sequences(env, "initialization")
         await apb.write("CTRL", ctrl.pack(switch=1, switch_point=3))
-        await initialize(apb, self.cfg)
         await self.expect_ignored("initialization")
-        status = await apb.read_fields("STATUS")
+        for _ in range(5000):
+            status = await apb.read_fields("STATUS")
+            if not status["cfg_state"]:
+                break
         assert status["cur_point"] == self.cfg.init_point and not status["switch_busy"], \
             f"after initialization with an ignored switch: {status}"
         assert self.frequency_points() == [[]] * self.cfg.num_channels, \
