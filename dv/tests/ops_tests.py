@@ -1,3 +1,5 @@
+import random
+
 import cocotb
 import pyuvm
 
@@ -31,8 +33,8 @@ async def wait_grants(env, count, limit=40_000):
         await env.clocks(16)
 
 
-def cas_before(commands, cycle):
-    cycles = [c for c, _, cmd in commands if cmd.name in ("RD", "WR") and c < cycle]
+def cas_before(commands, cycle, names=("RD", "WR")):
+    cycles = [c for c, _, cmd in commands if cmd.name in names and c < cycle]
     return max(cycles) if cycles else None
 
 
@@ -59,6 +61,12 @@ class SwitchFullQueues(YdmTest):
     max_cycles = 120_000
     lock = 300
     postpone = 8
+    # update hold in tREFIpb beyond the postpone limit
+    hold_extra = 3
+    request_in_hold = False
+    record_name = "test_switch_full_queues"
+    # commands whose last one before the frequency request ends the drain
+    drain_commands = ("RD", "WR")
 
     def settings(self):
         settings = super().settings()
@@ -68,10 +76,25 @@ class SwitchFullQueues(YdmTest):
                                        "paydown_threshold": 2}
         refi = settings.timing[0].t_refi // 16
         # long enough to use up pulled-in refreshes and reach the limit
-        hold = (self.postpone + 3) * refi
+        hold = (self.postpone + self.hold_extra) * refi
         self.upd_schedule = {c: [(UPDATE_AT, "update", hold)]
                              for c in range(settings.num_channels)}
         return settings
+
+    async def debt_at_limit(self, granted):
+        """Poll the refresh debt of every channel while the update holds the bus, until each
+        has reached the postpone limit."""
+        env = self.env
+        regmap = self.cfg.regmap
+        while True:
+            await env.apb.write("CTRL", regmap["CTRL"].pack(snapshot=1))
+            await env.clocks(2)
+            debts = [(await env.apb.read_fields(f"CNT{c}_REFRESH_DEBT"))["refresh_debt"]
+                     for c in range(self.cfg.num_channels)]
+            if all(debt >= self.postpone for debt in debts):
+                return debts
+            assert read_int(env.dut.phy_upd_ack_o) == granted, \
+                f"update ended with refresh debt {debts} below the limit"
 
     async def body(self):
         env = self.env
@@ -93,18 +116,23 @@ class SwitchFullQueues(YdmTest):
         filler = {p: hot_writes(self, self.rng, per_channel * self.cfg.num_channels // ports, p)
                   for p in range(ports)}
         traffic = cocotb.start_soon(play(env, filler))
-        await wait_grants(env, 1)
-
-        _, before = await env.snapshot_counters()
-        requested, finished = await switch(env, 1)
+        if self.request_in_hold:
+            debts = await self.debt_at_limit(granted)
+            requested, finished = await switch(env, 1)
+            _, before = await env.snapshot_counters()
+        else:
+            await wait_grants(env, 1)
+            _, before = await env.snapshot_counters()
+            debts = [c["refresh_debt"] for c in before]
+            requested, finished = await switch(env, 1)
         await env.clocks(200)
         self.running = False
         await stream
         await traffic
 
         # the switch joins every channel, so the drain ends with the last channel's last CAS
-        drains = [cas_before(env.commands[c], phy.freq_log[-1]["request"]) or requested
-                  for c, phy in enumerate(env.phys)]
+        drains = [cas_before(env.commands[c], phy.freq_log[-1]["request"], self.drain_commands)
+                  or requested for c, phy in enumerate(env.phys)]
         drained = max(drains + [requested])
         figures = []
         for channel, phy in enumerate(env.phys):
@@ -116,10 +144,10 @@ class SwitchFullQueues(YdmTest):
                             "freq_request": freq["request"], "ack": freq["ack"],
                             "first_command": freq["first_command"], "lock": lock,
                             "overhead": overhead, "wrq_peak": before[channel]["wrq_occ_peak"],
-                            "debt_at_request": before[channel]["refresh_debt"],
+                            "debt_at_request": debts[channel],
                             "debt_peak": before[channel]["refresh_debt_peak"]})
         worst = max(f["overhead"] for f in figures)
-        env.record("test_switch_full_queues", overhead_max=worst, target=150,
+        env.record(self.record_name, overhead_max=worst, target=150,
                    channels=figures, build=self.build)
         self.logger.info(f"switch overhead beyond drain and lock: {worst} cycles, target 150")
 
@@ -127,6 +155,9 @@ class SwitchFullQueues(YdmTest):
         traffic = Traffic(self.rng, self.blocks(32), ids=4, read_share=0.5)
         await play(env, {p: traffic.items(20) for p in range(ports)})
 
+        self.check_figures(figures, worst)
+
+    def check_figures(self, figures, worst):
         for figure in figures:
             assert figure["debt_at_request"] >= self.postpone, \
                 f"precondition: refresh debt {figure['debt_at_request']} below the limit at " \
@@ -134,6 +165,37 @@ class SwitchFullQueues(YdmTest):
             assert figure["wrq_peak"] == self.cfg.regmap.wrq_depth, \
                 f"precondition: write queue peak {figure['wrq_peak']}, not full"
         assert worst <= 150, f"switch overhead {worst} cycles beyond drain and lock, target 150"
+
+
+@pyuvm.test()
+class SwitchFullQueuesInHold(SwitchFullQueues):
+    """As SwitchFullQueues, with the switch requested while the update still holds the
+    command bus, once the debt of every channel has reached the postpone limit. No write
+    and no refresh can issue between then and the start of the sequence, so the queues are
+    full and the debt at the limit in the cycle in which the switch starts. The debt may
+    pass the limit only by the credits of the hold, and the excess is paid after it.
+
+    The drain step of the switch also pays the debt down to PAYDOWN_THRESHOLD, which here
+    takes longer than the queues, so the drain ends with its last CAS or refresh."""
+
+    hold_extra = 6
+    request_in_hold = True
+    record_name = "test_switch_full_queues_in_hold"
+    drain_commands = ("RD", "WR", "REFPB", "REFAB")
+
+    def build_phase(self):
+        super().build_phase()
+        # the stimulus of SwitchFullQueues at its seed, whose writes stall a channel's drain
+        # on the large build
+        self.rng = random.Random(self.seed * 7919 + len(SwitchFullQueues.__name__))
+
+    def check_figures(self, figures, worst):
+        bound = self.postpone + self.postpone + self.hold_extra + 1
+        peaks = [figure["debt_peak"] for figure in figures]
+        assert max(peaks) <= bound, \
+            f"refresh debt peaks {peaks} through the switch, above the limit " \
+            f"{self.postpone} plus the {self.postpone + self.hold_extra} credits of the hold"
+        super().check_figures(figures, worst)
 
 
 @pyuvm.test()
