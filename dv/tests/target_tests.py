@@ -54,6 +54,41 @@ def model_debt(env, channel, cycle):
     return floor(device.intervals(cycle)) - refpb - 16 * max(refab - 1, 0)
 
 
+def command_figures(log, start, end):
+    """ACTs, CAS, ACTs whose row was closed again before any CAS, read-write turnarounds and
+    refreshes in [start, end) of a channel's command log. An ACT counts as closed unused when
+    a PRE of its bank or a PREA follows it before any RD or WR to the bank."""
+    acts = cas = unused = turnarounds = refreshes = 0
+    used = [True] * 16
+    last = None
+    for cycle, _, cmd in log:
+        name = cmd.name
+        counting = start <= cycle < end
+        closes = []
+        if name == "ACT":
+            used[cmd.bank] = False
+            acts += counting
+            continue
+        if name in ("RD", "WR"):
+            used[cmd.bank] = True
+            if counting:
+                cas += 1
+                turnarounds += last is not None and last != name
+            last = name
+        elif name == "PRE":
+            closes = [cmd.bank]
+        elif name == "PREA":
+            closes = range(16)
+        if name in ("REFPB", "REFAB"):
+            refreshes += counting
+        for bank in closes:
+            if not used[bank]:
+                unused += counting
+                used[bank] = True
+    return {"acts": acts, "cas": cas, "acts_closed_unused": unused,
+            "turnarounds": turnarounds, "refreshes": refreshes}
+
+
 class PortSampler:
     """Counts, per port and cycle, whether the master offers an AR or an AW and whether the
     controller holds an offered AR or AW off."""
@@ -240,7 +275,8 @@ class TargetSequential(YdmTest):
 @pyuvm.test()
 class TargetRandom(YdmTest):
     """Six ports, uniform random 64-byte accesses over every bank of every channel, two
-    reads per write: data-bus utilization of every channel at least 65% at the top point.
+    reads per write: data-bus utilization of every channel at least 65% at the top point,
+    with the scheduler settings that the specification recommends for bandwidth.
 
     Beside utilization the test reports the share of ACT opportunities used (ACTs issued
     against the most that tRRD and tFAW allow in the window) and shows that the stimulus
@@ -253,6 +289,21 @@ class TargetRandom(YdmTest):
     warmup = 2_000
     outstanding = 128
     offered_floor = 0.95
+    # the settings that the specification recommends for bandwidth (large build)
+    recommended = {"SCHED_AGE": {"age_cap": 2048},
+                   "SCHED_WM": {"wr_high_wm": 36, "wr_low_wm": 12, "min_batch": 8},
+                   "SCHED_PAGE": {"page_policy": 2, "fast_act_en": 1}}
+
+    def settings(self):
+        settings = super().settings()
+        for register, values in self.recommended.items():
+            settings.fields.setdefault(register, {}).update(values)
+        return settings
+
+    def programmed(self):
+        return ", ".join(f"{register}.{name.upper()} {value}"
+                         for register, values in self.recommended.items()
+                         for name, value in values.items())
 
     async def body(self):
         env = self.env
@@ -297,23 +348,29 @@ class TargetRandom(YdmTest):
             names = [cmd.name for cycle, _, cmd in log if start[0] <= cycle < end[0]]
             before, after = counters_start[channel], counters_end[channel]
             span = after["cycles"] - before["cycles"]
+            logged = command_figures(log, start[0], end[0])
             channels.append({
                 "channel": channel, "utilization": round(utilization[channel], 4),
-                "acts": names.count("ACT"), "act_share": round(names.count("ACT") / most, 4),
-                "cas": names.count("RD") + names.count("WR"),
-                "refreshes": names.count("REFPB") + names.count("REFAB"),
+                "act_share": round(names.count("ACT") / most, 4), **logged,
                 "rdq_mean": round((after["rdq_occ_acc"] - before["rdq_occ_acc"]) / span, 1),
                 "wrq_mean": round((after["wrq_occ_acc"] - before["wrq_occ_acc"]) / span, 1),
-                "turnarounds": after["turnarounds"] - before["turnarounds"]})
+                "counter_turnarounds": after["turnarounds"] - before["turnarounds"]})
         offered = sampler.shares(sampler.offered)
         held = sampler.shares(sampler.held)
         env.record("test_target_random", utilization=[round(u, 4) for u in utilization],
                    counter_utilization=[round(u, 4) for u in counted],
                    act_share=[c["act_share"] for c in channels], channels=channels,
                    cycles=cycles, act_most=round(most, 1), offered=offered, held_off=held,
-                   outstanding_limit=self.outstanding,
+                   outstanding_limit=self.outstanding, programmed=self.programmed(),
                    target=0.65, build=self.build, t_rrd=timing.t_rrd, t_faw=timing.t_faw)
-        self.logger.info(f"random utilization per channel {utilization}, target 0.65")
+        self.logger.info(f"random utilization per channel {utilization}, target 0.65, "
+                         f"registers: {self.programmed()}")
+        for figure in channels:
+            self.logger.info(
+                f"channel {figure['channel']}: utilization {figure['utilization']}, "
+                f"{figure['acts']} ACT, {figure['cas']} CAS, {figure['acts_closed_unused']} "
+                f"ACT closed before any CAS, {figure['turnarounds']} turnarounds, "
+                f"{figure['refreshes']} refreshes")
         self.logger.info(f"ACT opportunities used {[c['act_share'] for c in channels]}")
         self.logger.info(f"AR or AW offered {offered}, held off {held}")
         self.logger.info(f"channels {channels}")

@@ -1,0 +1,217 @@
+"""Forward progress seen from the ports and the device command logs."""
+
+from collections import Counter, defaultdict
+from dataclasses import dataclass, field
+from math import ceil
+
+from model.burst import pieces, slverr
+
+
+def oldest_urgent_bound(cfg, point):
+    """The specification's B: cycles within which the oldest urgent entry of a channel
+    issues, with no hold, sequence or forced refresh in the interval."""
+    timing = cfg.timing[point]
+    batch = cfg.field_value("SCHED_WM", "min_batch")
+    return ((batch + 3) * timing.t_rc + timing.t_rcd + timing.wl + timing.t_wr + timing.t_rtw
+            + timing.t_wtr_l + 4 * timing.n + 16)
+
+
+def forced_refresh_cycles(env, channel, postpone_limit):
+    """Cycles of the refreshes of a channel that may have been forced: issued with the debt
+    from the command log at or above the postpone limit less one credit, which also covers
+    a refresh at a bank's own deadline while the debt is held near the limit."""
+    device = env.devices[channel]
+    refpb = refab = 0
+    found = []
+    for cycle, _, cmd in env.commands[channel]:
+        if cmd.name not in ("REFPB", "REFAB"):
+            continue
+        debt = int(device.intervals(cycle)) - refpb - 16 * max(refab - 1, 0)
+        if cmd.name == "REFPB":
+            refpb += 1
+        else:
+            refab += 1
+        if refab > 1 or cmd.name == "REFPB":
+            if debt >= postpone_limit - 1:
+                found.append(cycle)
+    return found
+
+
+@dataclass
+class Piece:
+    kind: str
+    port: int
+    burst_id: int
+    channel: int
+    key: tuple
+    handshake: int
+    burst: object = None
+    done: int = None
+    cas: int = None
+    tracked: bool = False
+
+
+@dataclass
+class Burst:
+    kind: str
+    port: int
+    handshake: int
+    pieces: list = field(default_factory=list)
+    answered: int = None
+
+
+class ProgressAudit:
+    """Matches the pieces of every burst with their RD or WR on the device.
+
+    A piece is tracked when no other piece of the test uses its 64-byte block, so its CAS is
+    the one RD or WR to that block. A write has arrived at its channel by its B handshake,
+    so for a tracked write the B handshake plus the age cap is a cycle by which it is urgent.
+    Each entry that is the oldest urgent entry issues within the bound, so a write with at
+    most M older entries still queued issues within (M + 1) bounds of being urgent. M counts
+    every piece of the channel that may be older and has not been seen to leave, and never
+    exceeds the queue entries of the channel less one. Ages stop during a PHY hold or a
+    sequence, and the bound is extended by the pauses and forced refreshes in the interval,
+    so both are added."""
+
+    def __init__(self, env, cfg):
+        self.env = env
+        self.cfg = cfg
+        self.amap = cfg.address_map()
+        self.bursts = []
+        self.open = defaultdict(list)
+        self.users = Counter()
+        self.pauses = []
+        env.monitor.listeners.append(self._event)
+
+    def _event(self, event):
+        if event.kind in ("aw", "ar"):
+            ax = event.fields["ax"]
+            burst = Burst(event.kind, event.port, event.cycle)
+            if not slverr(ax):
+                for piece in pieces(ax):
+                    channel, bank, row, col = self.amap.to_device(piece.block)
+                    if not self.amap.in_range(piece.block):
+                        continue
+                    key = (bank, row, col)
+                    self.users[(channel, key)] += 1
+                    burst.pieces.append(Piece(event.kind, event.port, ax.id, channel, key,
+                                              event.cycle, burst))
+            self.bursts.append(burst)
+            # B leaves in AW order per port, R in AR order per ID
+            key = ("aw", event.port) if event.kind == "aw" else ("ar", event.port, ax.id)
+            self.open[key].append(burst)
+        elif event.kind == "b":
+            queue = self.open[("aw", event.port)]
+            burst = self._first_unanswered(queue)
+            if burst is not None:
+                burst.answered = event.cycle
+        elif event.kind == "r" and event.fields["last"]:
+            queue = self.open[("ar", event.port, event.fields["id"])]
+            burst = self._first_unanswered(queue)
+            if burst is not None:
+                burst.answered = event.cycle
+
+    @staticmethod
+    def _first_unanswered(queue):
+        while queue and queue[0].answered is not None:
+            queue.pop(0)
+        if not queue:
+            return None
+        return queue[0]
+
+    def pause(self, start, end):
+        """Cycles in which a sequence or a PHY hold stopped the command bus."""
+        self.pauses.append((start, end))
+
+    def pause_overlap(self, start, end):
+        return sum(max(0, min(end, b) - max(start, a)) for a, b in self.pauses)
+
+    def cas_cycles(self, channel, name):
+        """CAS cycles by (bank, row, col), the row from the bank's last ACT."""
+        found = defaultdict(list)
+        open_row = [None] * 16
+        for cycle, _, command in self.env.commands[channel]:
+            if command.name == "ACT":
+                open_row[command.bank] = command.row
+            elif command.name == name:
+                found[(command.bank, open_row[command.bank], command.col)].append(cycle)
+        return found
+
+    def resolve(self):
+        """Issue cycle of every tracked piece, and the cycle by which every piece had left
+        where that can be seen."""
+        cas = {}
+        for channel in range(self.cfg.num_channels):
+            cas[channel] = {"aw": self.cas_cycles(channel, "WR"),
+                            "ar": self.cas_cycles(channel, "RD")}
+        every = []
+        for burst in self.bursts:
+            for piece in burst.pieces:
+                piece.tracked = self.users[(piece.channel, piece.key)] == 1
+                if piece.tracked:
+                    cycles = cas[piece.channel][piece.kind].get(piece.key, [])
+                    after = [c for c in cycles if c >= piece.handshake]
+                    piece.cas = after[0] if after else None
+                if piece.kind == "ar":
+                    piece.done = piece.cas if piece.cas is not None else burst.answered
+                else:
+                    piece.done = piece.cas
+                every.append(piece)
+        return every
+
+    def write_deadlines(self, bound, age_cap, refresh_cost):
+        """(piece, urgent by, deadline, older) of every tracked write piece. The cycles of the
+        pauses overlapping its wait and `refresh_cost` cycles for every refresh that may have
+        been forced in it are added to its deadline."""
+        every = self.resolve()
+        forced = {channel: forced_refresh_cycles(self.env, channel, self.cfg.postpone_limit)
+                  for channel in range(self.cfg.num_channels)}
+        capacity = self.cfg.regmap.rdq_depth + self.cfg.regmap.wrq_depth
+        by_channel = defaultdict(list)
+        for piece in every:
+            by_channel[piece.channel].append(piece)
+        result = []
+        for piece in every:
+            if piece.kind != "aw" or not piece.tracked or piece.burst.answered is None:
+                continue
+            arrived = piece.burst.answered
+            urgent = arrived + age_cap
+            older = 0
+            for other in by_channel[piece.channel]:
+                if other is piece or other.handshake > arrived:
+                    continue
+                if other.done is not None and other.done <= urgent:
+                    continue
+                older += 1
+            older = min(older, capacity - 1)
+            end = piece.cas if piece.cas is not None else self.env.cycle
+            paused = self.pause_overlap(piece.handshake, end)
+            refreshes = sum(1 for c in forced[piece.channel] if piece.handshake <= c <= end)
+            deadline = urgent + paused + refreshes * refresh_cost + (older + 1) * bound
+            result.append((piece, urgent, deadline, older))
+        return result
+
+    def check_writes(self, bound, age_cap, refresh_cost):
+        """Fails for a tracked write that issued after its deadline, or not at all.
+        Returns the figures of the check."""
+        rows = self.write_deadlines(bound, age_cap, refresh_cost)
+        late = [(p, u, d, m) for p, u, d, m in rows if p.cas is None or p.cas > d]
+        waits = [p.cas - p.burst.answered for p, _, _, _ in rows if p.cas is not None]
+        figures = {"tracked_writes": len(rows), "late": len(late),
+                   "queue_wait_max": max(waits) if waits else None,
+                   "older_max": max((m for _, _, _, m in rows), default=0)}
+        if late:
+            piece, urgent, deadline, older = late[0]
+            issued = "never issued" if piece.cas is None else f"issued in cycle {piece.cas}"
+            raise AssertionError(
+                f"{len(late)} of {len(rows)} tracked writes late: port {piece.port} write to "
+                f"channel {piece.channel} bank {piece.key[0]} row {piece.key[1]:#x} col "
+                f"{piece.key[2]:#x}, B in cycle {piece.burst.answered}, urgent by {urgent}, "
+                f"{older} older entries, deadline {deadline}, {issued}")
+        return figures
+
+    def read_waits(self):
+        """AR handshake to RD of every tracked read piece that issued one."""
+        every = self.resolve()
+        return [p.cas - p.handshake for p in every
+                if p.kind == "ar" and p.tracked and p.cas is not None]
