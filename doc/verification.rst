@@ -216,8 +216,25 @@ Top-level tests
      - ``test_switch_storm`` with 16 switches and the switch program that holds the queues instead of draining them
    * - ``test_review_*``
      - The cases R1 to R6 of the second review
+   * - ``test_progress_poll_written_line``
+     - A full write W to A on the small build, then both ports poll A with back-to-back reads while port 1 also reads other banks of the channel, which keeps read mode, with ``AGE_CAP`` 128. The polls are forwarded from W until it is urgent. W's WR must issue within ``AGE_CAP`` + B + S of its B handshake, and at least one poll must be answered before it.
+   * - ``test_progress_alternating_overwrites``
+     - On the small build port 0 writes full lines to A back to back, and port 1 writes full lines to A between them and reads other banks of the channel, for about 2,200 cycles with ``AGE_CAP`` 128, so that every write could merge into the queued one while the reads keep read mode. After every WR to A, the next one must issue within ``AGE_CAP`` + B + S of the later of that WR and the next B handshake of a write to A. Port 1 keeps one write in flight, because the reference model searches every order of writes in flight together from different ports.
+   * - ``test_progress_derated_hold[update]``, ``test_progress_derated_hold[retrain]``
+     - Reads and writes queued on channel 0 of the small build across a 2,000-cycle PHY update or retraining at 4x refresh derating (the temperature read returns table index 2, ``DERATE2`` 2) with all-bank refresh. The device model checks every bank's derated window and count, and the progress audit checks every tracked write.
+   * - ``test_progress_hold_resume[update]``, ``test_progress_hold_resume[switch]``
+     - Queues kept full across a 1,500-cycle PHY update, and across a switch to point 1 that holds the queues with a 1,500-cycle PHY lock, both longer than ``AGE_CAP`` (256). The data-bus utilization, the turnarounds and the largest age at issue of the pieces issued in the 3,000 cycles after the resume are reported, and the progress audit checks every tracked write.
+   * - ``test_progress_partial_write_reads``
+     - Random one-piece traffic on both ports of the small build, measured over 6,000 cycles without and then with 8-byte writes each followed by a read of its block while the write is queued. Utilization and turnarounds of both windows are reported, and the progress audit checks every tracked write.
+   * - ``test_progress_sweep[build-pointN-seedS]``
+     - Random mixed traffic with backpressure at one operating point, after a switch to it, with scheduler settings drawn from the seed: ``AGE_CAP`` of 64 or 4,095 or a log-uniform draw between them (by the seed modulo 3), both watermarks, ``MIN_BATCH``, ``PAGE_POLICY``, ``FAST_ACT_EN`` and the page timeouts. Six runs on the small build cover points 0 to 3, and three on the large build cover ratios 16, 8 and 4. Each is checked by the reference model, the progress audit and the cycle watchdog.
    * - ``test_target_*``
-     - The performance targets, measured on the large build. ``test_target_random`` also reports the share of ACT opportunities used and checks that every master offers an AR or an AW in at least 95% of the window cycles, so that the stimulus does not hold the rate down. ``test_target_idle_latency`` holds every sample to RL + 14 cycles. Samples that meet a per-bank refresh at its postpone limit are reported separately and held to RL + 14 + tPBR2PBR + tRFCpb, and a maintenance command in the cycle of the AR handshake is recorded with its sample but earns no allowance
+     - The performance targets, measured on the large build. ``test_target_random`` programs the scheduler settings that the specification recommends for bandwidth and names them in its report. It also reports the share of ACT opportunities used and, per channel from the command log, the ACTs, the CAS commands, the ACTs whose row was closed before any CAS, the turnarounds and the refreshes, and it checks that every master offers an AR or an AW in at least 95% of the window cycles, so that the stimulus does not hold the rate down. ``test_target_idle_latency`` holds every sample to RL + 14 cycles. Samples that meet a per-bank refresh at its postpone limit are reported separately and held to RL + 14 + tPBR2PBR + tRFCpb, and a maintenance command in the cycle of the AR handshake is recorded with its sample but earns no allowance
+
+Progress audit
+~~~~~~~~~~~~~~
+
+The ``test_progress_*`` tests check the forward-progress bound of the specification (B + S, "Forward progress bound") from the port handshakes and the command log. A piece is tracked when no other piece of the test uses its 64-byte block, so its RD or WR is the only one to that block. A write has arrived by its B handshake, so it is urgent by that cycle plus ``AGE_CAP`` and the pauses of the command bus since then. It is the oldest urgent entry by the later of that cycle and the last departure of every piece whose address handshake came before its B, and its WR must follow within B + S. A write with such a piece whose departure cannot be seen is not checked this way. Every tracked write is also held to the weaker deadline of one B per entry that may be queued ahead of it, which needs no departures. S counts the cycles of PHY holds and held switches, and tRPab + tRFCab for every refresh issued with the debt from the command log at or above the postpone limit less one. Reads are not held to a deadline, because their arrival cannot be seen at the ports. Their waits from AR to RD are reported.
 
 Results
 -------

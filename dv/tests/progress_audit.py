@@ -145,6 +145,7 @@ class ProgressAudit:
             cas[channel] = {"aw": self.cas_cycles(channel, "WR"),
                             "ar": self.cas_cycles(channel, "RD")}
         every = []
+        writes = defaultdict(list)
         for burst in self.bursts:
             for piece in burst.pieces:
                 piece.tracked = self.users[(piece.channel, piece.key)] == 1
@@ -156,7 +157,27 @@ class ProgressAudit:
                     piece.done = piece.cas if piece.cas is not None else burst.answered
                 else:
                     piece.done = piece.cas
+                    writes[(piece.channel, piece.key)].append(piece)
                 every.append(piece)
+
+        # writes to one block issue in arrival order, and a merged write leaves at once, so
+        # a shared block's write has left by the WR to the block that follows its address
+        # handshake after the WRs of every write that may be queued ahead of it
+        for (channel, key), group in writes.items():
+            if len(group) < 2:
+                continue
+            issued = cas[channel]["aw"].get(key, [])
+            for piece in group:
+                if piece.burst.answered is None:
+                    continue
+                ahead = sum(1 for other in group if other is not piece
+                            and other.handshake <= piece.burst.answered)
+                ahead -= sum(1 for c in issued if c < piece.handshake)
+                after = [c for c in issued if c >= piece.handshake]
+                if 0 <= ahead < len(after):
+                    piece.done = after[ahead]
+                elif ahead < 0 and after:
+                    piece.done = after[0]
         return every
 
     def write_deadlines(self, bound, age_cap, refresh_cost):
@@ -195,20 +216,70 @@ class ProgressAudit:
         """Fails for a tracked write that issued after its deadline, or not at all.
         Returns the figures of the check."""
         rows = self.write_deadlines(bound, age_cap, refresh_cost)
-        late = [(p, u, d, m) for p, u, d, m in rows if p.cas is None or p.cas > d]
+        # a write still queued at the end is late only once its deadline has passed
+        now = self.env.cycle
+        late = [(p, u, d, m) for p, u, d, m in rows
+                if (p.cas is None and now > d) or (p.cas is not None and p.cas > d)]
         waits = [p.cas - p.burst.answered for p, _, _, _ in rows if p.cas is not None]
         figures = {"tracked_writes": len(rows), "late": len(late),
                    "queue_wait_max": max(waits) if waits else None,
                    "older_max": max((m for _, _, _, m in rows), default=0)}
         if late:
             piece, urgent, deadline, older = late[0]
-            issued = "never issued" if piece.cas is None else f"issued in cycle {piece.cas}"
+            issued = f"still queued in cycle {now}" if piece.cas is None \
+                else f"issued in cycle {piece.cas}"
             raise AssertionError(
                 f"{len(late)} of {len(rows)} tracked writes late: port {piece.port} write to "
                 f"channel {piece.channel} bank {piece.key[0]} row {piece.key[1]:#x} col "
                 f"{piece.key[2]:#x}, B in cycle {piece.burst.answered}, urgent by {urgent}, "
                 f"{older} older entries, deadline {deadline}, {issued}")
         return figures
+
+    def check_oldest(self, bound, age_cap, refresh_cost):
+        """Sharper check of the tracked writes: a write is the oldest urgent entry by the
+        later of its urgent cycle and the last departure of any piece of its channel whose
+        address handshake came before the write's B, and it must issue within the bound
+        plus the pauses and forced refreshes from then on. A write with such a piece whose
+        departure is not seen is skipped. Returns (checked, skipped, worst margin)."""
+        every = self.resolve()
+        forced = {channel: forced_refresh_cycles(self.env, channel, self.cfg.postpone_limit)
+                  for channel in range(self.cfg.num_channels)}
+        checked = skipped = 0
+        worst = None
+        late = []
+        for channel in range(self.cfg.num_channels):
+            mine = sorted((p for p in every if p.channel == channel),
+                          key=lambda p: p.handshake)
+            for piece in mine:
+                if piece.kind != "aw" or not piece.tracked or piece.burst.answered is None:
+                    continue
+                arrived = piece.burst.answered
+                before = [q for q in mine if q is not piece and q.handshake <= arrived]
+                if any(q.done is None for q in before):
+                    skipped += 1
+                    continue
+                end = piece.cas if piece.cas is not None else self.env.cycle
+                urgent = arrived + age_cap + self.pause_overlap(arrived, end)
+                oldest = max([urgent] + [q.done for q in before])
+                stretch = (self.pause_overlap(oldest, end)
+                           + sum(1 for c in forced[channel] if oldest <= c <= end)
+                           * refresh_cost)
+                deadline = oldest + bound + stretch
+                checked += 1
+                margin = deadline - end
+                worst = margin if worst is None else min(worst, margin)
+                if end > deadline:
+                    late.append((piece, oldest, deadline))
+        if late:
+            piece, oldest, deadline = late[0]
+            raise AssertionError(
+                f"{len(late)} of {checked} tracked writes issued past the oldest-urgent "
+                f"bound: port {piece.port} write to channel {piece.channel} bank "
+                f"{piece.key[0]} row {piece.key[1]:#x} col {piece.key[2]:#x}, B in cycle "
+                f"{piece.burst.answered}, oldest urgent by {oldest}, deadline {deadline}, "
+                f"issued in cycle {piece.cas}")
+        return {"oldest_checked": checked, "oldest_skipped": skipped,
+                "oldest_margin_min": worst}
 
     def read_waits(self):
         """AR handshake to RD of every tracked read piece that issued one."""

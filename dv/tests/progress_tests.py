@@ -71,7 +71,13 @@ class ProgressTest(YdmTest):
                 + sum(1 for c in forced if start <= c <= end) * self.refresh_cost())
 
     def check(self, bound, points=None):
-        return self.audit.check_writes(bound, self.age_cap, self.refresh_cost(points))
+        cost = self.refresh_cost(points)
+        figures = self.audit.check_writes(bound, self.age_cap, cost)
+        figures.update(self.audit.check_oldest(bound, self.age_cap, cost))
+        return figures
+
+    def device_key(self, address):
+        return self.cfg.address_map().to_device(address)[1:]
 
     def wr_cycles(self, address):
         channel, bank, row, col = self.cfg.address_map().to_device(address)
@@ -153,10 +159,10 @@ class PollWrittenLine(ProgressTest):
 
 @pyuvm.test()
 class AlternatingOverwrites(ProgressTest):
-    """Two ports write full lines to A in turn, one cycle apart, so that every write could
-    merge into the queued one. Once the queued write is urgent it takes no more merges,
-    so a WR to A must follow every B handshake within the age cap and the oldest-urgent
-    bound, and the first write's data must reach the device."""
+    """One port writes full lines to A back to back and a second port writes full lines to A
+    between them, so that every write could merge into the queued one. Once the queued
+    write is urgent it takes no more merges, so a WR to A must follow every B handshake
+    within the age cap and the oldest-urgent bound, and the data must reach the device."""
 
     max_cycles = 60_000
 
@@ -173,16 +179,26 @@ class AlternatingOverwrites(ProgressTest):
             while self.running:
                 yield write_item(rng, Ax(id=index % 4, addr=address, len=1, size=5))
                 index += 1
-        # a few writes in flight per port keep the merges going, and the reference model's
-        # search over the orders of writes in flight to one block stays small
-        for port in range(ports):
-            env.agent(port).driver.limit = 3
-        tasks = []
-        for port in range(ports):
-            tasks.append(cocotb.start_soon(self.later(port, play(
-                env, {port: overwrite(random.Random(self.rng.random()))}))))
+
+        # the reference model searches the orders of writes in flight together from
+        # different ports, so the second port keeps one write in flight and pauses after it
+        async def interleave(rng):
+            agent = env.agent(ports - 1)
+            while self.running:
+                item = write_item(rng, Ax(id=5, addr=address, len=1, size=5))
+                await agent.write(item.ax, item.beats)
+                await env.clocks(rng.randint(2, 10))
+
+        # reads elsewhere keep the channel in read mode, so the write to A waits for its age
+        others = self.tracked_stream(random.Random(self.rng.random()), read_share=1.0,
+                                     banks=[b for b in range(16) if b != 6])
+        env.agent(0).driver.limit = 4
+        env.agent(ports - 1).driver.limit = 16
         start = env.cycle
-        await env.clocks(self.age_cap * 4 + 8 * bound + 2000)
+        tasks = [cocotb.start_soon(play(env, {0: overwrite(random.Random(self.rng.random()))})),
+                 cocotb.start_soon(interleave(random.Random(self.rng.random()))),
+                 cocotb.start_soon(play(env, {ports - 1: others}))]
+        await env.clocks(self.age_cap * 3 + 3 * bound + 600)
         self.running = False
         for task in tasks:
             await task
@@ -190,7 +206,8 @@ class AlternatingOverwrites(ProgressTest):
         await env.quiesce()
 
         answers = sorted(b.answered for b in audit.bursts
-                         if b.kind == "aw" and b.answered is not None)
+                         if b.kind == "aw" and b.answered is not None
+                         and b.pieces and b.pieces[0].key == self.device_key(address))
         issued = [c for c in self.wr_cycles(address) if c >= start]
         late = []
         previous = None
@@ -210,12 +227,12 @@ class AlternatingOverwrites(ProgressTest):
         figures = self.check(bound)
         env.record("test_progress_alternating_overwrites", build=self.build, bound=bound,
                    age_cap=self.age_cap, writes=len(answers), wr_to_a=len(issued),
-                   first_b=answers[0], first_wr=issued[0] if issued else None, late=late,
-                   **figures)
+                   first_b=answers[0], first_wr=issued[0] if issued else None,
+                   late_wr=late, **figures)
         self.logger.info(f"{len(answers)} full writes to A, {len(issued)} WR to A, first B "
                          f"in cycle {answers[0]}, first WR "
                          f"{issued[0] if issued else None}, bound {bound}")
-        assert len(answers) > 4 * len(issued), \
+        assert len(answers) > 2 * len(issued), \
             f"precondition: {len(answers)} writes and {len(issued)} WR, too few merges"
         assert not late, f"WR to A late: {late[0]}"
 

@@ -106,6 +106,7 @@ class SweepRun(YdmTest):
         bound = oldest_urgent_bound(cfg, self.point)
         cost = max(t.t_rpab + t.t_rfcab for t in cfg.timing)
         figures = audit.check_writes(bound, self.age_cap, cost)
+        figures.update(audit.check_oldest(bound, self.age_cap, cost))
         reads = audit.read_waits()
         stats = env.scoreboard.model.stats
         result = {"build": self.build, "point": self.point, "seed": self.seed,
