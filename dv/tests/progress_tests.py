@@ -97,13 +97,13 @@ class ProgressTest(YdmTest):
 
 @pyuvm.test()
 class PollWrittenLine(ProgressTest):
-    """A full write W to A, then every port polls A with back-to-back reads while one port
-    also sends reads and writes to other banks of the channel. Forwards from W serve the
-    polls until W is urgent. W must then take no more forwards and issue within the
-    oldest-urgent bound of its B handshake plus the age cap, and the other traffic must
-    keep flowing."""
+    """A full write W to A, then every port polls A with back-to-back reads while the last
+    port also reads other banks of the channel. Forwards from W serve the polls until W is
+    urgent, and from then on the polls must wait for W. W's WR must issue within the age
+    cap and the bound B + S of its B handshake."""
 
     max_cycles = 60_000
+    age_cap = 64
 
     async def body(self):
         env = self.env
@@ -113,7 +113,6 @@ class PollWrittenLine(ProgressTest):
         address = self.fresh(self.rng, banks=[5])
         ax = Ax(id=1, addr=address, len=1, size=5)
         await env.agent(0).write(ax, full_beats(self.rng))
-        written = env.cycle
         self.running = True
 
         def poll(rng, port):
@@ -121,12 +120,14 @@ class PollWrittenLine(ProgressTest):
             others = self.tracked_stream(rng, read_share=1.0,
                                          banks=[b for b in range(16) if b != 5])
             while self.running:
-                yield read_item(Ax(id=index % 4, addr=address, len=1, size=5))
-                index += 1
                 # reads elsewhere keep the channel in read mode, so W waits for its age cap
-                if port == ports - 1:
-                    for _ in range(3):
-                        yield next(others)
+                if port == ports - 1 and index % 8:
+                    item = next(others, None)
+                    if item is not None:
+                        yield item
+                else:
+                    yield read_item(Ax(id=index % 4, addr=address, len=1, size=5))
+                index += 1
         for port in range(ports):
             env.agent(port).driver.limit = 32
         traffic = cocotb.start_soon(play(env, {p: poll(random.Random(self.rng.random()), p)
@@ -209,19 +210,30 @@ class AlternatingOverwrites(ProgressTest):
                          if b.kind == "aw" and b.answered is not None
                          and b.pieces and b.pieces[0].key == self.device_key(address))
         issued = [c for c in self.wr_cycles(address) if c >= start]
+        key = self.device_key(address)
+        others = [p for p in audit.resolve() if p.key != key]
         late = []
         previous = None
         for wr in issued + [None]:
             # the entry that issues next arrived by the later of the last WR and the first
-            # B handshake after it
+            # B handshake after it, and it is the oldest urgent entry once it is urgent and
+            # every other piece whose address handshake came earlier has left
             after = [b for b in answers if previous is None or b >= previous]
             if not after:
                 break
             ready = after[0] if previous is None else max(previous, after[0])
-            deadline = ready + self.age_cap + bound + self.stretch(ready, wr or env.cycle)
-            if wr is None or wr > deadline:
-                late.append({"after": previous, "arrived_by": ready, "deadline": deadline,
-                             "wr": wr})
+            end = env.cycle if wr is None else wr
+            departures = [p.done for p in others if p.handshake <= ready]
+            if None in departures:
+                previous = wr
+                continue
+            oldest = max([ready + self.age_cap] + departures)
+            deadline = oldest + bound + self.stretch(oldest, end)
+            if end > deadline:
+                late.append({"after": previous, "arrived_by": ready, "oldest_by": oldest,
+                             "deadline": deadline, "wr": wr})
+                break
+            if wr is None:
                 break
             previous = wr
         figures = self.check(bound)
@@ -427,7 +439,9 @@ class PartialWriteReads(ProgressTest):
                     yield read_item(Ax(id=3, addr=address, len=1, size=5))
                     pairs[0] += 1
                 else:
-                    yield next(others)
+                    item = next(others, None)
+                    if item is not None:
+                        yield item
                 index += 1
         for port in range(ports):
             env.agent(port).driver.limit = 24
