@@ -16,6 +16,25 @@ def oldest_urgent_bound(cfg, point):
             + timing.t_wtr_l + 4 * timing.n + 16)
 
 
+def stretch_events(env, channel, postpone_limit, cost):
+    """(cycle, cycles) that the specification adds to S for the commands of a channel: a
+    refresh that may have been forced adds `cost` (tRPab + tRFCab) and the cycles since the
+    previous refresh, which is when its request can have been raised at the earliest, and
+    every temperature read or calibration command adds `cost`."""
+    forced = set(forced_refresh_cycles(env, channel, postpone_limit))
+    events = []
+    previous = None
+    for cycle, _, cmd in env.commands[channel]:
+        if cmd.name in ("MRR", "MPC"):
+            events.append((cycle, cost))
+        elif cmd.name in ("REFPB", "REFAB"):
+            if cycle in forced:
+                waited = cycle - previous if previous is not None else 0
+                events.append((cycle, cost + waited))
+            previous = cycle
+    return events
+
+
 def forced_refresh_cycles(env, channel, postpone_limit):
     """Cycles of the refreshes of a channel that may have been forced: issued with the debt
     from the command log at or above the postpone limit less one credit, which also covers
@@ -182,10 +201,11 @@ class ProgressAudit:
 
     def write_deadlines(self, bound, age_cap, refresh_cost):
         """(piece, urgent by, deadline, older) of every tracked write piece. The cycles of the
-        pauses overlapping its wait and `refresh_cost` cycles for every refresh that may have
-        been forced in it are added to its deadline."""
+        pauses overlapping its wait and of the stretch events in it are added to its
+        deadline."""
         every = self.resolve()
-        forced = {channel: forced_refresh_cycles(self.env, channel, self.cfg.postpone_limit)
+        events = {channel: stretch_events(self.env, channel, self.cfg.postpone_limit,
+                                          refresh_cost)
                   for channel in range(self.cfg.num_channels)}
         capacity = self.cfg.regmap.rdq_depth + self.cfg.regmap.wrq_depth
         by_channel = defaultdict(list)
@@ -207,8 +227,8 @@ class ProgressAudit:
             older = min(older, capacity - 1)
             end = piece.cas if piece.cas is not None else self.env.cycle
             paused = self.pause_overlap(piece.handshake, end)
-            refreshes = sum(1 for c in forced[piece.channel] if piece.handshake <= c <= end)
-            deadline = urgent + paused + refreshes * refresh_cost + (older + 1) * bound
+            extra = sum(n for c, n in events[piece.channel] if piece.handshake <= c <= end)
+            deadline = urgent + paused + extra + (older + 1) * bound
             result.append((piece, urgent, deadline, older))
         return result
 
@@ -239,10 +259,11 @@ class ProgressAudit:
         """Sharper check of the tracked writes: a write is the oldest urgent entry by the
         later of its urgent cycle and the last departure of any piece of its channel whose
         address handshake came before the write's B, and it must issue within the bound
-        plus the pauses and forced refreshes from then on. A write with such a piece whose
+        plus the pauses and stretch events from then on. A write with such a piece whose
         departure is not seen is skipped. Returns (checked, skipped, worst margin)."""
         every = self.resolve()
-        forced = {channel: forced_refresh_cycles(self.env, channel, self.cfg.postpone_limit)
+        events = {channel: stretch_events(self.env, channel, self.cfg.postpone_limit,
+                                          refresh_cost)
                   for channel in range(self.cfg.num_channels)}
         checked = skipped = 0
         worst = None
@@ -262,8 +283,7 @@ class ProgressAudit:
                 urgent = arrived + age_cap + self.pause_overlap(arrived, end)
                 oldest = max([urgent] + [q.done for q in before])
                 stretch = (self.pause_overlap(oldest, end)
-                           + sum(1 for c in forced[channel] if oldest <= c <= end)
-                           * refresh_cost)
+                           + sum(n for c, n in events[channel] if oldest <= c <= end))
                 deadline = oldest + bound + stretch
                 checked += 1
                 margin = deadline - end

@@ -8,7 +8,8 @@ from env.config import Program
 from env.sequences import play, read_item, write_item
 from model.burst import Ax
 from ops_tests import switch
-from progress_audit import ProgressAudit, forced_refresh_cycles, oldest_urgent_bound
+from progress_audit import (ProgressAudit, forced_refresh_cycles, oldest_urgent_bound,
+                            stretch_events)
 
 FULL = (1 << 32) - 1
 
@@ -64,11 +65,12 @@ class ProgressTest(YdmTest):
         return max(self.cfg.timing[p].t_rpab + self.cfg.timing[p].t_rfcab for p in points)
 
     def stretch(self, start, end, channel=0):
-        """The specification's S in [start, end]: pauses of the command bus, and tRPab +
-        tRFCab for every refresh that may have been forced."""
-        forced = forced_refresh_cycles(self.env, channel, self.cfg.postpone_limit)
+        """The specification's S in [start, end] from the pauses of the command bus and the
+        commands of the channel."""
+        events = stretch_events(self.env, channel, self.cfg.postpone_limit,
+                                self.refresh_cost())
         return (self.audit.pause_overlap(start, end)
-                + sum(1 for c in forced if start <= c <= end) * self.refresh_cost())
+                + sum(n for c, n in events if start <= c <= end))
 
     def check(self, bound, points=None):
         cost = self.refresh_cost(points)
