@@ -284,6 +284,26 @@ Figures measured by the tests below on the stated build, with the seeds of the s
      - Share of port 1 in the read bursts returned while both ports have a backlog, at QoS 15 against 0 and at equal QoS
      - at most 10%, and 30% to 70%
      - 0% of 256 and 50% of 554
+   * - ``test_progress_*`` (every test but the sweep)
+     - small
+     - Smallest margin of a tracked write to its oldest-urgent deadline (B is 402 cycles at ``MIN_BATCH`` 8)
+     - at least 0 cycles
+     - 356 cycles
+   * - ``test_progress_hold_resume[update]``, ``test_progress_hold_resume[switch]``
+     - small
+     - Data-bus utilization, turnarounds and the largest age at issue in the 3,000 cycles after the resume (``AGE_CAP`` 256)
+     - none, reported
+     - 54.5%, 47 and 605 cycles after the update, 65.2%, 51 and 674 cycles after the switch
+   * - ``test_progress_derated_hold[update]``, ``test_progress_derated_hold[retrain]``
+     - small
+     - Data-bus utilization and turnarounds in the 3,000 cycles after a 2,000-cycle hold at 4x derating, with the REFABs at or above the postpone limit among them
+     - none, reported
+     - 24.8% and 24 after the update, 26.2% and 24 after the retraining, 10 of 11 REFABs each
+   * - ``test_progress_partial_write_reads``
+     - small
+     - Data-bus utilization and turnarounds over 6,000 cycles, without and with a read held on a queued 8-byte write (155 pairs)
+     - none, reported
+     - 62.0% and 59 without, 59.3% and 59 with
 
 Cover points
 ------------
