@@ -234,7 +234,7 @@ Top-level tests
 Progress audit
 ~~~~~~~~~~~~~~
 
-The ``test_progress_*`` tests check the forward-progress bound of the specification (B + S, "Forward progress bound") from the port handshakes and the command log. A piece is tracked when no other piece of the test uses its 64-byte block, so its RD or WR is the only one to that block. A write has arrived by its B handshake, so it is urgent by that cycle plus ``AGE_CAP`` and the pauses of the command bus since then. It is the oldest urgent entry by the later of that cycle and the last departure of every piece whose address handshake came before its B, and its WR must follow within B + S. A write with such a piece whose departure cannot be seen is not checked this way. Every tracked write is also held to the weaker deadline of one B per entry that may be queued ahead of it, which needs no departures. S counts the cycles of PHY holds and held switches, tRPab + tRFCab for every temperature read and calibration command, and for every refresh issued with the debt from the command log at or above the postpone limit less one tRPab + tRFCab and the cycles since the previous refresh, which bound the time that its request waited. Reads are not held to a deadline, because their arrival cannot be seen at the ports. Their waits from AR to RD are reported.
+The ``test_progress_*`` tests check the forward-progress bound of the specification (B + S, "Forward progress bound") from the port handshakes and the command log. A piece is tracked when no other piece of the test uses its 64-byte block, so its RD or WR is the only one to that block. A write has arrived by its B handshake, so it is urgent by that cycle plus ``AGE_CAP`` and the pauses of the command bus since then. It is the oldest urgent entry by the later of that cycle and the last departure of every piece whose address handshake came before its B, and its WR must follow within B + S. A write with such a piece whose departure cannot be seen is not checked this way. Every tracked write is also held to the weaker deadline of one B per entry that may be queued ahead of it, which needs no departures. S counts the cycles of PHY holds and held switches, tRPab + tRFCab for every temperature read and calibration command, and for every refresh issued with the debt from the command log at or above the postpone limit less one tRPab + tRFCab and the cycles since the previous refresh, which bound the time that its request waited. A refresh forced at a bank's own deadline with less debt is not recognized, so a test that meets one can fail where the specification allows the wait. Reads are not held to a deadline, because their arrival cannot be seen at the ports. Their waits from AR to RD are reported.
 
 Results
 -------

@@ -2,7 +2,6 @@
 
 from collections import Counter, defaultdict
 from dataclasses import dataclass, field
-from math import ceil
 
 from model.burst import pieces, slverr
 
@@ -37,8 +36,8 @@ def stretch_events(env, channel, postpone_limit, cost):
 
 def forced_refresh_cycles(env, channel, postpone_limit):
     """Cycles of the refreshes of a channel that may have been forced: issued with the debt
-    from the command log at or above the postpone limit less one credit, which also covers
-    a refresh at a bank's own deadline while the debt is held near the limit."""
+    from the command log at or above the postpone limit less one credit. A refresh forced
+    at a bank's own deadline with less debt is not found."""
     device = env.devices[channel]
     refpb = refab = 0
     found = []
