@@ -39,7 +39,7 @@ class SweepRun(YdmTest):
     max_cycles = 60_000
     stall_limit = 6000
     point = 0
-    cycles = 5000
+    cycles = {"small": 10_000, "large": 5000}
 
     def settings(self):
         settings = super().settings()
@@ -98,7 +98,7 @@ class SweepRun(YdmTest):
         start = env.cycle
         traffic = cocotb.start_soon(play(env, {p: stream(random.Random(self.rng.random()))
                                                for p in range(cfg.num_ports)}))
-        await env.clocks(self.cycles)
+        await env.clocks(self.cycles[self.build])
         self.running = False
         await traffic
         await env.quiesce()
