@@ -31,13 +31,6 @@ def test_review_urgent_mode():
     run_top("ReviewUrgentMode", "small", "ops_tests")
 
 
-# proposed known-issues line, to be replaced by its id once listed in doc/known_issues.rst
-STALL_IN_DRAIN = ("proposed known issue: a switch started in a PHY update hold with full write "
-                  "queues and debt at the limit stalls one channel's drain until the all-bank "
-                  "fallback, and channels waiting at the join issue no refresh")
-
-
-@pytest.mark.parametrize("build", [
-    "small", pytest.param("large", marks=pytest.mark.xfail(reason=STALL_IN_DRAIN, strict=False))])
+@pytest.mark.parametrize("build", ["small", "large"])
 def test_switch_full_queues_in_hold(build):
     run_top("SwitchFullQueuesInHold", build, "ops_tests")

@@ -40,7 +40,6 @@ module ydm_opctl
   seq_entry_e entry_q;
   logic [POINT_W-1:0] point_q;
   logic [POINT_W-1:0] cur_point_q;
-  logic ignored_q;
   logic [NUM_CHANNELS-1:0] seen_busy_q;
   logic [NUM_CHANNELS-1:0] finished_q;
   logic [NUM_CHANNELS-1:0] finished_d;
@@ -67,7 +66,6 @@ module ydm_opctl
       entry_q <= SEQ_INIT;
       point_q <= '0;
       cur_point_q <= '0;
-      ignored_q <= 1'b0;
       seen_busy_q <= '0;
       finished_q <= '0;
     end else begin
@@ -118,8 +116,6 @@ module ydm_opctl
         end
       endcase
 
-      // one pulse per refused request, the register block keeps the sticky flag
-      ignored_q <= switch_req_i && !accept_switch;
     end
   end
 
@@ -130,7 +126,8 @@ module ydm_opctl
   assign cfg_state_o = (state_q == ST_CONFIG) || (state_q == ST_INIT);
   assign intake_stop_o = (state_q == ST_DRAIN);
   assign switch_busy_o = (state_q == ST_SWITCH);
-  assign switch_ignored_o = ignored_q;
+  // one pulse per refused request, the register block keeps the sticky flag
+  assign switch_ignored_o = switch_req_i && !accept_switch;
   assign cur_point_o = cur_point_q;
 
   // every channel starts together and joins together

@@ -223,8 +223,13 @@ module ydm_regs
   logic [POINT_W-1:0] point_d, point_q;
   logic [NUM_IRQS-1:0] irq_enable_d, irq_enable_q;
   logic [NUM_IRQS-1:0] irq_status_d, irq_status_q;
-  logic                     switch_busy_q;
-  logic                     switch_ignored_q;
+  logic                switch_busy_q;
+  logic                switch_ignored_q;
+  logic [NUM_IRQS-1:0] irq_set;
+  logic [NUM_IRQS-1:0] irq_seen;
+
+  // a flag set in the cycle of a read's setup phase is read already
+  assign irq_seen = irq_status_q | irq_set;
 
   // address decode
   logic    [     BLK_W-1:0] block;
@@ -308,11 +313,11 @@ module ydm_regs
           W_CTRL: read_word = {22'd0, point_q, 8'd0};
           W_STATUS: begin
             read_word = {
-              26'd0, cur_point_i, 1'b0, irq_status_q[IRQ_IGNORED], switch_busy_i, cfg_state_i
+              26'd0, cur_point_i, 1'b0, irq_seen[IRQ_IGNORED], switch_busy_i, cfg_state_i
             };
           end
           W_IRQ_ENABLE: read_word = {30'd0, irq_enable_q};
-          W_IRQ_STATUS: read_word = {30'd0, irq_status_q};
+          W_IRQ_STATUS: read_word = {30'd0, irq_seen};
           W_BUILD: read_word = BUILD_WORD;
           default: begin
             for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -398,7 +403,6 @@ module ydm_regs
 
   // register writes, merged with the word read in the setup phase of the same transfer
   logic [  WORD_W-1:0] written;
-  logic [NUM_IRQS-1:0] irq_set;
   logic [NUM_IRQS-1:0] irq_clear;
   logic [CTRL_CLEAR:0] pulses_d;
   logic [CTRL_CLEAR:0] pulses_q;

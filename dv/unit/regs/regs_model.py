@@ -42,12 +42,14 @@ class RegFileModel:
     def read(self, addr, inputs):
         reg = self.map.lookup(addr)
         name = reg.name
+        # a flag set in the cycle of the setup phase is already read
+        seen = self.irq_status | self.irq_set(inputs["switch_busy"], inputs["switch_ignored"])
         if name == "STATUS":
             return reg.pack(cfg_state=inputs["cfg_state"], switch_busy=inputs["switch_busy"],
-                            switch_ignored=(self.irq_status >> 1) & 1,
+                            switch_ignored=(seen >> 1) & 1,
                             cur_point=inputs["cur_point"])
         if name == "IRQ_STATUS":
-            return self.irq_status
+            return seen
         if name == "BUILD":
             return reg.reset
         match = re.fullmatch(r"CHAN_STATUS(\d)", name)
@@ -83,10 +85,13 @@ class RegFileModel:
             self.words[reg.name] = new
         return pulses, clear
 
-    def step_irq(self, clear, switch_busy, switch_ignored):
+    def irq_set(self, switch_busy, switch_ignored):
         done = self.busy_prev and not switch_busy
         ignored = switch_ignored and not self.ignored_prev
-        self.irq_status = (self.irq_status & ~clear) | (1 if done else 0) | (2 if ignored else 0)
+        return (1 if done else 0) | (2 if ignored else 0)
+
+    def step_irq(self, clear, switch_busy, switch_ignored):
+        self.irq_status = (self.irq_status & ~clear) | self.irq_set(switch_busy, switch_ignored)
         self.busy_prev = switch_busy
         self.ignored_prev = switch_ignored
 

@@ -54,6 +54,7 @@ class Scoreboard:
         return {
             "cfg_state": int(dut.cfg_state_i.value),
             "switch_busy": int(dut.switch_busy_i.value),
+            "switch_ignored": int(dut.switch_ignored_i.value),
             "cur_point": int(dut.cur_point_i.value),
             "status": [{f: status[f"[{c}].{f}"] for f, _ in layout.CHAN_STATUS.members}
                        for c in range(nch)],
