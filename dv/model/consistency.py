@@ -175,7 +175,7 @@ def complete(device, entries):
 def _matches(value, expected):
     if isinstance(expected, (bytes, bytearray, memoryview)):
         return value == bytes(expected)
-    return any(value == bytes(candidate) for candidate in expected)
+    return value in expected
 
 
 def check(dut, devices, ref_model, channel_map, extra_addresses=(), names=None,

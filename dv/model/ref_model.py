@@ -1,25 +1,32 @@
 """Transaction-level reference model: a sequential byte memory with the AXI ordering rules,
 fed only with the handshakes seen at the ports.
 
-Each 64-byte block, keyed by its device location, holds the set of contents it may have
-after its retired writes (normally one) and the write pieces not yet retired. A read is
-checked at its RLAST against every arrival order that the port specification allows
-("Outcomes on one address"), and the possible contents are narrowed to those it agrees
-with. A write piece retires once its B is in, no open read of its block may still miss it,
-and no younger write can still land before it. Methods take the cycle of the handshake and
-raise RefModelError on a violation.
+Each 64-byte block, keyed by its device location, holds for every byte the set of values it
+may have after its retired writes (normally one), and the write pieces not yet retired. A
+read is checked at its RLAST byte by byte against the port specification ("Outcomes on one
+address"). A byte may show the value of a write that could be the last to arrive before the
+read: one that may have arrived and that no write known to arrive before the read follows.
+Writes known to arrive before the read are those with B before the AR, those seen by an
+earlier read of the same port or by a read answered before the AR, and every write ahead of
+one of these. What a read shows narrows this: a value only one write could have given means
+that write arrived, ahead of every other arrived write of that byte, and a byte that a write
+could not have left means that write did not arrive, so the read shows none of its bytes.
+The work per read grows with the writes in flight to the block, never with their orders.
+
+A write piece retires once its B is in, no open read of its block may still miss it, and
+every younger write lands after it. Writes retired together whose order is still open leave
+each byte its own set of values, so from then on the bytes of one such write are no longer
+tied together. Methods take the cycle of the handshake and raise RefModelError on a
+violation.
 """
 
 from collections import Counter, deque
 from dataclasses import dataclass, field
 
-from model.burst import (DECERR, OKAY, PIECE_BYTES, RESP_NAMES, SLVERR, Ax, byte_bits, pieces,
-                         slverr)
+from model.burst import DECERR, OKAY, PIECE_BYTES, RESP_NAMES, SLVERR, Ax, pieces, slverr
 from model.pattern import initial_piece
 
 FULL_MASK = (1 << PIECE_BYTES) - 1
-SEARCH_LIMIT = 200_000
-CANDIDATE_LIMIT = 256
 
 
 class RefModelError(AssertionError):
@@ -96,11 +103,12 @@ class ReadBurst:
 @dataclass(eq=False)
 class Block:
     key: tuple
-    base: dict
+    base: list
     pending: list = field(default_factory=list)
     reads: list = field(default_factory=list)
     written: int = 0
-    floors: dict = field(default_factory=dict)
+    seen: list = field(default_factory=list)
+    after: dict = field(default_factory=dict)
 
 
 class _Port:
@@ -144,8 +152,7 @@ class RefModel:
         key = self.map.to_device(address)
         block = self.blocks.get(key)
         if block is None:
-            content = int.from_bytes(initial_piece(*key), "little")
-            block = Block(key, {(content, 0): None})
+            block = Block(key, [frozenset((byte,)) for byte in initial_piece(*key)])
             self.blocks[key] = block
         return block
 
@@ -333,16 +340,45 @@ class RefModel:
 
     # retiring and checking
 
+    def _order(self, block, writes):
+        """For each write, bit masks of the writes known to land before it and after it."""
+        index = {write.uid: i for i, write in enumerate(writes)}
+        after = [0] * len(writes)
+        for i, write in enumerate(writes):
+            for j in range(i + 1, len(writes)):
+                if write.before(writes[j]):
+                    after[i] |= 1 << j
+            for uid in block.after.get(write.uid, ()):
+                if uid in index:
+                    after[i] |= 1 << index[uid]
+
+        # transitive closure over bit masks
+        for k in range(len(writes)):
+            bit = 1 << k
+            for i in range(len(writes)):
+                if after[i] & bit:
+                    after[i] |= after[k]
+        earlier = [0] * len(writes)
+        for i in range(len(writes)):
+            rest = after[i]
+            while rest:
+                low = rest & -rest
+                earlier[low.bit_length() - 1] |= 1 << i
+                rest ^= low
+        return earlier, after
+
     def _retire(self, block, cycle):
         pending = block.pending
         if not pending:
             return
+        earlier, after = self._order(block, pending)
         count = 0
         for k in range(len(pending), 0, -1):
             prefix = pending[:k]
             if any(write.t_b is None for write in prefix):
                 continue
-            if any(not all(write.before(later) for write in prefix) for later in pending[k:]):
+            rest = ((1 << len(pending)) - 1) & ~((1 << k) - 1)
+            if any(after[i] & rest != rest for i in range(k)):
                 continue
             latest_b = max(write.t_b for write in prefix)
             if any(read.t_ar <= latest_b for read in block.reads):
@@ -351,63 +387,167 @@ class RefModel:
             break
         if count == 0:
             return
-        prefix = pending[:count]
-        every = (1 << count) - 1
-        base = {}
-        for content, undefined in block.base:
-            for chosen, value in self._orders(prefix, content, undefined, every, every, cycle):
-                if chosen == every:
-                    base[value] = None
-        if len(base) > CANDIDATE_LIMIT:
-            self.fail(cycle, f"block {block.key}: {len(base)} possible contents, too many "
-                             f"writes in flight to one block for the model")
+
+        # each byte keeps the values of the prefix writes that no other prefix write follows
+        prefix_bits = (1 << count) - 1
+        base = list(block.base)
+        for offset in range(PIECE_BYTES):
+            writers = 0
+            for i in range(count):
+                if (pending[i].mask >> offset) & 1:
+                    writers |= 1 << i
+            if not writers:
+                continue
+            values = set()
+            for i in range(count):
+                if (writers >> i) & 1 and not after[i] & writers & prefix_bits:
+                    values.add((pending[i].data >> (8 * offset)) & 0xFF)
+            base[offset] = frozenset(values)
         block.base = base
-        retired = {write.uid for write in prefix}
-        for write in prefix:
+
+        retired = {write.uid for write in pending[:count]}
+        for write in pending[:count]:
             block.written |= write.mask
+            block.after.pop(write.uid, None)
+        for uid in list(block.after):
+            block.after[uid] = block.after[uid] - retired
+            if not block.after[uid]:
+                del block.after[uid]
         del pending[:count]
-        for port, floors in block.floors.items():
-            block.floors[port] = [(order, seen - retired) for order, seen in floors
-                                  if seen - retired]
+        block.seen = [(port, order, t_last, uids - retired)
+                      for port, order, t_last, uids in block.seen if uids - retired]
         self.stats["retired"] += count
 
-    def _orders(self, writes, content, undefined, allowed, must, cycle):
-        """(chosen, (content, undefined)) for every allowed arrival prefix of `writes`.
+    def _solve(self, block, need, observed, must, allowed):
+        """Narrow what a read of the block shows to what the ordering rules allow.
 
-        A prefix is a set of pieces closed under `before`, applied in an order that respects
-        it. `allowed` and `must` are bit masks over `writes`, and only prefixes that contain
-        `must` are returned.
+        `must` and `allowed` are bit masks over the pending writes: those known to have
+        arrived before the read and those that may have. Returns a Solution whose `bad` lists
+        the bytes that no allowed write, nor the retired content, can explain.
         """
-        preds = []
-        for i, write in enumerate(writes):
-            mask = 0
-            for j, other in enumerate(writes):
-                if j != i and other.before(write):
-                    mask |= 1 << j
-            preds.append(mask)
-        seen = set()
-        stack = [(0, content, undefined)]
-        results = []
-        while stack:
-            node = stack.pop()
-            if node in seen:
-                continue
-            seen.add(node)
-            if len(seen) > SEARCH_LIMIT:
-                self.fail(cycle, "reference model search limit reached, too many writes in "
-                                 "flight to one block")
-                return results
-            chosen, value, undef = node
-            if chosen & must == must:
-                results.append((chosen, (value, undef)))
-            for i, write in enumerate(writes):
-                bit = 1 << i
-                if chosen & bit or not allowed & bit or preds[i] & ~chosen:
+        pending = block.pending
+        earlier, after = self._order(block, pending)
+        for i in range(len(pending)):
+            if (must >> i) & 1:
+                must |= earlier[i]
+        absent = ((1 << len(pending)) - 1) & ~allowed
+        solution = Solution(must=must, absent=absent, observed=observed)
+        if must & absent:
+            solution.bad.append((None, "a write known to have arrived had no complete data"))
+            return solution
+
+        offsets = [offset for offset in range(PIECE_BYTES) if (need >> offset) & 1]
+        writers = {}
+        values = {}
+        for offset in offsets:
+            bits = 0
+            for i, write in enumerate(pending):
+                if (write.mask >> offset) & 1:
+                    bits |= 1 << i
+            writers[offset] = bits
+            values[offset] = [(write.data >> (8 * offset)) & 0xFF for write in pending]
+
+        changed = True
+        while changed:
+            changed = False
+            for offset in offsets:
+                sources, from_base = self._sources(block, offset, writers[offset],
+                                                   values[offset], observed, solution, after)
+                if from_base or len(sources) != 1:
                     continue
-                bits = byte_bits(write.mask)
-                stack.append((chosen | bit, (value & ~bits) | (write.data & bits),
-                              undef & ~write.mask))
-        return results
+                i = sources[0]
+                if not (solution.must >> i) & 1:
+                    solution.must |= (1 << i) | earlier[i]
+                    changed = True
+
+            # a write that arrived leaves each of its bytes to itself or a later write
+            for i in range(len(pending)):
+                bit = 1 << i
+                if solution.absent & bit:
+                    continue
+                for offset in offsets:
+                    if not (writers[offset] & bit):
+                        continue
+                    sources, from_base = self._sources(block, offset, writers[offset],
+                                                       values[offset], observed, solution,
+                                                       after)
+                    if i in sources or (not sources and not from_base):
+                        continue
+                    if any(not (earlier[i] >> j) & 1 for j in sources):
+                        continue
+                    solution.absent |= bit | after[i]
+                    changed = True
+                    break
+            if solution.must & solution.absent:
+                solution.bad.append((None, "the bytes shown need a write both arrived and not "
+                                           "arrived"))
+                return solution
+
+        for offset in offsets:
+            sources, from_base = self._sources(block, offset, writers[offset], values[offset],
+                                               observed, solution, after)
+            solution.sources[offset] = (sources, from_base)
+            if not sources and not from_base:
+                solution.bad.append((offset, self._allowed_text(
+                    block, offset, writers[offset], values[offset], solution, after)))
+        return solution
+
+    @staticmethod
+    def _sources(block, offset, writers, values, observed, solution, after):
+        """Pending writes, and whether the retired content, that may give the byte shown."""
+        shown = (observed >> (8 * offset)) & 0xFF
+        arrived = writers & solution.must
+        sources = []
+        rest = writers & ~solution.absent
+        while rest:
+            low = rest & -rest
+            i = low.bit_length() - 1
+            rest ^= low
+            if after[i] & arrived:
+                continue
+            if values[i] == shown:
+                sources.append(i)
+        base = block.base[offset]
+        from_base = not arrived and (base is None or shown in base)
+        return sources, from_base
+
+    @staticmethod
+    def _allowed_text(block, offset, writers, values, solution, after):
+        arrived = writers & solution.must
+        options = set()
+        rest = writers & ~solution.absent
+        while rest:
+            low = rest & -rest
+            i = low.bit_length() - 1
+            rest ^= low
+            if not after[i] & arrived:
+                options.add(f"{values[i]:02x}")
+        base = block.base[offset]
+        if not arrived:
+            options |= {"any"} if base is None else {f"{value:02x}" for value in base}
+        return " or ".join(sorted(options)) or "nothing"
+
+    def _learn(self, block, solution):
+        """Keep what a checked read showed: the order of arrived writes on each byte and the
+        retired content of bytes that only it can explain."""
+        pending = block.pending
+        for offset, (sources, from_base) in solution.sources.items():
+            if from_base and not sources:
+                base = block.base[offset]
+                shown = solution.observed_byte(offset)
+                if base is None or len(base) > 1:
+                    block.base[offset] = frozenset((shown,))
+                continue
+            if from_base or len(sources) != 1:
+                continue
+            last = pending[sources[0]]
+            rest = solution.must & ~(1 << sources[0])
+            while rest:
+                low = rest & -rest
+                other = pending[low.bit_length() - 1]
+                rest ^= low
+                if (other.mask >> offset) & 1:
+                    block.after.setdefault(other.uid, set()).add(last.uid)
 
     def _check_read(self, cycle, burst):
         touched = set()
@@ -423,57 +563,43 @@ class RefModel:
 
     def _check_piece(self, cycle, burst, read, block):
         pending = block.pending
+        floor = set()
+        for port, order, t_last, uids in block.seen:
+            if (port == read.port and order < read.order) or t_last < read.t_ar:
+                floor |= uids
         allowed = 0
         must = 0
-        floor = set()
-        for order, seen in block.floors.get(read.port, []):
-            if order < read.order:
-                floor |= seen
         for i, write in enumerate(pending):
             bit = 1 << i
             if write.t_complete is not None and write.t_complete <= cycle:
                 allowed |= bit
             if (write.t_b is not None and write.t_b < read.t_ar) or write.uid in floor:
                 must |= bit
-        need_bits = byte_bits(read.need)
-        matched_base = {}
-        seen_always = None
-        in_flight = False
-        for content, undefined in block.base:
-            for chosen, (value, undef) in self._orders(pending, content, undefined, allowed,
-                                                       must, cycle):
-                check = need_bits & ~byte_bits(undef)
-                if (value ^ read.observed) & check:
-                    continue
-                matched_base[(content, undefined)] = None
-                seen_always = chosen if seen_always is None else seen_always & chosen
-                if chosen & ~must:
-                    in_flight = True
+        solution = self._solve(block, read.need, read.observed, must, allowed)
         self.stats["read_pieces"] += 1
-        if not matched_base:
-            expected = []
-            for content, undefined in block.base:
-                for _, (value, undef) in self._orders(pending, content, undefined, allowed,
-                                                      must, cycle):
-                    expected.append(_show(value, read.need & ~undef))
+        if solution.bad:
+            offset, text = solution.bad[0]
+            where = "" if offset is None else (f" byte {offset} is "
+                                               f"{solution.observed_byte(offset):02x}, "
+                                               f"allowed {text}")
+            reason = text if offset is None else ""
             writes = "; ".join(str(write) for write in pending) or "none"
             self.fail(cycle, f"port {burst.port} read burst {burst.ax} (AR in cycle "
                              f"{burst.t_ar}), piece at {read.block:#x}: returned "
-                             f"{_show(read.observed, read.need)}, allowed "
-                             f"{' or '.join(expected[:4])}{' ...' if len(expected) > 4 else ''}"
-                             f". Writes in flight to the block: {writes}")
+                             f"{_show(read.observed, read.need)},{where}{reason}. Writes in "
+                             f"flight to the block: {writes}")
             return
-        if len(matched_base) < len(block.base):
-            self.stats["pruned"] += 1
-        block.base = matched_base
+        self._learn(block, solution)
         if allowed & ~must:
             self.stats["reads_in_flight"] += 1
-        if in_flight:
+        if solution.must & ~must or any(
+                sources and not from_base and all(not (must >> i) & 1 for i in sources)
+                for sources, from_base in solution.sources.values()):
             self.stats["reads_saw_in_flight"] += 1
-        seen_uids = frozenset(pending[i].uid for i in range(len(pending))
-                              if (seen_always >> i) & 1)
-        if seen_uids:
-            block.floors.setdefault(read.port, []).append((read.order, seen_uids))
+        uids = frozenset(pending[i].uid for i in range(len(pending))
+                         if (solution.must >> i) & 1)
+        if uids:
+            block.seen.append((read.port, read.order, cycle, uids))
 
     # reset and end of test
 
@@ -488,11 +614,13 @@ class RefModel:
             written = block.written
             for write in block.pending:
                 written |= write.mask
-            content = int.from_bytes(initial_piece(*block.key), "little")
-            block.base = {(content, written): None}
+            content = initial_piece(*block.key)
+            block.base = [None if (written >> offset) & 1 else frozenset((content[offset],))
+                          for offset in range(PIECE_BYTES)]
             block.pending = []
             block.reads = []
-            block.floors = {}
+            block.seen = []
+            block.after = {}
             block.written = written
 
     def outstanding(self):
@@ -530,37 +658,53 @@ class RefModel:
 
     # queries
 
-    def read_piece(self, address, cycle=None):
-        """Every 64-byte content that the block of `address` may hold once the writes that
-        have arrived are complete: those with B in, and any subset of the others."""
-        block = self._block(address)
-        pending = block.pending
-        allowed = 0
-        must = 0
-        for i, write in enumerate(pending):
-            if write.t_complete is not None:
-                allowed |= 1 << i
-            if write.t_b is not None:
-                must |= 1 << i
-        values = {}
-        for content, undefined in block.base:
-            for _, (value, undef) in self._orders(pending, content, undefined, allowed, must,
-                                                  cycle):
-                if undef:
-                    raise RefModelError(f"block {block.key} has bytes {undef:#x} undefined "
-                                        f"since a reset")
-                values[value.to_bytes(PIECE_BYTES, "little")] = None
-        return list(values)
+    def read_piece(self, address):
+        """The 64-byte contents that the block of `address` may hold once the writes that
+        have arrived are complete: those with B in, and any of the others. The answer tests
+        a content with `in`."""
+        return AllowedContents(self, self._block(address))
 
     def expected(self, address):
         """The one content of a block with nothing in flight, else None."""
         block = self._block(address)
-        if block.pending or len(block.base) != 1:
+        if block.pending or any(base is None or len(base) != 1 for base in block.base):
             return None
-        (content, undefined), = block.base
-        if undefined:
-            return None
-        return content.to_bytes(PIECE_BYTES, "little")
+        return bytes(next(iter(base)) for base in block.base)
+
+
+@dataclass
+class Solution:
+    must: int
+    absent: int
+    bad: list = field(default_factory=list)
+    sources: dict = field(default_factory=dict)
+    observed: int = 0
+
+    def observed_byte(self, offset):
+        return (self.observed >> (8 * offset)) & 0xFF
+
+
+class AllowedContents:
+    """Membership test of a block's allowed contents against the model's current state."""
+
+    def __init__(self, model, block):
+        self.model = model
+        self.block = block
+
+    def __contains__(self, content):
+        block = self.block
+        must = 0
+        allowed = 0
+        floor = set()
+        for _, _, _, uids in block.seen:
+            floor |= uids
+        for i, write in enumerate(block.pending):
+            if write.t_complete is not None:
+                allowed |= 1 << i
+            if write.t_b is not None or write.uid in floor:
+                must |= 1 << i
+        observed = int.from_bytes(bytes(content), "little")
+        return not self.model._solve(block, FULL_MASK, observed, must, allowed).bad
 
 
 def _show(value, mask):

@@ -270,4 +270,104 @@ def test_read_piece_lists_allowed_contents():
     bench = Bench()
     bench.write(0, BASE, block(0x10))
     bench.write(1, BASE, block(0x20), ax=Ax(id=1, addr=BASE, len=1, size=5), respond=False)
-    assert sorted(bench.model.read_piece(BASE)) == sorted([block(0x10), block(0x20)])
+    allowed = bench.model.read_piece(BASE)
+    assert block(0x10) in allowed and block(0x20) in allowed
+    assert bench.initial(BASE) not in allowed
+    assert block(0x10)[:32] + block(0x20)[32:] not in allowed
+
+
+# byte sets of the model
+
+def test_value_no_write_gave_is_rejected():
+    bench = Bench(num_ports=3)
+    bench.ar(2, BASE)
+    bench.write(0, BASE, block(0x10), respond=False)
+    bench.write(1, BASE, block(0x20), ax=Ax(id=1, addr=BASE, len=1, size=5), respond=False)
+    returned = bytearray(block(0x10))
+    returned[17] = 0x5A
+    with pytest.raises(RefModelError, match=r"byte 17 is 5a, allowed 10 or 20\. "):
+        bench.r(2, bytes(returned))
+
+
+def test_value_older_than_completed_write_is_rejected():
+    bench = Bench(num_ports=3)
+    bench.write(0, BASE, block(0x10))
+    bench.write(1, BASE, block(0x20), ax=Ax(id=1, addr=BASE, len=1, size=5))
+    bench.ar(2, BASE)
+    with pytest.raises(RefModelError, match="returned"):
+        bench.r(2, block(0x10))
+
+
+def test_value_older_than_completed_write_of_in_flight_block_is_rejected():
+    bench = Bench(num_ports=3)
+    bench.ar(2, BASE, rid=5)
+    bench.write(0, BASE, block(0x10))
+    bench.ar(2, BASE, rid=6)
+    bench.write(1, BASE, block(0x20), ax=Ax(id=1, addr=BASE, len=1, size=5), respond=False)
+    # the first read may still show the initial content, the second may not
+    bench.r(2, bench.initial(BASE), rid=5)
+    with pytest.raises(RefModelError, match="returned"):
+        bench.r(2, bench.initial(BASE), rid=6)
+
+
+def test_read_answered_before_ar_sets_floor():
+    bench = Bench(num_ports=3)
+    bench.ar(2, BASE)
+    bench.write(0, BASE, block(0x10), respond=False)
+    bench.r(2, block(0x10))
+    bench.ar(1, BASE)
+    with pytest.raises(RefModelError, match="returned"):
+        bench.r(1, bench.initial(BASE))
+
+
+def test_partial_sight_of_a_write_is_rejected():
+    bench = Bench(num_ports=3)
+    bench.ar(2, BASE)
+    bench.write(0, BASE, block(0x10), strobes=[0xFF, 0xFF], respond=False)
+    returned = bytearray(bench.initial(BASE))
+    returned[3] = 0x10
+    with pytest.raises(RefModelError):
+        bench.r(2, bytes(returned))
+
+
+def test_overlapping_writes_order_learned_per_byte():
+    bench = Bench(num_ports=3)
+    bench.ar(2, BASE, rid=1)
+    bench.write(0, BASE, block(0x10), strobes=[0xFFFF, 0], respond=False)
+    bench.write(1, BASE, block(0x20), ax=Ax(id=1, addr=BASE, len=1, size=5),
+                strobes=[0xFFFF, 0], respond=False)
+    bench.model.b(bench.tick(), 0, 0, OKAY)
+    bench.model.b(bench.tick(), 1, 1, OKAY)
+    bench.ar(2, BASE, rid=2)
+    # the first read is still open, so nothing retires and its answer orders the writes
+    both = block(0x20)[:16] + bench.initial(BASE)[16:]
+    bench.r(2, both, rid=1)
+    bench.r(2, both, rid=2)
+    bench.ar(2, BASE, rid=3)
+    with pytest.raises(RefModelError, match="byte 0 is 10"):
+        bench.r(2, block(0x10)[:16] + bench.initial(BASE)[16:], rid=3)
+
+
+def test_many_writes_in_flight_from_several_ports():
+    ports = 6
+    bench = Bench(num_ports=ports + 1)
+    reader = ports
+    last = {}
+    for round_index in range(40):
+        axes = []
+        for port in range(ports):
+            ax = Ax(id=port, addr=BASE, len=1, size=5)
+            value = (round_index * ports + port) & 0xFF
+            bench.write(port, BASE, block(value), ax=ax, respond=False)
+            axes.append((port, ax, value))
+        bench.ar(reader, BASE, rid=round_index & 0xFF)
+        # every port's write is in flight, so any of this round's values is allowed
+        port, ax, value = axes[round_index % ports]
+        bench.r(reader, block(value), rid=round_index & 0xFF)
+        for port, ax, _ in axes:
+            bench.model.b(bench.tick(), port, ax.id, OKAY)
+        last = {value for _, _, value in axes}
+    bench.ar(reader, BASE, rid=0x80)
+    with pytest.raises(RefModelError, match="returned"):
+        bench.r(reader, block(min(last) - 1), rid=0x80)
+    assert bench.model.stats["read_pieces"] == 41
