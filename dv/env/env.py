@@ -17,6 +17,7 @@ from env.scoreboard import Scoreboard
 from model.consistency import check_when_quiet
 from model.device import DeviceModel
 from model.phy import PhyModel
+from model.refresh_debt import RefreshDebt
 
 CLOCK_NS = 2
 RESULTS = Path(__file__).resolve().parents[2] / "build" / "results"
@@ -68,6 +69,8 @@ class YdmEnv(uvm_env):
         cocotb.start_soon(self._power_on(dut))
         self.devices = []
         self.phys = []
+        self.debts = []
+        refresh = settings.field_value("REF_CTRL", "enable")
         for channel in range(settings.num_channels):
             device = DeviceModel(channel, settings.timing, point=settings.init_point,
                                  refresh_window=REFRESH_WINDOW,
@@ -80,6 +83,10 @@ class YdmEnv(uvm_env):
                            read_delay=read_delay)
             self.devices.append(device)
             self.phys.append(phy)
+            if refresh:
+                self.debts.append(RefreshDebt(
+                    device, settings.postpone_limit,
+                    settings.field_value("REF_CTRL", "pullin_limit")))
         self.commands = [[] for _ in range(settings.num_channels)]
         for channel, phy in enumerate(self.phys):
             phy.listeners.append(self._recorder(channel))
@@ -254,6 +261,13 @@ class YdmEnv(uvm_env):
         await FallingEdge(self.dut.clk_i)
         for device, phy in zip(self.devices, self.phys):
             device.check_end(phy.cycle)
+        for channel, debt in enumerate(self.debts):
+            if debt.debt is None and self.devices[channel]._initialized:
+                self.fail(f"channel {channel}: the refresh debt was never counted, no REFAB "
+                          f"followed initialization")
+            if debt.peak is not None:
+                self.logger.info(f"channel {channel}: largest refresh debt {debt.peak}, "
+                                 f"largest excess after a PHY hold {debt.peak_excess}")
         self.scoreboard.model.finish(self.cycle)
         for phy in self.phys:
             phy.stop()

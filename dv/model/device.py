@@ -137,6 +137,7 @@ class DeviceModel:
         self.fsp_mr_addr = fsp_mr_addr
         self.raise_errors = raise_errors
         self.errors = []
+        self.watchers = []
 
         self.memory = {}
         self.mode_registers = {}
@@ -237,6 +238,8 @@ class DeviceModel:
                                            f"for WR in cycle {burst.cycle} (WL {self.t.wl})")
         if self._due is not None and self._due[0] <= cycle:
             self._refresh_violations(cycle)
+        for watcher in self.watchers:
+            watcher.advance(cycle)
 
     # handshakes
 
@@ -249,10 +252,14 @@ class DeviceModel:
             self._bus = []
             self._reset_device()
             self._refresh_stop()
+            for watcher in self.watchers:
+                watcher.reset(cycle)
         else:
             self._init_start = None
             self._initialized = True
             self._refresh_start(cycle)
+            for watcher in self.watchers:
+                watcher.init_done(cycle)
 
     def controller_reset(self, cycle):
         """The controller was reset: drop what is in flight and expect a new initialization."""
@@ -266,6 +273,8 @@ class DeviceModel:
         self._init_start = None
         self._initialized = False
         self._refresh_stop()
+        for watcher in self.watchers:
+            watcher.reset(cycle)
 
     def freq_change(self, cycle, point, ratio, active):
         self.advance(cycle)
@@ -324,6 +333,8 @@ class DeviceModel:
             return
         handler(self, cycle, cmd)
         self.stats[cmd.name] += 1
+        for watcher in self.watchers:
+            watcher.command(cycle, cmd)
 
     def _check_state(self, cycle, cmd):
         if self._init_start is not None:

@@ -1,3 +1,5 @@
+import random
+
 import pytest
 
 from model.addrmap import AddressMap
@@ -371,3 +373,114 @@ def test_many_writes_in_flight_from_several_ports():
     with pytest.raises(RefModelError, match="returned"):
         bench.r(reader, block(min(last) - 1), rid=0x80)
     assert bench.model.stats["read_pieces"] == 41
+
+
+# random runs of a legal controller: every piece arrives once, in stream order per port,
+# and the channel is a sequential memory in arrival order
+
+def legal_run(seed, num_ports=3, operations=50, addresses=(BASE, BASE + 64)):
+    rng = random.Random(seed)
+    bench = Bench(num_ports=num_ports)
+    events = []
+    arrivals = []
+    for port in range(num_ports):
+        t = rng.randrange(4)
+        last_w_arrival = last_b = last_w_beat = 0
+        last_r_arrival = last_r_beat = 0
+        for index in range(operations):
+            t += rng.randrange(1, 5)
+            address = rng.choice(addresses)
+            ax = Ax(id=index, addr=address, len=1, size=5)
+            if rng.random() < 0.5:
+                data = bytes(rng.randrange(0x80) for _ in range(64))
+                strobes = [rng.choice((FULL32, FULL32, 0xFFFF0000, 0x0F0F0F0F, 0x1))
+                           for _ in range(2)]
+                first = max(t + 1, last_w_beat + 1) + rng.randrange(3)
+                beat_cycles = [first, first + 1 + rng.randrange(2)]
+                last_w_beat = beat_cycles[-1]
+                arrival = max(beat_cycles[-1], last_w_arrival + 1) + rng.randrange(25)
+                last_w_arrival = arrival
+                t_b = max(arrival + 1, last_b + 1) + rng.randrange(15)
+                last_b = t_b
+                events.append((t, 0, port, "aw", ax))
+                for k, cycle in enumerate(beat_cycles):
+                    chunk = int.from_bytes(data[32 * k:32 * k + 32], "little")
+                    events.append((cycle, 1, port, "w", (chunk, strobes[k], k == 1)))
+                events.append((t_b, 2, port, "b", ax.id))
+                mask = strobes[0] | (strobes[1] << 32)
+                arrivals.append((arrival, rng.random(), "write", (address, data, mask)))
+            else:
+                arrival = max(t, last_r_arrival + 1) + rng.randrange(25)
+                last_r_arrival = arrival
+                first = max(arrival + 1, last_r_beat + 1) + rng.randrange(3)
+                last_r_beat = first + 1
+                result = {}
+                events.append((t, 3, port, "ar", ax))
+                events.append((first, 4, port, "r", (ax.id, result, 0)))
+                events.append((first + 1, 4, port, "r", (ax.id, result, 1)))
+                arrivals.append((arrival, rng.random(), "read", (address, result)))
+
+    # the sequential memory, in arrival order
+    memory = {}
+    for _, _, kind, item in sorted(arrivals):
+        if kind == "write":
+            address, data, mask = item
+            content = bytearray(memory.get(address, bench.initial(address)))
+            for offset in range(64):
+                if (mask >> offset) & 1:
+                    content[offset] = data[offset]
+            memory[address] = bytes(content)
+        else:
+            address, result = item
+            result["data"] = memory.get(address, bench.initial(address))
+    return bench, sorted(events, key=lambda e: (e[0], e[1], e[2]))
+
+
+def play_legal(bench, events, corrupt=None):
+    model = bench.model
+    for cycle, _, port, kind, item in events:
+        if kind == "aw":
+            model.aw(cycle, port, item)
+        elif kind == "w":
+            model.w(cycle, port, *item)
+        elif kind == "b":
+            model.b(cycle, port, item, OKAY)
+        elif kind == "ar":
+            model.ar(cycle, port, item)
+        else:
+            rid, result, beat = item
+            data = bytearray(result["data"])
+            if corrupt is not None and corrupt[0] is result:
+                data[corrupt[1]] = corrupt[2]
+            chunk = int.from_bytes(data[32 * beat:32 * beat + 32], "little")
+            model.r(cycle, port, rid, chunk, OKAY, beat == 1)
+
+
+FULL32 = (1 << 32) - 1
+
+
+@pytest.mark.parametrize("seed", range(40))
+def test_legal_runs_pass(seed):
+    bench, events = legal_run(seed)
+    play_legal(bench, events)
+    bench.model.finish(events[-1][0] + 1)
+    assert bench.model.stats["read_pieces"] > 0
+
+
+@pytest.mark.parametrize("seed", range(10))
+def test_legal_runs_with_a_foreign_byte_fail(seed):
+    bench, events = legal_run(seed)
+    reads = [item[1] for _, _, _, kind, item in events if kind == "r" and item[2] == 1]
+    target = reads[len(reads) // 2]
+    written = set()
+    for _, _, _, kind, item in events:
+        if kind == "w":
+            written |= set(item[0].to_bytes(32, "little"))
+    offset = 5
+    initial = {bench.initial(BASE)[offset], bench.initial(BASE + 64)[offset]}
+    foreign = next(v for v in range(256) if v not in written and v not in initial) \
+        if len(written | initial) < 256 else None
+    if foreign is None:
+        pytest.skip("every byte value was written")
+    with pytest.raises(RefModelError, match=f"byte {offset} is {foreign:02x}"):
+        play_legal(bench, events, corrupt=(target, offset, foreign))

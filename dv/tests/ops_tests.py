@@ -270,9 +270,9 @@ class ReviewUpdateInSr(PowerTest):
 class ReviewSrDebt(PowerTest):
     """A channel enters self-refresh owing refreshes (built up behind a PHY update) and
     leaves it about 100 cycles later, and a second update is granted at the exit. The debt
-    kept through self-refresh and the debt of the second hold must stay within the device
-    model's refresh count, whose allowance includes the hold headroom, and every bank
-    within its window."""
+    kept through self-refresh must be repaid: the debt counted from the commands must stay
+    within the postpone limit and the credits of the holds, and must match REFRESH_DEBT at
+    the end. Every bank must be refreshed within its window."""
 
     pd_idle = 16
     sr_idle = 48
@@ -314,15 +314,28 @@ class ReviewSrDebt(PowerTest):
         while env.devices[0].power != "self-refresh":
             await env.clocks(4)
         entry = env.cycle
+        kept = env.debts[0].debt
         refreshes = [c for c, _, cmd in env.commands[0]
                      if cmd.name in ("REFPB", "REFAB") and hold_end <= c <= entry]
+        assert kept > 0, f"self-refresh entered in cycle {entry} with debt {kept}, so no " \
+                         f"debt is kept through it"
         await env.clocks(100)
         await play(env, {0: [read_item(Ax(id=1, addr=b, len=1, size=5))
                              for b in self.blocks(4)]})
         await wait_grants(env, 2)
         await env.clocks(3 * self.cfg.timing[0].t_refi)
-        self.logger.info(f"self-refresh entered in cycle {entry} after {len(refreshes)} "
-                         f"refreshes since the hold ended in cycle {hold_end}")
+        self.logger.info(f"self-refresh entered in cycle {entry} with debt {kept} after "
+                         f"{len(refreshes)} refreshes since the hold ended in cycle {hold_end}")
+
+        # the controller's own debt agrees with the one counted from the commands
+        snapshot, readings = await env.snapshot_counters()
+        reading = readings[0]
+        counted = {max(env.debts[0].at(c), 0) for c in range(snapshot - 2, snapshot + 3)}
+        self.logger.info(f"REFRESH_DEBT {reading['refresh_debt']}, counted {sorted(counted)}, "
+                         f"largest counted {env.debts[0].peak}")
+        assert any(abs(reading["refresh_debt"] - value) <= 1 for value in counted), \
+            f"REFRESH_DEBT reads {reading['refresh_debt']}, the commands since " \
+            f"initialization leave {sorted(counted)}"
 
 
 @pyuvm.test()
