@@ -44,7 +44,11 @@ default what the window leaves after the postpone limit and one round of 16 bank
 ``refresh_slack`` (one interval by default) is the time allowed for the refresh that a credit
 at the postpone limit forces. The interval is tREFI / 16
 of the active set, shifted right by the derating that the device has reported: a shift set by
-``set_temperature`` takes effect at the next MRR of the temperature register.
+``set_temperature`` takes effect at the next MRR of the temperature register. These are the
+device's own limits. The controller's debt against its postpone limit is counted by a
+watcher (model.refresh_debt). ``watchers`` are called with ``advance(cycle)`` at every
+advance, ``command(cycle, cmd)`` after every command, ``init_done(cycle)`` at the end of
+initialization and ``reset(cycle)`` at its start and at a controller reset.
 """
 
 from collections import Counter, deque

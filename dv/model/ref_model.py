@@ -272,6 +272,7 @@ class RefModel:
                 last_beats.add(piece.beats[-1].index)
                 if not decerr:
                     self._block(piece.block).reads.append(read)
+                    self.stats["read_pieces_accepted"] += 1
         burst = ReadBurst(port, seq, ax, cycle, error, read_pieces, beat_piece, beat_geometry,
                           last_beats)
         state.reads_by_id.setdefault(ax.id, deque()).append(burst)

@@ -185,6 +185,7 @@ class Errors(YdmTest):
         await play(env, per_port)
         stats = env.scoreboard.model.stats
         assert stats["b"] == stats["aw"] and stats["ar"] > 0, dict(stats)
+        assert stats["read_pieces"] == stats["read_pieces_accepted"] > 0, dict(stats)
 
 
 @pyuvm.test()
