@@ -257,7 +257,7 @@ class DeviceModel:
             self._reset_device()
             self._refresh_stop()
             for watcher in self.watchers:
-                watcher.reset(cycle)
+                watcher.init_start(cycle)
         else:
             self._init_start = None
             self._initialized = True

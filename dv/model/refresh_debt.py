@@ -1,9 +1,10 @@
 """Refresh debt of one channel, counted from its command log by the specification's rule.
 
-The count starts when the initialization sequence can first have completed: the REFAB of
-that sequence pays nothing, and its tRFCab must pass before the sequence ends. One credit is
-added for every tREFIpb of the device model's refresh clock (derated, and stopped in
-self-refresh), every REFPB pays one and every REFAB sixteen. The debt never falls below minus
+The count starts when the first initialization sequence can have completed: the REFAB of
+that sequence pays nothing, and its tRFCab must pass before the sequence ends. A later
+initialization without a reset keeps the count. One credit is added for every tREFIpb of
+the device model's refresh clock (derated, and stopped in self-refresh), every REFPB pays
+one and every REFAB sixteen. The debt never falls below minus
 the pull-in limit, and a negative debt is set to zero at SRX. The specification does not say
 whether the tXSR after SRX counts as self-refresh. The count takes it as part of the exit and
 adds no credit in it, as the controller's REFRESH_DEBT does.
@@ -48,10 +49,20 @@ class RefreshDebt:
         self._repay_by = None
         self._hold = False
         self._exit = None
+        self._carry = None
 
     # device events
 
+    def init_start(self, cycle):
+        if self.debt is not None:
+            self._carry = self.device.intervals(cycle) - self._origin
+
     def init_done(self, cycle):
+        if self._carry is not None:
+            # a later initialization keeps the debt, and its REFAB pays
+            self._origin = self.device.intervals(cycle) - self._carry
+            self._carry = None
+            return
         self._stop()
         self._awaiting_refab = True
 

@@ -146,3 +146,16 @@ def test_negative_debt_cleared_at_exit_and_floor():
     device.command(START + 600, 0, command("SRX"))
     assert debt.at(START + 599) == -4
     assert debt.debt == 0
+
+
+def test_later_initialization_keeps_debt():
+    device, debt = counted_device(postpone_limit=32)
+    restart = START + 20 * REFI_PB + 5
+    device.advance(restart - 1)
+    assert debt.debt == 20
+    device.init(restart, True)
+    device.init(restart + 8, False)
+    device.command(restart + 20, 0, command("REFAB"))
+    assert debt.debt == 4
+    device.advance(START + 30 * REFI_PB + 20)
+    assert debt.debt == 14
