@@ -88,10 +88,10 @@ class RefreshDebt:
     def advance(self, cycle):
         device = self.device
         if self._start is not None and cycle >= self._start:
-            self._start = None
-            self._origin = device.intervals(cycle)
+            self._origin = device.intervals(self._start)
             self._credits = 0
-            self._set(cycle, 0)
+            self._set(self._start, 0)
+            self._start = None
         if self.debt is None:
             return
 
