@@ -250,14 +250,14 @@ class DeviceModel:
     def init(self, cycle, active):
         self.advance(cycle)
         if active:
+            for watcher in self.watchers:
+                watcher.init_start(cycle)
             self._init_start = cycle
             self._writes.clear()
             self._reads.clear()
             self._bus = []
             self._reset_device()
             self._refresh_stop()
-            for watcher in self.watchers:
-                watcher.init_start(cycle)
         else:
             self._init_start = None
             self._initialized = True
