@@ -22,10 +22,13 @@ The top-level testbench (``dv/tb/ydm_tb.sv``) wraps ``ydm_top`` for either build
      - cocotbext-apb master, register programming from ``dv/common/ydm_regmap.py``
    * - Reference model
      - ``dv/model/ref_model.py``
-     - Sequential byte memory with the AXI ordering rules. For a read and a write in flight at once it accepts exactly the outcomes of "Outcomes on one address".
+     - Sequential byte memory with the AXI ordering rules of "Outcomes on one address", kept as the set of values each byte may hold
    * - Device model
      - ``dv/model/device.py``
      - One per channel. Sparse data, every command checked against the active timing set, bank state and power state, refresh deadline and refresh count of every bank, set point
+   * - Refresh debt
+     - ``dv/model/refresh_debt.py``
+     - One per channel with refresh enabled. The debt counted from the command log, held to the postpone limit and the credits of PHY holds
    * - PHY model
      - ``dv/model/phy.py``
      - Read data at RL, write data capture at WL, frequency, initialization, update and retraining handshakes
@@ -36,6 +39,10 @@ The top-level testbench (``dv/tb/ydm_tb.sv``) wraps ``ydm_top`` for either build
 The consistency check follows the flushing method of *Formal Verification of Pipelined Processors: Term-Level Flushing* and the completion functions of *Systematic Verification of Pipelined Microprocessors: Completion Functions*. The queued writes are the partially completed instructions. Completing them in arrival order must give the state of the sequential specification machine, which is the reference model. It reads only the names listed in ``doc/architecture.rst`` under "Verification access".
 
 Every test has a fixed seed and a cycle watchdog. The device model fails a test on the first forbidden command, and the reference model fails it on the first wrong byte, response or order. At the end of every test each accepted burst must have been answered exactly once.
+
+The reference model checks each read piece at its RLAST, byte by byte. A byte may show the value of any write that could be the last to arrive before the read, or the retired content when no write to it is known to have arrived. A write is known to have arrived when its B came before the AR, when an earlier read of the same port or a read answered before the AR saw it, or when a known write of the same port follows it. What the read shows narrows the choice: a value that only one write can give means that write arrived, after every other arrived write of that byte, and a byte that an arrived write cannot explain means the write did not arrive, so none of its bytes may show. The order learned this way is kept for later reads. The work per read grows with the number of writes in flight to the block, not with the number of their orders. Writes that retire together with their order still open leave each byte its own set of values, so from then on the bytes of one such write are no longer tied together.
+
+The device model checks every bank against the device's refresh window, 144 tREFIpb of the timing set and derating in force, restarted at SRX. The controller's own debt is counted from the command log by the rule of the specification's refresh registers section and must stay at or below the postpone limit, except for the credits that accrue while an update or retraining acknowledge or a frequency handshake holds the command bus. That excess, at most the hold headroom, must be paid within as many tREFIpb after the hold as it has credits, plus one. One credit of slack covers the refresh that a credit at the limit forces and the few cycles by which the count starts ahead of the controller's. The check runs in every top-level test with refresh enabled.
 
 Test timing sets
 ----------------
