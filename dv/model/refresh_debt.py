@@ -13,7 +13,7 @@ The debt may exceed the postpone limit only by the credits that accrue while a P
 (update or retraining acknowledge, frequency handshake) stops the command bus, and at most by
 the hold headroom of the window. That excess must be paid after the hold: the debt must be
 back at the limit within as many intervals as the excess, plus one, and the allowance drops
-back to the limit once it is. Self-refresh stops that time too, because the debt is kept
+back once it is. Self-refresh stops that time too, because the debt is kept
 through it. One credit of slack is allowed throughout, for the refresh that a credit at the
 limit forces and for the few cycles by which the count may start ahead of the controller's
 own.
@@ -126,7 +126,7 @@ class RefreshDebt:
     def _pay(self, cycle, amount):
         debt = max(self.debt - amount, -self.pullin_limit)
         self._set(cycle, debt)
-        if not self._hold and debt <= self.base:
+        if not self._hold and debt <= self.postpone_limit:
             self.allowance = self.base
             self._repay_by = None
 

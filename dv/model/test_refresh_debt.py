@@ -159,3 +159,18 @@ def test_later_initialization_keeps_debt():
     assert debt.debt == 4
     device.advance(START + 30 * REFI_PB + 20)
     assert debt.debt == 14
+
+
+def test_excess_repaid_at_device_pace_passes():
+    # after the hold one REFPB every tPBR2PBR, down to the limit, while credits still arrive
+    device, debt = counted_device(postpone_limit=16)
+    controller = Controller(device, 16)
+    hold_start = START + 40 * REFI_PB
+    hold_end = hold_start + 22 * REFI_PB
+    controller.run(START, hold_start)
+    device.update_grant(hold_start, True)
+    device.advance(hold_end - 1)
+    device.update_grant(hold_end, False)
+    controller.run(hold_end + 1, hold_end + 100 * REFI_PB, target=17)
+    device.check_end(hold_end + 100 * REFI_PB)
+    assert debt.peak_excess >= 21
