@@ -513,6 +513,11 @@ Mutants
 
 ``dv/mutants/table.csv`` holds 30 one-line faults drawn once across the units, half in control logic. These are deliberate test bugs, applied only to a copy of the RTL. ``make mutants`` applies each to its own copy and runs the test named in its row (``dv/mutants/README.md``), a unit test folder or, for M26, ``test_page_adaptive``. A mutant is killed when that test fails, the testbench's cycle watchdog included. A copy that does not build or runs past the wall-clock limit is never a kill, and a row whose old text is gone from its file is reported as such. A survivor gets a new test or an equivalence proof with eqy, and at most two may be waived with a reason. The results of the current table are recorded in ``dv/mutants/README.md``: 28 of the 30 rows were killed, and the two survivors (M20 and M28) change logic that reaches no output and are waived.
 
+Debt kept through self-refresh
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``test_review_sr_debt`` was run against a deliberate test bug that makes the controller drop its refresh debt at a self-refresh exit. The bug is a one-hunk patch of ``ydm_refresh_credit.sv``, a file of the refresh engine that is split out on a branch not yet merged, so the test was run on a copy of that branch's ``rtl/`` with and without the patch (``YDM_RTL`` and ``YDM_BUILD`` pointing at the copy). Without the patch the test passed, and ``REFRESH_DEBT`` read 68 at the end against 68 counted from the commands. With the patch it failed, because ``REFRESH_DEBT`` read 26 against 69 counted. In both runs the channel entered self-refresh with a debt of 59.
+
 What is not run
 ---------------
 
