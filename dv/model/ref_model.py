@@ -9,7 +9,7 @@ read: one that may have arrived and that no write known to arrive before the rea
 Writes known to arrive before the read are those with B before the AR, those seen by an
 earlier read of the same port or by a read answered before the AR, and every write ahead of
 one of these. What a read shows narrows this: a value only one write could have given means
-that write arrived, ahead of every other arrived write of that byte, and a byte that a write
+that write arrived, after every other arrived write of that byte, and a byte that a write
 could not have left means that write did not arrive, so the read shows none of its bytes.
 The work per read grows with the writes in flight to the block, never with their orders.
 

@@ -8,6 +8,7 @@ from model.pattern import initial_piece
 from model.ref_model import RefModel, RefModelError
 
 BASE = 0x1000
+FULL32 = (1 << 32) - 1
 
 
 class Bench:
@@ -455,8 +456,6 @@ def play_legal(bench, events, corrupt=None):
             chunk = int.from_bytes(data[32 * beat:32 * beat + 32], "little")
             model.r(cycle, port, rid, chunk, OKAY, beat == 1)
 
-
-FULL32 = (1 << 32) - 1
 
 
 @pytest.mark.parametrize("seed", range(40))
