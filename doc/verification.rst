@@ -516,7 +516,7 @@ Mutants
 Debt kept through self-refresh
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``test_review_sr_debt`` was run against a deliberate test bug that makes the controller drop its refresh debt at a self-refresh exit. The bug is a one-hunk patch of ``ydm_refresh_credit.sv``, a file of the refresh engine that is split out on a branch not yet merged, so the test was run on a copy of that branch's ``rtl/`` with and without the patch (``YDM_RTL`` and ``YDM_BUILD`` pointing at the copy). Without the patch the test passed, and ``REFRESH_DEBT`` read 68 at the end against 68 counted from the commands. With the patch it failed, because ``REFRESH_DEBT`` read 26 against 69 counted. In both runs the channel entered self-refresh with a debt of 59. The earlier version of the test, which relied on the device model's refresh count alone, passed with the patch.
+``test_review_sr_debt`` was run against a deliberate test bug that makes the controller drop its refresh debt at a self-refresh exit. The bug is a one-hunk patch of ``ydm_refresh_credit.sv``, the refresh engine's credit and debt accounting. It was applied to a copy of ``rtl/`` from the first revision that has that file, and the test was run on the copy with and without it (``YDM_RTL`` and ``YDM_BUILD`` pointing at the copy). Without the patch the test passed, and ``REFRESH_DEBT`` read 68 at the end against 68 counted from the commands. With the patch it failed, because ``REFRESH_DEBT`` read 26 against 69 counted. In both runs the channel entered self-refresh with a debt of 59. The earlier version of the test, which relied on the device model's refresh count alone, passed with the patch.
 
 What is not run
 ---------------
