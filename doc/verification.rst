@@ -42,7 +42,7 @@ Every test has a fixed seed and a cycle watchdog. The device model fails a test 
 
 The reference model checks each read piece at its RLAST, byte by byte. A byte may show the value of any write that could be the last to arrive before the read, or the retired content when no write to it is known to have arrived. A write is known to have arrived when its B came before the AR, when an earlier read of the same port or a read answered before the AR saw it, or when a known write of the same port follows it. What the read shows narrows the choice: a value that only one write can give means that write arrived, after every other arrived write of that byte, and a byte that an arrived write cannot explain means the write did not arrive, so none of its bytes may show. The order learned this way is kept for later reads. The work per read grows with the number of writes in flight to the block, not with the number of their orders. Writes that retire together with their order still open leave each byte its own set of values, so from then on the bytes of one such write are no longer tied together.
 
-The device model checks every bank against the device's refresh window, 144 tREFIpb of the timing set and derating in force, restarted at SRX. The controller's own debt is counted from the command log by the rule of the specification's refresh registers section and must stay at or below the postpone limit, except for the credits that accrue while an update or retraining acknowledge or a frequency handshake holds the command bus. That excess, at most the hold headroom, must be paid within as many tREFIpb after the hold as it has credits, plus one. One credit of slack covers the refresh that a credit at the limit forces and the few cycles by which the count starts ahead of the controller's. The check runs in every top-level test with refresh enabled.
+The device model checks every bank against the device's refresh window, 144 tREFIpb of the timing set and derating in force, restarted at SRX. The controller's own debt is counted from the command log by the rule of the specification's refresh registers section and must stay at or below the postpone limit, except for the credits that accrue while an update or retraining acknowledge or a frequency handshake holds the command bus. That excess, at most the hold headroom, must be paid within as many tREFIpb after the hold as it has credits, plus one. One credit of slack covers the refresh that a credit at the limit forces and the few cycles by which the count starts ahead of the controller's. The specification does not say whether the tXSR after SRX counts as self-refresh, and the count adds no credit in it. The check runs in every top-level test with refresh enabled, and ``test_review_sr_debt`` also compares the count with ``REFRESH_DEBT`` at its end.
 
 Test timing sets
 ----------------
