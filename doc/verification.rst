@@ -22,10 +22,13 @@ The top-level testbench (``dv/tb/ydm_tb.sv``) wraps ``ydm_top`` for either build
      - cocotbext-apb master, register programming from ``dv/common/ydm_regmap.py``
    * - Reference model
      - ``dv/model/ref_model.py``
-     - Sequential byte memory with the AXI ordering rules. For a read and a write in flight at once it accepts exactly the outcomes of "Outcomes on one address".
+     - Sequential byte memory with the AXI ordering rules of "Outcomes on one address", kept as the set of values each byte may hold
    * - Device model
      - ``dv/model/device.py``
      - One per channel. Sparse data, every command checked against the active timing set, bank state and power state, refresh deadline and refresh count of every bank, set point
+   * - Refresh debt
+     - ``dv/model/refresh_debt.py``
+     - One per channel with refresh enabled. The debt counted from the command log, held to the postpone limit and the credits of PHY holds
    * - PHY model
      - ``dv/model/phy.py``
      - Read data at RL, write data capture at WL, frequency, initialization, update and retraining handshakes
@@ -36,6 +39,10 @@ The top-level testbench (``dv/tb/ydm_tb.sv``) wraps ``ydm_top`` for either build
 The consistency check follows the flushing method of *Formal Verification of Pipelined Processors: Term-Level Flushing* and the completion functions of *Systematic Verification of Pipelined Microprocessors: Completion Functions*. The queued writes are the partially completed instructions. Completing them in arrival order must give the state of the sequential specification machine, which is the reference model. It reads only the names listed in ``doc/architecture.rst`` under "Verification access".
 
 Every test has a fixed seed and a cycle watchdog. The device model fails a test on the first forbidden command, and the reference model fails it on the first wrong byte, response or order. At the end of every test each accepted burst must have been answered exactly once.
+
+The reference model checks each read piece at its RLAST, byte by byte. A byte may show the value of any write that could be the last to arrive before the read, or the retired content when no write to it is known to have arrived. A write is known to have arrived when its B came before the AR, when an earlier read of the same port or a read answered before the AR saw it, or when a known write of the same port follows it. What the read shows narrows the choice: a value that only one write can give means that write arrived, after every other arrived write of that byte, and a byte that an arrived write cannot explain means the write did not arrive, so none of its bytes may show. The order learned this way is kept for later reads. The work per read grows with the number of writes in flight to the block, not with the number of their orders. Writes that retire together with their order still open leave each byte its own set of values, so from then on the bytes of one such write are no longer tied together.
+
+The device model checks every bank against the device's refresh window, 144 tREFIpb of the timing set and derating in force, restarted at SRX. The controller's own debt is counted from the command log by the rule of the specification's refresh registers section and must stay at or below the postpone limit, except for the credits that accrue while an update or retraining acknowledge or a frequency handshake holds the command bus. That excess, at most the hold headroom, must be paid within as many tREFIpb after the hold as it has credits, plus one. One credit of slack covers the refresh that a credit at the limit forces and the few cycles by which the count starts ahead of the controller's. The specification does not say whether the tXSR after SRX counts as self-refresh, and the count adds no credit in it. The check runs in every top-level test with refresh enabled, and ``test_review_sr_debt`` also compares the count with ``REFRESH_DEBT`` at its end.
 
 Test timing sets
 ----------------
@@ -565,6 +572,11 @@ Mutants
 -------
 
 ``dv/mutants/table.csv`` holds 30 one-line faults drawn once across the units, half in control logic. These are deliberate test bugs, applied only to a copy of the RTL. ``make mutants`` applies each to its own copy and runs the test named in its row (``dv/mutants/README.md``), a unit test folder or, for M26, ``test_page_adaptive``. A mutant is killed when that test fails, the testbench's cycle watchdog included. A copy that does not build or runs past the wall-clock limit is never a kill, and a row whose old text is gone from its file is reported as such. A survivor gets a new test or an equivalence proof with eqy, and at most two may be waived with a reason. The results of the current table are recorded in ``dv/mutants/README.md``: 28 of the 30 rows were killed, and the two survivors (M20 and M28) change logic that reaches no output and are waived.
+
+Debt kept through self-refresh
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``test_review_sr_debt`` was run against a deliberate test bug that makes the controller drop its refresh debt at a self-refresh exit. The bug is a one-hunk patch of ``ydm_refresh_credit.sv``, the refresh engine's credit and debt accounting. It was applied to a copy of ``rtl/`` from the first revision that has that file, and the test was run on the copy with and without it (``YDM_RTL`` and ``YDM_BUILD`` pointing at the copy). Without the patch the test passed, and ``REFRESH_DEBT`` read 68 at the end against 68 counted from the commands. With the patch it failed, because ``REFRESH_DEBT`` read 26 against 69 counted. In both runs the channel entered self-refresh with a debt of 59. The earlier version of the test, which relied on the device model's refresh count alone, passed with the patch.
 
 CI time
 -------

@@ -44,7 +44,11 @@ default what the window leaves after the postpone limit and one round of 16 bank
 ``refresh_slack`` (one interval by default) is the time allowed for the refresh that a credit
 at the postpone limit forces. The interval is tREFI / 16
 of the active set, shifted right by the derating that the device has reported: a shift set by
-``set_temperature`` takes effect at the next MRR of the temperature register.
+``set_temperature`` takes effect at the next MRR of the temperature register. These are the
+device's own limits. The controller's debt against its postpone limit is counted by a
+watcher (model.refresh_debt). ``watchers`` are called with ``advance(cycle)`` at every
+advance, ``command(cycle, cmd)`` after every command, ``init_done(cycle)`` at the end of
+initialization and ``reset(cycle)`` at its start and at a controller reset.
 """
 
 from collections import Counter, deque
@@ -137,6 +141,7 @@ class DeviceModel:
         self.fsp_mr_addr = fsp_mr_addr
         self.raise_errors = raise_errors
         self.errors = []
+        self.watchers = []
 
         self.memory = {}
         self.mode_registers = {}
@@ -237,12 +242,16 @@ class DeviceModel:
                                            f"for WR in cycle {burst.cycle} (WL {self.t.wl})")
         if self._due is not None and self._due[0] <= cycle:
             self._refresh_violations(cycle)
+        for watcher in self.watchers:
+            watcher.advance(cycle)
 
     # handshakes
 
     def init(self, cycle, active):
         self.advance(cycle)
         if active:
+            for watcher in self.watchers:
+                watcher.init_start(cycle)
             self._init_start = cycle
             self._writes.clear()
             self._reads.clear()
@@ -253,6 +262,8 @@ class DeviceModel:
             self._init_start = None
             self._initialized = True
             self._refresh_start(cycle)
+            for watcher in self.watchers:
+                watcher.init_done(cycle)
 
     def controller_reset(self, cycle):
         """The controller was reset: drop what is in flight and expect a new initialization."""
@@ -266,6 +277,8 @@ class DeviceModel:
         self._init_start = None
         self._initialized = False
         self._refresh_stop()
+        for watcher in self.watchers:
+            watcher.reset(cycle)
 
     def freq_change(self, cycle, point, ratio, active):
         self.advance(cycle)
@@ -324,6 +337,8 @@ class DeviceModel:
             return
         handler(self, cycle, cmd)
         self.stats[cmd.name] += 1
+        for watcher in self.watchers:
+            watcher.command(cycle, cmd)
 
     def _check_state(self, cycle, cmd):
         if self._init_start is not None:

@@ -1,3 +1,5 @@
+import random
+
 import pytest
 
 from model.addrmap import AddressMap
@@ -6,6 +8,7 @@ from model.pattern import initial_piece
 from model.ref_model import RefModel, RefModelError
 
 BASE = 0x1000
+FULL32 = (1 << 32) - 1
 
 
 class Bench:
@@ -270,4 +273,213 @@ def test_read_piece_lists_allowed_contents():
     bench = Bench()
     bench.write(0, BASE, block(0x10))
     bench.write(1, BASE, block(0x20), ax=Ax(id=1, addr=BASE, len=1, size=5), respond=False)
-    assert sorted(bench.model.read_piece(BASE)) == sorted([block(0x10), block(0x20)])
+    allowed = bench.model.read_piece(BASE)
+    assert block(0x10) in allowed and block(0x20) in allowed
+    assert bench.initial(BASE) not in allowed
+    assert block(0x10)[:32] + block(0x20)[32:] not in allowed
+
+
+# byte sets of the model
+
+def test_value_no_write_gave_is_rejected():
+    bench = Bench(num_ports=3)
+    bench.ar(2, BASE)
+    bench.write(0, BASE, block(0x10), respond=False)
+    bench.write(1, BASE, block(0x20), ax=Ax(id=1, addr=BASE, len=1, size=5), respond=False)
+    returned = bytearray(block(0x10))
+    returned[17] = 0x5A
+    with pytest.raises(RefModelError, match=r"byte 17 is 5a, allowed 10 or 20\. "):
+        bench.r(2, bytes(returned))
+
+
+def test_value_older_than_completed_write_is_rejected():
+    bench = Bench(num_ports=3)
+    bench.write(0, BASE, block(0x10))
+    bench.write(1, BASE, block(0x20), ax=Ax(id=1, addr=BASE, len=1, size=5))
+    bench.ar(2, BASE)
+    with pytest.raises(RefModelError, match="returned"):
+        bench.r(2, block(0x10))
+
+
+def test_value_older_than_completed_write_of_in_flight_block_is_rejected():
+    bench = Bench(num_ports=3)
+    bench.ar(2, BASE, rid=5)
+    bench.write(0, BASE, block(0x10))
+    bench.ar(2, BASE, rid=6)
+    bench.write(1, BASE, block(0x20), ax=Ax(id=1, addr=BASE, len=1, size=5), respond=False)
+    # the first read may still show the initial content, the second may not
+    bench.r(2, bench.initial(BASE), rid=5)
+    with pytest.raises(RefModelError, match="returned"):
+        bench.r(2, bench.initial(BASE), rid=6)
+
+
+def test_read_answered_before_ar_sets_floor():
+    bench = Bench(num_ports=3)
+    bench.ar(2, BASE)
+    bench.write(0, BASE, block(0x10), respond=False)
+    bench.r(2, block(0x10))
+    bench.ar(1, BASE)
+    with pytest.raises(RefModelError, match="returned"):
+        bench.r(1, bench.initial(BASE))
+
+
+def test_partial_sight_of_a_write_is_rejected():
+    bench = Bench(num_ports=3)
+    bench.ar(2, BASE)
+    bench.write(0, BASE, block(0x10), strobes=[0xFF, 0xFF], respond=False)
+    returned = bytearray(bench.initial(BASE))
+    returned[3] = 0x10
+    with pytest.raises(RefModelError):
+        bench.r(2, bytes(returned))
+
+
+def test_overlapping_writes_order_learned_per_byte():
+    bench = Bench(num_ports=3)
+    bench.ar(2, BASE, rid=1)
+    bench.write(0, BASE, block(0x10), strobes=[0xFFFF, 0], respond=False)
+    bench.write(1, BASE, block(0x20), ax=Ax(id=1, addr=BASE, len=1, size=5),
+                strobes=[0xFFFF, 0], respond=False)
+    bench.model.b(bench.tick(), 0, 0, OKAY)
+    bench.model.b(bench.tick(), 1, 1, OKAY)
+    bench.ar(2, BASE, rid=2)
+    # the first read is still open, so nothing retires and its answer orders the writes
+    both = block(0x20)[:16] + bench.initial(BASE)[16:]
+    bench.r(2, both, rid=1)
+    bench.r(2, both, rid=2)
+    bench.ar(2, BASE, rid=3)
+    with pytest.raises(RefModelError, match="byte 0 is 10"):
+        bench.r(2, block(0x10)[:16] + bench.initial(BASE)[16:], rid=3)
+
+
+def test_many_writes_in_flight_from_several_ports():
+    ports = 6
+    bench = Bench(num_ports=ports + 1)
+    reader = ports
+    last = {}
+    for round_index in range(40):
+        axes = []
+        for port in range(ports):
+            ax = Ax(id=port, addr=BASE, len=1, size=5)
+            value = (round_index * ports + port) & 0xFF
+            bench.write(port, BASE, block(value), ax=ax, respond=False)
+            axes.append((port, ax, value))
+        bench.ar(reader, BASE, rid=round_index & 0xFF)
+        # every port's write is in flight, so any of this round's values is allowed
+        port, ax, value = axes[round_index % ports]
+        bench.r(reader, block(value), rid=round_index & 0xFF)
+        for port, ax, _ in axes:
+            bench.model.b(bench.tick(), port, ax.id, OKAY)
+        last = {value for _, _, value in axes}
+    bench.ar(reader, BASE, rid=0x80)
+    with pytest.raises(RefModelError, match="returned"):
+        bench.r(reader, block(min(last) - 1), rid=0x80)
+    assert bench.model.stats["read_pieces"] == 41
+
+
+# random runs of a legal controller: every piece arrives once, in stream order per port,
+# and the channel is a sequential memory in arrival order
+
+def legal_run(seed, num_ports=3, operations=50, addresses=(BASE, BASE + 64)):
+    rng = random.Random(seed)
+    bench = Bench(num_ports=num_ports)
+    events = []
+    arrivals = []
+    for port in range(num_ports):
+        t = rng.randrange(4)
+        last_w_arrival = last_b = last_w_beat = 0
+        last_r_arrival = last_r_beat = 0
+        for index in range(operations):
+            t += rng.randrange(1, 5)
+            address = rng.choice(addresses)
+            ax = Ax(id=index, addr=address, len=1, size=5)
+            if rng.random() < 0.5:
+                data = bytes(rng.randrange(0x80) for _ in range(64))
+                strobes = [rng.choice((FULL32, FULL32, 0xFFFF0000, 0x0F0F0F0F, 0x1))
+                           for _ in range(2)]
+                first = max(t + 1, last_w_beat + 1) + rng.randrange(3)
+                beat_cycles = [first, first + 1 + rng.randrange(2)]
+                last_w_beat = beat_cycles[-1]
+                arrival = max(beat_cycles[-1], last_w_arrival + 1) + rng.randrange(25)
+                last_w_arrival = arrival
+                t_b = max(arrival + 1, last_b + 1) + rng.randrange(15)
+                last_b = t_b
+                events.append((t, 0, port, "aw", ax))
+                for k, cycle in enumerate(beat_cycles):
+                    chunk = int.from_bytes(data[32 * k:32 * k + 32], "little")
+                    events.append((cycle, 1, port, "w", (chunk, strobes[k], k == 1)))
+                events.append((t_b, 2, port, "b", ax.id))
+                mask = strobes[0] | (strobes[1] << 32)
+                arrivals.append((arrival, rng.random(), "write", (address, data, mask)))
+            else:
+                arrival = max(t, last_r_arrival + 1) + rng.randrange(25)
+                last_r_arrival = arrival
+                first = max(arrival + 1, last_r_beat + 1) + rng.randrange(3)
+                last_r_beat = first + 1
+                result = {}
+                events.append((t, 3, port, "ar", ax))
+                events.append((first, 4, port, "r", (ax.id, result, 0)))
+                events.append((first + 1, 4, port, "r", (ax.id, result, 1)))
+                arrivals.append((arrival, rng.random(), "read", (address, result)))
+
+    # the sequential memory, in arrival order
+    memory = {}
+    for _, _, kind, item in sorted(arrivals):
+        if kind == "write":
+            address, data, mask = item
+            content = bytearray(memory.get(address, bench.initial(address)))
+            for offset in range(64):
+                if (mask >> offset) & 1:
+                    content[offset] = data[offset]
+            memory[address] = bytes(content)
+        else:
+            address, result = item
+            result["data"] = memory.get(address, bench.initial(address))
+    return bench, sorted(events, key=lambda e: (e[0], e[1], e[2]))
+
+
+def play_legal(bench, events, corrupt=None):
+    model = bench.model
+    for cycle, _, port, kind, item in events:
+        if kind == "aw":
+            model.aw(cycle, port, item)
+        elif kind == "w":
+            model.w(cycle, port, *item)
+        elif kind == "b":
+            model.b(cycle, port, item, OKAY)
+        elif kind == "ar":
+            model.ar(cycle, port, item)
+        else:
+            rid, result, beat = item
+            data = bytearray(result["data"])
+            if corrupt is not None and corrupt[0] is result:
+                data[corrupt[1]] = corrupt[2]
+            chunk = int.from_bytes(data[32 * beat:32 * beat + 32], "little")
+            model.r(cycle, port, rid, chunk, OKAY, beat == 1)
+
+
+
+@pytest.mark.parametrize("seed", range(40))
+def test_legal_runs_pass(seed):
+    bench, events = legal_run(seed)
+    play_legal(bench, events)
+    bench.model.finish(events[-1][0] + 1)
+    assert bench.model.stats["read_pieces"] > 0
+
+
+@pytest.mark.parametrize("seed", range(10))
+def test_legal_runs_with_a_foreign_byte_fail(seed):
+    bench, events = legal_run(seed)
+    reads = [item[1] for _, _, _, kind, item in events if kind == "r" and item[2] == 1]
+    target = reads[len(reads) // 2]
+    written = set()
+    for _, _, _, kind, item in events:
+        if kind == "w":
+            written |= set(item[0].to_bytes(32, "little"))
+    offset = 5
+    initial = {bench.initial(BASE)[offset], bench.initial(BASE + 64)[offset]}
+    foreign = next(v for v in range(256) if v not in written and v not in initial) \
+        if len(written | initial) < 256 else None
+    if foreign is None:
+        pytest.skip("every byte value was written")
+    with pytest.raises(RefModelError, match=f"byte {offset} is {foreign:02x}"):
+        play_legal(bench, events, corrupt=(target, offset, foreign))

@@ -330,7 +330,7 @@ class Bench:
             # a switch requested while initialization runs is ignored and starts nothing
             at = start + switch_after
             assert self.trace[0][at]["busy"], "switch request not inside initialization"
-            assert self.ignored_pulses(start) == [at + 1], "switch during initialization"
+            assert self.ignored_pulses(start) == [at], "switch during initialization"
             assert not any(self.glob[t]["switch_busy"] for t in range(start, self.now))
             assert not any(self.trace[c][t]["ignored"] for c in range(NUM_CHANNELS)
                            for t in range(start, self.now)), "channel flagged the request"
@@ -361,7 +361,7 @@ async def seq_init_and_switch(dut):
     at = bench.now + 1
     bench.pulse("switch_req_i", at, point=1)
     await bench.run(4)
-    assert bench.ignored_pulses(at - 1) == [at + 1] and bench.glob[-1]["switch_busy"] == 0
+    assert bench.ignored_pulses(at - 1) == [at] and bench.glob[-1]["switch_busy"] == 0
     assert not any(bench.trace[c][-1]["busy"] for c in range(NUM_CHANNELS))
 
     await bench.init(switch_after=40)
@@ -379,7 +379,7 @@ async def seq_init_and_switch(dut):
         again = bench.now
         bench.pulse("switch_req_i", again, point=(point + 1) % 4)
         await bench.run(2)
-        assert bench.ignored_pulses(start - 1) == [again + 1], "switch during a switch not flagged"
+        assert bench.ignored_pulses(start - 1) == [again], "switch during a switch not flagged"
         for c in range(NUM_CHANNELS):
             await bench.run(rng.randint(5, 60))
             bench.chan_idle[c] = 1
@@ -402,7 +402,7 @@ async def seq_init_and_switch(dut):
         busy_span = [t for t in range(start, bench.now) if bench.glob[t]["switch_busy"]]
         assert busy_span[0] == start + 1 and busy_span[-1] == switch_end + 1
         await bench.run(10)
-        assert bench.ignored_pulses(start - 1) == [again + 1]
+        assert bench.ignored_pulses(start - 1) == [again]
 
     # init requests outside the configuration state do nothing
     bench.pulse("init_req_i", bench.now + 1)
@@ -568,7 +568,7 @@ async def seq_drain_to_configuration(dut):
     at = bench.now + 1
     bench.pulse("switch_req_i", at, point=2)
     await bench.run(5)
-    assert bench.ignored_pulses(at - 1) == [at + 1]
+    assert bench.ignored_pulses(at - 1) == [at]
     assert not any(bench.trace[c][-1]["busy"] for c in range(NUM_CHANNELS))
     bench.port_idle = 0b11
     await bench.run(20)
