@@ -113,7 +113,7 @@ Each channel numbers the pieces that it inserts from one counter shared by the r
 
 A write is eligible when its WAR vector is empty, its WAW predecessor has issued and it is not pinned. The RD of a read clears its bit in every WAR vector. Every dependency points at an older entry, so the oldest entry can always go. The scheduler changes the queues while a piece is between the two stages. Stage 2 sees the picks of earlier cycles in the queue state, so a write picked in the previous cycle is gone and a read picked then is in no WAR vector. Stage 2 decides from registered state only and does not see the picks of its own cycle, to keep the pick off the path into the queue entries. A pin or merge blocks that cycle's pick of its write. Otherwise a new entry can name a read or write that is picked in the same cycle, as a WAR bit, a WAW predecessor or a hold. The queues clear such a bit one cycle later from their registered pick, and the new entry is not eligible until then. A slot freed by a pick is not handed out in the next cycle, so the bit never names a newer entry.
 
-An entry older than the programmed age cap is urgent. A held read makes its write urgent, and urgency passes from a write to the reads of its WAR vector and to its WAW predecessor, so an urgent entry never waits behind one that is not. A write that was aged or held on in the previous cycle takes no new pin or merge (a register in ``ydm_txq_urg``), so that reads forwarded from it or full writes merged into it cannot keep it from issuing.
+An entry older than the programmed age cap is urgent. The age is kept as a deadline against a channel time that stops while a sequence owns the command bus or a PHY update is acknowledged, so a long hold does not make every queued entry urgent at once. A held read makes its write rank first in write mode, and makes it urgent only once the read is urgent by age, so a read after a partial write does not force a pair of turnarounds. Urgency passes from a write to the reads of its WAR vector and to its WAW predecessor, so an urgent entry never waits behind one that is not. A write that was urgent or held on in the previous cycle takes no new pin or merge (a register in ``ydm_txq_urg``), so that reads forwarded from it or full writes merged into it cannot keep it from issuing.
 
 Scheduler
 ---------
@@ -122,11 +122,22 @@ The scheduler is a two-stage pipeline. Stage 1 registers ready vectors from regi
 
 The candidate masks and the maintenance and fast-path grants of stage 2 wait for no pick. Urgent entries are ranked ahead of the others by a matrix formed from the registered urgent bits and the age matrix, so the pick is one search over the candidates. A sequencer request keeps every other command off the slots from the cycle it is raised until it is granted. ACTs are barred anyway while a sequence runs, and a switch drains or holds the queues first. A per-bank maintenance command (PRE or REFPB) waits while stage 1 registered a CAS candidate in its bank, and a PRE also while stage 1 registered an ACT candidate there, so the candidates need no mask from the maintenance timing check. A refresh never shares a cycle with an ACT. The fast-path ACT is taken only when stage 1 registered no ACT candidate, so the fast path and the maintenance grant are decided from registered state and the timing check alone.
 
-At most one CAS and up to two commands issue per cycle. The CAS comes from the queue of the current mode, urgent entries first, then row hits, then age. A slot without a CAS carries a second row command. Sequencer commands come before maintenance commands, and maintenance commands before row commands. ACT candidates and the hits that bar a PRE are taken per bank from the current mode's queue, and from the other queue only when the current one has no entry for that bank or the entry is urgent.
+At most one CAS and up to two commands issue per cycle. The CAS comes from the queue of the current mode, urgent entries first, then row hits, then age. A slot without a CAS carries a second row command. Sequencer commands come before maintenance commands, and maintenance commands before row commands. The hits that bar a conflict PRE are taken per bank from the ACT mode's queue.
 
-A bank that holds an urgent miss takes no CAS and no ACT for a non-urgent entry, so no row is opened for an entry that could not then take its CAS. A row opened before the miss turned urgent still takes its first CAS, because tRAS holds the precharge back in any case. An urgent hit keeps its row against a conflict precharge, and against an urgent miss unless that miss belongs to the current mode and the hit does not. A row that is open and unused by a CAS (a fresh row) whose entry belongs to the current mode is not closed for a conflict or an urgent miss either. These rules make the livelock of an urgent miss and a non-urgent entry of the other queue in one bank (one ACT after another with no CAS) impossible, and an assertion fails any run with sixteen ACTs from the queues to one bank without a CAS to it.
+Read mode changes to write mode at the write high watermark, or when writes are eligible and no read is. Write mode lasts at least the minimum batch and ends at the low watermark, or at once when no write is eligible. The batch counts writes issued.
 
-Read mode changes to write mode at the write high watermark, when no read is eligible and writes wait, or when an eligible write is urgent. Write mode lasts at least the minimum batch and ends at the low watermark. It ends at once when no write is eligible, or when an eligible urgent read is older than every eligible urgent write. A mode entered for an urgent entry is kept until that entry's CAS issues, or until its queue slot is empty or holds another entry, which the sequence number tells apart. A change of mode for any other reason waits up to 15 cycles while fresh rows of the current mode still wait for their CAS, and the ACTs already go to the next mode's queue in that time. Changing at once would close those rows unused and lose their ACTs, which random traffic cannot spare.
+Forward progress rests on four rules, which ``ydm_sched_mode`` and the precharge requests of ``ydm_sched`` carry out.
+
+* The oldest urgent entry of the channel, by arrival order over both queues, is taken from the registered oldest eligible urgent entry of each queue and their sequence numbers, two cycles behind the queues. A sequence-number check drops it when its slot has been picked or refilled since. It alone holds its mode until its CAS issues, and only its miss raises an urgent PRE, which may close any row. Its bank takes no CAS and no ACT for another entry, except the first CAS of a row that was opened before. Other urgent entries rank first in the picks and do nothing else.
+* A row opened by a queue ACT or the fast path is kept for its CAS. The bank's kept bit, set by the ACT and cleared by the first CAS to the bank or by a maintenance close, bars the conflict and page-policy PREs. A kept bit also falls when no queued entry hits the row three cycles after the ACT, which happens when the fast path's piece was forwarded instead of queued.
+* ACT candidates come from the queue of the ACT mode (the current mode, or the next one once a change has been decided), and from the other queue only for the oldest urgent entry. The fast path works only in read mode and only when no queued write targets the bank.
+* A mode is ended for the other queue's oldest urgent entry once it has issued one CAS or has run for tRC, and at once when it has no eligible entry. An entry whose bank holds a row kept for the other queue does not count as eligible in any mode decision. A mode that was entered for an oldest urgent entry first serves its own queue's urgent entries, up to the minimum batch and as long as each CAS follows the previous one within tRC, so a backlog of urgent entries after a long hold is not served with a turnaround between each pair.
+
+When a bank is chosen for a refresh below the postpone limit, the oldest urgent entry's miss counts as a pending hit in the vector that the scheduler gives the refresh engine, so its bank is not preferred.
+
+An ordinary change of mode waits up to 15 cycles while kept rows of the current mode still wait for their CAS, and the ACTs already go to the next mode's queue in that time. A change for the oldest urgent entry does not wait.
+
+Three assertions check the rules in every simulation: ``kept_row_a`` (no PRE of the scheduler closes a kept row except for the oldest urgent entry), ``urgent_mode_kept_a`` (a mode is not ended while the oldest urgent entry is in its queue) and ``urgent_bound_a`` (the oldest urgent entry issues within the bound ``B`` of the specification's scheduler section, counting only cycles in which no sequence, hold, PHY update or refresh at the postpone limit stops traffic).
 
 Refresh and maintenance
 -----------------------

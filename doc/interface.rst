@@ -1340,6 +1340,68 @@ The timeout of a bank starts at ``PAGE_TIMEOUT`` and adapts to the traffic of th
 
 The timeout is kept between ``PAGE_TIMEOUT_MIN`` and ``PAGE_TIMEOUT_MAX``, and ``PAGE_TIMEOUT`` is clamped into that range. When ``PAGE_TIMEOUT_MIN`` is above ``PAGE_TIMEOUT_MAX`` the minimum wins, and every timeout stays at ``PAGE_TIMEOUT_MIN``. Every value of the three fields is legal, equal values included. After reset, and whenever ``PAGE_POLICY``, ``PAGE_TIMEOUT``, ``PAGE_TIMEOUT_MIN`` or ``PAGE_TIMEOUT_MAX`` changes, the timeout of every bank starts again at the clamped ``PAGE_TIMEOUT``. A row that is open at the time is measured against the new timeout from the cycle after the change.
 
+Read and write modes
+^^^^^^^^^^^^^^^^^^^^
+
+Each channel issues RD commands only in read mode and WR commands only in write mode. Read mode changes to write mode when the write queue holds ``WR_HIGH_WM`` entries, or when writes are eligible and no read is. Write mode lasts until ``MIN_BATCH`` WRs have issued and then ends at ``WR_LOW_WM``, and it ends at once when no write is eligible. An entry counts as eligible for these decisions only if its dependencies have issued and its bank holds no row that was opened for the other queue and has not yet had a CAS.
+
+An entry is urgent once it has been queued for ``AGE_CAP`` cycles. Cycles in which a sequence owns the command bus (a switch, initialization, power-down or self-refresh entry and exit) or a PHY update or retraining is acknowledged do not count. A read that waits for a write because the write lacks some of its bytes makes that write urgent once the read itself is urgent, and until then the write goes ahead of other writes in write mode. Urgency passes from a write to the reads queued ahead of it to the same address and to the write it is chained behind.
+
+The oldest urgent entry of a channel is the urgent entry that arrived first, over both queues. It is the only entry that urgency serves at any cost:
+
+* The mode of its queue is kept until its CAS issues.
+* The other mode is ended for it once that mode has issued one CAS, or after tRC cycles, or at once when the mode has no eligible entry. When the other mode was itself entered for an oldest urgent entry, it first issues up to ``MIN_BATCH`` CASes while its own queue holds urgent entries and each follows the previous one within tRC.
+* Only for it is a row closed that a queued entry still needs, and only it may close a row that has had no CAS since its ACT.
+
+Other urgent entries go ahead of the non-urgent entries of their queue and have no other effect.
+
+Rows
+^^^^
+
+Every ACT from a queue and every fast-path ACT is issued for one queued or arriving entry. After it, the scheduler issues no PRE to that bank until a RD or WR has used the row, except for the oldest urgent entry. Refresh at the postpone limit, precharge-all of a sequence and a retraining hold still close the bank. An ACT is issued only for an entry of the current mode's queue, of the next mode's queue once a change of mode has been decided, or for the oldest urgent entry. The fast-path ACT is issued only in read mode and only when no queued write targets the bank.
+
+Forward progress bound
+^^^^^^^^^^^^^^^^^^^^^^
+
+From the cycle in which an entry becomes the oldest urgent entry of its channel, its RD or WR is issued within ``B + S`` cycles, with the timing values of the active set:
+
+``B = (MIN_BATCH + 3) * tRC + tRCD + WL + tWR + tRTW + tWTR_L + 4 * P + 16``
+
+``P`` is the number of cycles a piece occupies the data bus (2, 4 or 8 at ratio 16, 8 or 4). ``S`` is the sum of the following, counted in the same interval:
+
+* every cycle in which a sequence owns the command bus, a switch holds the queues, or a PHY update or retraining is acknowledged;
+* for every refresh issued at or above the postpone limit, or at a bank's own deadline, and for the all-bank fallback, tRPab + tRFCab.
+
+With the top point's test set and the reset values (tRC 30, ``MIN_BATCH`` 8) and no hold or forced refresh, ``B`` is 372 cycles. A piece is therefore served within ``AGE_CAP`` plus ``B + S`` cycles of its arrival whenever no older entry of its channel is urgent at the time.
+
+Recommended settings
+^^^^^^^^^^^^^^^^^^^^
+
+The reset values are safe for every operating point. For bandwidth under mixed random traffic the following settings are recommended.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Field
+     - Value
+     - Reason
+   * - ``AGE_CAP``
+     - 2048
+     - Urgent entries change modes and close rows out of turn. A cap well above the queueing delay of the traffic (several hundred cycles at 65% load) keeps them rare, and the bound above still applies.
+   * - ``WR_HIGH_WM``, ``WR_LOW_WM``
+     - 36, 12 (large build), 18, 6 (small build)
+     - Each write mode then issues about 24 writes, so one read-write turnaround pair is spread over many pieces.
+   * - ``MIN_BATCH``
+     - 8
+     - Enough writes per mode to cover tRTW and tWTR_L, and small enough to keep ``B`` short.
+   * - ``PAGE_POLICY``
+     - adaptive (2)
+     - Random traffic needs a PRE for nearly every piece, and streams keep their rows.
+   * - ``FAST_ACT_EN``
+     - 1
+     - Needed for the idle read latency, and it costs nothing under load because it is taken only when no queued ACT is waiting.
+
 Refresh
 ~~~~~~~
 
