@@ -91,6 +91,7 @@ module ydm_txq_fv
   ) u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .age_stop_i     (1'b0),
       .sched_cfg_i    (sched_cfg_i),
       .ins_valid_i    (ins_valid_i),
       .ins_i          (ins_i),

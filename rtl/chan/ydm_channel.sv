@@ -101,6 +101,7 @@ module ydm_channel
   logic       [WRQ_DEPTH-1:0]                wr_ready;
   logic       [WRQ_DEPTH-1:0]                wr_hit;
   logic       [WRQ_DEPTH-1:0]                wr_urgent;
+  logic       [WRQ_DEPTH-1:0]                wr_held_on;
   dram_addr_t [WRQ_DEPTH-1:0]                wr_addr;
   logic       [WRQ_DEPTH-1:0][SEQ_W-1:0]     wr_seq;
   logic       [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_older;
@@ -209,6 +210,11 @@ module ydm_channel
 
   assign read_near = read_any_i || read_soon_q || rd_pending;
 
+  // ages stand still while a sequence or a PHY hold stops the command bus
+  logic traffic_stop;
+
+  assign traffic_stop = seq_bus_own || sched_hold || upd_hold;
+
   // no maintenance command may reach the device before it is initialized
   assign refresh_quiet = seq_bus_own || !status_o.init_done;
 
@@ -248,6 +254,7 @@ module ydm_channel
   ) u_txq (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
+    .age_stop_i     (traffic_stop),
     .sched_cfg_i    (cfg_i.sched),
     .ins_valid_i    (ins_valid),
     .ins_i          (ins),
@@ -272,6 +279,7 @@ module ydm_channel
     .wr_ready_o     (wr_ready),
     .wr_hit_o       (wr_hit),
     .wr_urgent_o    (wr_urgent),
+    .wr_held_on_o   (wr_held_on),
     .wr_addr_o      (wr_addr),
     .wr_seq_o       (wr_seq),
     .wr_older_o     (wr_older),
@@ -310,6 +318,7 @@ module ydm_channel
     .wr_ready_i     (wr_ready),
     .wr_hit_i       (wr_hit),
     .wr_urgent_i    (wr_urgent),
+    .wr_held_on_i   (wr_held_on),
     .wr_addr_i      (wr_addr),
     .wr_seq_i       (wr_seq),
     .wr_older_i     (wr_older),
@@ -340,6 +349,7 @@ module ydm_channel
     .drain_i        (sched_drain),
     .upd_hold_i     (upd_hold),
     .upd_prea_i     (upd_prea),
+    .stop_i         (traffic_stop),
     .rd_pick_valid_o(rd_pick_valid),
     .rd_pick_idx_o  (rd_pick_idx),
     .wr_pick_valid_o(wr_pick_valid),

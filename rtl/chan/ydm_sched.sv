@@ -11,7 +11,7 @@ module ydm_sched
     input logic clk_i,
     input logic rst_ni,
     input sched_cfg_t sched_cfg_i,
-    // the timing engine's ready bits carry every spacing
+    // the timing engine's ready bits carry every spacing, tRC bounds the modes
     /* verilator lint_off UNUSEDSIGNAL */
     input timing_set_t tset_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -27,6 +27,7 @@ module ydm_sched
     input logic [WRQ_DEPTH-1:0] wr_ready_i,
     input logic [WRQ_DEPTH-1:0] wr_hit_i,
     input logic [WRQ_DEPTH-1:0] wr_urgent_i,
+    input logic [WRQ_DEPTH-1:0] wr_held_on_i,
     input dram_addr_t [WRQ_DEPTH-1:0] wr_addr_i,
     input logic [WRQ_DEPTH-1:0][SEQ_W-1:0] wr_seq_i,
     input logic [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_older_i,
@@ -57,6 +58,7 @@ module ydm_sched
     input logic drain_i,
     input logic upd_hold_i,
     input logic upd_prea_i,
+    input logic stop_i,
     output logic rd_pick_valid_o,
     output logic [RDQ_W-1:0] rd_pick_idx_o,
     output logic wr_pick_valid_o,
@@ -67,20 +69,49 @@ module ydm_sched
 
   logic write_mode;
   logic act_write;
+  logic act_both;
   logic fresh_hit_q;
 
   // stage 1, queue ready vectors
-  logic [NUM_BANKS-1:0] rd_has, rd_hit_bank, rd_miss_bank, rd_urgent_miss, rd_urgent_hit;
-  logic [NUM_BANKS-1:0] wr_has, wr_hit_bank, wr_miss_bank, wr_urgent_miss, wr_urgent_hit;
-  logic [NUM_BANKS-1:0] urgent_miss;
+  logic [NUM_BANKS-1:0] rd_has, rd_hit_bank, rd_miss_bank, rd_queued_hit;
+  // only queued writes bar the fast path
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_BANKS-1:0] rd_queued;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_BANKS-1:0] wr_has, wr_hit_bank, wr_miss_bank, wr_queued, wr_queued_hit;
+  logic rd_eligible, wr_eligible;
   logic [RDQ_DEPTH-1:0] rd_cas_q, rd_act_q, rd_act_alt_q, rd_urgent_q;
   logic [WRQ_DEPTH-1:0] wr_cas_q, wr_act_q, wr_act_alt_q, wr_urgent_q;
   logic [NUM_BANKS-1:0] rd_cas_bank_q, wr_cas_bank_q, rd_act_bank_q, wr_act_bank_q;
 
-  assign urgent_miss = rd_urgent_miss | wr_urgent_miss;
+  // Rows opened and not yet used by a CAS are kept for it, and the owner queue is noted so
+  // that the other mode does not wait on them.
+  logic [NUM_BANKS-1:0] fresh_q, fresh_write_q;
+  logic [NUM_BANKS-1:0] kept_for_rd, kept_for_wr;
 
-  // rows opened and not yet used by a CAS
-  logic [NUM_BANKS-1:0] fresh_q;
+  assign kept_for_rd = fresh_q & ~fresh_write_q;
+  assign kept_for_wr = fresh_q & fresh_write_q;
+
+  // oldest urgent entry of the channel
+  localparam int unsigned COUNT_W = (RDQ_W > WRQ_W) ? RDQ_W + 1 : WRQ_W + 1;
+
+  logic oldest_valid, oldest_write, oldest_hit;
+  logic [COUNT_W-1:0] oldest_idx;
+  logic [NUM_BANKS-1:0] oldest_bank, oldest_miss_bank, oldest_hit_bank;
+  logic [RDQ_DEPTH-1:0] rd_oldest;
+  logic [WRQ_DEPTH-1:0] wr_oldest;
+
+  always_comb begin
+    for (int i = 0; i < RDQ_DEPTH; i++) begin
+      rd_oldest[i] = oldest_valid && !oldest_write && (oldest_idx == COUNT_W'(i));
+    end
+    for (int i = 0; i < WRQ_DEPTH; i++) begin
+      wr_oldest[i] = oldest_valid && oldest_write && (oldest_idx == COUNT_W'(i));
+    end
+  end
+
+  assign oldest_miss_bank = (oldest_valid && !oldest_hit) ? oldest_bank : '0;
+  assign oldest_hit_bank  = (oldest_valid && oldest_hit) ? oldest_bank : '0;
 
   ydm_sched_ready #(
       .DEPTH(RDQ_DEPTH)
@@ -91,19 +122,24 @@ module ydm_sched
       .ready_i      (rd_ready_i),
       .hit_i        (rd_hit_i),
       .urgent_i     (rd_urgent_i),
+      .first_i      ('0),
+      .oldest_i     (rd_oldest),
+      .spare_i      (act_both && !act_write),
+      .other_has_i  (wr_has),
       .addr_i       (rd_addr_i),
       .cas_rdy_i    (rd_rdy_i),
       .act_rdy_i    (act_rdy_i),
       .bank_open_i  (bank_open_i),
       .bank_block_i (bank_block_i),
-      .urgent_miss_i(urgent_miss),
+      .oldest_miss_i(oldest_miss_bank),
       .fresh_i      (fresh_q),
-      .other_has_i  (wr_has),
+      .kept_other_i (kept_for_wr),
       .has_o        (rd_has),
       .hit_o        (rd_hit_bank),
       .miss_o       (rd_miss_bank),
-      .urgent_miss_o(rd_urgent_miss),
-      .urgent_hit_o (rd_urgent_hit),
+      .queued_o     (rd_queued),
+      .queued_hit_o (rd_queued_hit),
+      .eligible_o   (rd_eligible),
       .cas_q_o      (rd_cas_q),
       .cas_bank_q_o (rd_cas_bank_q),
       .act_bank_q_o (rd_act_bank_q),
@@ -121,19 +157,24 @@ module ydm_sched
       .ready_i      (wr_ready_i),
       .hit_i        (wr_hit_i),
       .urgent_i     (wr_urgent_i),
+      .first_i      (wr_held_on_i),
+      .oldest_i     (wr_oldest),
+      .spare_i      (act_both && act_write),
+      .other_has_i  (rd_has),
       .addr_i       (wr_addr_i),
       .cas_rdy_i    (wr_rdy_i),
       .act_rdy_i    (act_rdy_i),
       .bank_open_i  (bank_open_i),
       .bank_block_i (bank_block_i),
-      .urgent_miss_i(urgent_miss),
+      .oldest_miss_i(oldest_miss_bank),
       .fresh_i      (fresh_q),
-      .other_has_i  (rd_has),
+      .kept_other_i (kept_for_rd),
       .has_o        (wr_has),
       .hit_o        (wr_hit_bank),
       .miss_o       (wr_miss_bank),
-      .urgent_miss_o(wr_urgent_miss),
-      .urgent_hit_o (wr_urgent_hit),
+      .queued_o     (wr_queued),
+      .queued_hit_o (wr_queued_hit),
+      .eligible_o   (wr_eligible),
       .cas_q_o      (wr_cas_q),
       .cas_bank_q_o (wr_cas_bank_q),
       .act_bank_q_o (wr_act_bank_q),
@@ -155,17 +196,24 @@ module ydm_sched
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .sched_cfg_i    (sched_cfg_i),
+      .t_rc_i         (tset_i.t_rc),
       .drain_i        (drain_i),
       .rd_valid_i     (rd_valid_i),
       .rd_ready_i     (rd_ready_i),
       .rd_urgent_i    (rd_urgent_i),
+      .rd_hit_i       (rd_hit_i),
+      .rd_addr_i      (rd_addr_i),
       .rd_seq_i       (rd_seq_i),
       .rd_older_i     (rd_older_i),
       .wr_valid_i     (wr_valid_i),
       .wr_ready_i     (wr_ready_i),
       .wr_urgent_i    (wr_urgent_i),
+      .wr_hit_i       (wr_hit_i),
+      .wr_addr_i      (wr_addr_i),
       .wr_seq_i       (wr_seq_i),
       .wr_older_i     (wr_older_i),
+      .rd_eligible_i  (rd_eligible),
+      .wr_eligible_i  (wr_eligible),
       .rd_count_i     (rd_count_i),
       .wr_count_i     (wr_count_i),
       .rd_pick_valid_i(rd_pick_valid_o),
@@ -174,12 +222,22 @@ module ydm_sched
       .wr_pick_idx_i  (wr_pick_idx_o),
       .fresh_hit_i    (fresh_hit_q),
       .write_mode_o   (write_mode),
-      .act_write_o    (act_write)
+      .act_write_o    (act_write),
+      .act_both_o     (act_both),
+      .oldest_valid_o (oldest_valid),
+      .oldest_write_o (oldest_write),
+      .oldest_idx_o   (oldest_idx),
+      .oldest_hit_o   (oldest_hit),
+      .oldest_bank_o  (oldest_bank)
   );
 
   // page policy
   logic [NUM_BANKS-1:0] slot_act_bank;
+  logic slot_act_write;
+  logic [NUM_BANKS-1:0] slot_pre_bank;
+  logic slot_pre_urgent;
   logic [NUM_BANKS-1:0] slot_cas_bank;
+  logic [NUM_BANKS-1:0] wr_queued_q, oldest_miss_q;
   logic [NUM_BANKS-1:0] conflict_pre;
   logic [NUM_BANKS-1:0] close_ok;
 
@@ -203,26 +261,16 @@ module ydm_sched
       logic chosen_hit;
       logic chosen_miss;
       logic can_close;
-      logic current_urgent_hit;
-      logic other_urgent_hit;
-      logic current_urgent_miss;
-      logic cas_fresh;
       current_has = act_write ? wr_has[b] : rd_has[b];
       chosen_hit = (act_write == current_has) ? wr_hit_bank[b] : rd_hit_bank[b];
       chosen_miss = (act_write == current_has) ? wr_miss_bank[b] : rd_miss_bank[b];
-      cas_fresh = fresh_q[b] && (write_mode ? wr_hit_bank[b] : rd_hit_bank[b]);
       can_close = bank_open_i[b] && pre_rdy_i[b] && !bank_block_i[b];
-      // an urgent hit keeps its row, except against an urgent miss that the current mode serves
-      current_urgent_hit = write_mode ? wr_urgent_hit[b] : rd_urgent_hit[b];
-      other_urgent_hit = write_mode ? rd_urgent_hit[b] : wr_urgent_hit[b];
-      current_urgent_miss = write_mode ? wr_urgent_miss[b] : rd_urgent_miss[b];
-      pre_urgent_d[b] = can_close && !current_urgent_hit &&
-          (current_urgent_miss || (urgent_miss[b] && !other_urgent_hit)) &&
-          !cas_fresh;
-      pre_conflict_d[b] = can_close && chosen_miss && !chosen_hit && !rd_urgent_hit[b] &&
-          !wr_urgent_hit[b] && !cas_fresh;
-      pre_close_d[b] = can_close && close_ok[b] && !rd_hit_bank[b] && !wr_hit_bank[b] &&
-          !rd_miss_bank[b] && !wr_miss_bank[b];
+      // only the oldest urgent miss closes a row out of turn, a kept row included
+      pre_urgent_d[b] = can_close && oldest_miss_bank[b];
+      pre_conflict_d[b] = can_close && chosen_miss && !chosen_hit && !fresh_q[b] &&
+          !oldest_hit_bank[b];
+      pre_close_d[b] = can_close && close_ok[b] && !fresh_q[b] && !rd_hit_bank[b] &&
+          !wr_hit_bank[b] && !rd_miss_bank[b] && !wr_miss_bank[b];
     end
   end
 
@@ -233,7 +281,7 @@ module ydm_sched
     if (!rst_ni) begin
       hit_pending_q <= '0;
     end else begin
-      hit_pending_q <= write_mode ? wr_hit_bank : rd_hit_bank;
+      hit_pending_q <= (write_mode ? wr_hit_bank : rd_hit_bank) | oldest_miss_bank;
     end
   end
 
@@ -359,11 +407,13 @@ module ydm_sched
     end
   end
 
-  // urgent activates of the other queue go ahead of ordinary ones of the current queue
+  // the activate of the oldest urgent entry goes ahead of the other queue's
   logic rd_act_urgent, wr_act_urgent;
+  logic [RDQ_DEPTH-1:0] rd_oldest_q;
+  logic [WRQ_DEPTH-1:0] wr_oldest_q;
 
-  assign rd_act_urgent = (rd_act_cand & rd_urgent_q) != '0;
-  assign wr_act_urgent = (wr_act_cand & wr_urgent_q) != '0;
+  assign rd_act_urgent = (rd_act_cand & rd_oldest_q) != '0;
+  assign wr_act_urgent = (wr_act_cand & wr_oldest_q) != '0;
 
   // activate candidates registered by stage 1, for the fast activate
   logic queue_act;
@@ -403,6 +453,7 @@ module ydm_sched
       .upd_prea_i      (upd_prea_i),
       .fast_valid_i    (fast_valid_i),
       .fast_addr_i     (fast_addr_i),
+      .fast_block_i    (wr_queued_q | oldest_miss_q),
       .queue_act_i     (queue_act),
       .cas_bank_i      (rd_cas_bank_q | wr_cas_bank_q),
       .act_bank_i      (rd_act_bank_q | wr_act_bank_q),
@@ -430,9 +481,37 @@ module ydm_sched
       .cas_valid_o     (cas_valid),
       .slot_o          (slot_o),
       .act_bank_o      (slot_act_bank),
+      .act_for_write_o (slot_act_write),
+      .pre_bank_o      (slot_pre_bank),
+      .pre_urgent_o    (slot_pre_urgent),
       .cas_bank_o      (slot_cas_bank),
       .conflict_pre_o  (conflict_pre)
   );
+
+  // A fast-path piece can be forwarded instead of queued, and then no entry needs its row. A
+  // kept row with no queued hit three cycles after its ACT is given up.
+  logic [NUM_BANKS-1:0][1:0] fresh_age_q;
+  logic [NUM_BANKS-1:0] fresh_lost;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      fresh_lost[b] = (fresh_age_q[b] == 2'd3) && !rd_queued_hit[b] && !wr_queued_hit[b];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_age_q <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (slot_act_bank[b]) begin
+          fresh_age_q[b] <= '0;
+        end else if (fresh_age_q[b] != 2'd3) begin
+          fresh_age_q[b] <= fresh_age_q[b] + 1'b1;
+        end
+      end
+    end
+  end
 
   // picks
   assign rd_pick_valid_o = cas_valid && !write_mode;
@@ -450,7 +529,12 @@ module ydm_sched
       prev_wr_q      <= 1'b0;
       prev_wr_idx_q  <= '0;
       fresh_q        <= '0;
+      fresh_write_q  <= '0;
       fresh_hit_q    <= 1'b0;
+      rd_oldest_q    <= '0;
+      wr_oldest_q    <= '0;
+      wr_queued_q    <= '0;
+      oldest_miss_q  <= '0;
     end else begin
       pre_urgent_q   <= pre_urgent_d;
       pre_conflict_q <= pre_conflict_d;
@@ -459,8 +543,14 @@ module ydm_sched
       prev_rd_idx_q  <= rd_pick_idx_o;
       prev_wr_q      <= wr_pick_valid_o;
       prev_wr_idx_q  <= wr_pick_idx_o;
-      fresh_q        <= slot_act_bank | (fresh_q & ~slot_cas_bank & bank_open_i);
+      fresh_q        <= slot_act_bank | (fresh_q & ~slot_cas_bank & bank_open_i & ~fresh_lost);
+      fresh_write_q  <= slot_act_write ? (fresh_write_q | slot_act_bank) :
+          (fresh_write_q & ~slot_act_bank);
       fresh_hit_q    <= (fresh_q & (write_mode ? wr_hit_bank : rd_hit_bank)) != '0;
+      rd_oldest_q    <= rd_oldest;
+      wr_oldest_q    <= wr_oldest;
+      wr_queued_q    <= wr_queued;
+      oldest_miss_q  <= oldest_miss_bank;
     end
   end
 
@@ -484,5 +574,106 @@ module ydm_sched
               ((rd_cas_cand & rd_urgent_q) != '0) |-> ((rd_cas_onehot & rd_urgent_q) != '0))
   `YDM_ASSERT(wr_urgent_first_a,
               ((wr_cas_cand & wr_urgent_q) != '0) |-> ((wr_cas_onehot & wr_urgent_q) != '0))
+
+`ifdef YDM_ASSERT_ON
+  // rows kept for their CAS, from the commands on the slots
+  logic [NUM_BANKS-1:0] kept_check_q;
+  logic [NUM_BANKS-1:0] slot_pre_kept;
+  logic [1:0][NUM_BANKS-1:0] oldest_miss_past_q;
+
+  logic [NUM_BANKS-1:0] kept_check_d;
+
+  always_comb begin
+    kept_check_d = kept_check_q;
+    for (int s = 0; s < 2; s++) begin
+      logic [NUM_BANKS-1:0] bank;
+      bank = NUM_BANKS'(1) << {slot_o[s].cmd.bg, slot_o[s].cmd.ba};
+      if (slot_o[s].cmd.valid) begin
+        unique case (slot_o[s].cmd.cmd)
+          CMD_ACT: kept_check_d = kept_check_d | bank;
+          CMD_RD, CMD_WR, CMD_PRE, CMD_REFPB: kept_check_d = kept_check_d & ~bank;
+          CMD_PREA, CMD_REFAB, CMD_SRE: kept_check_d = '0;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  always_comb begin
+    slot_pre_kept = '0;
+    for (int s = 0; s < 2; s++) begin
+      if (slot_o[s].cmd.valid && (slot_o[s].cmd.cmd == CMD_PRE)) begin
+        slot_pre_kept |= kept_check_q & (NUM_BANKS'(1) << {slot_o[s].cmd.bg, slot_o[s].cmd.ba});
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_check_q       <= '0;
+      oldest_miss_past_q <= '0;
+    end else begin
+      oldest_miss_past_q <= {oldest_miss_past_q[0], oldest_miss_bank};
+      kept_check_q       <= kept_check_d;
+    end
+  end
+
+  // oldest urgent entry, cycles counted while traffic may issue
+  logic [15:0] urgent_wait_q;
+  logic [15:0] urgent_bound;
+  logic [15:0] urgent_extra_q;
+  logic maint_counted;
+  logic oldest_write_q, oldest_seen_q;
+  logic [COUNT_W-1:0] oldest_idx_q;
+  logic [3:0] piece_cycles;
+
+  always_comb begin
+    unique case (tset_i.ratio)
+      RATIO_8: piece_cycles = 4'd4;
+      RATIO_4: piece_cycles = 4'd8;
+      default: piece_cycles = 4'd2;
+    endcase
+  end
+
+  // refreshes that cannot wait and mode-register commands of the refresh engine add to the bound
+  assign maint_counted = maint_gnt_o && (maint_urgent_i ||
+      (maint_cmd_i.cmd inside {CMD_MRR, CMD_MRW, CMD_MPC}));
+
+  assign urgent_bound = urgent_extra_q + (16'(sched_cfg_i.min_batch) + 16'd3) * 16'(tset_i.t_rc) +
+      16'(tset_i.t_rcd) + 16'(tset_i.wl) + 16'(tset_i.t_wr) + 16'(tset_i.t_rtw) +
+      16'(tset_i.t_wtr_l) + 16'(4) * 16'(piece_cycles) + 16'd16;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      urgent_wait_q  <= '0;
+      urgent_extra_q <= '0;
+      oldest_write_q <= 1'b0;
+      oldest_idx_q   <= '0;
+      oldest_seen_q  <= 1'b0;
+    end else begin
+      oldest_seen_q  <= oldest_valid;
+      oldest_write_q <= oldest_write;
+      oldest_idx_q   <= oldest_idx;
+      if (!oldest_valid || !oldest_seen_q || (oldest_write != oldest_write_q) ||
+          (oldest_idx != oldest_idx_q)) begin
+        urgent_wait_q  <= '0;
+        urgent_extra_q <= '0;
+      end else if (!stop_i && !hold_i && !upd_hold_i && !seq_cmd_req_i && !maint_urgent_i &&
+                   (urgent_wait_q != '1)) begin
+        urgent_wait_q <= urgent_wait_q + 1'b1;
+      end
+      if (maint_counted && oldest_valid && oldest_seen_q && (oldest_write == oldest_write_q) &&
+          (oldest_idx == oldest_idx_q)) begin
+        urgent_extra_q <= urgent_extra_q + 16'(tset_i.t_rpab) + 16'(tset_i.t_rfcab);
+      end
+    end
+  end
+`endif
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_kept
+    `YDM_ASSERT(kept_row_a, (slot_pre_kept[b] && slot_pre_bank[b]) |->
+                (slot_pre_urgent && oldest_miss_past_q[1][b]))
+  end
+  `YDM_ASSERT(urgent_bound_a, urgent_wait_q <= urgent_bound)
 
 endmodule

@@ -32,6 +32,7 @@ module ydm_sched_issue
     input logic upd_prea_i,
     input logic fast_valid_i,
     input dram_addr_t fast_addr_i,
+    input logic [NUM_BANKS-1:0] fast_block_i,
     input logic queue_act_i,
     input logic [NUM_BANKS-1:0] cas_bank_i,
     input logic [NUM_BANKS-1:0] act_bank_i,
@@ -65,6 +66,9 @@ module ydm_sched_issue
     output logic cas_valid_o,
     output slot_cmd_t [1:0] slot_o,
     output logic [NUM_BANKS-1:0] act_bank_o,
+    output logic act_for_write_o,
+    output logic [NUM_BANKS-1:0] pre_bank_o,
+    output logic pre_urgent_o,
     output logic [NUM_BANKS-1:0] cas_bank_o,
     output logic [NUM_BANKS-1:0] conflict_pre_o
 );
@@ -210,7 +214,10 @@ module ydm_sched_issue
 
   assign fast_bank = bank_of(fast_addr_i);
   assign act_any = rd_act_valid_i || wr_act_valid_i;
+  // The fast path opens a row only in read mode and not in a bank that a queued write or the
+  // oldest urgent miss needs, so the row cannot be kept against them.
   assign fast_ok = fast_act_en_i && fast_valid_i && act_allowed && !seq_req &&
+      !write_mode_i && !act_write_i && !fast_block_i[fast_bank] &&
       !bank_open_q[fast_bank] && !bank_block_i[fast_bank] && act_rdy_q[fast_bank] &&
       !prev_close_q[fast_bank];
 
@@ -352,7 +359,8 @@ module ydm_sched_issue
   // slot register and the masks for the next pick
   logic prev_cas_d, prev_act_d, prev_pre_d, prev_any_d, prev_global_d;
   logic [NUM_BANKS-1:0] prev_close_d, prev_bank_act_d, prev_bank_cas_d;
-  logic [NUM_BANKS-1:0] act_bank_q, cas_bank_q, conflict_pre_q;
+  logic [NUM_BANKS-1:0] act_bank_q, cas_bank_q, conflict_pre_q, pre_bank_q;
+  logic act_for_write_q, pre_urgent_q;
 
   always_comb begin
     prev_cas_d = 1'b0;
@@ -407,8 +415,11 @@ module ydm_sched_issue
       prev_bank_act_q <= '0;
       prev_bank_cas_q <= '0;
       act_bank_q      <= '0;
+      act_for_write_q <= 1'b0;
       cas_bank_q      <= '0;
       conflict_pre_q  <= '0;
+      pre_bank_q      <= '0;
+      pre_urgent_q    <= 1'b0;
     end else begin
       slot_q          <= slot_d;
       prev_cas_q      <= prev_cas_d;
@@ -420,6 +431,9 @@ module ydm_sched_issue
       prev_bank_act_q <= prev_bank_act_d & ~prev_close_d;
       prev_bank_cas_q <= prev_bank_cas_d;
       act_bank_q      <= (place_act ? NUM_BANKS'(1) << bank_of(act_addr) : '0);
+      act_for_write_q <= place_act && !use_fast && act_write;
+      pre_bank_q      <= place_pre ? pre_gnt : '0;
+      pre_urgent_q    <= place_pre && (pre_urgent_req != '0);
       cas_bank_q      <= (cas_valid ? NUM_BANKS'(1) << cas_bank : '0);
       conflict_pre_q  <= (place_pre && pre_from_conflict) ? pre_gnt : '0;
     end
@@ -427,6 +441,9 @@ module ydm_sched_issue
 
   assign slot_o = slot_q;
   assign act_bank_o = act_bank_q;
+  assign act_for_write_o = act_for_write_q;
+  assign pre_bank_o = pre_bank_q;
+  assign pre_urgent_o = pre_urgent_q;
   assign cas_bank_o = cas_bank_q;
   assign conflict_pre_o = conflict_pre_q;
 
@@ -459,35 +476,5 @@ module ydm_sched_issue
                                  ) != maint_bank))
   `YDM_ASSERT(maint_cas_apart_a,
               (maint_go && maint_per_bank && cas_valid) |-> (cas_bank != maint_bank))
-
-  // activates from the queues to one bank without a CAS to it
-`ifdef YDM_ASSERT_ON
-  // A row is reopened before its CAS only after an urgent miss, a mode change, a refresh or a
-  // precharge-all closed it, so a run of sixteen means the bank makes no progress.
-  localparam logic [4:0] ACTS_WITHOUT_CAS = 5'd16;
-
-  logic [NUM_BANKS-1:0] queue_act_bank_q;
-  logic [NUM_BANKS-1:0][4:0] acts_without_cas_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_act_bank_q   <= '0;
-      acts_without_cas_q <= '0;
-    end else begin
-      queue_act_bank_q <= (place_act && !use_fast) ? NUM_BANKS'(1) << bank_of(act_addr) : '0;
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (cas_bank_q[b]) begin
-          acts_without_cas_q[b] <= '0;
-        end else if (queue_act_bank_q[b] && (acts_without_cas_q[b] != '1)) begin
-          acts_without_cas_q[b] <= acts_without_cas_q[b] + 1'b1;
-        end
-      end
-    end
-  end
-`endif
-
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_act_check
-    `YDM_ASSERT(acts_without_cas_a, acts_without_cas_q[b] <= ACTS_WITHOUT_CAS)
-  end
 
 endmodule

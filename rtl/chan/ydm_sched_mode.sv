@@ -6,7 +6,8 @@ module ydm_sched_mode
     parameter  int unsigned RDQ_DEPTH = 64,
     parameter  int unsigned WRQ_DEPTH = 48,
     localparam int unsigned RDQ_W     = $clog2(RDQ_DEPTH),
-    localparam int unsigned WRQ_W     = $clog2(WRQ_DEPTH)
+    localparam int unsigned WRQ_W     = $clog2(WRQ_DEPTH),
+    localparam int unsigned COUNT_W   = (RDQ_W > WRQ_W) ? RDQ_W + 1 : WRQ_W + 1
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
@@ -14,17 +15,24 @@ module ydm_sched_mode
     /* verilator lint_off UNUSEDSIGNAL */
     input  sched_cfg_t                                sched_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       [              7:0]            t_rc_i,
     input  logic                                      drain_i,
     input  logic       [RDQ_DEPTH-1:0]                rd_valid_i,
     input  logic       [RDQ_DEPTH-1:0]                rd_ready_i,
     input  logic       [RDQ_DEPTH-1:0]                rd_urgent_i,
+    input  logic       [RDQ_DEPTH-1:0]                rd_hit_i,
+    input  dram_addr_t [RDQ_DEPTH-1:0]                rd_addr_i,
     input  logic       [RDQ_DEPTH-1:0][    SEQ_W-1:0] rd_seq_i,
     input  logic       [RDQ_DEPTH-1:0][RDQ_DEPTH-1:0] rd_older_i,
     input  logic       [WRQ_DEPTH-1:0]                wr_valid_i,
     input  logic       [WRQ_DEPTH-1:0]                wr_ready_i,
     input  logic       [WRQ_DEPTH-1:0]                wr_urgent_i,
+    input  logic       [WRQ_DEPTH-1:0]                wr_hit_i,
+    input  dram_addr_t [WRQ_DEPTH-1:0]                wr_addr_i,
     input  logic       [WRQ_DEPTH-1:0][    SEQ_W-1:0] wr_seq_i,
     input  logic       [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_older_i,
+    input  logic                                      rd_eligible_i,
+    input  logic                                      wr_eligible_i,
     input  logic       [      RDQ_W:0]                rd_count_i,
     input  logic       [      WRQ_W:0]                wr_count_i,
     input  logic                                      rd_pick_valid_i,
@@ -33,10 +41,15 @@ module ydm_sched_mode
     input  logic       [    WRQ_W-1:0]                wr_pick_idx_i,
     input  logic                                      fresh_hit_i,
     output logic                                      write_mode_o,
-    output logic                                      act_write_o
+    output logic                                      act_write_o,
+    output logic                                      act_both_o,
+    output logic                                      oldest_valid_o,
+    output logic                                      oldest_write_o,
+    output logic       [    COUNT_W-1:0]              oldest_idx_o,
+    output logic                                      oldest_hit_o,
+    output logic       [   NUM_BANKS-1:0]             oldest_bank_o
 );
 
-  localparam int unsigned COUNT_W = (RDQ_W > WRQ_W) ? RDQ_W + 1 : WRQ_W + 1;
   localparam int unsigned WM_W = RDQ_IDX_W + 1;
   localparam int unsigned CMP_W = (COUNT_W > WM_W) ? COUNT_W : WM_W;
 
@@ -113,8 +126,8 @@ module ydm_sched_mode
       rd_urgent_seq_q <= '0;
       wr_urgent_seq_q <= '0;
     end else begin
-      rd_elig_q       <= (rd_valid_i & rd_ready_i) != '0;
-      wr_elig_q       <= (wr_valid_i & wr_ready_i) != '0;
+      rd_elig_q       <= rd_eligible_i;
+      wr_elig_q       <= wr_eligible_i;
       rd_empty_q      <= rd_count_i == '0;
       wr_high_q       <= CMP_W'(wr_count_i) >= CMP_W'(sched_cfg_i.wr_high_wm);
       wr_low_q        <= CMP_W'(wr_count_i) <= CMP_W'(sched_cfg_i.wr_low_wm);
@@ -127,75 +140,108 @@ module ydm_sched_mode
     end
   end
 
-  // read older than write in arrival order, sequence numbers wrap
+  // oldest urgent entry of the channel, sequence numbers wrap
   logic [SEQ_W-1:0] seq_diff;
   logic             rd_urgent_first;
+  logic             oldest_q;
+  logic             oldest_write_q;
+  logic [COUNT_W-1:0] oldest_idx_q;
+  logic [SEQ_W-1:0] oldest_seq_q;
 
   assign seq_diff = rd_urgent_seq_q - wr_urgent_seq_q;
   assign rd_urgent_first = rd_urgent_q && (!wr_urgent_q || seq_diff[SEQ_W-1]);
 
-  // mode, batch and the urgent entry the mode was entered for
-  logic               write_mode_q;
-  logic [        5:0] batch_q;
-  logic               lock_q;
-  logic               lock_write_q;
-  logic [COUNT_W-1:0] lock_idx_q;
-  logic [  SEQ_W-1:0] lock_seq_q;
-  logic [        3:0] delay_q;
-  logic               act_write_q;
-  logic               lock_release;
-  logic               write_mode_d;
-  logic               switch_d;
-  logic               switch_urgent;
-  logic               switch_wait;
-  logic [        5:0] batch_d;
-  logic               lock_d;
-  logic               lock_write_d;
-  logic [COUNT_W-1:0] lock_idx_d;
-  logic [  SEQ_W-1:0] lock_seq_d;
-  logic [        3:0] delay_d;
-  logic               batch_done;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oldest_q       <= 1'b0;
+      oldest_write_q <= 1'b0;
+      oldest_idx_q   <= '0;
+      oldest_seq_q   <= '0;
+    end else begin
+      oldest_q       <= rd_urgent_q || wr_urgent_q;
+      oldest_write_q <= !rd_urgent_first;
+      oldest_idx_q   <= rd_urgent_first ? COUNT_W'(rd_urgent_idx_q) : COUNT_W'(wr_urgent_idx_q);
+      oldest_seq_q   <= rd_urgent_first ? rd_urgent_seq_q : wr_urgent_seq_q;
+    end
+  end
 
-  // The lock names its entry by index and sequence number. The urgent index is a cycle old, so
-  // it can name an entry picked in the previous cycle whose slot a new, possibly held, entry has
-  // taken, and a lock kept on that entry would hold the mode for ever.
-  assign lock_release = lock_q && (lock_write_q ?
-      ((wr_pick_valid_i && (COUNT_W'(wr_pick_idx_i) == lock_idx_q)) ||
-       !wr_valid_i[WRQ_W'(lock_idx_q)] || (wr_seq_i[WRQ_W'(lock_idx_q)] != lock_seq_q)) :
-      ((rd_pick_valid_i && (COUNT_W'(rd_pick_idx_i) == lock_idx_q)) ||
-       !rd_valid_i[RDQ_W'(lock_idx_q)] || (rd_seq_i[RDQ_W'(lock_idx_q)] != lock_seq_q)));
+  // The registered index can name an entry picked since, whose slot a new entry may have
+  // taken, so the sequence number confirms it before it is used.
+  logic             oldest_live;
+  logic             oldest_picked;
+  logic [RDQ_W-1:0] oldest_rd_idx;
+  logic [WRQ_W-1:0] oldest_wr_idx;
+  logic             oldest_hold;
 
+  assign oldest_rd_idx = RDQ_W'(oldest_idx_q);
+  assign oldest_wr_idx = WRQ_W'(oldest_idx_q);
+  assign oldest_live = oldest_q && (oldest_write_q ?
+      (wr_valid_i[oldest_wr_idx] && (wr_seq_i[oldest_wr_idx] == oldest_seq_q)) :
+      (rd_valid_i[oldest_rd_idx] && (rd_seq_i[oldest_rd_idx] == oldest_seq_q)));
+  assign oldest_picked = oldest_write_q ?
+      (wr_pick_valid_i && (wr_pick_idx_i == oldest_wr_idx)) :
+      (rd_pick_valid_i && (rd_pick_idx_i == oldest_rd_idx));
+
+  assign oldest_valid_o = oldest_live;
+  assign oldest_write_o = oldest_write_q;
+  assign oldest_idx_o   = oldest_idx_q;
+  assign oldest_hit_o   = oldest_write_q ? wr_hit_i[oldest_wr_idx] : rd_hit_i[oldest_rd_idx];
+  assign oldest_bank_o  = NUM_BANKS'(1) << bank_of(
+      oldest_write_q ? wr_addr_i[oldest_wr_idx] : rd_addr_i[oldest_rd_idx]);
+
+  // mode state
+  logic             write_mode_q;
+  logic [      5:0] batch_q;
+  logic [      3:0] delay_q;
+  logic             act_write_q;
+  logic             act_both_q;
+  logic             cas_done_q;
+  logic [      7:0] run_q;
+  logic             served_q;
+  logic [      5:0] served_count_q;
+  logic [      7:0] gap_q;
+  logic             write_mode_d;
+  logic [      5:0] batch_d;
+  logic [      3:0] delay_d;
+  logic             switch_d;
+  logic             switch_urgent;
+  logic             switch_wait;
+  logic             batch_done;
+  logic             cas_now;
+  logic             own_eligible;
+  logic             own_urgent;
+  logic             served;
+  logic             oldest_here;
+  logic             oldest_there;
+
+  assign cas_now = write_mode_q ? wr_pick_valid_i : rd_pick_valid_i;
   assign batch_done = batch_q >= sched_cfg_i.min_batch;
+  assign own_eligible = write_mode_q ? wr_elig_q : rd_elig_q;
+  assign own_urgent = write_mode_q ? wr_urgent_q : rd_urgent_q;
+
+  // the oldest urgent entry keeps the mode of its queue until its CAS
+  assign oldest_hold = oldest_live && !oldest_picked;
+  assign oldest_here = oldest_hold && (oldest_write_q == write_mode_q);
+  assign oldest_there = oldest_hold && (oldest_write_q != write_mode_q);
+
+  // A mode entered for the oldest urgent entry serves its own urgent entries up to the minimum
+  // batch, each within tRC of the last, before the other queue's oldest entry may end it.
+  assign served = served_q && (served_count_q < sched_cfg_i.min_batch) && own_urgent &&
+      (gap_q < t_rc_i);
 
   always_comb begin
     switch_d      = 1'b0;
     switch_urgent = 1'b0;
-    lock_d        = lock_q && !lock_release;
-    lock_write_d  = lock_write_q;
-    lock_idx_d    = lock_idx_q;
-    lock_seq_d    = lock_seq_q;
-
-    if (!lock_q || lock_release) begin
-      if (!write_mode_q) begin
-        if (wr_urgent_q) begin
-          switch_d      = 1'b1;
-          switch_urgent = 1'b1;
-          lock_d        = 1'b1;
-          lock_write_d  = 1'b1;
-          lock_idx_d    = COUNT_W'(wr_urgent_idx_q);
-          lock_seq_d    = wr_urgent_seq_q;
-        end else if (wr_elig_q && (wr_high_q || !rd_elig_q || (drain_i && rd_empty_q))) begin
+    if (!oldest_here) begin
+      if (oldest_there && !served && (cas_done_q || (run_q >= t_rc_i) || !own_eligible)) begin
+        switch_d      = 1'b1;
+        switch_urgent = 1'b1;
+      end else if (!write_mode_q) begin
+        if (wr_elig_q && (wr_high_q || !rd_elig_q || (drain_i && rd_empty_q))) begin
           switch_d = 1'b1;
         end
       end else begin
-        if (rd_urgent_first) begin
-          switch_d      = 1'b1;
-          switch_urgent = 1'b1;
-          lock_d        = 1'b1;
-          lock_write_d  = 1'b0;
-          lock_idx_d    = COUNT_W'(rd_urgent_idx_q);
-          lock_seq_d    = rd_urgent_seq_q;
-        end else if (!wr_elig_q || (batch_done && wr_low_q && !(drain_i && rd_empty_q))) begin
+        if (!wr_elig_q || (batch_done && wr_low_q && !(drain_i && rd_empty_q))) begin
           switch_d = 1'b1;
         end
       end
@@ -226,33 +272,58 @@ module ydm_sched_mode
     end
   end
 
+  logic mode_change;
+
+  assign mode_change = write_mode_d != write_mode_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_mode_q <= 1'b0;
-      batch_q      <= '0;
-      lock_q       <= 1'b0;
-      lock_write_q <= 1'b0;
-      lock_idx_q   <= '0;
-      lock_seq_q   <= '0;
-      delay_q      <= '0;
-      act_write_q  <= 1'b0;
+      write_mode_q   <= 1'b0;
+      batch_q        <= '0;
+      delay_q        <= '0;
+      act_write_q    <= 1'b0;
+      act_both_q     <= 1'b0;
+      cas_done_q     <= 1'b0;
+      run_q          <= '0;
+      served_q       <= 1'b0;
+      served_count_q <= '0;
+      gap_q          <= '0;
     end else begin
       write_mode_q <= write_mode_d;
       batch_q      <= batch_d;
-      lock_q       <= lock_d;
-      lock_write_q <= lock_write_d;
-      lock_idx_q   <= lock_idx_d;
-      lock_seq_q   <= lock_seq_d;
       delay_q      <= delay_d;
       act_write_q  <= switch_wait ? !write_mode_q : write_mode_d;
+      // the change for the other queue's oldest entry is decided, so both queues may open rows
+      act_both_q   <= oldest_there && !mode_change;
+      if (mode_change) begin
+        cas_done_q     <= 1'b0;
+        run_q          <= '0;
+        served_q       <= switch_urgent;
+        served_count_q <= '0;
+        gap_q          <= '0;
+      end else begin
+        cas_done_q <= cas_done_q || cas_now;
+        if (run_q != '1) begin
+          run_q <= run_q + 1'b1;
+        end
+        if (cas_now) begin
+          gap_q <= '0;
+          if (served_count_q != '1) begin
+            served_count_q <= served_count_q + 1'b1;
+          end
+        end else if (gap_q != '1) begin
+          gap_q <= gap_q + 1'b1;
+        end
+      end
     end
   end
 
   assign write_mode_o = write_mode_q;
   assign act_write_o  = act_write_q;
+  assign act_both_o   = act_both_q;
 
   // checks
-  `YDM_ASSERT(lock_keeps_mode_a, (lock_q && !lock_release) |-> (write_mode_d == lock_write_q))
-  `YDM_ASSERT(lock_matches_mode_a, lock_q |-> (write_mode_q == lock_write_q))
+  `YDM_ASSERT(urgent_mode_kept_a, oldest_here |-> !mode_change)
+  `YDM_ASSERT(urgent_switch_toward_a, switch_urgent |-> oldest_there)
 
 endmodule

@@ -11,6 +11,10 @@ module ydm_sched_ready
     input  logic       [    DEPTH-1:0] ready_i,
     input  logic       [    DEPTH-1:0] hit_i,
     input  logic       [    DEPTH-1:0] urgent_i,
+    input  logic       [    DEPTH-1:0] first_i,
+    input  logic       [    DEPTH-1:0] oldest_i,
+    input  logic                       spare_i,
+    input  logic       [NUM_BANKS-1:0] other_has_i,
     // only the bank of each entry is needed here
     /* verilator lint_off UNUSEDSIGNAL */
     input  dram_addr_t [    DEPTH-1:0] addr_i,
@@ -19,14 +23,15 @@ module ydm_sched_ready
     input  logic       [NUM_BANKS-1:0] act_rdy_i,
     input  logic       [NUM_BANKS-1:0] bank_open_i,
     input  logic       [NUM_BANKS-1:0] bank_block_i,
-    input  logic       [NUM_BANKS-1:0] urgent_miss_i,
+    input  logic       [NUM_BANKS-1:0] oldest_miss_i,
     input  logic       [NUM_BANKS-1:0] fresh_i,
-    input  logic       [NUM_BANKS-1:0] other_has_i,
+    input  logic       [NUM_BANKS-1:0] kept_other_i,
     output logic       [NUM_BANKS-1:0] has_o,
     output logic       [NUM_BANKS-1:0] hit_o,
     output logic       [NUM_BANKS-1:0] miss_o,
-    output logic       [NUM_BANKS-1:0] urgent_miss_o,
-    output logic       [NUM_BANKS-1:0] urgent_hit_o,
+    output logic       [NUM_BANKS-1:0] queued_o,
+    output logic       [NUM_BANKS-1:0] queued_hit_o,
+    output logic                       eligible_o,
     output logic       [    DEPTH-1:0] cas_q_o,
     output logic       [NUM_BANKS-1:0] cas_bank_q_o,
     output logic       [NUM_BANKS-1:0] act_bank_q_o,
@@ -49,17 +54,26 @@ module ydm_sched_ready
     has_o = '0;
     hit_o = '0;
     miss_o = '0;
-    urgent_miss_o = '0;
-    urgent_hit_o = '0;
+    queued_o = '0;
+    queued_hit_o = '0;
+    eligible_o = 1'b0;
     for (int i = 0; i < DEPTH; i++) begin
+      if (valid_i[i]) begin
+        queued_o |= bank_onehot[i];
+        if (hit_i[i]) begin
+          queued_hit_o |= bank_onehot[i];
+        end
+      end
       if (eligible[i]) begin
         has_o |= bank_onehot[i];
         if (hit_i[i]) begin
           hit_o |= bank_onehot[i];
-          if (urgent_i[i]) urgent_hit_o |= bank_onehot[i];
         end else begin
           miss_o |= bank_onehot[i];
-          if (urgent_i[i]) urgent_miss_o |= bank_onehot[i];
+        end
+        // an entry behind a row kept for the other queue cannot go in this mode
+        if ((bank_onehot[i] & kept_other_i) == '0) begin
+          eligible_o = 1'b1;
         end
       end
     end
@@ -76,15 +90,16 @@ module ydm_sched_ready
     for (int i = 0; i < DEPTH; i++) begin
       logic [BANK_W-1:0] bank;
       bank = bank_of(addr_i[i]);
-      // A bank that holds an urgent miss takes no more non-urgent hits, so its precharge can go,
-      // and opens no row for a non-urgent entry. A row opened before the miss turned urgent still
-      // takes its first CAS, because the activate is spent and tRAS holds the precharge anyway.
+      // The bank of the oldest urgent miss takes no other hit, so its precharge can go, and
+      // opens no row for another entry. A row opened before still takes its first CAS, because
+      // the activate is spent and tRAS holds the precharge anyway.
       cas_d[i] = eligible[i] && hit_i[i] && cas_rdy_i[bank] && !bank_block_i[bank] &&
-          (!(urgent_miss_i[bank] && !urgent_i[i]) || fresh_i[bank]);
+          (!oldest_miss_i[bank] || fresh_i[bank]);
       act_d[i] = eligible[i] && !hit_i[i] && !bank_open_i[bank] && act_rdy_i[bank] &&
-          !bank_block_i[bank] && !(urgent_miss_i[bank] && !urgent_i[i]);
-      // the other mode's queue activates only banks the current queue does not use, or urgently
-      act_alt_d[i] = act_d[i] && (!other_has_i[bank] || urgent_i[i]);
+          !bank_block_i[bank] && !(oldest_miss_i[bank] && !oldest_i[i]);
+      // The queue of the other mode opens a row for the oldest urgent entry, and, once a
+      // change to its mode is decided, in banks that the current queue does not use.
+      act_alt_d[i] = act_d[i] && (oldest_i[i] || (spare_i && !other_has_i[bank]));
     end
   end
 
@@ -112,7 +127,7 @@ module ydm_sched_ready
       act_bank_q_o <= act_bank_d;
       act_q_o      <= act_d;
       act_alt_q_o  <= act_alt_d;
-      urgent_q_o   <= eligible & urgent_i;
+      urgent_q_o   <= eligible & (urgent_i | first_i);
     end
   end
 

@@ -10,6 +10,7 @@ module ydm_txq
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic age_stop_i,
     // only the age cap is used here
     /* verilator lint_off UNUSEDSIGNAL */
     input sched_cfg_t sched_cfg_i,
@@ -37,6 +38,7 @@ module ydm_txq
     output logic [WRQ_DEPTH-1:0] wr_ready_o,
     output logic [WRQ_DEPTH-1:0] wr_hit_o,
     output logic [WRQ_DEPTH-1:0] wr_urgent_o,
+    output logic [WRQ_DEPTH-1:0] wr_held_on_o,
     output dram_addr_t [WRQ_DEPTH-1:0] wr_addr_o,
     output logic [WRQ_DEPTH-1:0][SEQ_W-1:0] wr_seq_o,
     output logic [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_older_o,
@@ -100,6 +102,7 @@ module ydm_txq
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .age_cap_i      (sched_cfg_i.age_cap),
+      .age_stop_i     (age_stop_i),
       .ins_valid_i    (ins_valid_i),
       .ins_i          (ins_i),
       .rdq_ok_o       (rdq_ok_o),
@@ -258,6 +261,7 @@ module ydm_txq
       .wr_waw_i       (wr_waw),
       .rd_urgent_o    (rd_urgent_o),
       .wr_urgent_o    (wr_urgent_o),
+      .wr_held_on_o   (wr_held_on_o),
       .wr_refuse_o    (wr_refuse)
   );
 

@@ -12,6 +12,7 @@ module ydm_txq_ins
     input logic clk_i,
     input logic rst_ni,
     input logic [AGE_W-1:0] age_cap_i,
+    input logic age_stop_i,
     input logic ins_valid_i,
     input ins_req_t ins_i,
     output logic rdq_ok_o,
@@ -292,7 +293,9 @@ module ydm_txq_ins
       prev_wr_alloc_q <= wr_alloc_o;
       prev_wr_merge_q <= wr_merge_o;
       prev_wr_idx_q <= wr_alloc_idx_o;
-      now_q <= now_q + 1'b1;
+      if (!age_stop_i) begin
+        now_q <= now_q + 1'b1;
+      end
       if (s2_valid_q) begin
         seq_q <= seq_q + 1'b1;
       end

@@ -19,28 +19,37 @@ module ydm_txq_urg
     input logic [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_waw_i,
     output logic [RDQ_DEPTH-1:0] rd_urgent_o,
     output logic [WRQ_DEPTH-1:0] wr_urgent_o,
+    output logic [WRQ_DEPTH-1:0] wr_held_on_o,
     output logic [WRQ_DEPTH-1:0] wr_refuse_o
 );
 
   logic [WRQ_DEPTH-1:0] held_on;
+  logic [WRQ_DEPTH-1:0] held_urgent;
   logic [RDQ_DEPTH-1:0] rd_inherit_d;
   logic [RDQ_DEPTH-1:0] rd_inherit_q;
   logic [WRQ_DEPTH-1:0] wr_inherit_d;
   logic [WRQ_DEPTH-1:0] wr_inherit_q;
 
-  // a held read makes its write urgent
+  // A held read ranks its write first in write mode, and makes it urgent only once the read
+  // is urgent by age. Urgency at once would end read mode for every read after a partial
+  // write.
   always_comb begin
     held_on = '0;
+    held_urgent = '0;
     for (int read = 0; read < RDQ_DEPTH; read++) begin
       for (int write = 0; write < WRQ_DEPTH; write++) begin
         if (rd_valid_i[read] && rd_hold_i[read] && (rd_hold_idx_i[read] == WRQ_W'(write))) begin
           held_on[write] = 1'b1;
+          if (rd_age_urgent_i[read]) begin
+            held_urgent[write] = 1'b1;
+          end
         end
       end
     end
   end
 
-  assign wr_urgent_o = wr_valid_i & (wr_age_urgent_i | held_on | wr_inherit_q);
+  assign wr_urgent_o  = wr_valid_i & (wr_age_urgent_i | held_urgent | wr_inherit_q);
+  assign wr_held_on_o = wr_valid_i & held_on;
   assign rd_urgent_o = rd_valid_i & (rd_age_urgent_i | rd_inherit_q);
 
   // Urgency moves one dependency level per cycle. Dependencies point at older
@@ -60,8 +69,8 @@ module ydm_txq_urg
     rd_inherit_d &= rd_valid_i;
   end
 
-  // A write that is aged or held on takes no new forward or merge from the next cycle on,
-  // so that later pieces to its address cannot keep it from issuing.
+  // An urgent or held-on write takes no new forward or merge from the next cycle on, so
+  // that later pieces to its address cannot keep it from issuing.
   logic [WRQ_DEPTH-1:0] wr_refuse_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -72,7 +81,7 @@ module ydm_txq_urg
     end else begin
       rd_inherit_q <= rd_inherit_d;
       wr_inherit_q <= wr_inherit_d;
-      wr_refuse_q  <= wr_valid_i & (wr_age_urgent_i | held_on);
+      wr_refuse_q  <= wr_urgent_o | wr_held_on_o;
     end
   end
 

@@ -305,6 +305,7 @@ class Entry:
         self.owner = owner
         self.ready = ready
         self.forced_urgent = False
+        self.held_on = False
         self.hit = False
         self.tag = None
         self.issued = None
@@ -395,6 +396,7 @@ class Harness:
         self.fast = None
         self.pending_inserts = []
         self.wr_cas_block_rate = 0.0
+        self.wr_cas_block_forced = 0
         self.wr_cas_block = 0
         self.on_cycle = []
         self.on_grant = []
@@ -410,6 +412,8 @@ class Harness:
         self.turnarounds = 0
         self.short_batches = 0
         self.acts_since_cas = [0] * NUM_BANKS
+        # rows opened and not yet used by a CAS
+        self.kept = [False] * NUM_BANKS
         self.most_acts_without_cas = 0
 
     # setup
@@ -441,7 +445,8 @@ class Harness:
         dut = self.dut
         for name in ("rd_valid_i", "rd_ready_i", "rd_hit_i", "rd_urgent_i", "rd_addr_i",
                      "rd_owner_i", "rd_seq_i", "rd_older_i", "wr_valid_i", "wr_ready_i",
-                     "wr_hit_i", "wr_urgent_i", "wr_addr_i", "wr_seq_i", "wr_older_i",
+                     "wr_hit_i", "wr_urgent_i", "wr_held_on_i", "wr_addr_i", "wr_seq_i",
+                     "wr_older_i",
                      "wr_cas_block_i", "rd_count_i", "wr_count_i", "fast_valid_i",
                      "fast_addr_i", "bank_block_i", "maint_req_i", "maint_cmd_i",
                      "maint_urgent_i", "seq_cmd_req_i", "seq_cmd_i", "hold_i", "drain_i",
@@ -515,10 +520,14 @@ class Harness:
                 if prefix == "rd":
                     self.put("rd_owner_i", owners)
         dut = self.dut
-        self.wr_cas_block = 0
+        self.wr_cas_block = self.wr_cas_block_forced
         if self.wrq.entries and self.rng.random() < self.wr_cas_block_rate:
-            self.wr_cas_block = 1 << self.rng.choice(list(self.wrq.entries))
+            self.wr_cas_block |= 1 << self.rng.choice(list(self.wrq.entries))
         dut.wr_cas_block_i.value = self.wr_cas_block
+        held_on = 0
+        for index, entry in self.wrq.entries.items():
+            held_on |= (1 << index) if entry.held_on else 0
+        self.put("wr_held_on_i", held_on)
         if self.fast is not None:
             dut.fast_valid_i.value = 1
             dut.fast_addr_i.value = pack_addr(self.fast.bank, self.fast.row, self.fast.col)
@@ -587,6 +596,7 @@ class Harness:
             self.checker.check(cycle, command)
             self.issued.append((cycle, command))
             if command.name == "ACT":
+                self.kept[command.bank] = True
                 self.open[command.bank] = True
                 self.row[command.bank] = command.row
                 self.acts_since_cas[command.bank] += 1
@@ -594,10 +604,13 @@ class Harness:
                                                  self.acts_since_cas[command.bank])
             elif command.name in ("RD", "WR"):
                 self.acts_since_cas[command.bank] = 0
-            elif command.name == "PRE":
+                self.kept[command.bank] = False
+            elif command.name in ("PRE", "REFPB"):
                 self.open[command.bank] = False
+                self.kept[command.bank] = False
             elif command.name in ("PREA", "REFAB"):
                 self.open = [False] * NUM_BANKS
+                self.kept = [False] * NUM_BANKS
 
         # idle once data and refresh are done
         checker = self.checker
@@ -690,11 +703,22 @@ class Harness:
         self.last_cas = name
         self.last_cas_cycle = self.cycle
 
+    def kept_for(self, queue):
+        """Banks whose open row has had no CAS since its ACT and that an entry of the queue hits,
+        so the row may have been opened for that queue."""
+        return {e.bank for e in queue.entries.values()
+                if self.kept[e.bank] and self.open[e.bank] and self.row[e.bank] == e.row}
+
     def mode_conditions(self):
-        rd_elig = [e for e in self.rdq.entries.values() if e.ready]
-        wr_elig = [e for e in self.wrq.entries.values() if e.ready]
-        rd_urgent = [e for e in rd_elig if self.urgent(e)]
-        wr_urgent = [e for e in wr_elig if self.urgent(e)]
+        # an entry behind a row kept for the other queue does not count as eligible
+        kept_rd = self.kept_for(self.rdq)
+        kept_wr = self.kept_for(self.wrq)
+        rd_elig = [e for e in self.rdq.entries.values()
+                   if e.ready and not (e.bank in kept_wr and e.bank not in kept_rd)]
+        wr_elig = [e for e in self.wrq.entries.values()
+                   if e.ready and not (e.bank in kept_rd and e.bank not in kept_wr)]
+        rd_urgent = [e for e in self.rdq.entries.values() if e.ready and self.urgent(e)]
+        wr_urgent = [e for e in self.wrq.entries.values() if e.ready and self.urgent(e)]
         oldest_rd = min((e.born for e in rd_urgent), default=None)
         oldest_wr = min((e.born for e in wr_urgent), default=None)
         return {

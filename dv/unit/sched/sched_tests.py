@@ -615,7 +615,8 @@ async def mode_register_reads_in_traffic(dut):
 @cocotb.parametrize(order=["write mode", "read mode"])
 async def urgent_miss_beside_other_queue(dut, order):
     """An urgent miss and a non-urgent miss of the other queue meet in one bank while the mode
-    is held by an urgent entry that cannot issue: no ACT and PRE loop on that bank."""
+    is held by an older urgent entry that cannot issue: the younger urgent miss closes no row,
+    and no ACT and PRE loop on that bank."""
     h = Harness(dut, seed=141, sched={"page_policy": PAGE_OPEN, "age_cap": 4000,
                                        "wr_high_wm": 40, "min_batch": 30})
     await h.start(watchdog_cycles=4000)
@@ -661,8 +662,10 @@ async def urgent_miss_beside_other_queue(dut, order):
            c.bank == bank]
     dut._log.info("%s: %d ACT and %d CAS to bank %d in 400 cycles, rows %s", order, len(acts),
                   len(cas), bank, [c.row for c in acts[:6]])
-    assert len(acts) <= 1 and (not acts or acts[0].row == urgent.row), \
-        f"{order}: {len(acts)} ACTs to bank {bank} without its CAS, rows {[c.row for c in acts[:6]]}"
+    # only the oldest urgent entry (the holder) may close a row before its CAS, and it is on
+    # another bank, so every ACT to this bank is followed by a CAS
+    assert len(acts) <= len(cas) and len(acts) <= 2, \
+        f"{order}: {len(acts)} ACTs and {len(cas)} CAS to bank {bank}, rows {[c.row for c in acts[:6]]}"
 
     # release the holder and let everything drain
     h.bank_block = 0
@@ -713,9 +716,9 @@ async def random_traffic_activate_share(dut):
     share = (added("ACT") + added("REFPB")) / opportunities
     unused = 1 - pieces / added("ACT")
     dut._log.info("random traffic: utilization %.4f, ACT opportunities used %.4f, activates "
-                  "closed unused %.4f (%d ACT, %d REFPB, %d RD, %d WR, %d PRE in %d cycles)",
-                  utilization, share, unused, added("ACT"), added("REFPB"), added("RD"),
-                  added("WR"), added("PRE"), window)
+                  "closed unused %.4f (%d ACT, %d REFPB, %d RD, %d WR, %d PRE in %d cycles), "
+                  "%d turnarounds in the run", utilization, share, unused, added("ACT"),
+                  added("REFPB"), added("RD"), added("WR"), added("PRE"), window, h.turnarounds)
     assert share >= 0.81, f"ACT opportunities used {share:.4f}, the 65% target needs 0.81"
 
 

@@ -16,11 +16,12 @@ SOURCES = [RTL / name for name in (
 
 # cases at 4 beats per cycle that run as their own item, so that one can fail alone
 SLOW_BURSTS = ("mode_blips_close_no_fresh_row", "read_and_write_rows_in_one_bank_slow_bursts")
+ACTIVATE_SHARE = "random_traffic_activate_share"
 
 
 def test_sched():
-    others = "|".join(SLOW_BURSTS)
-    run("sched", "ydm_sched_tb", ["sched_tests", "sched_page_tests"],
+    others = "|".join(SLOW_BURSTS + (ACTIVATE_SHARE,))
+    run("sched", "ydm_sched_tb", ["sched_tests", "sched_page_tests", "sched_progress_tests"],
         sources=SOURCES, test_dir=HERE,
         extra_env={"COCOTB_TEST_FILTER": rf"^(?!.*({others})).*$"})
 
@@ -28,6 +29,11 @@ def test_sched():
 def test_sched_slow_bursts():
     run("sched", "ydm_sched_tb", "sched_tests",
         sources=SOURCES, test_dir=HERE, testcase=",".join(SLOW_BURSTS))
+
+
+def test_sched_activate_share():
+    run("sched", "ydm_sched_tb", "sched_tests",
+        sources=SOURCES, test_dir=HERE, testcase=ACTIVATE_SHARE)
 
 
 def test_sched_formal_size():

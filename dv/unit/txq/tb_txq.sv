@@ -58,6 +58,14 @@ module tb_txq
 
   always @(negedge clk_i) armed <= 1'b1;
 
+  // ages run in every cycle here
+  logic age_stop_i;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [WRQ_DEPTH-1:0] wr_held_on_o;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign age_stop_i = 1'b0;
+
   ydm_txq #(
       .RDQ_DEPTH(RDQ_DEPTH),
       .WRQ_DEPTH(WRQ_DEPTH)

@@ -1,0 +1,234 @@
+"""Scheduler cases of the forward-progress rules, one or more per review finding."""
+
+import cocotb
+
+from sched_env import NUM_BANKS, PAGE_OPEN, Harness, burst_cycles
+
+
+# bound of the specification's scheduler section, with no hold and no forced refresh
+def urgent_bound(h):
+    t = h.tset
+    return ((h.sched["min_batch"] + 3) * t["t_rc"] + t["t_rcd"] + t["wl"] + t["t_wr"] +
+            t["t_rtw"] + t["t_wtr_l"] + 4 * burst_cycles(t["ratio"]) + 16)
+
+
+async def until_issued(h, entries, limit):
+    for _ in range(limit):
+        if all(e.issued is not None and h.cycle >= e.issued for e in entries):
+            return
+        await h.step()
+
+
+async def drain_all(h, limit):
+    h.drain = 1
+    for _ in range(limit):
+        if not h.rdq.entries and not h.wrq.entries:
+            break
+        await h.step()
+    h.drain = 0
+    await h.run(2)
+    assert not h.rdq.entries and not h.wrq.entries, \
+        f"drain left {h.rdq.count()} reads and {h.wrq.count()} writes"
+
+
+@cocotb.test()
+async def dr13_urgent_write_under_pins(dut):
+    """DR13: the oldest urgent entry is a write whose CAS is blocked by forward copies for a
+    while. Write mode is kept for it, no read issues in that time, and it issues as soon as the
+    block ends."""
+    h = Harness(dut, seed=213, sched={"age_cap": 4000, "page_policy": PAGE_OPEN})
+    await h.start(watchdog_cycles=3000)
+    write = h.add("wr", 3, 10, 0)
+    write.forced_urgent = True
+    h.wr_cas_block_forced = 1 << write.index
+    await h.run(40)
+    reads = [h.add("rd", bank, 5, bank) for bank in (4, 5, 6, 7)]
+    for read in reads:
+        read.forced_urgent = True
+    await h.run(120)
+    assert write.issued is None
+    rds = [c for cyc, c in h.issued if c.name == "RD"]
+    assert not rds, f"reads {rds} issued while the oldest urgent write waited"
+    h.wr_cas_block_forced = 0
+    released = h.cycle
+    await until_issued(h, [write], 60)
+    assert write.issued is not None and write.issued - released <= 8, \
+        f"write issued {write.issued}, block released in cycle {released}"
+    await drain_all(h, 1000)
+    h.assert_clean()
+
+
+@cocotb.test()
+async def dr14_no_fast_path_in_write_mode(dut):
+    """DR14: write mode streams writes to bank A. A read wins arbitration for a closed bank B.
+    The fast path does not open B in write mode, the writes move on to bank B, and the
+    channel keeps issuing."""
+    h = Harness(dut, seed=214, sched={"wr_high_wm": 8, "wr_low_wm": 1, "min_batch": 4,
+                                       "age_cap": 4000, "page_policy": PAGE_OPEN})
+    await h.start(watchdog_cycles=4000)
+    bank_a, bank_b = 2, 9
+    writes = [h.add("wr", bank_a, 1, i) for i in range(20)]
+    for _ in range(200):
+        await h.step()
+        if h.last_cas == "WR":
+            break
+    assert h.last_cas == "WR", "write mode never started"
+
+    h.fast = type("piece", (), {"bank": bank_b, "row": 3, "col": 0})()
+    offered = h.cycle + 1
+    await h.step()
+    h.fast = None
+    await h.run(3)
+    acts = [c for cyc, c in h.issued if cyc >= offered and c.name == "ACT" and c.bank == bank_b]
+    assert not acts, f"fast-path ACT {acts} in write mode"
+    read = h.add("rd", bank_b, 3, 0)
+    writes += [h.add("wr", bank_b, 7, i) for i in range(10)]
+    start = h.cycle
+    await until_issued(h, writes + [read], 800)
+    assert all(e.issued is not None for e in writes + [read])
+    # about 30 CAS and a few row cycles, far from an age cap
+    assert h.cycle - start < 400, f"took {h.cycle - start} cycles"
+    h.assert_clean()
+
+
+@cocotb.test()
+async def dr14_kept_row_of_other_queue_ends_mode(dut):
+    """DR14: a row kept for a read in bank B, then write mode with writes only to another row of
+    bank B. The writes cannot close the kept row, so they do not count as eligible and write
+    mode ends at once, the read takes its CAS, and then the writes go."""
+    h = Harness(dut, seed=215, sched={"wr_high_wm": 4, "wr_low_wm": 0, "min_batch": 4,
+                                       "age_cap": 4000, "page_policy": PAGE_OPEN})
+    await h.start(watchdog_cycles=4000)
+    bank_b = 6
+    h.fast = type("piece", (), {"bank": bank_b, "row": 3, "col": 0})()
+    await h.step()
+    h.fast = None
+    # the read is queued a few cycles after its ACT, and writes reach the watermark at once
+    writes = [h.add("wr", bank_b, 7, i) for i in range(6)]
+    await h.run(2)
+    read = h.add("rd", bank_b, 3, 0)
+    start = h.cycle
+    await until_issued(h, [read], 200)
+    assert read.issued is not None, "the read behind its kept row never issued"
+    assert read.issued - start < 60, f"read issued after {read.issued - start} cycles"
+    await until_issued(h, writes, 400)
+    assert all(w.issued is not None for w in writes)
+    pres = [cyc for cyc, c in h.issued if c.name == "PRE" and c.bank == bank_b]
+    assert not pres or min(pres) > read.issued, "the kept row was closed before its CAS"
+    h.assert_clean()
+
+
+@cocotb.test()
+async def dr15_oldest_miss_counts_as_pending_hit(dut):
+    """DR15: the oldest urgent entry misses in an open bank whose PRE is held off. The bank is
+    reported as holding a pending hit, so a refresh below the limit does not pick it."""
+    h = Harness(dut, seed=216, sched={"age_cap": 4000, "page_policy": PAGE_OPEN})
+    await h.start(watchdog_cycles=2000)
+    bank = 5
+    opener = h.add("rd", bank, 1, 0)
+    await until_issued(h, [opener], 80)
+    assert h.open[bank]
+    await h.run(4)
+    assert not (int(dut.hit_pending_o.value) >> bank) & 1
+    h.bank_block = 1 << bank
+    miss = h.add("rd", bank, 2, 0)
+    miss.forced_urgent = True
+    seen = 0
+    for _ in range(20):
+        await h.step()
+        seen |= int(dut.hit_pending_o.value)
+    assert (seen >> bank) & 1, "the oldest urgent miss is not a pending hit for refresh"
+    other = h.add("rd", (bank + 1) % NUM_BANKS, 2, 0)
+    other.forced_urgent = True
+    h.bank_block = 0
+    await until_issued(h, [miss, other], 200)
+    await h.run(6)
+    assert not (int(dut.hit_pending_o.value) >> bank) & 1
+    h.assert_clean()
+
+
+@cocotb.test()
+async def dr16_urgent_backlog_in_batches(dut):
+    """DR16: after a long hold every queued entry is urgent. Modes entered for the oldest
+    urgent entry serve their own urgent entries up to the minimum batch, so the backlog takes
+    about one turnaround pair per two batches, not one turnaround per entry."""
+    h = Harness(dut, seed=217, sched={"wr_high_wm": 40, "wr_low_wm": 2, "min_batch": 8,
+                                       "age_cap": 4000, "page_policy": PAGE_OPEN})
+    await h.start(watchdog_cycles=6000)
+    h.hold = 1
+    entries = []
+    for i in range(48):
+        kind = "wr" if i % 2 else "rd"
+        entries.append(h.add(kind, i % NUM_BANKS, 1 + (i % 3), i % 64))
+        await h.step()
+    for entry in entries:
+        entry.forced_urgent = True
+    await h.run(10)
+    h.hold = 0
+    before = h.turnarounds
+    start = h.cycle
+    await until_issued(h, entries, 3000)
+    assert all(e.issued is not None for e in entries)
+    turns = h.turnarounds - before
+    dut._log.info("48 urgent entries in %d cycles with %d turnarounds", h.cycle - start, turns)
+    # 24 of each kind in batches of 8 need about 6 turnarounds, alternation would need 47
+    assert turns <= 12, f"{turns} turnarounds for 48 urgent entries"
+    h.assert_clean()
+
+
+@cocotb.test()
+async def dr17_held_write_ranks_first(dut):
+    """DR17: a read is held on a partial write, which is not urgent. The write ranks first in
+    write mode, and without urgency it does not end read mode."""
+    h = Harness(dut, seed=218, sched={"wr_high_wm": 6, "wr_low_wm": 0, "min_batch": 6,
+                                       "age_cap": 4000, "page_policy": PAGE_OPEN})
+    await h.start(watchdog_cycles=3000)
+    # read mode with a stream of reads, and a held-on write below the watermark
+    reads = [h.add("rd", 1, 4, i) for i in range(12)]
+    held = h.add("wr", 8, 2, 0)
+    held.held_on = True
+    await h.run(60)
+    assert held.issued is None, "the held-on write ended read mode without urgency"
+    # older writes to the same row, then the watermark
+    writes = [h.add("wr", 8, 2, i + 1) for i in range(6)]
+    await until_issued(h, [held] + writes, 400)
+    order = sorted([held] + writes, key=lambda e: e.issued)
+    assert order[0] is held, "the held-on write did not go first in write mode"
+    await until_issued(h, reads, 400)
+    h.assert_clean()
+
+
+@cocotb.test()
+async def oldest_urgent_within_bound(dut):
+    """Random mixed traffic with a short age cap, so that oldest urgent entries keep forming:
+    each oldest urgent entry issues within the bound of the specification (also checked by
+    urgent_bound_a in the RTL)."""
+    h = Harness(dut, seed=219, sched={"wr_high_wm": 20, "wr_low_wm": 6, "min_batch": 4,
+                                       "age_cap": 120})
+    await h.start(watchdog_cycles=12000)
+    bound = urgent_bound(h)
+
+    def feed(hh):
+        for kind, rate in (("rd", 0.2), ("wr", 0.1)):
+            if hh.rng.random() < rate:
+                hh.add(kind, hh.rng.randrange(NUM_BANKS), hh.rng.randrange(4),
+                       hh.rng.randrange(64))
+
+    h.on_cycle.append(feed)
+    worst = 0
+    oldest, since = None, 0
+    for _ in range(6000):
+        await h.step()
+        pending = [e for q in (h.rdq, h.wrq) for e in q.entries.values()
+                   if e.ready and h.urgent(e)]
+        current = min(pending, key=lambda e: e.born) if pending else None
+        if current is not oldest:
+            oldest, since = current, h.cycle
+        if oldest is not None:
+            worst = max(worst, h.cycle - since)
+    h.on_cycle = []
+    await drain_all(h, 4000)
+    h.assert_clean()
+    dut._log.info("longest wait of an oldest urgent entry past the age cap %d cycles, bound %d",
+                  worst, bound)
+    assert worst <= bound, f"an oldest urgent entry waited {worst} cycles, bound {bound}"
