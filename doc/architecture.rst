@@ -137,7 +137,7 @@ When a bank is chosen for a refresh below the postpone limit, the oldest urgent 
 
 An ordinary change of mode waits up to 15 cycles while kept rows of the current mode still wait for their CAS, and the ACTs already go to the next mode's queue in that time. A change for the oldest urgent entry does not wait.
 
-Three assertions check the rules in every simulation: ``kept_row_a`` (no PRE of the scheduler closes a kept row except for the oldest urgent entry), ``urgent_mode_kept_a`` (a mode is not ended while the oldest urgent entry is in its queue) and ``urgent_bound_a`` (the oldest urgent entry issues within the bound ``B`` of the specification's scheduler section, counting only cycles in which no sequence, hold, PHY update or refresh at the postpone limit stops traffic).
+Three assertions check the rules in every simulation: ``kept_row_a`` (no PRE of the scheduler closes a kept row except for the oldest urgent entry), ``urgent_mode_kept_a`` (a mode is not ended while the oldest urgent entry is in its queue) and ``urgent_bound_a`` (the oldest urgent entry issues within ``B + S`` of the specification's scheduler section, where the cycles of ``S`` are not counted and each maintenance command that ``S`` names raises the limit).
 
 Refresh and maintenance
 -----------------------

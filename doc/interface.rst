@@ -1370,7 +1370,8 @@ From the cycle in which an entry becomes the oldest urgent entry of its channel,
 ``P`` is the number of cycles a piece occupies the data bus (2, 4 or 8 at ratio 16, 8 or 4). ``S`` is the sum of the following, counted in the same interval:
 
 * every cycle in which a sequence owns the command bus, a switch holds the queues, or a PHY update or retraining is acknowledged;
-* for every refresh issued at or above the postpone limit, or at a bank's own deadline, and for the all-bank fallback, tRPab + tRFCab.
+* for every refresh issued at or above the postpone limit or at a bank's own deadline, for the all-bank fallback, and for every temperature read or calibration command, tRPab + tRFCab;
+* every cycle in which such a refresh is requested and not yet issued.
 
 With the top point's test set and the reset values (tRC 30, ``MIN_BATCH`` 8) and no hold or forced refresh, ``B`` is 372 cycles. A piece is therefore served within ``AGE_CAP`` plus ``B + S`` cycles of its arrival whenever no older entry of its channel is urgent at the time.
 

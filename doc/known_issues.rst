@@ -44,9 +44,6 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K33
      - ``test_target_random``
      - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, on the top point's test set (tRRD 2, tFAW 10) reach 61.7% to 62.4% data-bus utilization per channel over 20,000 cycles against the target of 65%, with 81.6% to 83.6% of the ACT opportunities allowed by tRRD and tFAW used. Every master offers an AR or AW in every cycle and is held off in 81% to 92% of them, so the limit is in the controller. From the command logs, 6% to 8% of the ACTs are closed again before any CAS. The age cap of 512 cycles is reached under this load: in the scheduler's unit test of the same traffic those unused ACTs nearly vanish when the age cap is raised to 4,000 cycles, so most of them follow mode changes and precharges made for urgent entries.
-   * - K48
-     - ``test_sched_slow_bursts``
-     - Scheduler unit cases at 4 beats per cycle (project set of point 3). In ``mode_blips_close_no_fresh_row`` urgent reads to open banks arrive every 12 cycles, closer than tRTW (16), so every write mode that the high watermark starts is ended by the next urgent read before a WR can issue. Each write mode opens the writes' row in bank 11 and the next read mode closes it by a conflict precharge for an ordinary read there, so ``acts_without_cas_a`` stops the simulation in cycle 560. Keeping a row that a mode opened for its own queue until its first CAS cures the case but lowers the ACT opportunities used in ``random_traffic_activate_share`` from at least 0.81 to 0.75, so it is not taken. Run alone, ``read_and_write_rows_in_one_bank_slow_bursts`` fails with seed 161 (3 ACTs to one bank without a CAS against the test's bound of 2) and with seed 162 (the harness finds write mode left after one write with no reason in its window, in cycle 273, not yet analysed), and passes with seed 163.
    * - K63
      - ``test_refresh_pull_in``
      - No refresh is pulled in after initialization. The REFAB of the initialization sequence is still counted as 16 credits, so the debt starts at the pull-in limit and an idle channel after traffic issues one REFPB every tREFIpb (117 cycles), never ahead of its credit. The specification's refresh section does not count that REFAB. Holding the debt at zero until initialization completes makes this test pass, but it was taken out again because of K73.
