@@ -135,6 +135,8 @@ Forward progress rests on four rules, which ``ydm_sched_mode`` and the precharge
 
 When a bank is chosen for a refresh below the postpone limit, the oldest urgent entry's miss counts as a pending hit in the vector that the scheduler gives the refresh engine, so its bank is not preferred.
 
+The mode logic sees the CAS picks a cycle late, from the registered picks that also mask stage 2. The write CAS pick waits on the merge and forward block of insertion stage 2, and that path does not fit in one cycle in front of the mode registers. The oldest urgent entry's hold ends when its valid bit drops, the cycle after its pick, and the batch and CAS counts of a mode are a cycle behind.
+
 An ordinary change of mode waits up to 15 cycles while kept rows of the current mode still wait for their CAS, and the ACTs already go to the next mode's queue in that time. A change for the oldest urgent entry does not wait.
 
 Three assertions check the rules in every simulation: ``kept_row_a`` (no PRE of the scheduler closes a kept row except for the oldest urgent entry), ``urgent_mode_kept_a`` (a mode is not ended while the oldest urgent entry is in its queue) and ``urgent_bound_a`` (the oldest urgent entry issues within ``B + S`` of the specification's scheduler section, where the cycles of ``S`` are not counted and each maintenance command that ``S`` names raises the limit).

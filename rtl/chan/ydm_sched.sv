@@ -188,7 +188,8 @@ module ydm_sched
   logic [RDQ_W-1:0] prev_rd_idx_q;
   logic [WRQ_W-1:0] prev_wr_idx_q;
 
-  // read and write modes
+  // The modes see the picks a cycle late, to keep the write CAS pick and the merge and forward
+  // block behind it off the path into the mode registers.
   ydm_sched_mode #(
       .RDQ_DEPTH(RDQ_DEPTH),
       .WRQ_DEPTH(WRQ_DEPTH)
@@ -216,10 +217,8 @@ module ydm_sched
       .wr_eligible_i  (wr_eligible),
       .rd_count_i     (rd_count_i),
       .wr_count_i     (wr_count_i),
-      .rd_pick_valid_i(rd_pick_valid_o),
-      .rd_pick_idx_i  (rd_pick_idx_o),
-      .wr_pick_valid_i(wr_pick_valid_o),
-      .wr_pick_idx_i  (wr_pick_idx_o),
+      .rd_pick_valid_i(prev_rd_q),
+      .wr_pick_valid_i(prev_wr_q),
       .fresh_hit_i    (fresh_hit_q),
       .write_mode_o   (write_mode),
       .act_write_o    (act_write),

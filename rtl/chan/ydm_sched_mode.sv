@@ -36,9 +36,7 @@ module ydm_sched_mode
     input  logic       [      RDQ_W:0]                rd_count_i,
     input  logic       [      WRQ_W:0]                wr_count_i,
     input  logic                                      rd_pick_valid_i,
-    input  logic       [    RDQ_W-1:0]                rd_pick_idx_i,
     input  logic                                      wr_pick_valid_i,
-    input  logic       [    WRQ_W-1:0]                wr_pick_idx_i,
     input  logic                                      fresh_hit_i,
     output logic                                      write_mode_o,
     output logic                                      act_write_o,
@@ -51,6 +49,8 @@ module ydm_sched_mode
 );
 
   localparam int unsigned WM_W = RDQ_IDX_W + 1;
+  // write queue entries from a watermark at which the next mode counts as decided
+  localparam int unsigned NEAR = 8;
   localparam int unsigned CMP_W = (COUNT_W > WM_W) ? COUNT_W : WM_W;
 
   // oldest eligible urgent entry of each queue
@@ -105,6 +105,8 @@ module ydm_sched_mode
   logic             rd_empty_q;
   logic             wr_high_q;
   logic             wr_low_q;
+  logic             wr_near_high_q;
+  logic             wr_near_low_q;
   logic             rd_urgent_q;
   logic             wr_urgent_q;
   logic [RDQ_W-1:0] rd_urgent_idx_q;
@@ -119,6 +121,8 @@ module ydm_sched_mode
       rd_empty_q      <= 1'b1;
       wr_high_q       <= 1'b0;
       wr_low_q        <= 1'b1;
+      wr_near_high_q  <= 1'b0;
+      wr_near_low_q   <= 1'b1;
       rd_urgent_q     <= 1'b0;
       wr_urgent_q     <= 1'b0;
       rd_urgent_idx_q <= '0;
@@ -131,6 +135,10 @@ module ydm_sched_mode
       rd_empty_q      <= rd_count_i == '0;
       wr_high_q       <= CMP_W'(wr_count_i) >= CMP_W'(sched_cfg_i.wr_high_wm);
       wr_low_q        <= CMP_W'(wr_count_i) <= CMP_W'(sched_cfg_i.wr_low_wm);
+      wr_near_high_q  <= (CMP_W + 1)'(wr_count_i) + (CMP_W + 1)'(NEAR) >=
+          (CMP_W + 1)'(sched_cfg_i.wr_high_wm);
+      wr_near_low_q   <= (CMP_W + 1)'(wr_count_i) <=
+          (CMP_W + 1)'(sched_cfg_i.wr_low_wm) + (CMP_W + 1)'(NEAR);
       rd_urgent_q     <= rd_urgent_any;
       wr_urgent_q     <= wr_urgent_any;
       rd_urgent_idx_q <= rd_urgent_idx;
@@ -168,7 +176,6 @@ module ydm_sched_mode
   // The registered index can name an entry picked since, whose slot a new entry may have
   // taken, so the sequence number confirms it before it is used.
   logic             oldest_live;
-  logic             oldest_picked;
   logic [RDQ_W-1:0] oldest_rd_idx;
   logic [WRQ_W-1:0] oldest_wr_idx;
   logic             oldest_hold;
@@ -178,9 +185,6 @@ module ydm_sched_mode
   assign oldest_live = oldest_q && (oldest_write_q ?
       (wr_valid_i[oldest_wr_idx] && (wr_seq_i[oldest_wr_idx] == oldest_seq_q)) :
       (rd_valid_i[oldest_rd_idx] && (rd_seq_i[oldest_rd_idx] == oldest_seq_q)));
-  assign oldest_picked = oldest_write_q ?
-      (wr_pick_valid_i && (wr_pick_idx_i == oldest_wr_idx)) :
-      (rd_pick_valid_i && (rd_pick_idx_i == oldest_rd_idx));
 
   assign oldest_valid_o = oldest_live;
   assign oldest_write_o = oldest_write_q;
@@ -219,8 +223,9 @@ module ydm_sched_mode
   assign own_eligible = write_mode_q ? wr_elig_q : rd_elig_q;
   assign own_urgent = write_mode_q ? wr_urgent_q : rd_urgent_q;
 
-  // the oldest urgent entry keeps the mode of its queue until its CAS
-  assign oldest_hold = oldest_live && !oldest_picked;
+  // The oldest urgent entry keeps the mode of its queue until its CAS. The picks come a cycle
+  // late, and the entry's valid bit has dropped by then.
+  assign oldest_hold = oldest_live;
   assign oldest_here = oldest_hold && (oldest_write_q == write_mode_q);
   assign oldest_there = oldest_hold && (oldest_write_q != write_mode_q);
 
@@ -293,8 +298,10 @@ module ydm_sched_mode
       batch_q      <= batch_d;
       delay_q      <= delay_d;
       act_write_q  <= switch_wait ? !write_mode_q : write_mode_d;
-      // the change for the other queue's oldest entry is decided, so both queues may open rows
-      act_both_q   <= oldest_there && !mode_change;
+      // Once a change is decided, for the other queue's oldest entry or because the watermark is
+      // near, the next mode's queue may open rows in banks the current queue does not use.
+      act_both_q   <= !mode_change && !oldest_here && (oldest_there ||
+          (write_mode_q ? (batch_done && wr_near_low_q) : (wr_elig_q && wr_near_high_q)));
       if (mode_change) begin
         cas_done_q     <= 1'b0;
         run_q          <= '0;

@@ -719,8 +719,9 @@ class Harness:
                    if e.ready and not (e.bank in kept_rd and e.bank not in kept_wr)]
         rd_urgent = [e for e in self.rdq.entries.values() if e.ready and self.urgent(e)]
         wr_urgent = [e for e in self.wrq.entries.values() if e.ready and self.urgent(e)]
-        oldest_rd = min((e.born for e in rd_urgent), default=None)
-        oldest_wr = min((e.born for e in wr_urgent), default=None)
+        # a read and a write can arrive in one cycle, so arrival order is (cycle, sequence)
+        oldest_rd = min(((e.born, e.seq) for e in rd_urgent), default=None)
+        oldest_wr = min(((e.born, e.seq) for e in wr_urgent), default=None)
         return {
             "rd_not_elig": not rd_elig,
             "wr_not_elig": not wr_elig,

@@ -221,7 +221,7 @@ async def oldest_urgent_within_bound(dut):
         await h.step()
         pending = [e for q in (h.rdq, h.wrq) for e in q.entries.values()
                    if e.ready and h.urgent(e)]
-        current = min(pending, key=lambda e: e.born) if pending else None
+        current = min(pending, key=lambda e: (e.born, e.seq)) if pending else None
         if current is not oldest:
             oldest, since = current, h.cycle
         if oldest is not None:
