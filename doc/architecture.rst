@@ -130,7 +130,7 @@ Forward progress rests on four rules, which ``ydm_sched_mode`` and the precharge
 
 * The oldest urgent entry of the channel, by arrival order over both queues, is taken from the registered oldest eligible urgent entry of each queue and their sequence numbers, two cycles behind the queues. A sequence-number check drops it when its slot has been picked or refilled since. It alone holds its mode until its CAS issues, and only its miss raises an urgent PRE, which may close any row. Its bank takes no CAS and no ACT for another entry, except the first CAS of a row that was opened before. Other urgent entries rank first in the picks and do nothing else.
 * A row opened by a queue ACT or the fast path is kept for its CAS. The bank's kept bit, set by the ACT and cleared by the first CAS to the bank or by a maintenance close, bars the conflict and page-policy PREs. A kept bit also falls when no queued entry hits the row three cycles after the ACT, which happens when the fast path's piece was forwarded instead of queued.
-* ACT candidates come from the queue of the ACT mode (the current mode, or the next one once a change has been decided), and from the other queue only for the oldest urgent entry. The fast path works only in read mode and only when no queued write targets the bank.
+* ACT candidates come from the queue of the ACT mode (the current mode, or the next one once a change has been decided), and from the other queue only for the oldest urgent entry. While a change is near (the other queue's oldest urgent entry is waiting, or the write queue is within 8 entries of the watermark that ends the mode), the other queue also opens rows in banks where the current queue has no eligible entry, so the next mode starts with row hits. The fast path works only in read mode and only when no queued write targets the bank.
 * A mode is ended for the other queue's oldest urgent entry once it has issued one CAS or has run for tRC, and at once when it has no eligible entry. An entry whose bank holds a row kept for the other queue does not count as eligible in any mode decision. A mode that was entered for an oldest urgent entry first serves its own queue's urgent entries, up to the minimum batch and as long as each CAS follows the previous one within tRC, so a backlog of urgent entries after a long hold is not served with a turnaround between each pair.
 
 When a bank is chosen for a refresh below the postpone limit, the oldest urgent entry's miss counts as a pending hit in the vector that the scheduler gives the refresh engine, so its bank is not preferred.

@@ -1358,7 +1358,7 @@ Other urgent entries go ahead of the non-urgent entries of their queue and have 
 Rows
 ^^^^
 
-Every ACT from a queue and every fast-path ACT is issued for one queued or arriving entry. After it, the scheduler issues no PRE to that bank until a RD or WR has used the row, except for the oldest urgent entry. Refresh at the postpone limit, precharge-all of a sequence and a retraining hold still close the bank. An ACT is issued only for an entry of the current mode's queue, of the next mode's queue once a change of mode has been decided, or for the oldest urgent entry. The fast-path ACT is issued only in read mode and only when no queued write targets the bank.
+Every ACT from a queue and every fast-path ACT is issued for one queued or arriving entry. After it, the scheduler issues no PRE to that bank until a RD or WR has used the row, except for the oldest urgent entry. Refresh at the postpone limit, precharge-all of a sequence and a retraining hold still close the bank. An ACT is issued only for an entry of the current mode's queue, of the next mode's queue once a change of mode has been decided, or for the oldest urgent entry. A change counts as decided while the oldest urgent entry is in the other queue, in read mode while the write queue holds at least ``WR_HIGH_WM`` - 8 entries and a write is eligible, and in write mode once ``MIN_BATCH`` WRs have issued and the write queue holds at most ``WR_LOW_WM`` + 8 entries. Before the change itself, the next mode's queue opens rows only in banks for which the current queue holds no eligible entry. The fast-path ACT is issued only in read mode and only when no queued write targets the bank.
 
 Forward progress bound
 ^^^^^^^^^^^^^^^^^^^^^^
