@@ -433,7 +433,7 @@ class TxqEnv:
     def check_urgency(self, state):
         lag = self.wrq_depth + 2
         direct_r, urgent_r, direct_w, urgent_w = self.model.ideal_urgency(self.cycle, self.age_cap)
-        self.model.refused_next = direct_w
+        self.model.refused_next = self.model.refusal
         for queue, direct, urgent, bits, name in (
                 (self.model.rdq, direct_r, urgent_r, state["rd_urgent"], "rd_urgent_o"),
                 (self.model.wrq, direct_w, urgent_w, state["wr_urgent"], "wr_urgent_o")):

@@ -239,8 +239,12 @@ class QueueModel:
         def aged(entry):
             return cycle - entry.born - 1 >= age_cap
 
+        # a held read makes its write urgent only once the read is aged, and any held read
+        # keeps new pins and merges off its write
         held = {r.held_on for r in self.rdq.values() if r.held_on is not None}
-        direct_w = {w for w in self.wrq.values() if aged(w) or w in held}
+        held_aged = {r.held_on for r in self.rdq.values() if r.held_on is not None and aged(r)}
+        direct_w = {w for w in self.wrq.values() if aged(w) or w in held_aged}
+        self.refusal = {w for w in self.wrq.values() if aged(w) or w in held}
         urgent_w = set(direct_w)
         frontier = list(direct_w)
         while frontier:

@@ -211,8 +211,9 @@ async def dr3_urgency(dut):
     await idle(env, lag + 2)
     (r0,) = [i for i, r in env.model.rdq.items() if r.held_on is None]
     (w0,) = env.model.wrq
-    assert (int(dut.wr_urgent_o.value) >> w0) & 1, "write with a held read is not urgent"
-    assert (int(dut.rd_urgent_o.value) >> r0) & 1, "read ahead of an urgent write is not urgent"
+    # a held read that has not reached the age cap does not make its write urgent
+    assert not (int(dut.wr_urgent_o.value) >> w0) & 1, "write urgent for a held read below the cap"
+    assert not (int(dut.rd_urgent_o.value) >> r0) & 1, "read ahead of the write is urgent"
     env.p_urgent = 1.0
     await drain(env)
 
@@ -222,10 +223,9 @@ async def dr3_urgency(dut):
     await put(env, env.new_read(B, FULL))
     await idle(env, lag + 2)
     first = [i for i, w in env.model.wrq.items() if w.pred is None]
-    assert len(first) == 1 and (int(dut.wr_urgent_o.value) >> first[0]) & 1, \
-        "WAW predecessor of an urgent write is not urgent"
+    assert len(first) == 1 and not (int(dut.wr_urgent_o.value) >> first[0]) & 1, \
+        "WAW predecessor urgent for a held read below the cap"
     await drain(env)
-    expect(env, "rd_urgent_inherited", "wr_urgent_inherited", "wr_urgent")
 
     # age cap
     env.age_cap = 5
@@ -235,6 +235,7 @@ async def dr3_urgency(dut):
     await idle(env, 10)
     assert int(dut.rd_urgent_o.value) and int(dut.wr_urgent_o.value), "aged entries not urgent"
     await drain(env)
+    expect(env, "wr_urgent", "rd_urgent")
 
 
 @cocotb.test(timeout_time=2, timeout_unit="sec")
@@ -334,5 +335,6 @@ async def random_mix(dut):
            "held_latest_picked_same_cycle", "clean_latest_picked_prev_cycle",
            "chain_latest_picked_same_cycle", "new_latest_picked_prev_cycle",
            "war_read_picked_same_cycle", "war_dropped_prev_cycle", "war_with_held_read",
-           "held_forward_refused", "rd_urgent_inherited", "wr_urgent_inherited",
-           "served_forward", "served_rd", "window_pick")
+           "held_forward_refused", "served_forward", "served_rd", "window_pick")
+    # Dependencies point at older entries, which reach the age cap first, so with one age cap
+    # for the whole run no entry is urgent by inheritance alone.
