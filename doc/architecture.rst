@@ -117,7 +117,7 @@ The block of a pin or merge target (``wr_cas_block``) is decided in stage 1 and 
 
 The block is exact for safety and may be wider than needed. Only a write inserted to the same address takes the latest mark, so the latest write in the cycle of stage 2 is the one that stage 1 found, or the slot that stage 2 wrote in the stage 1 cycle. A refused write stays refused until it issues, because aging and a held read both last that long. Therefore every write that stage 2 can pin or merge into was blocked, and the check in stage 2 never turns a pin or merge away (``block_ahead_a`` and ``target_blocked_a``, proved by ``make formal``). The block is kept when stage 2 then neither pins nor merges, because the forward engine had no room, the write was pinned to its limit, or a read to the address was queued. Such a write waits one cycle. A pinned write is also blocked in the cycle after the pin, because the scheduler's registered ready vectors still show it ready.
 
-An entry older than the programmed age cap is urgent. The age is kept as a deadline against a channel time that stops while a sequence owns the command bus or a PHY update is acknowledged, so a long hold does not make every queued entry urgent at once. A held read makes its write rank first in write mode, and makes it urgent only once the read is urgent by age, so a read after a partial write does not force a pair of turnarounds. Urgency passes from a write to the reads of its WAR vector and to its WAW predecessor, so an urgent entry never waits behind one that is not. A write that was urgent or held on in the previous cycle takes no new pin or merge (a register in ``ydm_txq_urg``), so that reads forwarded from it or full writes merged into it cannot keep it from issuing.
+An entry older than the programmed age cap is urgent. The age is kept as a deadline against a channel time that stops while a sequence owns the command bus or a PHY update is acknowledged, so a long hold does not make every queued entry urgent at once. A held read makes its write rank first in write mode, and makes it urgent only once the read is urgent by age, so a read after a partial write does not force a pair of turnarounds. Urgency passes from a write to the reads of its WAR vector and to its WAW predecessor, so an urgent entry never waits behind one that is not. A write that was urgent or held on in the previous cycle takes no new pin or merge (a register in ``ydm_txq_urg``), so that reads forwarded from it or full writes merged into it cannot keep it from issuing. Stage 1 does not block such a write, and reads that poll its address enter held and full writes to it chain behind it.
 
 Scheduler
 ---------
