@@ -121,29 +121,29 @@ The scheduler's urgency and mode rules were changed after simulation showed live
      - A full write W to A is followed by a stream of reads of A from one port. Each read is forwarded from W and pins it before the last pin clears, so W never issues. Once W is the oldest urgent entry it holds write mode and no read on the channel issues. Two ports overwriting A on alternate cycles do the same through merges.
      - hang
      - An urgent or held-on write takes no new pin or merge. Later reads of A wait for W, and full writes chain behind it.
-     - scheduler case ``dr13_urgent_write_under_pins``, ``urgent_bound_a`` in every test
+     - scheduler case ``dr13_urgent_write_under_pins``, queue case ``review_case_13``, ``test_progress_poll_written_line``, ``test_progress_alternating_overwrites``, ``urgent_bound_a`` in every test
    * - DR14
      - Write mode streams writes to bank A. A read wins arbitration and the fast path opens bank B. The writes move to another row of bank B, their PRE is barred because the row is kept for the read, and the read cannot issue in write mode, so the channel stalls until an entry ages.
      - performance
      - The fast path works only in read mode and only when no queued write targets the bank. An entry whose bank holds a row kept for the other queue does not count as eligible when a mode decides whether to end.
-     - scheduler cases ``dr14_no_fast_path_in_write_mode`` and ``dr14_kept_row_of_other_queue_ends_mode``, ``kept_row_a`` in every test
+     - scheduler cases ``dr14_no_fast_path_in_write_mode`` and ``dr14_kept_row_of_other_queue_ends_mode``, ``kept_row_a`` in every test, ``test_progress_sweep``
    * - DR15
      - The oldest urgent read closes bank B by its urgent PRE, and a refresh below the postpone limit then prefers the closed bank B, twice at a round boundary. Separately, a long PHY hold at 4x derating leaves debt far above the limit, repaid by several REFAB after the hold. Both break a bound that allows one refresh.
      - starvation
      - The oldest urgent entry's miss counts as a pending hit when the refresh engine chooses a bank. The specification's bound counts the hold and every refresh that cannot wait.
-     - scheduler case ``dr15_oldest_miss_counts_as_pending_hit``, ``urgent_bound_a`` in every test
+     - scheduler case ``dr15_oldest_miss_counts_as_pending_hit``, ``test_progress_derated_hold``, ``urgent_bound_a`` in every test
    * - DR16
      - A hold longer than the age cap makes every queued entry urgent at once. The oldest urgent entry takes the mode in turn and ends the other mode after one CAS, so the modes alternate in arrival order with a turnaround for about every other piece.
      - performance, starvation
      - Ages do not advance while a sequence or PHY hold stops the command bus. A mode entered for the oldest urgent entry serves its own queue's urgent entries, up to the minimum batch, before the other queue's oldest urgent entry can end it.
-     - scheduler case ``dr16_urgent_backlog_in_batches``
+     - scheduler case ``dr16_urgent_backlog_in_batches``, ``test_progress_hold_resume``
    * - DR17
      - A narrow write to A, then a read of A while it is queued. The read is held and its write turns urgent at once, so read mode ends for one WR and write mode runs to the low watermark, about 20 idle cycles for each such read.
      - performance
      - A held read ranks its write first in write mode and makes it urgent only once the read is urgent by age.
-     - scheduler case ``dr17_held_write_ranks_first``, the queue unit test
+     - scheduler case ``dr17_held_write_ranks_first``, the queue unit test, ``test_progress_partial_write_reads``
    * - DR18
      - Insertion stage 2 treated a write picked in its window as gone while a pin decided in the same cycle cancelled that pick. A read then entered clean, or a write unchained, and reached the device before the write's WR.
      - data corruption
      - Insertion stage 2 decides from registered state. A pin or merge blocks the same cycle's pick, and any other dependency on a same-cycle pick is cleared one cycle later.
-     - the queue proof (``make formal``), ``test_dr1_window``
+     - the queue proof (``make formal``), ``test_dr1_window``, the scheduler-pipeline Murphi model
