@@ -13,29 +13,31 @@ if ! command -v rumur > /dev/null 2>&1; then
 fi
 mkdir -p "$build" || exit 1
 
-# check NAME MODEL EXPECTED [FLAG]
-# An empty EXPECTED means the run must find no error. Otherwise FLAG is set
-# false to restore the rule of the plan as first written, and the run must
-# stop on the EXPECTED message, so that the recorded counterexample stays
-# reachable.
+# check NAME MODEL EXPECTED [CONSTANT[=VALUE] ...]
+# An empty EXPECTED means the run must find no error. Otherwise the named
+# constants (false when no value is given) restore the rule of the plan as
+# first written, and the run must stop on the EXPECTED message, so that the
+# recorded counterexample stays reachable.
 check() {
   name=$1
   model=$2
   expected=$3
-  flag=${4:-}
+  shift 3
 
-  if [ -n "$flag" ]; then
-    sed "s/^  $flag: true;/  $flag: false;/" "$here/$model" > "$build/$name.m"
-    if ! grep -q "^  $flag: false;" "$build/$name.m"; then
-      echo "$name: FAIL, no constant $flag in $model"
+  cp "$here/$model" "$build/$name.m"
+  for setting in "$@"; do
+    constant=${setting%%=*}
+    value=false
+    case $setting in *=*) value=${setting#*=} ;; esac
+    if ! grep -q "^  $constant: " "$build/$name.m"; then
+      echo "$name: FAIL, no constant $constant in $model"
       status=1
       return
     fi
-  else
-    cp "$here/$model" "$build/$name.m"
-  fi
+    sed -i "s/^  $constant: .*;/  $constant: $value;/" "$build/$name.m"
+  done
 
-  if ! rumur --output "$build/$name.c" "$build/$name.m" > "$build/$name.rumur.log" 2>&1 \
+  if ! rumur --threads 2 --output "$build/$name.c" "$build/$name.m" > "$build/$name.rumur.log" 2>&1 \
      || ! cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread; then
     echo "$name: FAIL, verifier did not build"
     status=1

@@ -2,37 +2,51 @@ const
   READ_DEPTH: 2;
   WRITE_DEPTH: 2;
   LINE_COUNT: 2;
-  ENTRY_COUNT: 4;
+  ENTRY_COUNT: READ_DEPTH + WRITE_DEPTH;
   HIGH_WATERMARK: 2;
   LOW_WATERMARK: 0;
-  MIN_BATCH: 1;
+  MIN_BATCH: 2;
+  ROW_CYCLE: 2;
+  PROGRESS_BOUND: 12;
+  -- count the cycles that the oldest urgent entry waits
+  PROGRESS_CHECK: true;
+  -- let the page policy close an idle row in any cycle
+  PAGE_POLICY: true;
+  -- pieces to the second row (arrivals 7 and 8)
+  SECOND_ROW: true;
+  -- partial pieces (arrivals 1, 3 and 4)
+  PARTIAL_PIECES: true;
+  -- let the timing engine hold back an ACT or PRE in any cycle
+  ROW_TIMING_FREE: true;
 
   -- a chained write also waits for every queued read to its address
   CHAIN_LOADS_WAR: true;
   -- a pin also clears the write from the ready vector of the next pick
   PIN_MASKS_NEXT_PICK: true;
-  -- only an older eligible urgent read ends write mode, and a mode entered
-  -- for an urgent entry is kept until that entry's CAS
-  KEEP_URGENT_MODE: true;
 
 type
+  -- one bank, and each address is a row of it
+  address_t: 0..1;
   byte_t: 0..1;
   value_t: 0..1;
   mask_t: array[byte_t] of boolean;
   bytes_t: array[byte_t] of value_t;
+  memory_t: array[address_t] of bytes_t;
   read_index_t: scalarset(READ_DEPTH);
   write_index_t: scalarset(WRITE_DEPTH);
   age_t: 0..ENTRY_COUNT - 1;
   count_t: 0..ENTRY_COUNT;
   forward_slot_t: 0..LINE_COUNT - 1;
-  arrival_t: 0..6;
+  arrival_t: 0..8;
 
   command_t: enum { NO_COMMAND, READ_COMMAND, WRITE_COMMAND };
+  row_command_t: enum { NO_ROW_COMMAND, ACTIVATE, PRECHARGE };
   mode_t: enum { READ_MODE, WRITE_MODE };
   outcome_t: enum { NO_PIECE, READ_ENTRY, FORWARDED, WRITE_ENTRY, MERGED };
 
   read_entry_t: record
     valid: boolean;
+    address: address_t;
     held: boolean;
     hold_on: write_index_t;
     expect: bytes_t;
@@ -42,6 +56,7 @@ type
   write_entry_t: record
     valid: boolean;
     issued: boolean;
+    address: address_t;
     mask: mask_t;
     data: bytes_t;
     latest: boolean;
@@ -55,6 +70,7 @@ type
   piece_t: record
     valid: boolean;
     is_write: boolean;
+    address: address_t;
     mask: mask_t;
     data: bytes_t;
     has_latest: boolean;
@@ -74,6 +90,13 @@ type
     write: write_index_t;
   end;
 
+  bank_t: record
+    open: boolean;
+    row: address_t;
+    kept: boolean;
+    kept_for: mode_t;
+  end;
+
 var
   read_queue: array[read_index_t] of read_entry_t;
   write_queue: array[write_index_t] of write_entry_t;
@@ -86,12 +109,16 @@ var
   ready_read: array[read_index_t] of boolean;
   ready_write: array[write_index_t] of boolean;
   last_pick: pick_t;
+  last_precharge: boolean;
+  bank: bank_t;
   mode: mode_t;
-  batch: 0..MIN_BATCH;
-  keep: pick_t;
+  mode_cas: 0..MIN_BATCH;
+  mode_cycles: 0..ROW_CYCLE;
+  mode_urgent: boolean;
   aged: count_t;
-  device: bytes_t;
-  reference: bytes_t;
+  waiting: 0..PROGRESS_BOUND;
+  device: memory_t;
+  reference: memory_t;
 
 -- helpers
 
@@ -118,6 +145,19 @@ begin
   return count;
 end;
 
+function held_on(w: write_index_t): boolean;
+begin
+  return exists r: read_index_t do
+    read_queue[r].valid & read_queue[r].held & read_queue[r].hold_on = w
+  end;
+end;
+
+-- an aged or held-on write takes no new pin or merge
+function sealed(w: write_index_t): boolean;
+begin
+  return write_queue[w].age < aged | held_on(w);
+end;
+
 function read_eligible(r: read_index_t): boolean;
 begin
   return read_queue[r].valid & !read_queue[r].held;
@@ -130,6 +170,17 @@ begin
        & !write_queue[w].chained
        & pins(w) = 0
        & forall r: read_index_t do !write_queue[w].war[r] end;
+end;
+
+function hits(address: address_t): boolean;
+begin
+  return bank.open & bank.row = address;
+end;
+
+-- the bank holds a row kept for the other queue's CAS, and not this entry's row
+function kept_from(queue: mode_t; address: address_t): boolean;
+begin
+  return bank.open & bank.kept & bank.kept_for != queue & bank.row != address;
 end;
 
 function is_full(mask: mask_t): boolean;
@@ -176,51 +227,33 @@ begin
   remove_age(age);
 end;
 
--- urgency: age cap, held reads, then down WAR and WAW dependencies
-procedure find_urgent(var urgent_read: array[read_index_t] of boolean;
-                      var urgent_write: array[write_index_t] of boolean);
+-- Urgency passes from a held read to its write and from a write to its WAR
+-- reads and WAW predecessor. Entries reach the age cap in age order and
+-- every dependency points at an older entry, so the urgent entries are
+-- exactly the aged ones, which an invariant below checks.
+function urgent_read(r: read_index_t): boolean;
 begin
-  for r: read_index_t do
-    urgent_read[r] := read_queue[r].valid & read_queue[r].age < aged;
-  end;
-  for w: write_index_t do
-    urgent_write[w] := write_queue[w].valid & !write_queue[w].issued
-                     & (write_queue[w].age < aged
-                        | exists r: read_index_t do
-                            read_queue[r].valid & read_queue[r].held & read_queue[r].hold_on = w
-                          end);
-  end;
-  for round: 0..WRITE_DEPTH do
-    for w: write_index_t do
-      if urgent_write[w] then
-        for r: read_index_t do
-          if write_queue[w].war[r] then urgent_read[r] := true; endif;
-        end;
-        if write_queue[w].chained then
-          urgent_write[write_queue[w].predecessor] := true;
-        endif;
-      endif;
-    end;
-  end;
+  return read_queue[r].valid & read_queue[r].age < aged;
 end;
 
--- stage 2 candidates: registered ready bits less the previous command
+function urgent_write(w: write_index_t): boolean;
+begin
+  return write_queue[w].valid & !write_queue[w].issued & write_queue[w].age < aged;
+end;
+
+-- stage 2 candidates: registered ready bits less the previous commands
 function read_candidate(r: read_index_t): boolean;
 begin
   return ready_read[r]
-       & !(last_pick.command = READ_COMMAND & last_pick.read = r);
+       & !(last_pick.command = READ_COMMAND & last_pick.read = r)
+       & !last_precharge;
 end;
 
 function write_candidate(w: write_index_t): boolean;
 begin
   return ready_write[w]
-       & !(last_pick.command = WRITE_COMMAND & last_pick.write = w);
-end;
-
-function any_candidate(): boolean;
-begin
-  return (mode = READ_MODE & exists r: read_index_t do read_candidate(r) end)
-       | (mode = WRITE_MODE & exists w: write_index_t do write_candidate(w) end);
+       & !(last_pick.command = WRITE_COMMAND & last_pick.write = w)
+       & !last_precharge;
 end;
 
 function read_capacity(): boolean;
@@ -250,13 +283,14 @@ begin
   return count < WRITE_DEPTH;
 end;
 
-function flushed(b: byte_t): value_t;
+function flushed(a: address_t; b: byte_t): value_t;
 var value: value_t;
 begin
-  value := device[b];
+  value := device[a][b];
   for age: age_t do
     for w: write_index_t do
-      if write_queue[w].valid & write_queue[w].age = age & write_queue[w].mask[b] then
+      if write_queue[w].valid & write_queue[w].address = a & write_queue[w].age = age
+         & write_queue[w].mask[b] then
         value := write_queue[w].data[b];
       endif;
     end;
@@ -266,36 +300,56 @@ end;
 
 -- one controller cycle
 --   arrival: 0 none, 1 read of byte 0, 2 read of both bytes,
---            3 and 4 write of byte 0 with value 0 or 1, 5 and 6 full write
+--            3 and 4 write of byte 0 with value 0 or 1, 5 and 6 full write,
+--            all to address 0; 7 read and 8 full write of value 1 to address 1
 --   timing: the timing engine allows a CAS in this cycle
+--   row_timing: the timing engine allows an ACT or PRE in this cycle
 --   port_free: the forward engine has the buffer ports in this cycle
 --   ageing: the next oldest entry reaches the age cap
+--   timeout: the page policy would close an idle row in this cycle
 
-ruleset arrival: arrival_t; timing: boolean; port_free: boolean; ageing: boolean do
+ruleset arrival: arrival_t; timing: boolean; row_timing: boolean; port_free: boolean;
+        ageing: boolean; timeout: boolean do
 rule "cycle"
-  (arrival = 0 | (arrival <= 2 & read_capacity()) | (arrival >= 3 & write_capacity()))
-  & (timing | any_candidate())
+  (SECOND_ROW | arrival < 7) & (PARTIAL_PIECES | (arrival != 1 & arrival != 3 & arrival != 4))
+  & (arrival = 0 | ((arrival <= 2 | arrival = 7) & read_capacity())
+               | (arrival >= 3 & arrival != 7 & write_capacity()))
   & (port_free | forwards[0].valid)
+  & (ROW_TIMING_FREE | row_timing)
   & (!ageing | aged < entry_count())
+  & (!timeout | (PAGE_POLICY & row_timing & bank.open & !bank.kept))
 ==>
 var
-  urgent_read: array[read_index_t] of boolean;
-  urgent_write: array[write_index_t] of boolean;
-  eligible_reads: count_t;
-  eligible_writes: count_t;
+  has_oldest: boolean;
+  oldest_is_write: boolean;
+  oldest_read: read_index_t;
+  oldest_write: write_index_t;
+  oldest_address: address_t;
+  oldest_age: age_t;
+  oldest_eligible: boolean;
+  mode_reads: boolean;
+  mode_writes: boolean;
+  own_urgent: boolean;
   waiting_writes: count_t;
-  urgent_eligible_write: boolean;
-  oldest_urgent_write: write_index_t;
-  urgent_eligible_read: boolean;
-  oldest_urgent_read: read_index_t;
-  any_urgent_read: boolean;
+  queued_writes: boolean;
+  may_end: boolean;
   next_mode: mode_t;
-  next_keep: pick_t;
   next_ready_read: array[read_index_t] of boolean;
   next_ready_write: array[write_index_t] of boolean;
+  row_command: row_command_t;
+  row_urgent: boolean;
+  row_address: address_t;
+  row_for: mode_t;
+  has_target: boolean;
+  target_address: address_t;
+  target_age: age_t;
+  pending_hit: boolean;
+  idle_row: boolean;
+  fast_path: boolean;
   compared: piece_t;
   pick: pick_t;
   best_urgent: boolean;
+  best_first: boolean;
   best_age: age_t;
   found: boolean;
   has_latest: boolean;
@@ -308,71 +362,148 @@ var
   reads: array[read_index_t] of boolean;
   any_read: boolean;
   slot_busy: boolean;
+  oldest_issued: boolean;
   r: read_index_t;
   w: write_index_t;
   expect: bytes_t;
 begin
-  -- scheduler stage 1 and mode, from registered state
-  find_urgent(urgent_read, urgent_write);
-  eligible_reads := 0;
-  eligible_writes := 0;
-  waiting_writes := 0;
-  any_urgent_read := false;
-  urgent_eligible_read := false;
-  urgent_eligible_write := false;
+  -- urgency and the oldest urgent entry, from registered state
+  has_oldest := false;
+  oldest_is_write := false;
+  oldest_eligible := false;
   for q: read_index_t do
-    next_ready_read[q] := read_eligible(q);
-    if read_eligible(q) then eligible_reads := eligible_reads + 1; endif;
-    if urgent_read[q] then any_urgent_read := true; endif;
-    if urgent_read[q] & read_eligible(q) then
-      if !urgent_eligible_read | read_queue[q].age < read_queue[oldest_urgent_read].age then
-        oldest_urgent_read := q;
-      endif;
-      urgent_eligible_read := true;
+    if urgent_read(q) & (!has_oldest | read_queue[q].age < oldest_age) then
+      has_oldest := true;
+      oldest_is_write := false;
+      oldest_read := q;
+      oldest_age := read_queue[q].age;
+      oldest_address := read_queue[q].address;
+      oldest_eligible := read_eligible(q);
     endif;
   end;
   for v: write_index_t do
-    next_ready_write[v] := write_eligible(v);
-    if write_eligible(v) then eligible_writes := eligible_writes + 1; endif;
-    if write_queue[v].valid & !write_queue[v].issued then waiting_writes := waiting_writes + 1; endif;
-    if urgent_write[v] & write_eligible(v) then
-      if !urgent_eligible_write | write_queue[v].age < write_queue[oldest_urgent_write].age then
-        oldest_urgent_write := v;
-      endif;
-      urgent_eligible_write := true;
+    if urgent_write(v) & (!has_oldest | write_queue[v].age < oldest_age) then
+      has_oldest := true;
+      oldest_is_write := true;
+      oldest_write := v;
+      oldest_age := write_queue[v].age;
+      oldest_address := write_queue[v].address;
+      oldest_eligible := write_eligible(v);
     endif;
   end;
+  if !has_oldest | oldest_is_write then undefine oldest_read; endif;
+  if !has_oldest | !oldest_is_write then undefine oldest_write; endif;
 
+  -- scheduler stage 1
+  mode_reads := false;
+  mode_writes := false;
+  own_urgent := false;
+  waiting_writes := 0;
+  for q: read_index_t do
+    next_ready_read[q] := read_eligible(q) & hits(read_queue[q].address);
+    if read_eligible(q) & !kept_from(READ_MODE, read_queue[q].address) then
+      mode_reads := true;
+    endif;
+    if mode = READ_MODE & urgent_read(q) & read_eligible(q) then own_urgent := true; endif;
+  end;
+  for v: write_index_t do
+    next_ready_write[v] := write_eligible(v) & hits(write_queue[v].address);
+    if write_eligible(v) & !kept_from(WRITE_MODE, write_queue[v].address) then
+      mode_writes := true;
+    endif;
+    if mode = WRITE_MODE & urgent_write(v) & write_eligible(v) then own_urgent := true; endif;
+    if write_queue[v].valid & !write_queue[v].issued then waiting_writes := waiting_writes + 1; endif;
+  end;
+  queued_writes := waiting_writes > 0;
+
+  -- mode
+  may_end := (mode_cas > 0 | mode_cycles >= ROW_CYCLE)
+           & !(mode_urgent & mode_cas < MIN_BATCH & own_urgent);
   next_mode := mode;
-  next_keep := keep;
-  if KEEP_URGENT_MODE & keep.command != NO_COMMAND then
-    -- mode held for an urgent entry
-  elsif mode = READ_MODE then
-    if urgent_eligible_write then
+  if mode = READ_MODE then
+    if has_oldest & !oldest_is_write then
+      -- held for the oldest urgent entry
+    elsif !mode_reads & waiting_writes > 0 then
       next_mode := WRITE_MODE;
-      if KEEP_URGENT_MODE then
-        next_keep.command := WRITE_COMMAND;
-        next_keep.write := oldest_urgent_write;
-      endif;
-    elsif waiting_writes >= HIGH_WATERMARK | (eligible_reads = 0 & waiting_writes > 0) then
+    elsif has_oldest & may_end then
+      next_mode := WRITE_MODE;
+    elsif waiting_writes >= HIGH_WATERMARK then
       next_mode := WRITE_MODE;
     endif;
   else
-    if KEEP_URGENT_MODE then
-      if urgent_eligible_read
-         & (!urgent_eligible_write
-            | read_queue[oldest_urgent_read].age < write_queue[oldest_urgent_write].age) then
-        next_mode := READ_MODE;
-        next_keep.command := READ_COMMAND;
-        next_keep.read := oldest_urgent_read;
-      elsif eligible_writes = 0 then
-        next_mode := READ_MODE;
-      endif;
-    elsif eligible_writes = 0 | any_urgent_read then
+    if has_oldest & oldest_is_write then
+      -- held for the oldest urgent entry
+    elsif !mode_writes then
+      next_mode := READ_MODE;
+    elsif has_oldest & may_end then
+      next_mode := READ_MODE;
+    elsif mode_cas >= MIN_BATCH & waiting_writes <= LOW_WATERMARK then
       next_mode := READ_MODE;
     endif;
-    if next_mode = WRITE_MODE & batch >= MIN_BATCH & waiting_writes <= LOW_WATERMARK then
-      next_mode := READ_MODE;
+  endif;
+
+  -- row command: the oldest urgent entry first, then the oldest entry of
+  -- the next mode's queue, and a row is opened only for such an entry
+  row_command := NO_ROW_COMMAND;
+  row_urgent := false;
+  fast_path := false;
+  has_target := false;
+  pending_hit := false;
+  idle_row := true;
+  if has_oldest & oldest_eligible then
+    has_target := true;
+    target_address := oldest_address;
+    target_age := oldest_age;
+    if hits(oldest_address) then pending_hit := true; endif;
+  endif;
+  for q: read_index_t do
+    if read_eligible(q) & hits(read_queue[q].address) then idle_row := false; endif;
+    if next_mode = READ_MODE & read_eligible(q) then
+      if hits(read_queue[q].address) then pending_hit := true; endif;
+      if !has_target | read_queue[q].age < target_age then
+        has_target := true;
+        target_address := read_queue[q].address;
+        target_age := read_queue[q].age;
+      endif;
+    endif;
+  end;
+  for v: write_index_t do
+    if write_eligible(v) & hits(write_queue[v].address) then idle_row := false; endif;
+    if next_mode = WRITE_MODE & write_eligible(v) then
+      if hits(write_queue[v].address) then pending_hit := true; endif;
+      if !has_target | write_queue[v].age < target_age then
+        has_target := true;
+        target_address := write_queue[v].address;
+        target_age := write_queue[v].age;
+      endif;
+    endif;
+  end;
+
+  if row_timing then
+    if has_oldest & oldest_eligible & !hits(oldest_address) then
+      row_urgent := true;
+      if bank.open then
+        row_command := PRECHARGE;
+      else
+        row_command := ACTIVATE;
+        row_address := oldest_address;
+        row_for := oldest_is_write ? WRITE_MODE : READ_MODE;
+      endif;
+    elsif has_target & !bank.open then
+      row_command := ACTIVATE;
+      row_address := target_address;
+      row_for := next_mode;
+    elsif has_target & !hits(target_address) & !bank.kept & !pending_hit then
+      row_command := PRECHARGE;
+    elsif timeout & idle_row then
+      row_command := PRECHARGE;
+    elsif !has_target & !bank.open & mode = READ_MODE & !queued_writes
+          & (arrival = 1 | arrival = 2 | arrival = 7) then
+      -- fast path ACT for the arbiter's read
+      fast_path := true;
+      row_command := ACTIVATE;
+      row_address := arrival = 7 ? 1 : 0;
+      row_for := READ_MODE;
     endif;
   endif;
 
@@ -380,68 +511,76 @@ begin
   compared := stage1;
   if stage1.valid then
     compared.has_latest := false;
+    undefine compared.latest;
     for v: write_index_t do
-      if write_queue[v].valid & !write_queue[v].issued & write_queue[v].latest then
+      if write_queue[v].valid & !write_queue[v].issued & write_queue[v].latest
+         & write_queue[v].address = stage1.address then
         compared.has_latest := true;
         compared.latest := v;
       endif;
     end;
     for q: read_index_t do
-      compared.reads[q] := read_queue[q].valid;
+      compared.reads[q] := read_queue[q].valid & read_queue[q].address = stage1.address;
     end;
   endif;
 
-  -- scheduler stage 2 pick: urgent first, then oldest
+  -- scheduler stage 2 CAS pick: urgent first, then a held-on write, then
+  -- oldest; the bank takes one command a cycle, and the oldest urgent
+  -- entry's row command goes first
   pick.command := NO_COMMAND;
   found := false;
-  if timing & mode = READ_MODE then
+  if timing & !row_urgent & !fast_path & mode = READ_MODE then
     for q: read_index_t do
       if read_candidate(q)
          & (!found
-            | (urgent_read[q] & !best_urgent)
-            | (urgent_read[q] = best_urgent & read_queue[q].age < best_age)) then
+            | (urgent_read(q) & !best_urgent)
+            | (urgent_read(q) = best_urgent & read_queue[q].age < best_age)) then
         found := true;
-        best_urgent := urgent_read[q];
+        best_urgent := urgent_read(q);
         best_age := read_queue[q].age;
         pick.command := READ_COMMAND;
         pick.read := q;
       endif;
     end;
-  elsif timing & mode = WRITE_MODE then
+  elsif timing & !row_urgent & !fast_path & mode = WRITE_MODE then
     for v: write_index_t do
       if write_candidate(v)
          & (!found
-            | (urgent_write[v] & !best_urgent)
-            | (urgent_write[v] = best_urgent & write_queue[v].age < best_age)) then
+            | (urgent_write(v) & !best_urgent)
+            | (urgent_write(v) = best_urgent & held_on(v) & !best_first)
+            | (urgent_write(v) = best_urgent & held_on(v) = best_first
+               & write_queue[v].age < best_age)) then
         found := true;
-        best_urgent := urgent_write[v];
+        best_urgent := urgent_write(v);
+        best_first := held_on(v);
         best_age := write_queue[v].age;
         pick.command := WRITE_COMMAND;
         pick.write := v;
       endif;
     end;
   endif;
+  if pick.command != NO_COMMAND & !row_urgent then
+    row_command := NO_ROW_COMMAND;
+  endif;
 
-  -- insertion stage 2 decision, with the bypass and the pick window
+  -- insertion stage 2 decision, from registered state and the bypass only
   outcome := NO_PIECE;
   if stage2.valid then
     has_latest := stage2.has_latest;
     if has_latest then latest := stage2.latest; endif;
-    if previous_outcome = WRITE_ENTRY | previous_outcome = MERGED then
+    if (previous_outcome = WRITE_ENTRY | previous_outcome = MERGED)
+       & write_queue[previous_write].address = stage2.address then
       has_latest := true;
       latest := previous_write;
     endif;
-    gone := has_latest & last_pick.command = WRITE_COMMAND & last_pick.write = latest;
-    picked_now := has_latest & pick.command = WRITE_COMMAND & pick.write = latest;
+    gone := has_latest & write_queue[latest].issued;
 
     if !stage2.is_write then
       hold := false;
       if !has_latest | gone then
         outcome := READ_ENTRY;
-      elsif covers(write_queue[latest].mask, stage2.mask) then
+      elsif covers(write_queue[latest].mask, stage2.mask) & !sealed(latest) then
         outcome := FORWARDED;
-      elsif picked_now then
-        outcome := READ_ENTRY;
       else
         outcome := READ_ENTRY;
         hold := true;
@@ -450,37 +589,58 @@ begin
       any_read := false;
       for q: read_index_t do
         reads[q] := stage2.reads[q]
-                  & !(last_pick.command = READ_COMMAND & last_pick.read = q)
-                  & !(pick.command = READ_COMMAND & pick.read = q);
-        if previous_outcome = READ_ENTRY & previous_read = q then reads[q] := true; endif;
+                  & !(last_pick.command = READ_COMMAND & last_pick.read = q);
+        if previous_outcome = READ_ENTRY & previous_read = q
+           & read_queue[q].address = stage2.address then
+          reads[q] := true;
+        endif;
         if reads[q] then any_read := true; endif;
       end;
       chain := false;
-      if has_latest & !gone & is_full(stage2.mask) & pins(latest) = 0 & !any_read then
+      if has_latest & !gone & is_full(stage2.mask) & pins(latest) = 0 & !sealed(latest)
+         & !any_read then
         outcome := MERGED;
       else
         outcome := WRITE_ENTRY;
-        chain := has_latest & !gone & !picked_now;
+        chain := has_latest & !gone;
       endif;
     endif;
 
-    -- a pin or merge cancels this cycle's pick of its write
+    -- a pin or merge blocks this cycle's pick of its write
+    picked_now := has_latest & pick.command = WRITE_COMMAND & pick.write = latest;
     if (outcome = FORWARDED | outcome = MERGED) & picked_now then
       pick.command := NO_COMMAND;
       undefine pick.write;
     endif;
   endif;
 
-  -- write data fetch for the write picked last cycle
+  -- write data fetch for the write picked last cycle, and the clearing of
+  -- dependencies on last cycle's pick that insertion could not see
   slot_busy := false;
   if last_pick.command = WRITE_COMMAND then
     w := last_pick.write;
     assert write_queue[w].valid & write_queue[w].issued "write data fetch for an entry that was not issued";
     for b: byte_t do
-      if write_queue[w].mask[b] then device[b] := write_queue[w].data[b]; endif;
+      if write_queue[w].mask[b] then device[write_queue[w].address][b] := write_queue[w].data[b]; endif;
     end;
     free_write(w);
     slot_busy := true;
+    for q: read_index_t do
+      if read_queue[q].valid & read_queue[q].held & read_queue[q].hold_on = w then
+        read_queue[q].held := false;
+        undefine read_queue[q].hold_on;
+      endif;
+    end;
+    for v: write_index_t do
+      if write_queue[v].valid & write_queue[v].chained & write_queue[v].predecessor = w then
+        write_queue[v].chained := false;
+        undefine write_queue[v].predecessor;
+      endif;
+    end;
+  elsif last_pick.command = READ_COMMAND then
+    for v: write_index_t do
+      if write_queue[v].valid then write_queue[v].war[last_pick.read] := false; endif;
+    end;
   endif;
 
   -- forward engine
@@ -501,31 +661,43 @@ begin
     forwards[LINE_COUNT - 1].valid := false;
   endif;
 
-  -- apply the pick
+  -- apply the CAS
+  oldest_issued := false;
   if pick.command = READ_COMMAND then
     r := pick.read;
+    assert hits(read_queue[r].address) "CAS to a row that is not open";
     assert !exists v: write_index_t do
-      write_queue[v].valid & !write_queue[v].issued & write_queue[v].age < read_queue[r].age
+      write_queue[v].valid & !write_queue[v].issued & write_queue[v].address = read_queue[r].address
+      & write_queue[v].age < read_queue[r].age
     end "read passes an older write";
     for b: byte_t do
       if !isundefined(read_queue[r].expect[b]) then
-        assert device[b] = read_queue[r].expect[b] "read returned bytes other than the latest write ahead of it";
+        assert device[read_queue[r].address][b] = read_queue[r].expect[b]
+          "read returned bytes other than the latest write ahead of it";
       endif;
     end;
+    if has_oldest & !oldest_is_write & oldest_read = r then oldest_issued := true; endif;
     for v: write_index_t do
       if write_queue[v].valid then write_queue[v].war[r] := false; endif;
     end;
     free_read(r);
+    bank.kept := false;
+    undefine bank.kept_for;
   elsif pick.command = WRITE_COMMAND then
     w := pick.write;
+    assert hits(write_queue[w].address) "CAS to a row that is not open";
     assert pins(w) = 0 "pinned write issues before its forward copy";
     assert !exists v: write_index_t do
-      write_queue[v].valid & !write_queue[v].issued & v != w & write_queue[v].age < write_queue[w].age
+      write_queue[v].valid & !write_queue[v].issued & v != w
+      & write_queue[v].address = write_queue[w].address & write_queue[v].age < write_queue[w].age
     end "write passes an older write";
     assert !exists q: read_index_t do
-      read_queue[q].valid & read_queue[q].age < write_queue[w].age
+      read_queue[q].valid & read_queue[q].address = write_queue[w].address
+      & read_queue[q].age < write_queue[w].age
     end "write passes an older read";
+    if has_oldest & oldest_is_write & oldest_write = w then oldest_issued := true; endif;
     write_queue[w].issued := true;
+    write_queue[w].latest := false;
     for q: read_index_t do
       if read_queue[q].valid & read_queue[q].held & read_queue[q].hold_on = w then
         read_queue[q].held := false;
@@ -538,18 +710,29 @@ begin
         undefine write_queue[v].predecessor;
       endif;
     end;
-    if mode = WRITE_MODE & batch < MIN_BATCH then batch := batch + 1; endif;
+    bank.kept := false;
+    undefine bank.kept_for;
   endif;
-  if (pick.command = READ_COMMAND & keep.command = READ_COMMAND & pick.read = keep.read)
-     | (pick.command = WRITE_COMMAND & keep.command = WRITE_COMMAND & pick.write = keep.write) then
-    undefine next_keep;
-    next_keep.command := NO_COMMAND;
+
+  -- apply the row command
+  if row_command = PRECHARGE then
+    assert !bank.kept | row_urgent "row closed before a CAS used it";
+    undefine bank;
+    bank.open := false;
+    bank.kept := false;
+  elsif row_command = ACTIVATE then
+    assert !bank.open "ACT to an open bank";
+    assert row_for = next_mode | row_urgent | fast_path "row opened for an entry whose CAS cannot follow";
+    bank.open := true;
+    bank.row := row_address;
+    bank.kept := true;
+    bank.kept_for := row_for;
   endif;
 
   -- apply insertion stage 2
   if stage2.valid & stage2.is_write then
     for b: byte_t do
-      if stage2.mask[b] then reference[b] := stage2.data[b]; endif;
+      if stage2.mask[b] then reference[stage2.address][b] := stage2.data[b]; endif;
     end;
   endif;
   undefine previous_read;
@@ -557,15 +740,20 @@ begin
   previous_outcome := outcome;
   if outcome = READ_ENTRY then
     for b: byte_t do
-      expect[b] := reference[b];
+      expect[b] := reference[stage2.address][b];
       if !stage2.mask[b] then undefine expect[b]; endif;
     end;
+    -- a slot freed by this cycle's pick is not handed out
     found := false;
     for q: read_index_t do
-      if !found & !read_queue[q].valid then r := q; found := true; endif;
+      if !found & !read_queue[q].valid & !(pick.command = READ_COMMAND & pick.read = q) then
+        r := q;
+        found := true;
+      endif;
     end;
     assert found "read queue overflow";
     read_queue[r].valid := true;
+    read_queue[r].address := stage2.address;
     read_queue[r].held := hold;
     if hold then read_queue[r].hold_on := latest; endif;
     read_queue[r].expect := expect;
@@ -573,7 +761,7 @@ begin
     previous_read := r;
   elsif outcome = FORWARDED then
     for b: byte_t do
-      expect[b] := reference[b];
+      expect[b] := reference[stage2.address][b];
       if !stage2.mask[b] then undefine expect[b]; endif;
     end;
     found := false;
@@ -602,6 +790,7 @@ begin
     assert found "write queue overflow";
     write_queue[w].valid := true;
     write_queue[w].issued := false;
+    write_queue[w].address := stage2.address;
     write_queue[w].mask := stage2.mask;
     write_queue[w].data := stage2.data;
     write_queue[w].latest := true;
@@ -614,24 +803,50 @@ begin
     previous_write := w;
   endif;
 
+  -- oldest urgent entry issues within the bound, counted in cycles in
+  -- which neither timing nor the buffer ports held anything back
+  if !PROGRESS_CHECK | !has_oldest | oldest_issued then
+    waiting := 0;
+  elsif timing & row_timing & port_free then
+    assert waiting < PROGRESS_BOUND "oldest urgent entry waits past the bound";
+    waiting := waiting + 1;
+  endif;
+
+  -- mode registers
+  if next_mode != mode then
+    mode_cas := 0;
+    mode_cycles := 0;
+    mode_urgent := has_oldest & (oldest_is_write = (next_mode = WRITE_MODE));
+  else
+    if pick.command != NO_COMMAND & mode_cas < MIN_BATCH then mode_cas := mode_cas + 1; endif;
+    if mode_cas > 0 then
+      mode_cycles := 0;
+    elsif mode_cycles < ROW_CYCLE then
+      mode_cycles := mode_cycles + 1;
+    endif;
+    if mode_cas >= MIN_BATCH then mode_urgent := false; endif;
+  endif;
+  mode := next_mode;
+
   -- registers of both pipelines
   ready_read := next_ready_read;
   ready_write := next_ready_write;
   last_pick := pick;
-  if next_mode = WRITE_MODE & mode = READ_MODE then batch := 0; endif;
-  mode := next_mode;
-  keep := next_keep;
+  last_precharge := row_command = PRECHARGE;
   stage2 := compared;
   undefine stage1;
   stage1.valid := false;
   if arrival != 0 then
     stage1.valid := true;
-    stage1.is_write := arrival >= 3;
+    stage1.is_write := arrival >= 3 & arrival != 7;
+    stage1.address := arrival >= 7 ? 1 : 0;
     stage1.mask[0] := true;
     stage1.mask[1] := arrival = 2 | arrival >= 5;
-    if arrival >= 3 then
+    if stage1.is_write then
       for b: byte_t do
-        if stage1.mask[b] then stage1.data[b] := (arrival - 3) % 2; endif;
+        if stage1.mask[b] then
+          stage1.data[b] := arrival = 8 ? 1 : (arrival - 3) % 2;
+        endif;
       end;
     endif;
   endif;
@@ -664,48 +879,78 @@ begin
   end;
   undefine last_pick;
   last_pick.command := NO_COMMAND;
-  undefine keep;
-  keep.command := NO_COMMAND;
+  last_precharge := false;
+  undefine bank;
+  bank.open := false;
+  bank.kept := false;
   mode := READ_MODE;
-  batch := 0;
+  mode_cas := 0;
+  mode_cycles := 0;
+  mode_urgent := false;
   aged := 0;
-  for b: byte_t do
-    device[b] := 0;
-    reference[b] := 0;
+  waiting := 0;
+  for a: address_t do
+    for b: byte_t do
+      device[a][b] := 0;
+      reference[a][b] := 0;
+    end;
   end;
 end;
 
 invariant "write queue flushes to the reference"
-  forall b: byte_t do reference[b] = flushed(b) end;
+  forall a: address_t do forall b: byte_t do reference[a][b] = flushed(a, b) end end;
 
-invariant "one latest write, the youngest waiting"
+invariant "one latest write per address, the youngest waiting"
   forall w: write_index_t do
     (write_queue[w].valid & !write_queue[w].issued) ->
       (write_queue[w].latest
        = !exists v: write_index_t do
-            write_queue[v].valid & !write_queue[v].issued & write_queue[v].age > write_queue[w].age
+            write_queue[v].valid & !write_queue[v].issued
+            & write_queue[v].address = write_queue[w].address
+            & write_queue[v].age > write_queue[w].age
           end)
   end;
 
+-- a dependency on last cycle's pick is cleared in the cycle after it
 invariant "dependencies point at older waiting entries"
   (forall w: write_index_t do
      (write_queue[w].valid & !write_queue[w].issued) ->
        ((write_queue[w].chained ->
            (write_queue[write_queue[w].predecessor].valid
-            & !write_queue[write_queue[w].predecessor].issued
-            & write_queue[write_queue[w].predecessor].age < write_queue[w].age))
+            & write_queue[write_queue[w].predecessor].address = write_queue[w].address
+            & write_queue[write_queue[w].predecessor].age < write_queue[w].age
+            & (!write_queue[write_queue[w].predecessor].issued
+               | (last_pick.command = WRITE_COMMAND
+                  & last_pick.write = write_queue[w].predecessor))))
         & forall r: read_index_t do
-            write_queue[w].war[r] -> (read_queue[r].valid & read_queue[r].age < write_queue[w].age)
+            write_queue[w].war[r] ->
+              ((read_queue[r].valid & read_queue[r].address = write_queue[w].address
+                & read_queue[r].age < write_queue[w].age)
+               | (last_pick.command = READ_COMMAND & last_pick.read = r))
           end)
    end)
   & (forall r: read_index_t do
        (read_queue[r].valid & read_queue[r].held) ->
          (write_queue[read_queue[r].hold_on].valid
-          & !write_queue[read_queue[r].hold_on].issued
-          & write_queue[read_queue[r].hold_on].age < read_queue[r].age)
+          & write_queue[read_queue[r].hold_on].address = read_queue[r].address
+          & write_queue[read_queue[r].hold_on].age < read_queue[r].age
+          & (!write_queue[read_queue[r].hold_on].issued
+             | (last_pick.command = WRITE_COMMAND & last_pick.write = read_queue[r].hold_on)))
      end)
   & (forall f: forward_slot_t do
        forwards[f].valid -> write_queue[forwards[f].source].valid
+     end);
+
+invariant "dependencies of an aged entry are aged"
+  (forall w: write_index_t do
+     urgent_write(w) ->
+       ((write_queue[w].chained -> write_queue[write_queue[w].predecessor].age < aged)
+        & forall r: read_index_t do
+            (write_queue[w].war[r] & read_queue[r].valid) -> read_queue[r].age < aged
+          end)
+   end)
+  & (forall r: read_index_t do
+       (urgent_read(r) & read_queue[r].held) -> write_queue[read_queue[r].hold_on].age < aged
      end);
 
 liveness "everything drains"
