@@ -10,12 +10,16 @@ const
   PROGRESS_BOUND: 12;
   -- count the cycles that the oldest urgent entry waits
   PROGRESS_CHECK: true;
+  -- prove that the queues can drain from every state
+  DRAIN_CHECK: true;
   -- let the page policy close an idle row in any cycle
   PAGE_POLICY: true;
   -- pieces to the second row (arrivals 7 and 8)
   SECOND_ROW: true;
   -- partial pieces (arrivals 1, 3 and 4)
   PARTIAL_PIECES: true;
+  -- writes of value 1 to address 0 (arrivals 4 and 6)
+  SECOND_VALUE: true;
   -- let the timing engine hold back an ACT or PRE in any cycle
   ROW_TIMING_FREE: true;
 
@@ -257,18 +261,21 @@ begin
 end;
 
 function read_capacity(): boolean;
-var count: 0..LINE_COUNT * 3;
+var
+  entries: 0..READ_DEPTH + 2;
+  lines: 0..LINE_COUNT + READ_DEPTH + 2;
 begin
-  count := 0;
+  entries := 0;
   for r: read_index_t do
-    if read_queue[r].valid then count := count + 1; endif;
+    if read_queue[r].valid then entries := entries + 1; endif;
   end;
+  if stage1.valid & !stage1.is_write then entries := entries + 1; endif;
+  if stage2.valid & !stage2.is_write then entries := entries + 1; endif;
+  lines := entries;
   for f: forward_slot_t do
-    if forwards[f].valid then count := count + 1; endif;
+    if forwards[f].valid then lines := lines + 1; endif;
   end;
-  if stage1.valid & !stage1.is_write then count := count + 1; endif;
-  if stage2.valid & !stage2.is_write then count := count + 1; endif;
-  return count < LINE_COUNT;
+  return entries < READ_DEPTH & lines < LINE_COUNT;
 end;
 
 function write_capacity(): boolean;
@@ -311,7 +318,9 @@ end;
 ruleset arrival: arrival_t; timing: boolean; row_timing: boolean; port_free: boolean;
         ageing: boolean; timeout: boolean do
 rule "cycle"
-  (SECOND_ROW | arrival < 7) & (PARTIAL_PIECES | (arrival != 1 & arrival != 3 & arrival != 4))
+  (SECOND_ROW | arrival < 7)
+  & (PARTIAL_PIECES | (arrival != 1 & arrival != 3 & arrival != 4))
+  & (SECOND_VALUE | (arrival != 4 & arrival != 6))
   & (arrival = 0 | ((arrival <= 2 | arrival = 7) & read_capacity())
                | (arrival >= 3 & arrival != 7 & write_capacity()))
   & (port_free | forwards[0].valid)
@@ -808,7 +817,7 @@ begin
   if !PROGRESS_CHECK | !has_oldest | oldest_issued then
     waiting := 0;
   elsif timing & row_timing & port_free then
-    assert waiting < PROGRESS_BOUND "oldest urgent entry waits past the bound";
+    assert waiting + 1 < PROGRESS_BOUND "oldest urgent entry waits past the bound";
     waiting := waiting + 1;
   endif;
 
@@ -954,7 +963,8 @@ invariant "dependencies of an aged entry are aged"
      end);
 
 liveness "everything drains"
-  (forall r: read_index_t do !read_queue[r].valid end)
-  & (forall w: write_index_t do !write_queue[w].valid end)
-  & (forall f: forward_slot_t do !forwards[f].valid end)
-  & !stage1.valid & !stage2.valid;
+  !DRAIN_CHECK
+  | ((forall r: read_index_t do !read_queue[r].valid end)
+     & (forall w: write_index_t do !write_queue[w].valid end)
+     & (forall f: forward_slot_t do !forwards[f].valid end)
+     & !stage1.valid & !stage2.valid);
