@@ -54,39 +54,97 @@ Pipeline model
 
 ``sched.m`` advances one controller cycle per step and holds every
 register between the stages. Insertion stage 1 compares the piece with
-the registered queue (latest unissued write, queued reads). Insertion
-stage 2 decides from those results, from the outcome of the piece one
-cycle ahead (the bypass) and from the scheduler's picks of the same and
-the previous cycle, then writes the queue and the reference. Scheduler
-stage 1 registers the ready vectors from the queue state of the cycle.
-Stage 2 masks the entry picked in the previous cycle, picks from the
-queue of the current mode (urgent first, then oldest) and applies the
-command. A read grant frees the entry, clears its WAR bits and reads the
-device. A write grant marks the entry issued, releases its held reads and
-its WAW successor, and in the next cycle the data slot is fetched, the
-device is written and the entry is freed. The forward engine copies
-pending forwards in order, in a cycle in which no write data fetch uses
-the buffer read port.
+the registered queue (latest unissued write to its address, queued reads
+to its address). Insertion stage 2 decides from those results, from the
+outcome of the piece one cycle ahead (the bypass) and from the registered
+queue state, then writes the queue and the reference. Scheduler stage 1
+registers the ready vectors (eligible and a hit on the open row) from the
+queue state of the cycle. Stage 2 masks the entry picked in the previous
+cycle and every CAS after a PRE, picks from the queue of the current mode
+and applies the command. A read grant frees the entry, clears its WAR
+bits and reads the device. A write grant marks the entry issued, releases
+its held reads and its WAW successor, and in the next cycle the data slot
+is fetched, the device is written and the entry is freed. The forward
+engine copies pending forwards in order, in a cycle in which no write
+data fetch uses the buffer read port.
 
-The windows of the first design review finding are modelled as the plan
-states them. A write picked in the previous cycle is gone, so a read
-enters clean and a write enters unchained with no merge. A pin or merge
-cancels the same cycle's pick of its write, and otherwise a write picked
-in the same cycle also counts as gone (a hold starts released and the new
-write is not chained). WAR bits for reads granted in either cycle are
-dropped. Urgency follows the third finding: the age cap, a held read on
-its write, and from an urgent write down to its WAR reads and WAW
-predecessor. Read mode switches to write mode at the high watermark, when
-no read is eligible and writes wait, or for an eligible urgent write.
-Write mode ends after its batch at the low watermark, and at once when no
-write is eligible.
+Insertion follows the rule of the microarchitecture's queues and hazards
+section as it stands. Stage 2 sees the picks of earlier cycles in the
+registered state, so a write picked in the previous cycle is gone and a
+read picked then is in no WAR vector. It does not see the picks of its
+own cycle. A pin or merge blocks that cycle's pick of its write, so the
+write stays queued. Any other dependency of the new entry on an entry
+picked in the same cycle (a WAR bit, a WAW predecessor or a hold) is
+written and then cleared in the next cycle from the registered pick, and
+the new entry is not ready until then. A read slot freed by a pick is not
+handed out in the same cycle. A write that is aged, or on which a queued
+read is held, takes no new pin or merge, so a covered read enters held
+and a full write is chained behind it. Note that the merge and forward
+block may later be decided from insertion stage 1 state one cycle
+earlier. The model follows the microarchitecture as written, and such a
+change needs a new run.
+
+The bank has two rows, one per address. An ACT from a queue is made for
+one entry and its row is kept until a CAS uses it. The scheduler follows
+the forward-progress rules of the scheduler specification:
+
+* The oldest urgent entry by arrival order over both queues holds its mode
+  until it issues. Its row command goes ahead of any CAS, and only it may
+  close a kept row or a row with pending hits (the urgent PRE).
+* Urgent entries rank first in the CAS pick. In write mode a write with a
+  held read ranks next. Ties go to the oldest.
+* A row is opened only for an eligible entry of the queue of the next
+  mode (the current mode unless a change was decided in this cycle), or for
+  the oldest urgent entry. The ACT and the conflict PRE serve the oldest
+  such entry.
+* A conflict PRE needs a row that is not kept and no eligible entry of the
+  next mode's queue that hits it. The page policy may close a row that is
+  not kept and that no eligible entry of either queue hits, in any cycle.
+* The fast-path ACT is issued for the arriving read in read mode when the
+  bank is closed, no unissued write is queued and no other row command is
+  due.
+* Read mode changes to write mode at once when no read is eligible and
+  writes wait, at the high watermark, or for an oldest urgent write once
+  read mode has issued one CAS or run for ``ROW_CYCLE`` cycles. Write mode
+  changes back at once when no write is eligible, for an oldest urgent
+  read under the same condition, or after the minimum batch at the low
+  watermark. An entry whose bank holds a row kept for the other queue, on
+  a row other than its own, is not eligible in these decisions.
+* A mode entered while the oldest urgent entry is in its queue cannot be
+  ended by the other queue's oldest urgent entry before it has issued the
+  minimum batch, while an urgent entry of its own queue is eligible.
+
+Timing is abstracted as two free choices per cycle, one for the CAS and
+one for the row command, which covers any timing set.
 
 The model checks the same data, flushing, ordering and dependency
-properties as the message model. It also asserts that a pinned write is
-never picked and that a write data fetch finds an issued entry. Deadlock
-freedom is a Rumur liveness property: from every reachable state, a state
-with empty queues, empty insertion stages and no pending forward can be
-reached.
+properties as the message model, per address, and also:
+
+* A pinned write is never picked, and a write data fetch finds an issued
+  entry.
+* Every CAS hits the open row, and an ACT goes only to a closed bank and
+  only for an entry whose CAS can follow.
+* A row opened by an ACT is closed before a CAS has used it only by the
+  oldest urgent entry's PRE. The model has no maintenance commands.
+* Every dependency of an aged entry is aged. Together with the rule that
+  dependencies point at older entries, this shows that urgency never has
+  to pass to a younger entry.
+* The oldest urgent entry issues within ``PROGRESS_BOUND`` cycles, counted
+  over the cycles in which timing allows both a CAS and a row command and
+  the forward engine has the buffer ports. This is the livelock check.
+  Ageing can always go on until every queued entry is urgent, so it also
+  shows that every entry issues.
+* From every reachable state, a state with empty queues, empty insertion
+  stages and no pending forward can be reached (a Rumur liveness
+  property). This is the deadlock check of the data run.
+
+The bound is derived from the stated bound of the oldest urgent entry,
+with no PHY hold and no refresh. The other mode serves up to the minimum
+batch (2), and each of its writes may need a PRE, an ACT, the cycle in
+which stage 1 registers the hit, and the CAS (8 cycles). The mode change
+takes 1 cycle. Two forward copies may be pending on the oldest urgent
+write, each behind a write data fetch (4 cycles). Its own row takes a
+PRE, an ACT, the registered hit and the CAS (4 cycles). The sum is 17.
 
 Sizes and results
 -----------------

@@ -27,6 +27,9 @@ const
   CHAIN_LOADS_WAR: true;
   -- a pin also clears the write from the ready vector of the next pick
   PIN_MASKS_NEXT_PICK: true;
+  -- the minimum batch of a mode started by the oldest urgent entry holds
+  -- only for urgent entries that need no PRE
+  BATCH_WITHOUT_PRE: true;
 
 type
   -- one bank, and each address is a row of it
@@ -413,14 +416,20 @@ begin
     if read_eligible(q) & !kept_from(READ_MODE, read_queue[q].address) then
       mode_reads := true;
     endif;
-    if mode = READ_MODE & urgent_read(q) & read_eligible(q) then own_urgent := true; endif;
+    if mode = READ_MODE & urgent_read(q) & read_eligible(q)
+       & (!BATCH_WITHOUT_PRE | !bank.open | hits(read_queue[q].address)) then
+      own_urgent := true;
+    endif;
   end;
   for v: write_index_t do
     next_ready_write[v] := write_eligible(v) & hits(write_queue[v].address);
     if write_eligible(v) & !kept_from(WRITE_MODE, write_queue[v].address) then
       mode_writes := true;
     endif;
-    if mode = WRITE_MODE & urgent_write(v) & write_eligible(v) then own_urgent := true; endif;
+    if mode = WRITE_MODE & urgent_write(v) & write_eligible(v)
+       & (!BATCH_WITHOUT_PRE | !bank.open | hits(write_queue[v].address)) then
+      own_urgent := true;
+    endif;
     if write_queue[v].valid & !write_queue[v].issued then waiting_writes := waiting_writes + 1; endif;
   end;
   queued_writes := waiting_writes > 0;
