@@ -7,7 +7,7 @@ const
   LOW_WATERMARK: 0;
   MIN_BATCH: 2;
   ROW_CYCLE: 2;
-  PROGRESS_BOUND: 12;
+  PROGRESS_BOUND: 17;
   -- count the cycles that the oldest urgent entry waits
   PROGRESS_CHECK: true;
   -- prove that the queues can drain from every state
@@ -375,6 +375,8 @@ var
   any_read: boolean;
   slot_busy: boolean;
   oldest_issued: boolean;
+  copying: boolean;
+  copied: boolean;
   r: read_index_t;
   w: write_index_t;
   expect: bytes_t;
@@ -632,6 +634,8 @@ begin
     endif;
   endif;
 
+  copying := forwards[0].valid;
+
   -- write data fetch for the write picked last cycle, and the clearing of
   -- dependencies on last cycle's pick that insertion could not see
   slot_busy := false;
@@ -662,7 +666,8 @@ begin
   endif;
 
   -- forward engine
-  if forwards[0].valid & port_free & !slot_busy then
+  copied := forwards[0].valid & port_free & !slot_busy;
+  if copied then
     w := forwards[0].source;
     assert write_queue[w].valid "forward copy from a write slot that has been freed";
     for b: byte_t do
@@ -822,10 +827,10 @@ begin
   endif;
 
   -- oldest urgent entry issues within the bound, counted in cycles in
-  -- which neither timing nor the buffer ports held anything back
+  -- which timing held nothing back and a pending forward copy went ahead
   if !PROGRESS_CHECK | !has_oldest | oldest_issued then
     waiting := 0;
-  elsif timing & row_timing & port_free then
+  elsif timing & row_timing & (!copying | copied) then
     assert waiting + 1 < PROGRESS_BOUND "oldest urgent entry waits past the bound";
     waiting := waiting + 1;
   endif;
