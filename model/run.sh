@@ -14,10 +14,10 @@ fi
 mkdir -p "$build" || exit 1
 
 # check NAME MODEL EXPECTED [CONSTANT[=VALUE] ...]
-# An empty EXPECTED means the run must find no error. Otherwise the named
-# constants (false when no value is given) restore the rule of the plan as
-# first written, and the run must stop on the EXPECTED message, so that the
-# recorded counterexample stays reachable.
+# Each constant is set to its value, or false when none is given. An empty
+# EXPECTED means the run must find no error. Otherwise the constants also
+# restore an earlier rule, and the run must stop on the EXPECTED message, so
+# that the recorded counterexample stays reachable.
 check() {
   name=$1
   model=$2
@@ -71,11 +71,16 @@ check() {
   fi
 }
 
+data="SECOND_ROW MIN_BATCH=1 PAGE_POLICY ROW_TIMING_FREE PROGRESS_CHECK"
+rows="READ_DEPTH=1 PARTIAL_PIECES SECOND_VALUE DRAIN_CHECK"
+
 check msg msg.m ""
-check sched sched.m ""
+check sched_data sched.m "" $data
+check sched_rows sched.m "" $rows
 
 check msg_chain_war msg.m "write passes an older read to its address" CHAIN_LOADS_WAR
-check sched_chain_war sched.m "write passes an older read" CHAIN_LOADS_WAR
-check sched_pin_mask sched.m "pinned write issues before its forward copy" PIN_MASKS_NEXT_PICK
+check sched_chain_war sched.m "write passes an older read" $data CHAIN_LOADS_WAR
+check sched_pin_mask sched.m "pinned write issues before its forward copy" $data PIN_MASKS_NEXT_PICK
+check sched_batch_pre sched.m "oldest urgent entry waits past the bound" $rows BATCH_WITHOUT_PRE
 
 exit $status
