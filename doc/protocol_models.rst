@@ -1,14 +1,16 @@
 Protocol models
 ===============
 
-The ordering rules of the transaction queues and hazard tracker are checked
-by two Murphi models before the queue RTL is written. Both are run with
-Rumur (v2025.02.02) by ``model/run.sh``, which compiles each generated
-verifier with ``cc -O2 -mcx16`` and fails on any error or on a run longer
-than 300 s. Both models work at the smallest size at which requests
-collide, one channel with a single 64-byte address reduced to a two-byte
-piece, so every read and write meets every other. Idle fields are
-undefined so that equal queue contents give equal states.
+The ordering rules of the transaction queues and hazard tracker, and the
+scheduler's mode, urgency and row rules, are checked by two Murphi models.
+Both are run with Rumur (v2025.02.02) by ``model/run.sh``, which generates
+each verifier with two threads, compiles it with ``cc -O2 -mcx16`` and
+fails on any error or on a run longer than 300 s. Both models work at the
+smallest size at which requests collide, one channel with a 64-byte
+address reduced to a two-byte piece, so every read and write meets every
+other. The pipeline model adds a second address in another row of the same
+bank, so that rows conflict. Idle fields are undefined so that equal queue
+contents give equal states.
 
 Message model
 -------------
@@ -79,10 +81,10 @@ written and then cleared in the next cycle from the registered pick, and
 the new entry is not ready until then. A read slot freed by a pick is not
 handed out in the same cycle. A write that is aged, or on which a queued
 read is held, takes no new pin or merge, so a covered read enters held
-and a full write is chained behind it. Note that the merge and forward
-block may later be decided from insertion stage 1 state one cycle
-earlier. The model follows the microarchitecture as written, and such a
-change needs a new run.
+and a full write is chained behind it. The model follows these rules as
+the microarchitecture states them. A merge and forward block decided one
+cycle earlier, from insertion stage 1 state, is a different rule, and the
+model has not been run with it.
 
 The bank has two rows, one per address. An ACT from a queue is made for
 one entry and its row is kept until a CAS uses it. The scheduler follows
@@ -131,7 +133,7 @@ properties as the message model, per address, and also:
   to pass to a younger entry.
 * The oldest urgent entry issues within ``PROGRESS_BOUND`` cycles, counted
   over the cycles in which timing allows both a CAS and a row command and
-  the forward engine has the buffer ports. This is the livelock check.
+  in which a pending forward copy goes ahead. This is the livelock check.
   Ageing can always go on until every queued entry is urgent, so it also
   shows that every entry issues.
 * From every reachable state, a state with empty queues, empty insertion
@@ -140,52 +142,93 @@ properties as the message model, per address, and also:
 
 The bound is derived from the stated bound of the oldest urgent entry,
 with no PHY hold and no refresh. The other mode serves up to the minimum
-batch (2), and each of its writes may need a PRE, an ACT, the cycle in
-which stage 1 registers the hit, and the CAS (8 cycles). The mode change
-takes 1 cycle. Two forward copies may be pending on the oldest urgent
-write, each behind a write data fetch (4 cycles). Its own row takes a
-PRE, an ACT, the registered hit and the CAS (4 cycles). The sum is 17.
+batch (2), and each of its CAS commands may need a PRE, an ACT, the cycle
+in which stage 1 registers the hit, and the CAS (8 cycles). This covers
+the row cycle of a mode that issues no CAS (``ROW_CYCLE`` is 2). The mode
+change takes 1 cycle. Two forward copies may be pending on the oldest
+urgent write, each behind a write data fetch (4 cycles). Its own row
+takes a PRE, an ACT, the registered hit and the CAS (4 cycles). The sum is
+17 (``PROGRESS_BOUND``).
+
+A cycle in which the buffer ports are taken from a pending forward copy
+does not count, because the model lets the return buffer's read data
+take the port in any cycle, without the limit of every other cycle that
+bounds the forward wait in the design. Counted, such cycles let younger
+writes, issued while the pinned oldest urgent write waits, place their
+data fetches in every cycle that the read data leaves free, which only
+the unbounded port model allows.
+
+Runs
+~~~~
+
+The model as written does not finish within the time limit, so
+``run.sh`` checks it in two settings, each set by constants:
+
+* Data (``sched_data``): one row, both queues of two entries, all pieces,
+  minimum batch 1, no page policy, row commands never held back by
+  timing, and the drain property instead of the bound. It checks data,
+  flushing, order, ownership, dependencies and deadlock with the new
+  insertion rule and the mode and urgency rules.
+* Rows (``sched_rows``): two rows, a read queue of one entry, full pieces
+  only, one write value per address, minimum batch 2, page policy and
+  row timing free, and the bound instead of the drain property. It checks
+  the kept rows, the mode rules and the bound, with the data, order and
+  ownership checks still on.
 
 Sizes and results
 -----------------
 
+Times are wall-clock, on a shared eight-core machine under heavy load
+from other jobs, and vary by a factor of two or more from run to run.
+
 .. list-table::
    :header-rows: 1
 
-   * - model
+   * - run
      - size
      - states
      - time
-   * - ``msg.m``
+   * - ``msg``
      - 2 ports, 2 read tags and 2 IDs per port, 1 address of 2 bytes,
        read queue 2, write queue 2
-     - 1,888,140
-     - 58 s (8 cores), 73 s (2 cores)
-   * - ``sched.m``
+     - MSG_STATES
+     - MSG_TIME
+   * - ``sched_data``
      - 1 address of 2 bytes, read queue 2, write queue 2, 2 return lines,
        high watermark 2, low watermark 0, minimum batch 1
-     - 152,038
-     - 33 s (8 cores and 2 cores)
+     - DATA_STATES
+     - DATA_TIME
+   * - ``sched_rows``
+     - 2 addresses in 2 rows of one bank, full pieces, read queue 1, write
+       queue 2, 2 return lines, high watermark 2, low watermark 0, minimum
+       batch 2, row cycle 2, bound 17
+     - ROWS_STATES
+     - ROWS_TIME
 
-Both fixed models pass. ``run.sh`` also rebuilds each model with the
+Every fixed run passes. ``run.sh`` also rebuilds each model with the
 constant of one fix set false and requires the recorded counterexample to
 be reached again, so that the checks behind each counterexample cannot
 silently stop firing.
 
-Runs at a write queue of 3 exceed the time limit. The message model had
-explored 8.7 million states without an error when it was stopped at
-290 s. The pipeline model (high watermark 3) explored all of its
-1,344,790 reachable states in about 195 s on four cores with every safety
-check passing, but its liveness proof did not finish in 290 s. Neither
-run is part of ``run.sh``.
+Runs at a write queue of 3 exceed the time limit. With the earlier
+pipeline model (one address, no rows), the message model had explored
+8.7 million states without an error when it was stopped at 290 s, and the
+pipeline model (high watermark 3) explored all of its 1,344,790 reachable
+states in about 195 s on four cores with every safety check passing, but
+its liveness proof did not finish in 290 s. The full pipeline model (all
+pieces, both rows, both queues of two entries, page policy and bound) had
+explored more than 1.2 million states, with more than 360,000 still
+queued, when it was stopped at 360 s. None of these runs is part of
+``run.sh``.
 
 To show that the checks can fail, single rules were removed from the
-models in separate runs, and each of the following was caught by one of
-the checks above:
+earlier pipeline model and from the message model in separate runs, and
+each of the following was caught by one of the checks above. These runs
+were not repeated on the current pipeline model.
 
 * dropping the gone rule for the previous cycle's pick
 * keeping the WAR bits of reads granted in the window
-* holding a read on a write picked in the same cycle
+* holding a read on a write picked in the same cycle (the earlier rule)
 * letting a pin leave the same cycle's pick in place
 * leaving the bypassed read out of a new write's WAR vector
 * merging while a read to the address is queued
@@ -195,11 +238,6 @@ the checks above:
 * reading a port tag out before its predecessor
 * a write mode that ends only at the low watermark after its batch (with
   the plan's mode rules, as a deadlock)
-
-Two removals were not caught: passing no urgency to WAR reads, and keeping
-write mode when no write is eligible (leaving it only for an urgent read).
-The queues still drain in both, because at this size urgency only changes
-priority and the liveness property does not bound waiting time.
 
 Counterexamples and fixes
 -------------------------
@@ -238,23 +276,31 @@ Pin against a stale ready vector
 
 Urgent held read ends write mode
   The second review expected a livelock: an urgent read H held on an
-  urgent write W ends write mode at once, so W never issues. The model
-  reaches the toggling state, in which write mode is entered for W and
-  left in the next cycle because H is urgent, but the liveness property
-  holds. The mode register changes at the end of a cycle and the ready
-  vector is not qualified by mode, so each toggle gives W one write-mode
-  cycle, and W issues in the first one in which the timing engine allows
-  a write. A livelock needs read commands in every read-mode cycle in
-  between, so that the read-to-write turnaround blocks every write-mode
-  cycle. With a single address every other read is held on W or
-  forwarded, so the model cannot produce that stream, and it neither shows
-  nor excludes the starvation. The fix was applied because the toggling
-  halves the command rate and, with reads to other banks, can starve W
-  past the age cap: write mode ends early only for an eligible urgent read
-  older than every eligible urgent write, and a mode entered for an urgent
-  entry is kept until that entry's CAS is picked (``KEEP_URGENT_MODE``).
-  The model passes with it. The mode is entered for the oldest eligible
-  urgent entry.
+  urgent write W ends write mode at once, so W never issues. The earlier
+  pipeline model reached the toggling state but not the livelock, because
+  each toggle gave W one write-mode cycle. The rule was then changed so
+  that a mode entered for an urgent entry is kept until that entry's CAS,
+  and the later forward-progress rules replace it: the oldest urgent entry
+  holds its mode until it issues. The current model checks these rules
+  with the bound, and the constant of the earlier fix is gone.
+
+Urgent batch against the oldest urgent entry's row
+  A mode started by the oldest urgent entry serves its own queue's urgent
+  entries up to the minimum batch before the other queue's oldest urgent
+  entry can end it, and only the oldest urgent entry may close a row that
+  has a pending hit. Together they can stop the channel. In the model,
+  with a minimum batch of 2: urgent write W1 to row 0 starts write mode
+  and its ACT opens row 0. Read R of row 0 arrives and is held on W1,
+  because W1 is aged and takes no pin. Write W2 to row 1 arrives. W1
+  issues, the first write of the batch, and R and W2 reach the age cap.
+  R is now the oldest urgent entry and hits row 0, but it cannot end write
+  mode, because the batch is not complete and W2 is an eligible urgent
+  write. W2 needs row 0 closed, which only R may do, and R hits the row.
+  Nothing issues again. Fix: the minimum batch holds the mode against the
+  other queue's oldest urgent entry only while an urgent entry of its own
+  queue is eligible and needs no PRE (its row is open or its bank is
+  closed). W2 then does not hold write mode, read mode is entered and R
+  issues (``BATCH_WITHOUT_PRE``).
 
 Rules for the RTL
 -----------------
@@ -264,35 +310,42 @@ models assume:
 
 * A write that does not merge loads its WAR vector with every queued read
   to its address (clean or held), plus the read written by insertion
-  stage 2 in the previous cycle, less the reads granted in the previous or
-  the current cycle.
-* A forward pin decided in a cycle cancels that cycle's pick of the write
+  stage 2 in the previous cycle, less the reads granted in the previous
+  cycle.
+* A forward pin decided in a cycle blocks that cycle's pick of the write
   and clears the write from the ready vector registered in the same cycle.
-* A merge decided in a cycle cancels that cycle's pick of its target.
+* A merge decided in a cycle blocks that cycle's pick of its target.
 * A write picked in the previous cycle is gone for insertion stage 2: a
   covered or held read enters clean, and a write neither merges into it
   nor chains behind it.
-* A write picked in the current cycle, when the piece does not pin or
-  merge it, also counts as gone: a hold on it starts released and a new
-  write is not chained behind it.
+* Insertion stage 2 does not see the picks of its own cycle. A WAR bit, a
+  WAW predecessor or a hold that names an entry picked in the same cycle
+  is cleared in the next cycle from the registered pick, and the new
+  entry is not ready before then.
+* A read slot freed by a pick is not given to a new read in the same
+  cycle, and a write slot is freed only at the data fetch in the next
+  cycle.
 * An issued write does not match the insertion compare, keeps its entry
   and slot until the data fetch in the next cycle, and only then is freed.
-* A merge requires a full mask, a latest write with no pending forward
-  and not picked in the previous cycle, and no queued read to the address,
-  the bypassed read included.
+* A merge requires a full mask, a latest write with no pending forward,
+  not picked in the previous cycle, not aged and not held on, and no
+  queued read to the address, the bypassed read included.
+* A read covered by an aged or held-on write enters held on it.
 * A write with a pending forward copy is never picked.
 * When a port tag is read out, the predecessor link of the tag that names
   it is cleared, so that a reused tag index is never taken as a
   predecessor.
-* Write mode ends before its batch only when no write is eligible or an
-  eligible urgent read is older than every eligible urgent write. A mode
-  entered for an urgent entry is kept until that entry's CAS is picked.
+* A mode started by the oldest urgent entry holds against the other
+  queue's oldest urgent entry, up to the minimum batch, only for urgent
+  entries of its own queue that are eligible and need no PRE.
 
 Modelling decisions
 -------------------
 
-* One address of two bytes. A second address adds only compares that miss,
-  which the SymbiYosys proof at 3 address bits covers.
+* The message model has one address of two bytes. A second address adds
+  only compares that miss, which the SymbiYosys proof at 3 address bits
+  covers. The pipeline model's second address is there for its row, and
+  its pieces are full reads and full writes of one value.
 * Write data is one bit per write, copied to every byte of its mask. The
   checker chooses the bit freely, so any two writes that a wrong rule could
   confuse carry different data in some run, and the design never moves
@@ -303,39 +356,67 @@ Modelling decisions
 * The device is written in command order: a read command reads it when it
   is granted, and a write command writes it at the data fetch in the next
   cycle, ahead of any read granted in that cycle.
-* The arbiter grants a read only with a free return line, counting queued
-  reads, pending forwards and reads in the insertion stages, and a write
-  only with a free write entry, counting writes in the insertion stages.
-  In the message model a read needs a free read queue entry even when it is
-  then forwarded. These are the only stalls.
-* Timing is one free choice per cycle that allows or blocks the CAS, which
-  covers any timing set. Rows, refresh, row commands and the second
-  command slot are not modelled (one bank, row always open).
-* The forward engine may also be blocked in any cycle, standing for read
-  data that uses the return buffer write port.
+* The arbiter grants a read only with a free read queue entry and a free
+  return line, counting queued reads, pending forwards and reads in the
+  insertion stages, and a write only with a free write entry, counting
+  writes in the insertion stages. In the message model a read needs a free
+  read queue entry even when it is then forwarded. These are the only
+  stalls.
+* One bank takes at most one command per cycle, so the second command
+  slot is not modelled. The oldest urgent entry's row command goes ahead
+  of a CAS, and any other CAS goes ahead of a row command. Row commands
+  are decided from the bank state at the start of the cycle.
+* The forward engine may be blocked in any cycle, standing for read data
+  that uses the return buffer write port.
 * The age cap is reached by entries in age order, so the model lets the
   next oldest entry become urgent in any cycle. Urgency is computed from
-  the registered state of the cycle in which it is used.
+  the registered state of the cycle in which it is used. The urgent
+  entries are then exactly the aged ones, and the oldest urgent entry is
+  the oldest waiting entry once any entry is aged.
 * Read data is consumed with RREADY always high. A stalled RREADY only
   delays new reads, which the ports in the model may withhold anyway.
 * B responses are not modelled, because they follow insertion in AW order.
-* "A read is urgent" in the plan's rule for ending write mode is taken to
-  include held reads, as the second review read it.
+
+Where the rules leave a choice, the model takes the following:
+
+* The hits that bar a conflict PRE are those of eligible entries of the
+  next mode's queue and of the oldest urgent entry. Hits of the other
+  queue do not keep a row open for a mode that cannot serve them.
+* An entry whose row is the kept row of the other queue counts as
+  eligible when a mode decides whether to end, because its CAS can use
+  that row.
+* The oldest urgent entry holds its mode even while it is not eligible,
+  which happens only while its forward copies are pending.
+* A watermark change to the other mode is allowed while the other queue's
+  oldest urgent entry waits for the current mode's first CAS, because it
+  moves toward that entry.
+* The minimum batch of a mode started by the oldest urgent entry counts
+  every CAS of the mode, and the mode counts as started by it when it
+  begins while the oldest urgent entry is in its queue.
+* "No queued write targets the bank" for the fast path means no unissued
+  write entry in the queue. Writes in the insertion stages are not
+  counted.
+* A held read makes its write urgent once the read is urgent for any
+  reason. In the model this is the same as urgent by age.
 
 What the models leave out
 -------------------------
 
-The models do not cover more than one channel, a second bank or address,
-write queues deeper than two, row and refresh commands, operating-point
-switches, errors, reset, and the read return buffer quota per port. They
-check that the queues can always drain, not that an urgent entry issues
-within the age cap, so the starvation bound is left to the simulation
-tests.
+The models do not cover more than one channel, more than one bank (so
+bank-group spacing and the second command slot), write queues deeper than
+two, refresh and other maintenance commands, PHY holds, operating-point
+switches, errors, reset, and the read return buffer quota per port. The
+pipeline model does not check the rows and the bound together with partial
+pieces, a read queue of two and minimum batch 1, which the data run has
+without the bound, and the data run does not let timing hold back row
+commands. The wait of a forward copy for the buffer port is not bounded by
+the model. The bound is checked in model cycles, not against the age cap
+or tRC of a timing set.
 
 Tests from the models
 ---------------------
 
-Each counterexample is also a directed test of the queue RTL:
+Each counterexample is also a directed test:
 
 * A partial write W1, a read that needs a byte W1 does not write (held on
   W1), and a write W2 to a needed byte, granted in consecutive cycles and
@@ -347,3 +428,8 @@ Each counterexample is also a directed test of the queue RTL:
 * An urgent read held on an urgent eligible write, with reads to another
   bank issuing. The write must issue within the age cap, and write mode
   must not be left before its CAS.
+* A scheduler unit case with a minimum batch of 2: an aged write W1 to
+  bank 0 row 0 starts write mode, a read of W1's address arrives and is
+  held, a write W2 to bank 0 row 1 arrives, W1 issues, and the read and W2
+  then reach the age cap. The read must issue within the stated bound,
+  and bank 0 must not be left open on row 0 with nothing issued.
