@@ -88,7 +88,7 @@ model has not been run with it.
 
 The bank has two rows, one per address. An ACT from a queue is made for
 one entry and its row is kept until a CAS uses it. The scheduler follows
-the forward-progress rules of the scheduler specification:
+these forward-progress rules:
 
 * The oldest urgent entry by arrival order over both queues holds its mode
   until it issues. Its row command goes ahead of any CAS, and only it may
@@ -116,8 +116,11 @@ the forward-progress rules of the scheduler specification:
   ended by the other queue's oldest urgent entry before it has issued the
   minimum batch, while an urgent entry of its own queue is eligible.
 
-Timing is abstracted as two free choices per cycle, one for the CAS and
-one for the row command, which covers any timing set.
+The microarchitecture's scheduler section also keeps a fresh row of the
+current mode against an urgent miss and delays a mode change while fresh
+rows wait for their CAS. The model has neither rule. Timing is abstracted
+as two free choices per cycle, one for the CAS and one for the row
+command, which covers any timing set.
 
 The model checks the same data, flushing, ordering and dependency
 properties as the message model, per address, and also:
@@ -167,8 +170,8 @@ The model as written does not finish within the time limit, so
 * Data (``sched_data``): one row, both queues of two entries, all pieces,
   minimum batch 1, no page policy, row commands never held back by
   timing, and the drain property instead of the bound. It checks data,
-  flushing, order, ownership, dependencies and deadlock with the new
-  insertion rule and the mode and urgency rules.
+  flushing, order, ownership, dependencies and deadlock with the
+  insertion rule above and the mode and urgency rules.
 * Rows (``sched_rows``): two rows, a read queue of one entry, full pieces
   only, one write value per address, minimum batch 2, page policy and
   row timing free, and the bound instead of the drain property. It checks
@@ -191,21 +194,23 @@ from other jobs, and vary by a factor of two or more from run to run.
    * - ``msg``
      - 2 ports, 2 read tags and 2 IDs per port, 1 address of 2 bytes,
        read queue 2, write queue 2
-     - MSG_STATES
-     - MSG_TIME
+     - 1,888,140
+     - 86 s
    * - ``sched_data``
      - 1 address of 2 bytes, read queue 2, write queue 2, 2 return lines,
        high watermark 2, low watermark 0, minimum batch 1
-     - DATA_STATES
-     - DATA_TIME
+     - 442,855
+     - 264 s
    * - ``sched_rows``
      - 2 addresses in 2 rows of one bank, full pieces, read queue 1, write
        queue 2, 2 return lines, high watermark 2, low watermark 0, minimum
        batch 2, row cycle 2, bound 17
-     - ROWS_STATES
-     - ROWS_TIME
+     - 252,957
+     - 70 s
 
-Every fixed run passes. ``run.sh`` also rebuilds each model with the
+Every fixed run passes. The counterexample runs reach their errors after
+1,323 to 242,965 states, in at most 62 s. The data run takes most of the
+time limit on a loaded machine. ``run.sh`` also rebuilds each model with the
 constant of one fix set false and requires the recorded counterexample to
 be reached again, so that the checks behind each counterexample cannot
 silently stop firing.
