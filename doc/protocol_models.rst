@@ -151,7 +151,9 @@ the row cycle of a mode that issues no CAS (``ROW_CYCLE`` is 2). The mode
 change takes 1 cycle. Two forward copies may be pending on the oldest
 urgent write, each behind a write data fetch (4 cycles). Its own row
 takes a PRE, an ACT, the registered hit and the CAS (4 cycles). The sum is
-17 (``PROGRESS_BOUND``).
+17 (``PROGRESS_BOUND``). The rows run also fails with the bound set to 3,
+4 or 5 and passes with 6, so the longest counted wait at this size is
+well inside the derived bound, and the check can fail.
 
 A cycle in which the buffer ports are taken from a pending forward copy
 does not count, because the model lets the return buffer's read data
