@@ -130,7 +130,10 @@ properties as the message model, per address, and also:
 * Every CAS hits the open row, and an ACT goes only to a closed bank and
   only for an entry whose CAS can follow.
 * A row opened by an ACT is closed before a CAS has used it only by the
-  oldest urgent entry's PRE. The model has no maintenance commands.
+  oldest urgent entry's PRE. The check keeps its own record of ACT and CAS
+  commands, apart from the scheduler's kept bit. The model has no
+  maintenance commands. With the kept test removed from the conflict PRE,
+  the rows run fails this check.
 * Every dependency of an aged entry is aged. Together with the rule that
   dependencies point at older entries, this shows that urgency never has
   to pass to a younger entry.

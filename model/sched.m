@@ -118,6 +118,7 @@ var
   last_pick: pick_t;
   last_precharge: boolean;
   bank: bank_t;
+  unused_act: boolean;
   mode: mode_t;
   mode_cas: 0..MIN_BATCH;
   mode_cycles: 0..ROW_CYCLE;
@@ -738,8 +739,10 @@ begin
   endif;
 
   -- apply the row command
+  if pick.command != NO_COMMAND then unused_act := false; endif;
   if row_command = PRECHARGE then
-    assert !bank.kept | row_urgent "row closed before a CAS used it";
+    assert !unused_act | row_urgent "row closed before a CAS used it";
+    unused_act := false;
     undefine bank;
     bank.open := false;
     bank.kept := false;
@@ -750,6 +753,7 @@ begin
     bank.row := row_address;
     bank.kept := true;
     bank.kept_for := row_for;
+    unused_act := true;
   endif;
 
   -- apply insertion stage 2
@@ -906,6 +910,7 @@ begin
   undefine bank;
   bank.open := false;
   bank.kept := false;
+  unused_act := false;
   mode := READ_MODE;
   mode_cas := 0;
   mode_cycles := 0;
