@@ -247,7 +247,7 @@ were not repeated on the current pipeline model.
 * entering every read clean instead of holding it
 * reading a port tag out before its predecessor
 * a write mode that ends only at the low watermark after its batch (with
-  the plan's mode rules, as a deadlock)
+  the mode rules as first written, as a deadlock)
 
 Counterexamples and fixes
 -------------------------
@@ -265,13 +265,14 @@ Chained write without WAR bits
   picked two cycles after W1. Fix: every new write that does not merge,
   chained or not, loads its WAR vector with every queued read to its
   address, held reads included, and with the read that insertion stage 2
-  wrote in the previous cycle, less the reads granted in the previous or
-  the same cycle (``CHAIN_LOADS_WAR``).
+  wrote in the previous cycle, less the reads granted in the previous
+  cycle (``CHAIN_LOADS_WAR``).
 
 Pin against a stale ready vector
-  The plan cancels only the same cycle's pick of a pinned write, but
-  scheduler stage 1 registers its ready vector from the state before the
-  pin is written, and stage 2 uses it one cycle later. In the pipeline
+  The rule as first written cancels only the same cycle's pick of a
+  pinned write, but scheduler stage 1 registers its ready vector from the
+  state before the pin is written, and stage 2 uses it one cycle later.
+  In the earlier pipeline
   model: write W to byte 0 is granted in cycle 1 and read R of byte 0 in
   cycle 2. In cycle 4, R's insertion stage 2 finds W through the bypass
   and pins it, while scheduler stage 1 registers W as ready and write mode

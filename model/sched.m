@@ -235,7 +235,7 @@ begin
   remove_age(age);
 end;
 
--- Urgency passes from a held read to its write and from a write to its WAR
+-- urgency passes from a held read to its write and from a write to its WAR
 -- reads and WAW predecessor. Entries reach the age cap in age order and
 -- every dependency points at an older entry, so the urgent entries are
 -- exactly the aged ones, which an invariant below checks.
@@ -545,9 +545,9 @@ begin
     end;
   endif;
 
-  -- scheduler stage 2 CAS pick: urgent first, then a held-on write, then
-  -- oldest; the bank takes one command a cycle, and the oldest urgent
-  -- entry's row command goes first
+  -- scheduler stage 2 CAS pick, urgent first, then a held-on write, then
+  -- oldest. The bank takes one command a cycle, so the oldest urgent
+  -- entry's row command goes first.
   pick.command := NO_COMMAND;
   found := false;
   if timing & !row_urgent & !fast_path & mode = READ_MODE then
