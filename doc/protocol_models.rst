@@ -200,22 +200,23 @@ from other jobs, and vary by a factor of two or more from run to run.
      - 2 ports, 2 read tags and 2 IDs per port, 1 address of 2 bytes,
        read queue 2, write queue 2
      - 1,888,140
-     - 86 s
+     - 90 s
    * - ``sched_data``
      - 1 address of 2 bytes, read queue 2, write queue 2, 2 return lines,
        high watermark 2, low watermark 0, minimum batch 1
      - 442,855
-     - 264 s
+     - 260 s
    * - ``sched_rows``
      - 2 addresses in 2 rows of one bank, full pieces, read queue 1, write
        queue 2, 2 return lines, high watermark 2, low watermark 0, minimum
        batch 2, row cycle 2, bound 17
      - 252,957
-     - 70 s
+     - 56 s
 
-Every fixed run passes. The counterexample runs reach their errors after
-1,323 to 242,965 states, in at most 62 s. The data run takes most of the
-time limit on a loaded machine. ``run.sh`` also rebuilds each model with the
+Every fixed run passes. The counterexample runs reach their errors within
+about 250,000 states and 60 s, and their state counts vary from run to run
+because the two threads race. The data run takes most of the time limit
+on a loaded machine. ``run.sh`` also rebuilds each model with the
 constant of one fix set false and requires the recorded counterexample to
 be reached again, so that the checks behind each counterexample cannot
 silently stop firing.
