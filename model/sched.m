@@ -30,6 +30,8 @@ const
   -- the minimum batch of a mode started by the oldest urgent entry holds
   -- only for urgent entries that need no PRE
   BATCH_WITHOUT_PRE: true;
+  -- insertion stage 1 blocks the write that its piece may pin or merge into
+  STAGE1_BLOCK: false;
 
 type
   -- one bank, and each address is a row of it
@@ -116,6 +118,8 @@ var
   ready_read: array[read_index_t] of boolean;
   ready_write: array[write_index_t] of boolean;
   last_pick: pick_t;
+  blocked: boolean;
+  blocked_write: write_index_t;
   last_precharge: boolean;
   bank: bank_t;
   unused_act: boolean;
@@ -261,6 +265,7 @@ function write_candidate(w: write_index_t): boolean;
 begin
   return ready_write[w]
        & !(last_pick.command = WRITE_COMMAND & last_pick.write = w)
+       & !(blocked & blocked_write = w)
        & !last_precharge;
 end;
 
@@ -377,6 +382,9 @@ var
   slot_busy: boolean;
   oldest_issued: boolean;
   copying: boolean;
+  stage1_sealed: boolean;
+  block_next: boolean;
+  block_target: write_index_t;
   copied: boolean;
   r: read_index_t;
   w: write_index_t;
@@ -538,6 +546,7 @@ begin
          & write_queue[v].address = stage1.address then
         compared.has_latest := true;
         compared.latest := v;
+        stage1_sealed := sealed(v);
       endif;
     end;
     for q: read_index_t do
@@ -600,7 +609,8 @@ begin
       hold := false;
       if !has_latest | gone then
         outcome := READ_ENTRY;
-      elsif covers(write_queue[latest].mask, stage2.mask) & !sealed(latest) then
+      elsif covers(write_queue[latest].mask, stage2.mask) & !sealed(latest)
+            & (!STAGE1_BLOCK | (blocked & blocked_write = latest)) then
         outcome := FORWARDED;
       else
         outcome := READ_ENTRY;
@@ -619,7 +629,7 @@ begin
       end;
       chain := false;
       if has_latest & !gone & is_full(stage2.mask) & pins(latest) = 0 & !sealed(latest)
-         & !any_read then
+         & !any_read & (!STAGE1_BLOCK | (blocked & blocked_write = latest)) then
         outcome := MERGED;
       else
         outcome := WRITE_ENTRY;
@@ -629,6 +639,8 @@ begin
 
     -- a pin or merge blocks this cycle's pick of its write
     picked_now := has_latest & pick.command = WRITE_COMMAND & pick.write = latest;
+    assert !STAGE1_BLOCK | !((outcome = FORWARDED | outcome = MERGED) & picked_now)
+      "pin or merge into a write picked in the same cycle";
     if (outcome = FORWARDED | outcome = MERGED) & picked_now then
       pick.command := NO_COMMAND;
       undefine pick.write;
@@ -830,6 +842,26 @@ begin
     previous_write := w;
   endif;
 
+  -- stage 1 block for the next cycle, on the slot that stage 2 wrote when
+  -- it went to the same address
+  block_next := false;
+  if STAGE1_BLOCK & stage1.valid then
+    if (outcome = WRITE_ENTRY | outcome = MERGED) & stage2.address = stage1.address then
+      block_next := true;
+      block_target := previous_write;
+    elsif compared.has_latest & !stage1_sealed then
+      block_next := true;
+      block_target := compared.latest;
+    endif;
+    if block_next then
+      if stage1.is_write then
+        block_next := is_full(stage1.mask);
+      else
+        block_next := covers(write_queue[block_target].mask, stage1.mask);
+      endif;
+    endif;
+  endif;
+
   -- oldest urgent entry issues within the bound, counted in cycles in
   -- which timing held nothing back and a pending forward copy went ahead
   if !PROGRESS_CHECK | !has_oldest | oldest_issued then
@@ -859,6 +891,8 @@ begin
   ready_read := next_ready_read;
   ready_write := next_ready_write;
   last_pick := pick;
+  blocked := block_next;
+  if block_next then blocked_write := block_target; else undefine blocked_write; endif;
   last_precharge := row_command = PRECHARGE;
   stage2 := compared;
   undefine stage1;
@@ -906,6 +940,8 @@ begin
   end;
   undefine last_pick;
   last_pick.command := NO_COMMAND;
+  blocked := false;
+  undefine blocked_write;
   last_precharge := false;
   undefine bank;
   bank.open := false;
