@@ -77,6 +77,8 @@ rows="READ_DEPTH=1 PARTIAL_PIECES SECOND_VALUE DRAIN_CHECK"
 check msg msg.m ""
 check sched_data sched.m "" $data
 check sched_rows sched.m "" $rows
+check sched_data_block sched.m "" $data STAGE1_BLOCK=true
+check sched_rows_block sched.m "" $rows STAGE1_BLOCK=true
 
 check msg_chain_war msg.m "write passes an older read to its address" CHAIN_LOADS_WAR
 check sched_chain_war sched.m "write passes an older read" $data CHAIN_LOADS_WAR
