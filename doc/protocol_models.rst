@@ -81,10 +81,20 @@ written and then cleared in the next cycle from the registered pick, and
 the new entry is not ready until then. A read slot freed by a pick is not
 handed out in the same cycle. A write that is aged, or on which a queued
 read is held, takes no new pin or merge, so a covered read enters held
-and a full write is chained behind it. The model follows these rules as
-the microarchitecture states them. A merge and forward block decided one
-cycle earlier, from insertion stage 1 state, is a different rule, and the
-model has not been run with it.
+and a full write is chained behind it.
+
+The microarchitecture now decides the block of a pin or merge target in
+insertion stage 1 and registers it, and the model has this rule under the
+constant ``STAGE1_BLOCK``. Stage 1 blocks for the next cycle the write
+that its piece could pin or merge into: the slot that stage 2 writes in
+the same cycle when that piece is a write to the same address, and
+otherwise the latest matching write, unless it is aged or held on. The
+block applies to a full write, and to a read whose bytes the write covers.
+A blocked write is not picked in that cycle, and stage 2 pins or merges
+only into a write that stage 1 blocked, and otherwise enters a held read
+or a chained write. With the constant set, the model also asserts that no
+pin or merge meets a pick of the same write in its cycle. Both settings
+below are run with and without the constant.
 
 The bank has two rows, one per address. An ACT from a queue is made for
 one entry and its row is kept until a CAS uses it. The scheduler follows
@@ -212,6 +222,14 @@ from other jobs, and vary by a factor of two or more from run to run.
        batch 2, row cycle 2, bound 17
      - 252,957
      - 56 s
+   * - ``sched_data_block``
+     - as ``sched_data``, with the insertion stage 1 block
+     - DBLOCK_STATES
+     - DBLOCK_TIME
+   * - ``sched_rows_block``
+     - as ``sched_rows``, with the insertion stage 1 block
+     - RBLOCK_STATES
+     - RBLOCK_TIME
 
 Every fixed run passes. The counterexample runs reach their errors within
 about 250,000 states and 60 s, and their state counts vary from run to run
@@ -343,6 +361,9 @@ models assume:
   not picked in the previous cycle, not aged and not held on, and no
   queued read to the address, the bypassed read included.
 * A read covered by an aged or held-on write enters held on it.
+* With the insertion stage 1 block, a write blocked by stage 1 is not
+  picked in the next cycle, and stage 2 pins or merges only into a blocked
+  write.
 * A write with a pending forward copy is never picked.
 * When a port tag is read out, the predecessor link of the tag that names
   it is cleared, so that a reused tag index is never taken as a
