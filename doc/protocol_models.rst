@@ -443,7 +443,8 @@ pipeline model does not check the rows and the bound together with partial
 pieces, a read queue of two and minimum batch 1, which the data run has
 without the bound, and the data run does not let timing hold back row
 commands. The wait of a forward copy for the buffer port is not bounded by
-the model. The bound is checked in model cycles, not against the age cap
+the model. The message model has no urgency, so the refusal of pins and
+merges into aged or held-on writes is checked only in the pipeline model. The bound is checked in model cycles, not against the age cap
 or tRC of a timing set.
 
 Tests from the models
