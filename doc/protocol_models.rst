@@ -210,26 +210,26 @@ from other jobs, and vary by a factor of two or more from run to run.
      - 2 ports, 2 read tags and 2 IDs per port, 1 address of 2 bytes,
        read queue 2, write queue 2
      - 1,888,140
-     - 90 s
+     - 72 s
    * - ``sched_data``
      - 1 address of 2 bytes, read queue 2, write queue 2, 2 return lines,
        high watermark 2, low watermark 0, minimum batch 1
      - 442,855
-     - 260 s
+     - 264 s
    * - ``sched_rows``
      - 2 addresses in 2 rows of one bank, full pieces, read queue 1, write
        queue 2, 2 return lines, high watermark 2, low watermark 0, minimum
        batch 2, row cycle 2, bound 17
      - 252,957
-     - 56 s
+     - 59 s
    * - ``sched_data_block``
      - as ``sched_data``, with the insertion stage 1 block
-     - DBLOCK_STATES
-     - DBLOCK_TIME
+     - 454,131
+     - 259 s
    * - ``sched_rows_block``
      - as ``sched_rows``, with the insertion stage 1 block
-     - RBLOCK_STATES
-     - RBLOCK_TIME
+     - 258,758
+     - 59 s
 
 Every fixed run passes. The counterexample runs reach their errors within
 about 250,000 states and 60 s, and their state counts vary from run to run
