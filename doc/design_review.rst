@@ -136,7 +136,7 @@ The scheduler's urgency and mode rules were changed after simulation showed live
      - A hold longer than the age cap makes every queued entry urgent at once. The oldest urgent entry takes the mode in turn and ends the other mode after one CAS, so the modes alternate in arrival order with a turnaround for about every other piece.
      - performance, starvation
      - Ages do not advance while a sequence or PHY hold stops the command bus. A mode entered for the oldest urgent entry serves its own queue's urgent entries, up to the minimum batch, before the other queue's oldest urgent entry can end it.
-     - scheduler case ``dr16_urgent_backlog_in_batches``, ``test_progress_hold_resume``
+     - scheduler cases ``dr16_urgent_backlog_in_batches``, ``dr16_batch_against_oldest_read`` and ``dr16_batch_against_oldest_read_deep``, ``test_progress_hold_resume``
    * - DR17
      - A narrow write to A, then a read of A while it is queued. The read is held and its write turns urgent at once, so read mode ends for one WR and write mode runs to the low watermark, about 20 idle cycles for each such read.
      - performance

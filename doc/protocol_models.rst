@@ -467,3 +467,9 @@ Each counterexample is also a directed test:
   held, a write W2 to bank 0 row 1 arrives, W1 issues, and the read and W2
   then reach the age cap. The read must issue within the stated bound,
   and bank 0 must not be left open on row 0 with nothing issued.
+  The scheduler cases ``dr16_batch_against_oldest_read`` and
+  ``dr16_batch_against_oldest_read_deep`` (minimum batch 8, urgent writes
+  to rows 1, 2 and 3) run it and pass, because the RTL stops holding write
+  mode for the batch once no WR has followed the previous one within tRC,
+  a limit that the model does not have, so the read issues 31 cycles after
+  it becomes the oldest urgent entry.

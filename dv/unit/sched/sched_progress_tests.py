@@ -232,3 +232,84 @@ async def oldest_urgent_within_bound(dut):
     dut._log.info("longest wait of an oldest urgent entry past the age cap %d cycles, bound %d",
                   worst, bound)
     assert worst <= bound, f"an oldest urgent entry waited {worst} cycles, bound {bound}"
+
+
+async def batch_against_oldest_read(dut, seed, min_batch, rows):
+    h = Harness(dut, seed=seed, sched={"wr_high_wm": 40, "wr_low_wm": 0, "min_batch": min_batch,
+                                        "age_cap": 4000, "page_policy": PAGE_OPEN})
+    await h.start(watchdog_cycles=4000)
+    bank = 0
+    bound = urgent_bound(h)
+
+    # A read to another bank keeps read mode, so that write mode is entered for the urgent
+    # write and not because no read is eligible.
+    other = h.add("rd", 4, 2, 0)
+    first = h.add("wr", bank, 0, 5)
+    first.forced_urgent = True
+    for _ in range(100):
+        await h.step()
+        if h.open[bank] and h.row[bank] == 0:
+            break
+    assert h.open[bank] and h.row[bank] == 0, "row 0 was not opened for the urgent write"
+    assert first.issued is None
+
+    # read of the urgent write's address, held because an aged write takes no pin
+    read = h.add("rd", bank, 0, 5, ready=False)
+    first.held_on = True
+    await h.step()
+    writes = []
+    for row in rows:
+        writes.append(h.add("wr", bank, row, 0))
+        await h.step()
+    assert first.issued is None, "the first write issued before the others arrived"
+
+    await until_issued(h, [first], 60)
+    assert first.issued is not None, "the urgent write never issued"
+    await h.step()
+    read.ready = True
+    read.forced_urgent = True
+    for write in writes:
+        write.forced_urgent = True
+
+    # each oldest urgent entry from here on must issue within the bound
+    entries = [read, other] + writes
+    became = {}
+    oldest = None
+    limit = h.cycle + bound * (len(entries) + 2)
+    while h.cycle < limit and any(e.issued is None for e in entries):
+        await h.step()
+        pending = [e for q in (h.rdq, h.wrq) for e in q.entries.values()
+                   if e.ready and h.urgent(e)]
+        oldest = min(pending, key=lambda e: (e.born, e.seq)) if pending else None
+        if oldest is not None:
+            became.setdefault(oldest, h.cycle)
+            if h.cycle - became[oldest] > bound:
+                break
+    last = max((cycle for cycle, _ in h.issued), default=0)
+    assert oldest is None or h.cycle - became[oldest] <= bound, (
+        f"the oldest urgent {oldest.kind} to bank {oldest.bank} row {oldest.row}, oldest since "
+        f"cycle {became[oldest]}, had not issued by cycle {h.cycle} (bound {bound}), last "
+        f"command in cycle {last}, bank {bank} open {h.open[bank]} on row {h.row[bank]}")
+    assert read in became, "the read never became the oldest urgent entry"
+    for entry, start in became.items():
+        assert entry.issued is not None and entry.issued - start <= bound
+        dut._log.info("oldest urgent %s to row %d from cycle %d issued in cycle %d",
+                      entry.kind, entry.row, start, entry.issued)
+    assert all(e.issued is not None for e in entries)
+    h.assert_clean()
+
+
+@cocotb.test()
+async def dr16_batch_against_oldest_read(dut):
+    """DR16: an urgent write W1 starts write mode and opens row 0 of bank 0, a read of its
+    address is held on it, and a write W2 to row 1 of the bank arrives. W1 issues, the first
+    of a batch of 2, and the read and W2 turn urgent. The read is then the oldest urgent entry
+    and hits row 0, which W2 cannot close, so the batch must end and the read issue within
+    the bound."""
+    await batch_against_oldest_read(dut, seed=220, min_batch=2, rows=[1])
+
+
+@cocotb.test()
+async def dr16_batch_against_oldest_read_deep(dut):
+    """DR16: the same with a minimum batch of 8 and urgent writes to rows 1, 2 and 3."""
+    await batch_against_oldest_read(dut, seed=221, min_batch=8, rows=[1, 2, 3])

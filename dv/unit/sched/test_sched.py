@@ -19,10 +19,11 @@ SOURCES = [RTL / name for name in (
 # cases at 4 beats per cycle that run as their own item, so that one can fail alone
 SLOW_BURSTS = ("mode_blips_close_no_fresh_row", "read_and_write_rows_in_one_bank_slow_bursts")
 ACTIVATE_SHARE = "random_traffic_activate_share"
+BATCH_AGAINST_READ = ("dr16_batch_against_oldest_read", "dr16_batch_against_oldest_read_deep")
 
 
 def test_sched():
-    others = "|".join(SLOW_BURSTS + (ACTIVATE_SHARE,))
+    others = "|".join(SLOW_BURSTS + BATCH_AGAINST_READ + (ACTIVATE_SHARE,))
     run("sched", "ydm_sched_tb", ["sched_tests", "sched_page_tests", "sched_progress_tests"],
         sources=SOURCES, test_dir=HERE,
         extra_env={"COCOTB_TEST_FILTER": rf"^(?!.*({others})).*$"})
@@ -31,6 +32,11 @@ def test_sched():
 def test_sched_slow_bursts():
     run("sched", "ydm_sched_tb", "sched_tests",
         sources=SOURCES, test_dir=HERE, testcase=",".join(SLOW_BURSTS))
+
+
+def test_sched_batch_against_oldest_read():
+    run("sched", "ydm_sched_tb", "sched_progress_tests",
+        sources=SOURCES, test_dir=HERE, testcase=",".join(BATCH_AGAINST_READ))
 
 
 # The share falls to about 0.78 at an age cap of 512 cycles, where urgent entries of both
