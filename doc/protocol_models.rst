@@ -369,8 +369,11 @@ models assume:
   it is cleared, so that a reused tag index is never taken as a
   predecessor.
 * A mode started by the oldest urgent entry holds against the other
-  queue's oldest urgent entry, up to the minimum batch, only for urgent
-  entries of its own queue that are eligible and need no PRE.
+  queue's oldest urgent entry, up to the minimum batch, only while each
+  CAS of the batch follows the previous one within tRC. The model's own
+  rule (only for urgent entries that are eligible and need no PRE) is
+  stricter. Both end the batch of the case above, because W2 needs a PRE
+  and an ACT and cannot issue within tRC.
 
 Modelling decisions
 -------------------
