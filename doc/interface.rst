@@ -1518,7 +1518,7 @@ Refresh is disabled after reset. Debt limits count per-bank refresh credits. No 
      - 0
      - Sequence table index of the calibration instruction.
 
-The debt of a channel is zero until its first initialization sequence has completed, so the REFAB of that sequence pays nothing. From then on, one credit is added every derated tREFIpb outside self-refresh, every REFPB pays one credit and every REFAB pays 16, whichever sequence or engine issues it. The debt never falls below minus ``PULLIN_LIMIT``, and a payment beyond that floor is dropped. A negative debt is set to zero at a self-refresh exit.
+The debt of a channel is zero until its first initialization sequence has completed, so the REFAB of that sequence pays nothing. From then on, one credit is added every derated tREFIpb outside self-refresh (which here lasts from SRE until tXSR after SRX), every REFPB pays one credit and every REFAB pays 16, whichever sequence or engine issues it. The debt never falls below minus ``PULLIN_LIMIT``, and a payment beyond that floor is dropped. A negative debt is set to zero at a self-refresh exit.
 
 In per-bank mode a refresh is requested whenever the debt is above zero. While the channel is idle, further refreshes are pulled in, one after another as the timing set allows, until the debt reaches minus ``PULLIN_LIMIT``. The channel is idle while its read and write queues are empty and no piece is being inserted. Below the postpone limit a refresh goes to a bank not yet refreshed in the current round, and a closed bank without a pending row hit is preferred. An open bank without a pending row hit is closed by a PRE first. A pulled-in request that has not been granted when traffic arrives is withdrawn.
 

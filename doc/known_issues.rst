@@ -35,15 +35,18 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - Id
      - Item
      - Reason
-   * - K31
-     - ``test_errors[large]``
-     - Testbench limit. With seed 2 every piece of channel 3 falls in one 64-byte block range of bank 15, row 3, and at cycle 1,074 the reference model stops with "search limit reached, too many writes in flight to one block". The controller keeps issuing commands up to that point. The earlier hang of this test (no RD or WR after cycle 902) was a read-mode lock kept on a queue slot that a new, held read had taken, and it is fixed.
    * - K32
      - ``test_target_idle_latency``
-     - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 29 of 30 samples, but 29 cycles in one, in which a REFPB of another bank below the postpone limit issues in the cycle of the AR handshake. That refresh was decided a cycle before the read could be seen, and the read's ACT then waits for tPBR2ACT. Refreshes that would issue after the handshake are held for the read. The target is RL + 14 = 26 cycles.
+     - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 29 of 30 samples, but 29 cycles in one, in which a REFPB of another bank below the postpone limit issues in the cycle of the AR handshake. That refresh was decided a cycle before the read could be seen, and the read's ACT then waits for tPBR2ACT. Refreshes that would issue after the handshake are held for the read. The target is RL + 14 = 26 cycles. With a REFPB in the handshake cycle the floor is tPBR2ACT + tRCD + RL + 2 = 27 cycles, above the target, so no scheduler change can meet it in that case.
    * - K33
      - ``test_target_random``
      - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, on the top point's test set (tRRD 2, tFAW 10) reach 61.7% to 62.4% data-bus utilization per channel over 20,000 cycles against the target of 65%, with 81.6% to 83.6% of the ACT opportunities allowed by tRRD and tFAW used. Every master offers an AR or AW in every cycle and is held off in 81% to 92% of them, so the limit is in the controller. From the command logs, 6% to 8% of the ACTs are closed again before any CAS. The age cap of 512 cycles is reached under this load: in the scheduler's unit test of the same traffic those unused ACTs nearly vanish when the age cap is raised to 4,000 cycles, so most of them follow mode changes and precharges made for urgent entries.
+   * - K76
+     - ``test_qos_aging``
+     - A write waited 1,081 cycles in its queue against the test's bound of twice the age cap (1,024). That bound is the test's own and is not the specification's, which bounds the wait of the oldest urgent entry (Scheduler, "Forward progress bound") and lets a chain of older urgent entries add up. The test has not been rewritten to the specification's bound, so it is not known whether the wait breaks it.
+   * - K77
+     - ``test_sched_activate_share``
+     - Scheduler unit case of uniform random traffic at an age cap of 512 cycles: 0.775 of the ACT opportunities are used against the case's 0.81. At that cap urgent entries of both queues alternate the modes. The top-level target test programs the recommended age cap of 2,048 (K33).
 
 Design weaknesses
 -----------------
@@ -76,15 +79,21 @@ Design weaknesses
    * - K18
      - The testbench checks that control outputs are low in reset only from the second reset cycle
      - The simulator models the asynchronous reset by its falling edge. Under a random initial state the internal reset net can start low and never fall, so flops are reset only at the first clock edge in reset.
-   * - K45
-     - The device model's refresh count allows a lag of 8 rounds of 16 refreshes at every postpone limit
-     - The allowance is the postpone limit plus the hold headroom that the 144-interval window leaves, and the two always add up to 128 credits. Debt that a controller dropped at a self-refresh exit goes unseen while it and the debt still owed stay within that allowance, so ``test_review_sr_debt`` (largest lag 4 rounds with seed 1) no longer shows on its own that debt kept through self-refresh is repaid.
-   * - K73
-     - The scheduler can still repeat ACT and PRE to one bank without a CAS when refresh is pulled in more often
-     - With the refresh debt held at zero until initialization completes (the fix for K63), ``test_points_traffic`` stops on ``acts_without_cas_a`` in channel 0, bank 7, and ``test_switch_storm_hold[small]`` finds two switches with no AXI handshake between them on one port. Both pass with the earlier debt rule, which the RTL keeps. The cause has not been analysed. It is probably the livelock of K48 reached through different refresh timing.
-   * - K74
-     - Cover point CP6 (a switch requested with full write queues and refresh debt at its limit) was missed in the last full run
-     - ``test_switch_full_queues`` checks from the counters that the write queue reached its 48 entries and that the debt was at the limit at the switch request, and it passes, but the cover property needs both in the exact cycle in which the sequencer starts the switch. Since insertion stage 2 decides from registered state, the two no longer meet in that cycle. Which of them is missing there has not been analysed.
+   * - K78
+     - Per-bank refresh cannot keep up at 4x derating with the project's test sets
+     - At 4x derating tREFIpb is about 29 cycles at the top point, shorter than tPBR2PBR (44 cycles), so per-bank refresh falls behind and the debt rises until the all-bank fallback after ``FALLBACK_CYCLES``. The tests of a long hold at 4x derating therefore use all-bank refresh. The specification does not yet state that per-bank refresh needs tPBR2PBR no longer than the derated tREFIpb.
+   * - K79
+     - A temperature read that falls due in power-down is not specified
+     - With ``TEMP_INTERVAL`` 700 and power-down after 64 idle cycles, temperature reads were seen up to 5,025 cycles apart across power-downs. ``test_temp_derate_steps`` checks the spacing only where no power-down lies between two reads.
+   * - K80
+     - The progress check of the top-level tests gives reads no deadline and approximates the refresh term
+     - A read's arrival in the queue cannot be seen at the ports, so only writes are held to the bound, from their B handshake. A refresh forced at a bank's own deadline below the postpone limit is counted only through the time since the previous refresh.
+   * - K81
+     - The reference model loses the tie between the bytes of one write when writes retire in an order it has not yet seen
+     - Each byte then keeps its own set of allowed values, so a read that mixes bytes of two such writes in one piece is accepted.
+   * - K82
+     - The device model does not return to point 0 on a controller reset
+     - The reset tests move it to point 0 when the next initialization starts, as the specification's reset section states.
 
 Timing
 ------
@@ -101,9 +110,6 @@ Figures are setup slack at the slow corner (WC) on the synthesized netlist, with
    * - K46
      - The scheduler's write CAS pick and the modes' lock registers do not fit in one cycle behind the merge and forward block: worst slack -238.5 ps, 1,254 failing endpoints
      - The path starts at insertion's stage 2 valid, passes the merge and forward decision that blocks a write from the CAS pick (``wr_cas_block``), the write CAS candidates and pick, and ends in the read and write modes' lock registers (34 endpoints, -238.5 ps) and in the write queue's entry updates (1,220 endpoints, -28.0 ps). Giving the modes the picks a cycle late brought the channel to -11.4 ps, but lowered the utilization of the scheduler's ``random_traffic_activate_share`` case from 0.634 to 0.590, so it was not kept. Deciding the block from stage 1 state, a cycle ahead, has not been tried. This is the second round of fixes on this path (-816.2 ps before it).
-   * - K70
-     - Paths through the top-level glue have not been timed since the channel's refresh hold was changed
-     - The assembled ``make synth`` run (-1,576.8 ps) showed the AR address maps at the top feeding the channels' refresh hold in the handshake cycle. The channel now registers its own read indication (``read_soon_i``, +1,636.4 ps of slack to that register) and uses only the AR handshake of any port in that cycle (``read_any_i``, +216.3 ps in ``make synth-channel``), but the assembly has not been run again. A map setting bit drove 180 loads without buffers before placement in that run.
 
 Model checking
 --------------
@@ -116,12 +122,9 @@ Model checking
      - Item
      - Reason
    * - K20
-     - The Murphi models check that the queues always drain, not that an urgent entry issues within the age cap
-     - The starvation bound of the second review's case R2 is left to simulation. The models do not reach a livelock for it at their size.
+     - The scheduler-pipeline Murphi model bounds the oldest urgent entry's wait in model cycles only
+     - The rows run checks a bound of 17 model cycles with one bank, full pieces, a read queue of one, and no refresh, PHY hold or maintenance. The stated bound in controller cycles, with the age cap, is left to simulation (``urgent_bound_a``).
    * - K21
-     - The Murphi models stop at a write queue of two entries
-     - A write queue of three does not finish within five minutes (``doc/protocol_models.rst``).
-   * - K50
-     - The scheduler-pipeline Murphi model keeps the earlier rule for a pick in the cycle of insertion stage 2
-     - The model lets stage 2 see the picks of its own cycle (a write picked then counts as gone, and a hold on it starts released). The RTL now decides stage 2 from registered state and clears such a dependency of the new entry one cycle later, and it refuses new forwards and merges into an aged or held-on write. The queue proof (``make formal``) and the unit and top-level tests cover the RTL rule, but the model has not been updated or run for it.
+     - The Murphi models stop at a write queue of two, and the pipeline model runs in two cut-down settings
+     - A write queue of three, or all pieces with both rows and the bound at once, does not finish within five minutes (Protocol models, "Sizes and results").
 

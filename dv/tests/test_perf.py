@@ -12,8 +12,5 @@ def test_return_path_stall():
     run_top("ReturnPathStall", "large", "perf_tests")
 
 
-@pytest.mark.xfail(reason="K76: a write waited 1,081 cycles in the queue against the test's own "
-                   "bound of twice the age cap, which is not the specification's bound",
-                   strict=False)
 def test_qos_aging():
     run_top("QosAging", "large", "perf_tests")

@@ -2,7 +2,6 @@
 
 import subprocess
 
-import pytest
 from pathlib import Path
 
 from common.ydm_runner import RTL, run
@@ -39,10 +38,6 @@ def test_sched_batch_against_oldest_read():
         sources=SOURCES, test_dir=HERE, testcase=",".join(BATCH_AGAINST_READ))
 
 
-# The share falls to about 0.78 at an age cap of 512 cycles, where urgent entries of both
-# queues alternate the modes. It stays in the suite until the known-issues list takes it up.
-@pytest.mark.xfail(reason="ACT share under the forward-progress rules at an age cap of 512",
-                   strict=False)
 def test_sched_activate_share():
     run("sched", "ydm_sched_tb", "sched_tests",
         sources=SOURCES, test_dir=HERE, testcase=ACTIVATE_SHARE)
