@@ -24,26 +24,39 @@ foreach net [[ord::get_db_block] getNets] {
 }
 check "unrouted nets" $unrouted [expr {$unrouted == 0}]
 
-# A missing router report counts as a failure.
-set drc_report [file join $::env(REPORTS_DIR) 5_route_drc.rpt]
-if {[file exists $drc_report]} {
-  set drc_file [open $drc_report]
-  set violations [regexp -all -line {^\s*violation type} [read $drc_file]]
-  close $drc_file
-  if {$violations == 0 && [file size $drc_report] > 0} {
-    set violations "unparsed"
+# router violations
+# A clean route leaves the report empty. Every line of the report must belong to a
+# violation, and the count must agree with the router's own figure in its metrics.
+# A missing report or metric stops the script, which fails the make target.
+set drc_file [open [file join $::env(REPORTS_DIR) 5_route_drc.rpt]]
+set violations 0
+set unparsed 0
+foreach line [split [read $drc_file] \n] {
+  if {[regexp {^\s*violation type:} $line]} {
+    incr violations
+  } elseif {![regexp {^\s*(srcs:|bbox\s*=|congestion information:|$)} $line]} {
+    incr unparsed
   }
-  check "router violations" $violations [expr {$violations eq "0"}]
-} else {
-  check "router violations" "no report" 0
 }
+close $drc_file
+set metrics_file [open [file join $::env(LOG_DIR) 5_2_route.json]]
+set metrics [read $metrics_file]
+close $metrics_file
+if {![regexp {"detailedroute__route__drc_errors"\s*:\s*(\d+)} $metrics -> router_count]} {
+  error "5_2_route.json has no detailedroute__route__drc_errors"
+}
+check "unparsed DRC report lines" $unparsed [expr {$unparsed == 0}]
+check "router violations" $violations [expr {$violations == 0 && $router_count == 0}]
 
 # slack at both corners
+# A corner without a timed path reports an infinite slack, which fails.
 foreach corner $::env(CORNERS) {
-  set setup [sta::worst_slack -max -corner $corner]
-  set hold [sta::worst_slack -min -corner $corner]
-  check "setup slack $corner (ps)" [format %.1f $setup] [expr {$setup >= 0}]
-  check "hold slack $corner (ps)" [format %.1f $hold] [expr {$hold >= 0}]
+  foreach {kind min_max} {setup -max hold -min} {
+    set slack [sta::worst_slack $min_max -corner $corner]
+    set timed [expr {abs($slack) < 1e6}]
+    check "$kind slack $corner (ps)" [expr {$timed ? [format %.1f $slack] : "no path"}] \
+      [expr {$timed && $slack >= 0}]
+  }
 }
 
 if {$failures > 0} {
