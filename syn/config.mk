@@ -62,6 +62,7 @@ export NUM_CORES ?= $(shell nproc)
 ydm_hierarchical_channel := 1
 ydm_hierarchical_port := 1
 ydm_hierarchical_glue := 1
+ydm_hierarchical_small := 1
 
 export SYNTH_HIERARCHICAL ?= $(or $(ydm_hierarchical_$(YDM_UNIT)),0)
 
