@@ -9,13 +9,17 @@ module ydm_gls_x
 );
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n;
 
   always #1 clk = ~clk;
 
+  // Icarus leaves a port of packed structs unconnected, so the harness uses
+  // plain vectors. A command slot's valid bit is its top bit.
+  localparam int unsigned CMD_W = $bits(phy_cmd_t);
+
   // inputs held idle
-  axi_ax_t  [NUM_PORTS-1:0] ax = '0;
-  axi_w_t   [NUM_PORTS-1:0] w = '0;
+  logic [NUM_PORTS*$bits(axi_ax_t)-1:0] ax = '0;
+  logic [NUM_PORTS*$bits(axi_w_t)-1:0] w = '0;
   logic     [NUM_PORTS-1:0] port_low = '0;
   logic     [NUM_CHANNELS-1:0] chan_low = '0;
   logic     [NUM_CHANNELS-1:0][PHY_DATA_W-1:0] rddata = '0;
@@ -25,22 +29,22 @@ module ydm_gls_x
   // outputs
   logic     [NUM_PORTS-1:0] awready;
   logic     [NUM_PORTS-1:0] wready;
-  axi_b_t   [NUM_PORTS-1:0] b;
+  logic [NUM_PORTS*$bits(axi_b_t)-1:0] b;
   logic     [NUM_PORTS-1:0] bvalid;
   logic     [NUM_PORTS-1:0] arready;
-  axi_r_t   [NUM_PORTS-1:0] r;
+  logic [NUM_PORTS*$bits(axi_r_t)-1:0] r;
   logic     [NUM_PORTS-1:0] rvalid;
   logic     [APB_DATA_W-1:0] prdata;
   logic                      pready;
   logic                      pslverr;
   logic                      irq;
-  phy_cmd_t [NUM_CHANNELS-1:0][1:0] cmd;
+  logic [NUM_CHANNELS*2*CMD_W-1:0] cmd;
   logic     [NUM_CHANNELS-1:0] wrdata_valid;
   logic     [NUM_CHANNELS-1:0][PHY_DATA_W-1:0] wrdata;
   logic     [NUM_CHANNELS-1:0][PHY_MASK_W-1:0] wrmask;
   logic     [NUM_CHANNELS-1:0] freq_req;
   logic     [NUM_CHANNELS-1:0][POINT_W-1:0] freq_point;
-  ratio_e   [NUM_CHANNELS-1:0] freq_ratio;
+  logic [NUM_CHANNELS*$bits(ratio_e)-1:0] freq_ratio;
   logic     [NUM_CHANNELS-1:0] upd_ack;
   logic     [NUM_CHANNELS-1:0] retrain_ack;
   logic     [NUM_CHANNELS-1:0] init_start;
@@ -96,28 +100,33 @@ module ydm_gls_x
   // control outputs
   logic [NUM_CHANNELS-1:0][1:0] cmd_valid;
 
-  always_comb begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      for (int s = 0; s < 2; s++) begin
-        cmd_valid[c][s] = cmd[c][s].valid;
-      end
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_chan
+    for (genvar s = 0; s < 2; s++) begin : g_slot
+      assign cmd_valid[c][s] = cmd[(2*c+s+1)*CMD_W-1];
     end
   end
 
+  // Icarus 13 finds an unknown bit in any concatenation given to $isunknown, so
+  // the outputs are reduced with an xor instead.
   task automatic check(input int cycle);
-    if ($isunknown({awready, wready, bvalid, arready, rvalid, pready, irq})) begin
-      $fatal(1, "cycle %0d: axi, apb or interrupt output unknown", cycle);
+    if ((^{awready, wready, bvalid, arready, rvalid, pready, irq}) === 1'bx) begin
+      $fatal(1, "cycle %0d: aw %b w %b b %b ar %b r %b pready %b irq %b unknown", cycle, awready,
+             wready, bvalid, arready, rvalid, pready, irq);
     end
-    if ($isunknown({cmd_valid, wrdata_valid, freq_req, upd_ack, retrain_ack, init_start})) begin
-      $fatal(1, "cycle %0d: phy control output unknown", cycle);
+    if ((^{cmd_valid, wrdata_valid, freq_req, upd_ack, retrain_ack, init_start}) === 1'bx) begin
+      $fatal(1, "cycle %0d: cmd %b wrdata %b freq %b upd %b retrain %b init %b unknown", cycle,
+             cmd_valid, wrdata_valid, freq_req, upd_ack, retrain_ack, init_start);
     end
   endtask
 
-  // The flops start at X. Reset is asserted from time zero and released after
-  // four clocks. The outputs are then checked every cycle, across one APB read.
-  initial begin
-    int apb_reads = 0;
+  int apb_reads = 0;
 
+  // The flops and the reset start at X. A flop model resets only on an edge of
+  // its reset pin, so reset falls before the first clock edge. It is released
+  // after four clocks, and the outputs are then checked every cycle, across one
+  // APB read.
+  initial begin
+    #0.5 rst_n = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
