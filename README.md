@@ -53,6 +53,7 @@ These targets are not run in CI:
 | `make synth` | synthesis of a channel, a port and the top-level glue at large parameters with the OpenROAD flow scripts on ASAP7, and timing of the large build linked from them |
 | `make synth-units` | synthesis and timing of a channel and a port at large parameters and of the register blocks, one unit at a time (`make synth-channel` and so on) |
 | `make pnr` | place and route of selected units from one config and SDC in `syn/` |
+| `make gls` | synthesis of the small build and the gate-level check of its netlist (one top-level test, and a start from X) |
 
 `YDM_JOBS` sets the compile jobs of the shared top-level builds, and `YDM_COVERAGE=0` builds the test models without coverage.
 
@@ -128,6 +129,7 @@ The large build is not synthesized in one run, because the slang frontend gives 
 | channel, with the refresh hold for an incoming read | `make synth-channel` | 277,399 | 40,072.7 | -816.2 ps | 20,317 |
 | channel, current RTL | `make synth-channel` | 273,922 | 40,335.9 | -238.5 ps | 1,254 |
 | large build, assembled, with the channel of 277,399 cells | `make synth` | 1,488,274 (120 macros) | 212,964.5 | -1,576.8 ps | 81,312 |
+| large build, assembled, current RTL (channel of 273,996 cells) | `make synth` | 1,474,798 (120 macros) | 212,720.1 | -238.5 ps | 5,016 |
 | top-level glue (registers, coordinator, AR maps, reset synchronizer) | `make synth-glue` | 31,758 | 3,867.7 | above +208 ps at its own endpoints | 0 |
 | port | `make synth-port` | 57,820 | 7,909.4 | +455.4 ps | 0 |
 | registers | `make synth-regs` | 24,369 | 3,157.6 | +1,153.6 ps | 0 |
@@ -157,16 +159,51 @@ Inputs of the channel and the port pass, for example:
 | AXI AR (`ar_i`) through the splitter to the stream head | `make synth-port` | +455.4 ps |
 | channel grant (`rd_gnt_i`) into the port | `make synth-port` | +1,383.2 ps |
 
-The assembled run was made before the fixes. Its worst paths ran from the AXI AR inputs and the map settings through the AR address maps into the channels' refresh hold (-1,576.8 ps), which now ends in a register at the channel's input (`read_soon_i`). The assembly has not been run since (K70). Paths from the channels to the ports passed there (+100.9 ps). Timing closure at 480 MHz has not been shown (K4, K46 and K70 in `doc/known_issues.rst`).
+The first assembled run was made before the fixes. Its worst paths ran from the AXI AR inputs and the map settings through the AR address maps into the channels' refresh hold (-1,576.8 ps), which now ends in a register at the channel's input (`read_soon_i`). In the assembly of the current RTL every failing endpoint lies inside a channel, and the same paths fail in each of the four copies:
+
+| unit | failing endpoints (four channels) | worst slack (WC) | start of worst path |
+|---|---|---|---|
+| queues and hazard tracker (`u_txq`) | 4,880 | -28.0 ps | `u_txq` |
+| scheduler (`u_sched`) | 136 | -238.5 ps | insertion stage 2 valid (`u_txq.u_ins.s2_valid_q`) |
+
+The paths through the top-level glue and between the blocks pass:
+
+| path | worst setup slack (WC) |
+|---|---|
+| AXI AR inputs (`s_axi_ar_i`), through the port or the AR address maps | +455.4 ps |
+| port registers into the channels | +219.1 ps |
+| channel registers into the ports | +100.9 ps |
+
+No timing exception is set apart from the false path on the asynchronous assertion of `rst_ni` at the top, which the reset synchronizer re-times. Timing closure at 480 MHz has not been shown (K4 and K46 in `doc/known_issues.rst`).
 
 ### Layout
 
-`make pnr-<unit>` runs the stock flow to the end on one unit of `PNR_UNITS` (`syn/Makefile.inc`) with the same config and SDC, and `syn/pnr_check.tcl` then checks the routed design with wire parasitics and propagated clocks. A unit passes with every net routed, no router DRC violation and no negative setup or hold slack at the slow (WC) and fast (BC) corners. `make pnr` runs every unit of the list. The units below were run one at a time.
+`make pnr-<unit>` runs the stock flow to the end on one unit of `PNR_UNITS` (`syn/Makefile.inc`) with the same config and SDC, at the unit's default parameters, which are those of the large build. `syn/pnr_check.tcl` then checks the routed design with wire parasitics and propagated clocks. A unit passes with every net routed, no router DRC violation and no negative setup or hold slack at the slow (WC) and fast (BC) corners. The check fails when the DRC report is missing or holds a line it does not parse, when the router's own violation count is missing or not zero, and when a corner has no timed path. `make pnr` runs every unit of the list. The units below were run one at a time, two at once on the machine.
 
-| unit | make target | cells after synthesis | unrouted nets | router violations | setup slack WC / BC | hold slack WC / BC |
-|---|---|---|---|---|---|---|
-| operating-point coordinator | `make pnr-opctl` | 97 | 0 | 0 | +1,143.1 / +1,197.4 ps | +82.8 / +37.5 ps |
-| counters | `make pnr-counters` | 4,358 | 0 | 0 | +1,277.1 / +1,503.6 ps | +48.8 / +37.0 ps |
-| refresh engine | `make pnr-refresh` | 5,968 | 0 | 0 | +323.6 / +1,061.6 ps | +83.9 / +37.3 ps |
+| unit | parameters | cells after synthesis | core area (µm²) | setup slack WC / BC | hold slack WC / BC | router violations | make target |
+|---|---|---|---|---|---|---|---|
+| operating-point coordinator | `NUM_CHANNELS` 4, `NUM_PORTS` 6 | 97 | not recorded | +1,143.1 / +1,197.4 ps | +82.8 / +37.5 ps | 0 | `make pnr-opctl` |
+| counters | `RDQ_DEPTH` 64, `WRQ_DEPTH` 48 | 4,358 | not recorded | +1,277.1 / +1,503.6 ps | +48.8 / +37.0 ps | 0 | `make pnr-counters` |
+| refresh engine | none | 5,968 | not recorded | +323.6 / +1,061.6 ps | +83.9 / +37.3 ps | 0 | `make pnr-refresh` |
+| address map | `NUM_CHANNELS` 4 | 1,207 | 284.7 | +690.7 / +997.2 ps | +277.7 / +241.3 ps | 0 | `make pnr-addr_map` |
+| B response FIFO | `DEPTH` 4 | 284 | 96.6 | +1,210.7 / +1,460.4 ps | +89.8 / +40.8 ps | 0 | `make pnr-port_bresp` |
+| sequencer | `CHANNEL_INDEX` 0 | 5,714 | 6,452.1 | +801.1 / +1,203.7 ps | +82.4 / +37.6 ps | 0 | `make pnr-seq` |
 
-The other units of the list have not been laid out. The large build passes no layout, because its channel fails setup already after synthesis.
+Every unit in the table has no unrouted net. The first three rows were checked before the DRC report's lines and the router's count were compared. The layout of the R sequencer (`make pnr-port_rseq`, 6% utilization) stopped in detailed routing when the machine ran out of memory, with the router at 10.5 GB. The other units of the list have not been laid out. The large build passes no layout, because its channel fails setup already after synthesis.
+
+### Gate-level check
+
+`make gls` synthesizes the small build with the same config (282,088 cells, 41,112.4 µm², 34 register-file macros) and runs `syn/gls/run.py` on the netlist. The cell models are the ASAP7 RVT models of the flow (`asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_201020.v`, `asap7sc7p5t_SEQ_RVT_TT_220101.v` and `empty.v`), and the register-file macros use the project's models in `rtl/prim/asap7`. The script runs two checks:
+
+| check | simulator | what passes |
+|---|---|---|
+| `NetlistInitTraffic` (`syn/gls/gls_tests.py`) | Verilator 5.052, two-state | initialization, then writes and reads through both ports, every read checked against the reference model |
+| start from X (`syn/gls/ydm_gls_x.sv`) | Icarus Verilog 13 | every control output known in each of 400 cycles after reset is released (AXI valid and ready, PHY command slot valid, write data valid, frequency, update and retraining handshakes, PHY init start, APB ready and the interrupt), across one APB read |
+
+The test reuses `InitTraffic` without the queue consistency check, which reads RTL registers by name that the netlist does not keep. Verilator cannot take the testbench's parameters on the netlist's top, so the build waives that error (`PINNOTFOUND`). Icarus does not connect ports of packed structs, so the harness from X uses plain vectors.
+
+| run | result | time |
+|---|---|---|
+| synthesis of the small build | netlist written | 21 min on two cores, beside other runs |
+| start from X on Icarus | passed, 400 cycles | 1.5 min compile and 4.7 min simulation (2.4 min of CPU) |
+| `NetlistInitTraffic` on Verilator | not completed: Verilator was killed when the machine ran out of memory, 50 min into its front end with 7.1 GB resident, before any C++ was written | |
