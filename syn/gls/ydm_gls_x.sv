@@ -13,8 +13,8 @@ module ydm_gls_x
 
   always #1 clk = ~clk;
 
-  // Icarus leaves a port of packed structs unconnected, so the harness uses
-  // plain vectors. A command slot's valid bit is its top bit.
+  // Icarus does not pass a netlist port's value to an array of packed structs,
+  // so the harness uses plain vectors. A command slot's valid bit is its top bit.
   localparam int unsigned CMD_W = $bits(phy_cmd_t);
 
   // inputs held idle

@@ -200,7 +200,7 @@ Every unit in the table has no unrouted net. The first three rows were checked b
 | `NetlistInitTraffic` (`syn/gls/gls_tests.py`) | Verilator 5.052, two-state | initialization, then writes and reads through both ports, every read checked against the reference model |
 | start from X (`syn/gls/ydm_gls_x.sv`) | Icarus Verilog 13 | every control output known in each of 400 cycles after reset is released (AXI valid and ready, PHY command slot valid, write data valid, frequency, update and retraining handshakes, PHY init start, APB ready and the interrupt), across one APB read |
 
-The test reuses `InitTraffic` without the queue consistency check, which reads RTL registers by name that the netlist does not keep. Verilator cannot take the testbench's parameters on the netlist's top, so the build waives that error (`PINNOTFOUND`). Icarus does not connect ports of packed structs, so the harness from X uses plain vectors.
+The test reuses `InitTraffic` without the queue consistency check, which reads RTL registers by name that the netlist does not keep. Verilator cannot take the testbench's parameters on the netlist's top, so the build waives that error (`PINNOTFOUND`). Icarus left a harness variable of packed structs unknown while the netlist port it was connected to was known, so the harness from X uses plain vectors.
 
 | run | result | time |
 |---|---|---|
