@@ -130,7 +130,7 @@ The large build is not synthesized in one run, because the slang frontend gives 
 | channel, current RTL | `make synth-channel` | 273,922 | 40,335.9 | -238.5 ps | 1,254 |
 | large build, assembled, with the channel of 277,399 cells | `make synth` | 1,488,274 (120 macros) | 212,964.5 | -1,576.8 ps | 81,312 |
 | large build, assembled, current RTL (channel of 273,996 cells) | `make synth` | 1,474,798 (120 macros) | 212,720.1 | -238.5 ps | 5,016 |
-| top-level glue (registers, coordinator, AR maps, reset synchronizer) | `make synth-glue` | 31,758 | 3,867.7 | above +208 ps at its own endpoints | 0 |
+| top-level glue (registers, coordinator, AR maps, reset synchronizer), current RTL | `make synth-glue` | 31,904 | 3,872.6 | no failing endpoint in the assembly | 0 |
 | port | `make synth-port` | 57,820 | 7,909.4 | +455.4 ps | 0 |
 | registers | `make synth-regs` | 24,369 | 3,157.6 | +1,153.6 ps | 0 |
 | operating-point coordinator | `make synth-opctl` | 97 | 14.3 | +1,197.9 ps | 0 |
