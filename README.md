@@ -189,7 +189,7 @@ No timing exception is set apart from the false path on the asynchronous asserti
 | B response FIFO | `DEPTH` 4 | 284 | 96.6 | +1,210.7 / +1,460.4 ps | +89.8 / +40.8 ps | 0 | `make pnr-port_bresp` |
 | sequencer | `CHANNEL_INDEX` 0 | 5,714 | 6,452.1 | +801.1 / +1,203.7 ps | +82.4 / +37.6 ps | 0 | `make pnr-seq` |
 
-Every unit in the table has no unrouted net. The first three rows were checked before the DRC report's lines and the router's count were compared. The layout of the R sequencer (`make pnr-port_rseq`, 6% utilization) stopped in detailed routing when the machine ran out of memory, with the router at 10.5 GB. The other units of the list have not been laid out. The large build passes no layout, because its channel fails setup already after synthesis.
+Every unit in the table has no unrouted net. The first three rows were checked before the DRC report's lines and the router's count were compared. The layout of the R sequencer (`make pnr-port_rseq`, 6% utilization) stopped in detailed routing when the machine ran out of memory, with the router at 10.5 GB. The layout of the read return path (`make pnr-rdret`) was stopped in detailed routing, to keep memory for other runs, after the router's first pass had left 1,564 violations. The other units of the list have not been laid out to the end. The large build passes no layout, because its channel fails setup already after synthesis.
 
 ### Gate-level check
 
