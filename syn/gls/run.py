@@ -50,8 +50,8 @@ def x_start(netlist):
 
 def main():
     netlist = Path(sys.argv[1]).resolve()
-    for name, check in (("top-level test on Verilator", top_test),
-                        ("start from X on Icarus", x_start)):
+    for name, check in (("start from X on Icarus", x_start),
+                        ("top-level test on Verilator", top_test)):
         start = time.monotonic()
         check(netlist)
         print(f"{name}: passed in {time.monotonic() - start:.0f} s")
