@@ -1416,8 +1416,8 @@ The reset values are safe for every operating point. For bandwidth under mixed r
      - 2048
      - Urgent entries change modes and close rows out of turn. A cap well above the queueing delay of the traffic (several hundred cycles at 65% load) keeps them rare, and the bound above still applies.
    * - ``WR_HIGH_WM``, ``WR_LOW_WM``
-     - 36, 12 (large build), 18, 6 (small build)
-     - Each write mode then issues about 24 writes, so one read-write turnaround pair is spread over many pieces.
+     - 46, 30 (large build), 22, 14 (small build)
+     - A write holds its bank through tWR, so a write mode needs writes in most banks until it ends, and a nearly full write queue keeps them there.
    * - ``MIN_BATCH``
      - 8
      - Enough writes per mode to cover tRTW and tWTR_L, and small enough to keep ``B`` short.
@@ -1427,6 +1427,8 @@ The reset values are safe for every operating point. For bandwidth under mixed r
    * - ``FAST_ACT_EN``
      - 1
      - Needed for the idle read latency, and it costs nothing under load because it is taken only when no queued ACT is waiting.
+
+The small build's watermarks are scaled to its 24-entry write queue and have not been measured.
 
 Refresh
 ~~~~~~~

@@ -41,9 +41,6 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K32
      - ``test_target_idle_latency``
      - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 29 of 30 samples, but 29 cycles in one, in which a REFPB of another bank below the postpone limit issues in the cycle of the AR handshake. That refresh was decided a cycle before the read could be seen, and the read's ACT then waits for tPBR2ACT. Refreshes that would issue after the handshake are held for the read. The target is RL + 14 = 26 cycles.
-   * - K33
-     - ``test_target_random``
-     - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, on the top point's test set (tRRD 2, tFAW 10) reach 61.7% to 62.4% data-bus utilization per channel over 20,000 cycles against the target of 65%, with 81.6% to 83.6% of the ACT opportunities allowed by tRRD and tFAW used. Every master offers an AR or AW in every cycle and is held off in 81% to 92% of them, so the limit is in the controller. From the command logs, 6% to 8% of the ACTs are closed again before any CAS. The age cap of 512 cycles is reached under this load: in the scheduler's unit test of the same traffic those unused ACTs nearly vanish when the age cap is raised to 4,000 cycles, so most of them follow mode changes and precharges made for urgent entries.
 
 Design weaknesses
 -----------------

@@ -291,7 +291,7 @@ class TargetRandom(YdmTest):
     offered_floor = 0.95
     # the settings that the specification recommends for bandwidth (large build)
     recommended = {"SCHED_AGE": {"age_cap": 2048},
-                   "SCHED_WM": {"wr_high_wm": 36, "wr_low_wm": 12, "min_batch": 8},
+                   "SCHED_WM": {"wr_high_wm": 46, "wr_low_wm": 30, "min_batch": 8},
                    "SCHED_PAGE": {"page_policy": 2, "fast_act_en": 1}}
 
     def settings(self):
