@@ -38,15 +38,12 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K32
      - ``test_target_idle_latency``
      - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 29 of 30 samples, but 29 cycles in one, in which a REFPB of another bank below the postpone limit issues in the cycle of the AR handshake. That refresh was decided a cycle before the read could be seen, and the read's ACT then waits for tPBR2ACT. Refreshes that would issue after the handshake are held for the read. The target is RL + 14 = 26 cycles. With a REFPB in the handshake cycle the floor is tPBR2ACT + tRCD + RL + 2 = 27 cycles, above the target, so no scheduler change can meet it in that case.
-   * - K33
-     - ``test_target_random``
-     - Target missed. Six ports with uniform random 64-byte accesses, two reads per write, on the top point's test set (tRRD 2, tFAW 10) reach 61.7% to 62.4% data-bus utilization per channel over 20,000 cycles against the target of 65%, with 81.6% to 83.6% of the ACT opportunities allowed by tRRD and tFAW used. Every master offers an AR or AW in every cycle and is held off in 81% to 92% of them, so the limit is in the controller. From the command logs, 6% to 8% of the ACTs are closed again before any CAS. The age cap of 512 cycles is reached under this load: in the scheduler's unit test of the same traffic those unused ACTs nearly vanish when the age cap is raised to 4,000 cycles, so most of them follow mode changes and precharges made for urgent entries.
    * - K76
      - ``test_qos_aging``
      - A write waited 1,081 cycles in its queue against the test's bound of twice the age cap (1,024). That bound is the test's own and is not the specification's, which bounds the wait of the oldest urgent entry (Scheduler, "Forward progress bound") and lets a chain of older urgent entries add up. The test has not been rewritten to the specification's bound, so it is not known whether the wait breaks it.
    * - K77
      - ``test_sched_activate_share``
-     - Scheduler unit case of uniform random traffic at an age cap of 512 cycles: 0.775 of the ACT opportunities are used against the case's 0.81. At that cap urgent entries of both queues alternate the modes. The top-level target test programs the recommended age cap of 2,048 (K33).
+     - Scheduler unit case of uniform random traffic at an age cap of 512 cycles: 0.775 of the ACT opportunities are used against the case's 0.81. At that cap urgent entries of both queues alternate the modes. The top-level target test programs the recommended age cap of 2,048 and meets its target.
 
 Design weaknesses
 -----------------
