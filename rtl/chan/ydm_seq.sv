@@ -170,6 +170,7 @@ module ydm_seq
   logic power_step;
   logic pd_fire;
   logic sr_fire;
+  logic refresh_owed;
 
   assign wake_pd = req_pending_i || maint_req_i || !chan_idle_i;
   assign wake_sr = req_pending_i || upd_pending_i || !chan_idle_i;
@@ -178,8 +179,12 @@ module ydm_seq
   assign power_step = running && ((entry_q == SEQ_PDE) || (entry_q == SEQ_PDX));
   assign idle_now = init_done_q && (!running || power_step) && !pend_valid_q && chan_idle_i
       && !req_pending_i && !upd_pending_i;
+  // The refresh request drops for a few cycles after each grant, so the debt itself keeps
+  // the channel out of power-down until the refreshes due at the postpone limit are issued.
+  assign refresh_owed = refresh_cfg_i.enable && (refresh_debt_i != '0)
+      && (refresh_debt_i >= 8'(refresh_cfg_i.postpone_limit));
   assign pd_fire = power_cfg_i.pd_enable && (power_q == PWR_ACTIVE) && !maint_req_i
-      && (idle_q >= IDLE_W'(power_cfg_i.pd_idle));
+      && !refresh_owed && (idle_q >= IDLE_W'(power_cfg_i.pd_idle));
   assign sr_fire = power_cfg_i.sr_enable && (power_q != PWR_SR) && !maint_req_i
       && (idle_q >= power_cfg_i.sr_idle);
 
