@@ -355,9 +355,6 @@ module ydm_refresh
     withdraw = !allowed;
     // the all-bank fallback takes over from a per-bank refresh still waiting for its grant
     withdraw |= urgent_all && (cmd_q.cmd inside {CMD_PRE, CMD_REFPB});
-    // An activate decided before the bank hold took effect can open the bank of a waiting
-    // urgent refresh. The request is made again, so that the bank is closed by a PRE first.
-    withdraw |= urgent_q && (cmd_q.cmd == CMD_REFPB) && cmd_bank_open;
     if (!urgent_q) begin
       withdraw |= urgent_all || urgent_bank;
       // a pulled-in refresh gives way once traffic returns
