@@ -20,7 +20,7 @@ UNITS = {
     "datapath": ("rtl/chan/ydm_{port_arb,rdret,wrdata,phy_if}.sv", "dv/unit/datapath"),
     "txq": ("rtl/chan/ydm_txq*.sv", "dv/unit/txq"),
     "sched": ("rtl/chan/ydm_{sched,timing}*.sv", "dv/unit/sched"),
-    "refresh": ("rtl/chan/ydm_refresh.sv", "dv/unit/refresh"),
+    "refresh": ("rtl/chan/ydm_refresh*.sv", "dv/unit/refresh"),
     "seq": ("rtl/{chan/ydm_seq,regs/ydm_opctl}.sv", "dv/unit/seq"),
     "regs": ("rtl/{regs/ydm_regs,chan/ydm_counters}.sv", "dv/unit/regs"),
 }
