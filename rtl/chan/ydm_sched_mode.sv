@@ -331,6 +331,7 @@ module ydm_sched_mode
 
   // checks
   `YDM_ASSERT(urgent_mode_kept_a, oldest_here |-> !mode_change)
+  `YDM_ASSERT(oldest_from_urgent_a, oldest_q |-> $past(rd_urgent_any || wr_urgent_any, 2))
   `YDM_ASSERT(urgent_switch_toward_a, switch_urgent |-> oldest_there)
 
 endmodule

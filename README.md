@@ -79,62 +79,26 @@ Every figure was measured on the large build by `make test`, in the test named, 
 
 ### Timing at the slow corner
 
-Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libraries, the 2,083 ps clock and the port budgets of `syn/constraints.sdc` (20% of the period on every input and output). The timing is taken on the synthesized netlist with ideal clocks and no wire parasitics. Each figure names the make target that measured it.
+Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libraries, the 2,083 ps clock and the port budgets of `syn/constraints.sdc` (20% of the period on every input and output). Timing is taken on the synthesized netlist with ideal clocks and no wire parasitics.
 
-The large build is not synthesized in one run, because the slang frontend gives every instance a module of its own and a whole run did not reach technology mapping in 90 minutes. `make synth` synthesizes one channel and one port at large parameters and the top-level glue (`make synth-glue`, which holds the registers, the coordinator, the six AR address maps, the reset synchronizer and the wiring, with the channels and ports as black boxes). It then links the three netlists into the full large build and times it with the same SDC, so the paths from the ports and the AXI inputs through the glue into the channels are timed cell by cell. Every channel and every port copy uses the netlist synthesized with index 0. The copies differ only in the 2-bit or 3-bit constant that a piece's channel or port field is compared with, so the assembly is used for timing and is never simulated.
+The large build is not synthesized in one run, because the slang frontend gives every instance a module of its own and a whole run did not reach technology mapping in 90 minutes. `make synth` synthesizes one channel and one port at large parameters and the top-level glue (registers, coordinator, AR address maps, reset synchronizer, with the channels and ports as black boxes), links the three netlists into the full large build and times it with the same SDC. Every channel and port copy uses the netlist synthesized with index 0. The copies differ only in the constant that a piece's channel or port field is compared with, so the assembly is used for timing and is never simulated.
 
 | design | make target | cells | area (µm²) | worst setup slack (WC) | failing endpoints |
 |---|---|---|---|---|---|
-| channel, first run | `make synth-channel` | 269,217 | 39,256.8 | -581.5 ps | 20,275 |
-| channel, with the refresh hold for an incoming read | `make synth-channel` | 277,399 | 40,072.7 | -816.2 ps | 20,317 |
-| channel, current RTL | `make synth-channel` | 273,922 | 40,335.9 | -238.5 ps | 1,254 |
-| large build, assembled, with the channel of 277,399 cells | `make synth` | 1,488,274 (120 macros) | 212,964.5 | -1,576.8 ps | 81,312 |
-| large build, assembled, current RTL (channel of 273,996 cells) | `make synth` | 1,474,798 (120 macros) | 212,720.1 | -238.5 ps | 5,016 |
-| top-level glue (registers, coordinator, AR maps, reset synchronizer), current RTL | `make synth-glue` | 31,904 | 3,872.6 | no failing endpoint in the assembly | 0 |
+| channel, before the restructuring of the scheduler's stage 2 | `make synth-channel` | 277,399 | 40,072.7 | -816.2 ps | 20,317 |
+| channel, with insertion stage 2 from registered state | `make synth-channel` | 273,922 | 40,335.9 | -238.5 ps | 1,254 |
+| channel, with the merge and forward block decided in insertion stage 1 | `make synth-channel` | 274,502 | 40,410.1 | -83.0 ps | 29 |
+| channel, current RTL (modes take the CAS picks a cycle late) | `make synth-channel` | 281,619 | 41,142.9 | +128.1 ps | 0 |
+| large build, assembled, with the channel of 273,922 cells | `make synth` | 1,474,798 (120 macros) | 212,720.1 | -238.5 ps | 5,016 |
+| top-level glue | `make synth-glue` | 31,904 | 3,872.6 | no failing endpoint in the assembly | 0 |
 | port | `make synth-port` | 57,820 | 7,909.4 | +455.4 ps | 0 |
 | registers | `make synth-regs` | 24,369 | 3,157.6 | +1,153.6 ps | 0 |
+| refresh engine | `make synth-refresh` | 5,896 | | +577.3 ps | 0 |
 | operating-point coordinator | `make synth-opctl` | 97 | 14.3 | +1,197.9 ps | 0 |
 
-Failing endpoints of the channel by unit, from `make synth-channel`, before and after the restructuring of the scheduler's stage 2 and insertion stage 2:
+The current channel's worst path runs from insertion stage 2 valid to the return buffer's quota flags (+128.1 ps). Its tightest inputs are the port's read stream into the scheduler (`rd_req_valid_i`, +202.8 ps) and the AR handshake of any port into the refresh hold (`read_any_i`, +245.7 ps). In the assembly of the earlier channel, every failing endpoint was inside the channels, and the paths through the glue passed: the AXI AR inputs through the ports and the AR address maps (+455.4 ps), port registers into the channels (+219.1 ps) and channel registers into the ports (+100.9 ps).
 
-| unit | failing endpoints before | worst slack before (WC) | failing endpoints now | worst slack now (WC) |
-|---|---|---|---|---|
-| write queue (`u_txq.u_wr`, age matrix included) | 12,751 | -816.2 ps | 1,220 | -28.0 ps |
-| read queue (`u_txq.u_rd`, age matrix included) | 7,079 | -713.7 ps | 0 | |
-| write data buffer RAM (`u_wrdata.u_buffer`) | 54 | -747.8 ps | 0 | |
-| write data forward engine (`u_wrdata`) | 89 | -638.7 ps | 0 | |
-| scheduler (`u_sched`) | 277 | -697.4 ps | 34 | -238.5 ps |
-| insertion (`u_txq.u_ins`) | 51 | -486.7 ps | 0 | |
-| refresh (`u_refresh`) | 16 | -328.2 ps | 0 | |
-
-The "before" columns are the run of 277,399 cells. Its worst path started at a port's read stream valid and passed the channel's pending-read decode, the refresh engine's hold for an incoming read, the scheduler's maintenance and ACT decisions, the 64-entry ACT pick and the CAS grant into insertion stage 2, which took the picks of the same cycle. Now the sequencer, maintenance and fast-path grants are decided without the ACT pick, insertion stage 2 decides from registered state and has the picks of its own cycle applied a cycle later, and the refresh hold takes a registered read indication. The remaining worst path starts at insertion's stage 2 valid, passes the merge and forward block (`wr_cas_block`) into the scheduler's write CAS pick and ends in the write and read modes' lock registers (K46).
-
-Inputs of the channel and the port pass, for example:
-
-| path | make target | worst setup slack (WC) |
-|---|---|---|
-| port read stream (`rd_req_valid_i`) into the scheduler | `make synth-channel` | +173.5 ps |
-| AR handshake at any port (`read_any_i`) into the refresh hold | `make synth-channel` | +216.3 ps |
-| PHY read data (`phy_rddata_i`) to the fill outputs | `make synth-channel` | +1,035.1 ps |
-| AXI AR (`ar_i`) through the splitter to the stream head | `make synth-port` | +455.4 ps |
-| channel grant (`rd_gnt_i`) into the port | `make synth-port` | +1,383.2 ps |
-
-The first assembled run was made before the fixes. Its worst paths ran from the AXI AR inputs and the map settings through the AR address maps into the channels' refresh hold (-1,576.8 ps), which now ends in a register at the channel's input (`read_soon_i`). In the assembly of the current RTL every failing endpoint lies inside a channel, and the same paths fail in each of the four copies:
-
-| unit | failing endpoints (four channels) | worst slack (WC) | start of worst path |
-|---|---|---|---|
-| queues and hazard tracker (`u_txq`) | 4,880 | -28.0 ps | `u_txq` |
-| scheduler (`u_sched`) | 136 | -238.5 ps | insertion stage 2 valid (`u_txq.u_ins.s2_valid_q`) |
-
-The paths through the top-level glue and between the blocks pass:
-
-| path | worst setup slack (WC) |
-|---|---|
-| AXI AR inputs (`s_axi_ar_i`), through the port or the AR address maps | +455.4 ps |
-| port registers into the channels | +219.1 ps |
-| channel registers into the ports | +100.9 ps |
-
-No timing exception is set apart from the false path on the asynchronous assertion of `rst_ni` at the top, which the reset synchronizer re-times. Timing closure at 480 MHz has not been shown (K4 and K46 in `doc/known_issues.rst`).
+No timing exception is set apart from the false path on the asynchronous assertion of `rst_ni` at the top, which the reset synchronizer re-times.
 
 ### Layout
 
