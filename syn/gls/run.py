@@ -8,10 +8,10 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
-sys.path.insert(0, str(ROOT / "dv"))
-os.environ["YDM_COVERAGE"] = "0"
+# the runner passes its own search path to the simulator's Python
+sys.path[:0] = [str(ROOT / "dv"), str(HERE)]
 
-import common.ydm_runner as ydm_runner  # noqa: E402
+from cocotb_tools.runner import Icarus, get_results  # noqa: E402
 
 CELLS = Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "verilog" / "stdcell"
 PACKAGE = ROOT / "rtl" / "pkg" / "ydm_pkg.sv"
@@ -24,15 +24,19 @@ def models():
 
 
 def top_test(netlist):
-    # the wrapper sets the build's parameters, which the netlist no longer has
-    ydm_runner.run(
-        "gls_small", "ydm_tb", "gls_tests",
-        sources=[PACKAGE, netlist, *models(), ROOT / "dv" / "tb" / "ydm_tb.sv"],
-        parameters=ydm_runner.SMALL, testcase="NetlistInitTraffic", seed=1,
-        extra_build_args=[str(ROOT / "dv" / "tb" / "ydm_tb.vlt"), "-Wno-PINNOTFOUND"],
-        test_dir=HERE, extra_env={"YDM_TB_BUILD": "small", "YDM_TB_SEED": "1"},
-        public_all=False, make_jobs=os.environ.get("YDM_JOBS", "2"),
-    )
+    # Verilator ran out of memory in its front end on this netlist, so the test runs on
+    # Icarus through a wrapper of plain vectors
+    build = ROOT / "build" / "gls" / "top"
+    runner = Icarus()
+    runner.build(sources=[PACKAGE, netlist, *models(), HERE / "ydm_gls_tb.sv"],
+                 hdl_toplevel="ydm_gls_tb", build_args=["-g2012"], build_dir=build,
+                 timescale=("1ns", "1ps"))
+    results = runner.test(test_module="gls_tests", hdl_toplevel="ydm_gls_tb", build_dir=build,
+                          test_dir=build / "NetlistInitTraffic", testcase="NetlistInitTraffic",
+                          seed=1, extra_env={"YDM_TB_BUILD": "small", "YDM_TB_SEED": "1"})
+    tests, failed = get_results(results)
+    if tests == 0 or failed:
+        sys.exit("NetlistInitTraffic failed")
 
 
 def x_start(netlist):
@@ -51,7 +55,7 @@ def x_start(netlist):
 def main():
     netlist = Path(sys.argv[1]).resolve()
     for name, check in (("start from X on Icarus", x_start),
-                        ("top-level test on Verilator", top_test)):
+                        ("NetlistInitTraffic on Icarus", top_test)):
         start = time.monotonic()
         check(netlist)
         print(f"{name}: passed in {time.monotonic() - start:.0f} s")

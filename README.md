@@ -153,17 +153,22 @@ Every unit in the table has no unrouted net. The first three rows were checked b
 
 ### Gate-level check
 
-`make gls` synthesizes the small build with the same config (282,088 cells, 41,112.4 µm², 34 register-file macros) and runs `syn/gls/run.py` on the netlist. The cell models are the ASAP7 RVT models of the flow (`asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_201020.v`, `asap7sc7p5t_SEQ_RVT_TT_220101.v` and `empty.v`), and the register-file macros use the project's models in `rtl/prim/asap7`. The script runs two checks:
+`make gls` synthesizes the small build with the same config (282,088 cells, 41,112.4 µm², 34 register-file macros) and runs `syn/gls/run.py` on the netlist in Icarus Verilog 13. The cell models are the ASAP7 RVT models of the flow (`asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_201020.v`, `asap7sc7p5t_SEQ_RVT_TT_220101.v` and `empty.v`), and the register-file macros use the project's models in `rtl/prim/asap7`. Every flop starts at X. The script runs two checks:
 
-| check | simulator | what passes |
-|---|---|---|
-| `NetlistInitTraffic` (`syn/gls/gls_tests.py`) | Verilator 5.052, two-state | initialization, then writes and reads through both ports, every read checked against the reference model |
-| start from X (`syn/gls/ydm_gls_x.sv`) | Icarus Verilog 13 | every control output known in each of 400 cycles after reset is released (AXI valid and ready, PHY command slot valid, write data valid, frequency, update and retraining handshakes, PHY init start, APB ready and the interrupt), across one APB read |
+| check | what passes |
+|---|---|
+| `NetlistInitTraffic` (`syn/gls/gls_tests.py`, cocotb) | initialization, then eight 64-byte writes and twelve 64-byte reads on each of the two ports, every read checked against the reference model |
+| start from X (`syn/gls/ydm_gls_x.sv`) | every control output known in each of 400 cycles after reset is released (AXI valid and ready, PHY command slot valid, write data valid, frequency, update and retraining handshakes, PHY init start, APB ready and the interrupt), across one APB read |
 
-The test reuses `InitTraffic` without the queue consistency check, which reads RTL registers by name that the netlist does not keep. Verilator cannot take the testbench's parameters on the netlist's top, so the build waives that error (`PINNOTFOUND`). Icarus left a harness variable of packed structs unknown while the netlist port it was connected to was known, so the harness from X uses plain vectors.
+The test reuses `InitTraffic` without the queue consistency check, which reads RTL registers by name that the netlist does not keep. Icarus does not pass a netlist port's value to an array of packed structs, so both checks use harnesses of plain vectors. The test's harness (`syn/gls/ydm_gls_tb.sv`) keeps the signal names of `dv/tb/ydm_tb.sv` for the small build.
+
+The port monitors read the B and R payloads of all ports as one vector, and the response flops of a port that has not yet answered stay at X. The harness therefore shows the monitors each port's payload only while its valid is asserted. A payload whose valid is asserted reaches them unchanged, so an unknown bit in a response still fails the test.
+
+The checks below ran `syn/gls/run.py` on the netlist of the synthesis run in the first row, without synthesizing again. Together they took 7.6 min on one core, beside other runs, and peaked at 3.6 GB resident. The Verilator row is the earlier run of the same test, in which Verilator ran out of memory. It was not tried again with other options, because the test completes on Icarus in minutes.
 
 | run | result | time |
 |---|---|---|
 | synthesis of the small build | netlist written | 21 min on two cores, beside other runs |
-| start from X on Icarus | passed, 400 cycles | 1.5 min compile and 4.7 min simulation (2.4 min of CPU) |
-| `NetlistInitTraffic` on Verilator | not completed: Verilator was killed when the machine ran out of memory, 50 min into its front end with 7.1 GB resident, before any C++ was written | |
+| start from X on Icarus | passed, 400 cycles | 3.0 min for compile and simulation |
+| `NetlistInitTraffic` on Icarus | passed in 624 cycles, every one of the 24 reads matching the reference model | 1.3 min compile and 3.3 min simulation |
+| `NetlistInitTraffic` on Verilator 5.052 | not completed, because Verilator was killed when the machine ran out of memory, 50 min into its front end with 7.1 GB resident and before any C++ was written | 50 min |
