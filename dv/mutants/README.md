@@ -16,7 +16,7 @@ A survivor gets a new test or is proved equivalent with eqy. At most two survivo
 
 ## Results
 
-The table below comes from two runs of `run.py` with two jobs on a shared machine: M01 to M19 in the first, which was stopped before it wrote its summary and is read from each row's pytest log, and M20 to M30 in the second. All 30 rows built and found their line. 28 were killed and 2 survived. M26 was later run alone against the top-level test now named in its row, because its unit test folder failed only on Verilator warnings of its formal-size build. After the page policy and refresh debt changes, the seven refresh rows and M26 were run again with one job and all eight were killed. M26's last column is from that run, in which the new RTL assertion stopped it first. The last column gives the check that failed. Both survivors change logic that does not reach an output and are waived with their reasons in `waivers.csv`.
+The results come from one full run of `run.py` with three jobs on a shared machine, after the scheduler's forward-progress rework and the refresh split. Of the 30 rows then in the table, 27 were killed, 2 survived and M23 had lost its line, so M23 left the table. Two rows were then drawn with `draw.py 2` (M31 in control logic, M32 in data) and run alone. M32 was killed at once. M31, a reset value of the registered urgent-read flag, survived its first run, because the queues are empty for the cycle in which that value is seen. The assertion `oldest_from_urgent_a` (the oldest urgent entry register is set only from an urgent pick two cycles earlier) was then added to the scheduler, and it kills M31. The last column gives the check that failed, as recorded in the earlier runs for the rows that they killed. Both survivors change logic that does not reach an output and are waived with their reasons in `waivers.csv`.
 
 | id | unit | kind | file | result | caught by |
 |---|---|---|---|---|---|
@@ -42,7 +42,6 @@ The table below comes from two runs of `run.py` with two jobs on a shared machin
 | M20 | regs | data | `ydm_counters.sv` | survived, waived | waived in `waivers.csv` |
 | M21 | refresh | control | `ydm_refresh.sv` | killed | calibration off interval |
 | M22 | txq | control | `ydm_txq_wr.sv` | killed | RTL assertion pin_target_a |
-| M23 | sched | control | `ydm_sched_mode.sv` | killed | read and write counts against the model |
 | M24 | port | data | `ydm_port_tags.sv` | killed | RTL assertion issued_present_a |
 | M25 | txq | control | `ydm_txq_wr.sv` | killed | queue model mismatch |
 | M26 | sched | data | `ydm_sched_page.sv` | killed | `test_page_adaptive`: RTL assertion timeout_in_limits_a |
@@ -50,3 +49,5 @@ The table below comes from two runs of `run.py` with two jobs on a shared machin
 | M28 | txq | data | `ydm_txq_ins.sv` | survived, waived | waived in `waivers.csv` |
 | M29 | sched | data | `ydm_timing.sv` | killed | RTL assertion command_legal_a |
 | M30 | datapath | data | `ydm_phy_if.sv` | killed | phy_retrain_ack_o |
+| M31 | sched | control | `ydm_sched_mode.sv` | killed | RTL assertion oldest_from_urgent_a |
+| M32 | regs | data | `ydm_regs.sv` | killed | register reset values |
