@@ -92,22 +92,6 @@ Design weaknesses
      - The device model does not return to point 0 on a controller reset
      - The reset tests move it to point 0 when the next initialization starts, as the specification's reset section states.
 
-Timing
-------
-
-Figures are setup slack at the slow corner (WC) on the synthesized netlist, with ideal clocks and no wire parasitics, from ``make synth-channel`` at large parameters and, for paths through the top-level glue, from ``make synth``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 40 52
-
-   * - Id
-     - Item
-     - Reason
-   * - K46
-     - The scheduler's write CAS pick and the modes' lock registers do not fit in one cycle behind the merge and forward block: worst slack -238.5 ps, 1,254 failing endpoints
-     - The path starts at insertion's stage 2 valid, passes the merge and forward decision that blocks a write from the CAS pick (``wr_cas_block``), the write CAS candidates and pick, and ends in the read and write modes' lock registers (34 endpoints, -238.5 ps) and in the write queue's entry updates (1,220 endpoints, -28.0 ps). Giving the modes the picks a cycle late brought the channel to -11.4 ps, but lowered the utilization of the scheduler's ``random_traffic_activate_share`` case from 0.634 to 0.590, so it was not kept. Deciding the block from stage 1 state, a cycle ahead, has not been tried. This is the second round of fixes on this path (-816.2 ps before it).
-
 Model checking
 --------------
 
