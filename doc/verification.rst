@@ -277,7 +277,7 @@ Figures measured by the tests below on the stated build, with the seeds of the s
      - large
      - Longest time a write spends in the queue (B to WR), over 1,572 writes
      - 1,024 cycles (twice AGE_CAP)
-     - 894 cycles
+     - 894 cycles before the forward-progress rules, 1,081 cycles with them (K76)
    * - ``test_qos_aging``
      - large
      - Longest AR to RD, over 1,280 reads (QoS 0 port alone 824)
