@@ -188,6 +188,22 @@ module ydm_sched_issue
   assign maint_bank = {maint_cmd_i.bg, maint_cmd_i.ba};
   assign maint_bank_onehot = (maint_ok && maint_per_bank) ? NUM_BANKS'(1) << maint_bank : '0;
 
+  // An ACT placed in the cycle in which the refresh engine chose its urgent REFPB can open the
+  // bank under the hold, and the REFPB then waits on the open bank while the hold keeps every
+  // CAS and PRE of the queues out of it. The bank is closed here for the refresh.
+  phy_cmd_t refresh_close_cmd;
+  logic refresh_close_ready;
+  logic refresh_close;
+
+  always_comb begin
+    refresh_close_cmd = maint_cmd_i;
+    refresh_close_cmd.cmd = CMD_PRE;
+  end
+
+  assign refresh_close_ready = cmd_ready(refresh_close_cmd);
+  assign refresh_close = maint_req_i && maint_urgent_i && maint_refpb && !upd_hold_i && !seq_req &&
+      bank_open_i[maint_bank] && bank_block_i[maint_bank] && refresh_close_ready;
+
   // stage 2, masks from the commands on the slots
   logic [NUM_BANKS-1:0] cas_bank_block, act_bank_block, pre_bank_block;
   logic cas_allowed, act_allowed, pre_allowed;
@@ -269,10 +285,11 @@ module ydm_sched_issue
       !(maint_go && (maint_refpb || maint_alone));
 
   assign pre_valid = (pre_req != '0) && !seq_req && !(maint_go && (maint_pre || maint_alone)) &&
-      !(cas_valid && (pre_bank == cas_bank));
+      !refresh_close && !(cas_valid && (pre_bank == cas_bank));
 
-  assign place_act = act_valid && (32'(maint_go) + 32'(cas_valid) < SLOTS);
-  assign place_pre = pre_valid && (32'(maint_go) + 32'(cas_valid) + 32'(act_valid) < SLOTS);
+  assign place_act = act_valid && (32'(maint_go || refresh_close) + 32'(cas_valid) < SLOTS);
+  assign place_pre = pre_valid && (32'(maint_go || refresh_close) + 32'(cas_valid) +
+      32'(act_valid) < SLOTS);
 
   ydm_rr_arb #(
       .N(NUM_BANKS)
@@ -335,6 +352,9 @@ module ydm_sched_issue
       // a granted NOP takes no slot
       if (maint_go && maint_slot.cmd.valid) begin
         slot_d[used[0]] = maint_slot;
+        used = used + 1'b1;
+      end else if (refresh_close) begin
+        slot_d[used[0]] = passed_cmd(refresh_close_cmd);
         used = used + 1'b1;
       end
       if (cas_valid) begin

@@ -2,7 +2,7 @@
 
 import cocotb
 
-from sched_env import NUM_BANKS, PAGE_OPEN, Harness, burst_cycles
+from sched_env import NUM_BANKS, PAGE_OPEN, Harness, burst_cycles, phy_cmd
 
 
 # bound of the specification's scheduler section, with no hold and no forced refresh
@@ -313,3 +313,47 @@ async def dr16_batch_against_oldest_read(dut):
 async def dr16_batch_against_oldest_read_deep(dut):
     """DR16: the same with a minimum batch of 8 and urgent writes to rows 1, 2 and 3."""
     await batch_against_oldest_read(dut, seed=221, min_batch=8, rows=[1, 2, 3])
+
+
+@cocotb.test()
+async def urgent_refpb_on_row_opened_under_it(dut):
+    """An urgent REFPB and its bank hold arrive as an ACT opens that bank for a write, the state
+    that the refresh engine leaves when it chooses the bank in the cycle in which the ACT is
+    placed. Refresh at the postpone limit closes the bank, so the row is closed for it, the
+    REFPB is granted, and the write issues once the hold ends."""
+    h = Harness(dut, seed=217, sched={"age_cap": 4000, "page_policy": PAGE_OPEN})
+    await h.start(watchdog_cycles=3000)
+    bank = 3
+    refreshed = []
+
+    def refresh_granted(hh, source):
+        if source == "maint" and hh.maint is not None:
+            refreshed.append(hh.cycle)
+            hh.maint = None
+
+    h.on_grant.append(refresh_granted)
+    write = h.add("wr", bank, 9, 0)
+    write.forced_urgent = True
+    for _ in range(200):
+        await h.step()
+        if h.open[bank]:
+            break
+    assert h.open[bank], "the write's row was never opened"
+    h.bank_block = 1 << bank
+    h.maint = phy_cmd("REFPB", bank)
+    h.maint_urgent = 1
+    start = h.cycle
+    for _ in range(200):
+        await h.step()
+        if refreshed:
+            break
+    assert refreshed, "the urgent REFPB waited on the open bank for 200 cycles"
+    assert write.issued is None, "the write issued under the refresh hold"
+    h.bank_block = 0
+    h.maint_urgent = 0
+    await until_issued(h, [write], 200)
+    assert write.issued is not None, "the write never issued after the refresh"
+    # tRAS from the ACT, the PRE, tRP and the grant
+    assert refreshed[0] - start <= h.tset["t_ras"] + h.tset["t_rp"] + 8, \
+        f"REFPB granted {refreshed[0] - start} cycles after the request"
+    h.assert_clean()
