@@ -11,9 +11,5 @@ def test_temp_derate_steps():
     run_top("TempDerateSteps", "small", "temp_tests")
 
 
-@pytest.mark.xfail(reason="K75: an ACT issued just as an urgent REFPB is taken for the same bank "
-                          "leaves the REFPB waiting on the open bank for about 170 cycles, so the "
-                          "debt counted from the commands reaches 10 against a limit of 8.",
-                   strict=False)
 def test_temp_reads_overlap():
     run_top("TempReadsOverlap", "small", "temp_tests")
