@@ -42,8 +42,8 @@ Each test below fails and stays in the suite as an expected failure of ``make te
      - ``test_sched_activate_share``
      - Scheduler unit case of uniform random traffic at an age cap of 512 cycles: 0.775 of the ACT opportunities are used against the case's 0.81. At that cap urgent entries of both queues alternate the modes. The top-level target test programs the recommended age cap of 2,048 and meets its target.
    * - K75
-     - ``test_switch_full_queues``, ``test_temp_derate_steps``, ``test_temp_reads_overlap``, ``test_progress_derated_hold``
-     - The refresh debt counted from the command log passes the postpone limit outside a PHY hold, against the specification's refresh rule. In ``test_switch_full_queues`` (large build) channel 1 issues no command at all from cycle 5,176 (an ACT to bank 0) to the end of the run at cycle 6,224, with writes queued, in the drain of a switch, so this is also a channel stall whose cause has not been found. In ``test_temp_reads_overlap`` an ACT issues two cycles after an urgent REFPB is taken for the same bank, and the REFPB then waits about 170 cycles on the open bank. In ``test_temp_derate_steps`` a temperature MRR is delayed by about 540 cycles behind refreshes at the limit, so two reads come 178 cycles apart against the test's 700 plus or minus 200. In ``test_progress_derated_hold`` the all-bank repayment after a 2,000-cycle hold at 4x derating, one PREA and REFAB every 167 cycles, leaves the debt two credits above the limit before tRFCab allows the next REFAB. The earlier fault of the same kind, power-down entered while the debt was at the limit, is fixed.
+     - ``test_switch_full_queues``, ``test_temp_derate_steps``, ``test_progress_derated_hold``
+     - The refresh debt counted from the command log passes the postpone limit outside a PHY hold, against the specification's refresh rule. In ``test_switch_full_queues`` (large build) channel 2 waits about 1,050 cycles at the switch join for channel 0's drain, and its debt reaches 10 against a limit of 8. In channel 0 a row of bank 0 opened for a read is kept for its CAS through one long write mode, which the refilled write queue keeps above its low watermark, so the bank 0 writes drain last, one per row cycle. This follows the mode and kept-row rules, and a change of policy has not been made. In ``test_temp_derate_steps`` a temperature MRR is delayed by about 540 cycles behind refreshes at the limit, so two reads come 178 cycles apart against the test's 700 plus or minus 200. In ``test_progress_derated_hold`` the all-bank repayment after a 2,000-cycle hold at 4x derating, one PREA and REFAB every 167 cycles, leaves the debt two credits above the limit before tRFCab allows the next REFAB. Two earlier faults of the same kind are fixed: power-down entered while the debt was at the limit, and an urgent REFPB that waited for ever on a bank that a queue ACT opened in the cycle in which the refresh engine chose it (a channel deadlock, scheduler case ``urgent_refpb_on_row_opened_under_it``).
 
 Design weaknesses
 -----------------

@@ -74,7 +74,7 @@ Every figure was measured on the large build by `make test`, in the test named, 
 |---|---|---|---|---|
 | sequential 64-byte reads, one port, one channel, refresh running, 20,000 cycles | at least 90% data-bus utilization | 100% | point 0: tCCD_S 2, RL 12, tREFI 1,872, tRFCpb 68 | `test_target_sequential` |
 | six ports, uniform random 64-byte accesses, two reads per write | at least 65% per channel | 67.1% to 67.8%, with 83.8% to 84.7% of the ACT opportunities used, at the scheduler settings recommended for bandwidth | point 0: tRRD 2, tFAW 10, tRCD 9, tRP 9, tRAS 21 | `test_target_random` |
-| operating-point switch with full queues, beyond drain and PHY lock | at most 150 cycles | 67 cycles, with the switch requested while a PHY update holds the bus and the debt is at the postpone limit (`test_switch_full_queues`, the switch from idle traffic, fails on a channel stall in the drain, K75) | point 0 to point 1, PHY lock 300 cycles | `test_switch_full_queues_in_hold` |
+| operating-point switch with full queues, beyond drain and PHY lock | at most 150 cycles | 67 cycles, with the switch requested while a PHY update holds the bus and the debt is at the postpone limit (`test_switch_full_queues`, the same switch requested without the hold, fails on the refresh debt of a channel that waits at the join for a slow drain, K75) | point 0 to point 1, PHY lock 300 cycles | `test_switch_full_queues_in_hold` |
 | idle read to a closed bank, AR handshake to first R beat | at most RL + 14 = 26 cycles | 26 cycles in 29 of 30 samples, 29 in one where a REFPB of another bank issues in the cycle of the AR handshake (missed, K32) | point 0: RL 12, tRCD 9, tPBR2ACT 4 | `test_target_idle_latency` |
 
 ### Timing at the slow corner
