@@ -114,8 +114,10 @@ No timing exception is set apart from the false path on the asynchronous asserti
 | B response FIFO | `DEPTH` 4 | 284 | 96.6 | +1,210.7 / +1,460.4 ps | +89.8 / +40.8 ps | 0 | `make pnr-port_bresp` |
 | sequencer | `CHANNEL_INDEX` 0 | 5,714 | 6,452.1 | +801.1 / +1,203.7 ps | +82.4 / +37.6 ps | 0 | `make pnr-seq` |
 | W staging | defaults | 14,571 | 5,050.1 | +531.4 / +1,128.7 ps | +50.7 / +38.9 ps | 0 | `make pnr-port_wstage` |
+| burst splitter | defaults | 1,304 | 359.3 | +43.6 / +695.5 ps | +82.6 / +37.2 ps | 0 | `make pnr-port_split` |
+| port arbiter | `NUM_PORTS` 6 | 3,631 | 1,474.1 | +219.0 / +783.4 ps | +71.0 / +38.4 ps | 0 | `make pnr-port_arb` |
 
-Every unit in the table has no unrouted net. The first three rows were checked before the DRC report's lines and the router's count were compared, and they were laid out from earlier revisions: the refresh engine before it was split into two files, and the coordinator before its switch-ignored flag was moved to the request cycle. The sequencer was laid out before power-down was held off at the refresh postpone limit. Every unit was laid out whole at its default parameters, which are those of the large build. The scheduler and the queues are listed at reduced depths (16 read and 12 write entries, `sched_reduced` and `txq_reduced`), because at full depth each is past 40,000 cells, and neither has been laid out yet. The tag table (`make pnr-port_tags`, 27,803 cells) was stopped in the first pass of detailed routing with 5,029 violations. The R sequencer (`make pnr-port_rseq`, 6% utilization) stopped in detailed routing when the machine ran out of memory, with the router at 10.5 GB. The read return path (`make pnr-rdret`) was stopped in detailed routing, to keep memory for other runs, after the router's first pass had left 1,564 violations. The other units of the list have not been laid out. The assembled large build is timed by `make synth` and is not laid out whole (K4).
+Every unit in the table has no unrouted net. The first three rows were checked before the DRC report's lines and the router's count were compared, and they were laid out from earlier revisions: the refresh engine before it was split into two files, and the coordinator before its switch-ignored flag was moved to the request cycle. The sequencer was laid out before power-down was held off at the refresh postpone limit. Every unit was laid out whole at its default parameters, which are those of the large build. The scheduler and the queues are listed at reduced depths (16 read and 12 write entries, `sched_reduced` and `txq_reduced`), because at full depth each is past 40,000 cells, and neither has been laid out yet. The tag table (`make pnr-port_tags`, 27,803 cells) was stopped in the first pass of detailed routing with 5,029 violations. The R sequencer (`make pnr-port_rseq`, 6% utilization) stopped in detailed routing when the machine ran out of memory, with the router at 10.5 GB. The read return path (`make pnr-rdret`) was stopped in detailed routing, to keep memory for other runs, after the router's first pass had left 1,564 violations. The timing engine and the PHY interface were still being laid out when these figures were taken, and the write data path and the registers have not been laid out. The assembled large build is timed by `make synth` and is not laid out whole (K4).
 
 ### Gate-level check
 
