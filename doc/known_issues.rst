@@ -16,9 +16,6 @@ Features not built yet
    * - K4
      - ``make pnr`` has not passed on every unit of ``PNR_UNITS``
      - The operating-point coordinator, the counters, the refresh engine, the address map, the B response FIFO, the sequencer, the W staging, the burst splitter and the port arbiter pass every layout check (README, Layout). The tag table (``make pnr-port_tags``, 27,803 cells) was stopped in the first pass of detailed routing with 5,029 violations, the R sequencer (``make pnr-port_rseq``) ran out of memory in detailed routing with the router at 10.5 GB, and the read return path (``make pnr-rdret``) was stopped after its first routing pass left 1,564 violations. The timing engine, the PHY interface, the write data path, the registers and the scheduler and queues at their reduced depths have not been laid out. The large build is timed by ``make synth`` but not laid out whole.
-   * - K5
-     - CI time on two cores has not been measured for the current suite
-     - A clean-clone run of ``.ci/run`` on eight cores took 1,184 s and 6,592 s of CPU with every step passing, beside other builds on the machine: 105 s for ``make lint`` and 437 s for ``make elab`` (both beside the tests), 726 s for ``make test``, 17 s for ``make coverage``, 185 s for ``make formal`` and 256 s for ``make mutants``. The run pinned to two cores (3,146 s) was made before 25 top-level tests were added. By CPU time the current suite needs about an hour on two cores.
 
 Failing tests
 -------------

@@ -622,7 +622,7 @@ Debt kept through self-refresh
 CI time
 -------
 
-``.ci/run`` runs lint and elaboration beside the tests and writes each step's wall time and CPU time (summed over its processes) to ``build/ci_times.txt``. Each test model is compiled once per run and shared by its tests, Verilator splits the generated functions at 300 statements and compiles them at ``-O1``, and ccache keeps the Verilator run-time objects. The last clean-clone runs of ``.ci/run`` were these.
+``.ci/run`` runs lint and elaboration beside the tests and writes each step's wall time and CPU time (summed over its processes) to ``build/ci_times.txt``. Each test model is compiled once per run and shared by its tests, Verilator splits the generated functions at 300 statements and compiles them at ``-O1``, and ccache keeps the Verilator run-time objects. The last clean-clone runs of ``.ci/run`` were these, each with ``CI=true`` and an empty home directory, beside layout runs and other builds on the same eight-core machine. The two-core run was pinned with ``taskset -c 0,1`` and made on a revision before the last scheduler fixes, at which ``make mutants`` failed on M31 (since killed by ``oldest_from_urgent_a``). The six-core run, pinned with ``taskset -c 2-7``, is of the current suite and passed every step.
 
 .. list-table::
    :header-rows: 1
@@ -635,14 +635,27 @@ CI time
      - Formal
      - Mutants
      - Whole run
-   * - 8
-     - 105 s
-     - 437 s
-     - 726 s
-     - 17 s
-     - 185 s
-     - 256 s
-     - 1,184 s
+     - CPU time
+   * - 2
+     - 225 s
+     - 482 s
+     - 1,884 s
+     - 18 s
+     - 168 s
+     - 510 s
+     - 2,580 s
+     - 5,258 s
+   * - 6
+     - 106 s
+     - 342 s
+     - 1,101 s
+     - 18 s
+     - 180 s
+     - 214 s
+     - 1,513 s
+     - 5,596 s
+
+Lint and elaboration run beside the tests, so the whole run is about the sum of the test, coverage, formal and mutant steps.
 
 What is not run
 ---------------

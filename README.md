@@ -55,7 +55,7 @@ These targets are not run in CI:
 | `make pnr` | place and route of selected units from one config and SDC in `syn/` |
 | `make gls` | synthesis of the small build and the gate-level check of its netlist (one top-level test, and a start from X) |
 
-`YDM_JOBS` sets the compile jobs of the shared top-level builds, and `YDM_COVERAGE=0` builds the test models without coverage. CI takes about 20 minutes on eight cores (`doc/verification.rst` lists the last runs).
+`YDM_JOBS` sets the compile jobs of the shared top-level builds, and `YDM_COVERAGE=0` builds the test models without coverage. CI took 25 minutes on six cores and 43 minutes on two (`doc/verification.rst` lists the last runs).
 
 ## Documents
 
