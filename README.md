@@ -19,6 +19,7 @@ Yarker-DMC is a four-channel LPDDR5X-class memory controller for x16 devices, wr
 - Programmable address map with XOR bank hashing. QoS arbitration with an aging bound.
 - Per-channel read and write queues (64 and 48 entries in the large build) with hazard tracking, forwarding from queued writes, full-overwrite merging and arrival sequence numbers.
 - First-ready, first-come scheduling with bank-group interleaving, read and write modes, an adaptive page policy and two commands per cycle.
+- Forward progress within a stated bound: the oldest urgent entry of a channel holds its mode and alone may close a row early, every row opened by a queue ACT is kept for its CAS, and ages stop while a sequence or PHY hold owns the command bus.
 - Per-bank refresh with postpone and pull-in, all-bank fallback, temperature derating and periodic calibration.
 - Microcoded initialization, operating-point switch, power-down and self-refresh.
 - Decoded command slots to the PHY with programmable RL, WL and 16, 8 or 4 beats per cycle.
