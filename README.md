@@ -89,16 +89,17 @@ The large build is not synthesized in one run, because the slang frontend gives 
 | channel, before the restructuring of the scheduler's stage 2 | `make synth-channel` | 277,399 | 40,072.7 | -816.2 ps | 20,317 |
 | channel, with insertion stage 2 from registered state | `make synth-channel` | 273,922 | 40,335.9 | -238.5 ps | 1,254 |
 | channel, with the merge and forward block decided in insertion stage 1 | `make synth-channel` | 274,502 | 40,410.1 | -83.0 ps | 29 |
-| channel, current RTL (modes take the CAS picks a cycle late) | `make synth-channel` | 281,619 | 41,142.9 | +128.1 ps | 0 |
+| channel, with the modes taking the CAS picks a cycle late | `make synth-channel` | 281,619 | 41,142.9 | +128.1 ps | 0 |
+| channel, current RTL | `make synth-channel` | 281,683 | 41,148.3 | +128.1 ps | 0 |
 | large build, assembled, with the channel of 273,922 cells | `make synth` | 1,474,798 (120 macros) | 212,720.1 | -238.5 ps | 5,016 |
-| large build, assembled, current RTL | `make synth` | 1,505,341 (120 macros) | 215,896.9 | +97.3 ps | 0 |
+| large build, assembled, with the channel of 281,619 cells | `make synth` | 1,505,341 (120 macros) | 215,896.9 | +97.3 ps | 0 |
 | top-level glue, current RTL | `make synth-glue` | 31,955 | 3,868.5 | no failing endpoint in the assembly | 0 |
 | port | `make synth-port` | 57,820 | 7,909.4 | +455.4 ps | 0 |
 | registers | `make synth-regs` | 24,369 | 3,157.6 | +1,153.6 ps | 0 |
 | refresh engine | `make synth-refresh` | 5,896 | | +577.3 ps | 0 |
 | operating-point coordinator | `make synth-opctl` | 97 | 14.3 | +1,197.9 ps | 0 |
 
-The current RTL meets 480 MHz at the slow corner after synthesis, in the channel alone and in the assembled large build. The two runs were made on the RTL before the last two changes, power-down held off at the refresh postpone limit in the sequencer and the PRE that the scheduler's stage 2 sends for an urgent per-bank refresh whose bank is open (K75). The assembly's worst path runs from a channel's read order pointer into a port's R sequencer (+97.3 ps), the worst path from the AXI inputs into the channels starts at `s_axi_arvalid_i` (+120.5 ps), and the worst path inside a channel runs from insertion stage 2 valid to the return buffer's quota flags (+127.0 ps). In the earlier assembly every failing endpoint was inside the channels, in the scheduler's mode lock registers behind the write CAS pick, which the modes now take a cycle late, and in the write queue's entry updates behind the merge and forward block, which insertion stage 1 now decides.
+The current RTL meets 480 MHz at the slow corner after synthesis, in the channel alone and in the assembled large build. The assembly was made on the RTL before the last two changes (power-down held off at the refresh postpone limit in the sequencer, and the PRE that the scheduler's stage 2 sends for an urgent per-bank refresh whose bank is open), and the channel was synthesized again after them with the same worst slack. Its tightest inputs are now the port's read stream into the scheduler (`rd_req_valid_i`, +159.1 ps) and the AR handshake of any port (`read_any_i`, +202.0 ps). The assembly's worst path runs from a channel's read order pointer into a port's R sequencer (+97.3 ps), the worst path from the AXI inputs into the channels starts at `s_axi_arvalid_i` (+120.5 ps), and the worst path inside a channel runs from insertion stage 2 valid to the return buffer's quota flags (+127.0 ps). In the earlier assembly every failing endpoint was inside the channels, in the scheduler's mode lock registers behind the write CAS pick, which the modes now take a cycle late, and in the write queue's entry updates behind the merge and forward block, which insertion stage 1 now decides.
 
 No timing exception is set apart from the false path on the asynchronous assertion of `rst_ni` at the top, which the reset synchronizer re-times.
 
