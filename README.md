@@ -99,7 +99,7 @@ The large build is not synthesized in one run, because the slang frontend gives 
 | refresh engine | `make synth-refresh` | 5,896 | | +577.3 ps | 0 |
 | operating-point coordinator | `make synth-opctl` | 97 | 14.3 | +1,197.9 ps | 0 |
 
-The current RTL meets 480 MHz at the slow corner after synthesis, in the channel alone and in the assembled large build. The assembly was made on the RTL before the last two changes (power-down held off at the refresh postpone limit in the sequencer, and the PRE that the scheduler's stage 2 sends for an urgent per-bank refresh whose bank is open), and the channel was synthesized again after them with the same worst slack. Its tightest inputs are now the port's read stream into the scheduler (`rd_req_valid_i`, +159.1 ps) and the AR handshake of any port (`read_any_i`, +202.0 ps). The assembly's worst path runs from a channel's read order pointer into a port's R sequencer (+97.3 ps), the worst path from the AXI inputs into the channels starts at `s_axi_arvalid_i` (+120.5 ps), and the worst path inside a channel runs from insertion stage 2 valid to the return buffer's quota flags (+127.0 ps). In the earlier assembly every failing endpoint was inside the channels, in the scheduler's mode lock registers behind the write CAS pick, which the modes now take a cycle late, and in the write queue's entry updates behind the merge and forward block, which insertion stage 1 now decides.
+The current RTL meets 480 MHz at the slow corner after synthesis, in the channel alone and in the assembled large build. The assembly was made on the RTL before the last two changes (power-down held off at the refresh postpone limit in the sequencer, and the PRE that the scheduler's stage 2 sends for an urgent per-bank refresh whose bank is open), and the channel was synthesized again after them with the same worst slack. The channel's tightest inputs are now the port's read stream into the scheduler (`rd_req_valid_i`, +159.1 ps) and the AR handshake of any port (`read_any_i`, +202.0 ps). The assembly's worst path runs from a channel's read order pointer into a port's R sequencer (+97.3 ps), the worst path from the AXI inputs into the channels starts at `s_axi_arvalid_i` (+120.5 ps), and the worst path inside a channel runs from insertion stage 2 valid to the return buffer's quota flags (+127.0 ps). In the earlier assembly every failing endpoint was inside the channels, in the scheduler's mode lock registers behind the write CAS pick, which the modes now take a cycle late, and in the write queue's entry updates behind the merge and forward block, which insertion stage 1 now decides.
 
 No timing exception is set apart from the false path on the asynchronous assertion of `rst_ni` at the top, which the reset synchronizer re-times.
 
