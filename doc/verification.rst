@@ -619,10 +619,10 @@ Debt kept through self-refresh
 
 ``test_review_sr_debt`` was run against a deliberate test bug that makes the controller drop its refresh debt at a self-refresh exit. The bug is a one-hunk patch of ``ydm_refresh_credit.sv``, the refresh engine's credit and debt accounting. It was applied to a copy of ``rtl/`` from the first revision that has that file, and the test was run on the copy with and without it (``YDM_RTL`` and ``YDM_BUILD`` pointing at the copy). Without the patch the test passed, and ``REFRESH_DEBT`` read 68 at the end against 68 counted from the commands. With the patch it failed, because ``REFRESH_DEBT`` read 26 against 69 counted. In both runs the channel entered self-refresh with a debt of 59. The earlier version of the test, which relied on the device model's refresh count alone, passed with the patch.
 
-CI time
+CI runs
 -------
 
-``.ci/run`` runs lint and elaboration beside the tests and writes each step's wall time and CPU time (summed over its processes) to ``build/ci_times.txt``. Each test model is compiled once per run and shared by its tests, Verilator splits the generated functions at 300 statements and compiles them at ``-O1``, and ccache keeps the Verilator run-time objects. The last clean-clone runs of ``.ci/run`` were these, each with ``CI=true`` and an empty home directory, beside layout runs and other builds on the same eight-core machine. The two-core run was pinned with ``taskset -c 0,1`` and made on a revision before the last scheduler fixes, at which ``make mutants`` failed on M31 (since killed by ``oldest_from_urgent_a``). The six-core run, pinned with ``taskset -c 2-7``, is of the current suite and passed every step.
+``.ci/run`` runs lint and elaboration beside the tests and writes each step's wall time and CPU time (summed over its processes) to ``build/ci_times.txt``. Each test model is compiled once per run, with coverage on, and shared by the tests that use it, and the 20,000-cycle target tests run on the large build only. Verilator splits the generated functions at 300 statements and compiles them at ``-O1``, and ccache keeps the Verilator run-time objects. The last clean-clone runs of ``.ci/run`` were these, each with ``CI=true`` and an empty home directory, beside layout runs and other builds on the same eight-core machine. The two-core run was pinned with ``taskset -c 0,1`` and made on a revision before the last scheduler fixes, at which ``make mutants`` failed on M31 (since killed by ``oldest_from_urgent_a``). The six-core run, pinned with ``taskset -c 2-7``, is of the current suite and passed every step.
 
 .. list-table::
    :header-rows: 1
@@ -655,9 +655,99 @@ CI time
      - 1,513 s
      - 5,596 s
 
-Lint and elaboration run beside the tests, so the whole run is about the sum of the test, coverage, formal and mutant steps.
+The whole run took 25 minutes on six cores and 43 minutes on two. Lint and elaboration run beside the tests, so the whole run is about the sum of the test, coverage, formal and mutant steps.
+
+Synthesis and layout runs
+-------------------------
+
+The large build is not synthesized in one run, because the slang frontend gives every instance a module of its own and a whole run did not reach technology mapping in 90 minutes. ``make synth`` synthesizes one channel and one port at large parameters and the top-level glue (registers, coordinator, AR address maps, reset synchronizer, with the channels and ports as black boxes). It links the three netlists into the full large build and times it with the same SDC. Every channel and port copy uses the netlist synthesized with index 0. The copies differ only in the constant that a piece's channel or port field is compared with, so the assembly is used for timing and is never simulated.
+
+The assembly that meets timing was made on the RTL before the last two changes, which hold off power-down at the refresh postpone limit in the sequencer and send a PRE from the scheduler's stage 2 for an urgent per-bank refresh whose bank is open. The channel was synthesized again after them with the same worst slack. In the earlier assembly, with the channel of 273,922 cells, every failing endpoint was inside the channels. They were in the scheduler's mode lock registers behind the write CAS pick, which the modes now take a cycle late, and in the write queue's entry updates behind the merge and forward block, which insertion stage 1 now decides.
+
+The tightest paths at the slow corner are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Path
+     - Setup slack (WC)
+   * - Channel, current RTL
+     - The port's read stream into the scheduler (``rd_req_valid_i``)
+     - +159.1 ps
+   * - Channel, current RTL
+     - The AR handshake of any port (``read_any_i``)
+     - +202.0 ps
+   * - Large build, assembled
+     - A channel's read order pointer into a port's R sequencer (worst path)
+     - +97.3 ps
+   * - Large build, assembled
+     - From the AXI inputs into the channels, starting at ``s_axi_arvalid_i``
+     - +120.5 ps
+   * - Large build, assembled
+     - Inside a channel, from insertion stage 2 valid to the return buffer's quota flags
+     - +127.0 ps
+
+The units were laid out one at a time, two at once on the machine. ``syn/pnr_check.tcl`` fails a unit when the DRC report is missing or holds a line it does not parse, when the router's own violation count is missing or not zero, and when a corner has no timed path. The operating-point coordinator, the counters and the refresh engine were checked before the DRC report's lines and the router's count were compared. They were laid out from earlier revisions, the refresh engine before it was split into two files and the coordinator before its switch-ignored flag was moved to the request cycle. The sequencer was laid out before power-down was held off at the refresh postpone limit.
+
+The units below have not passed layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Make target
+     - State
+   * - Tag table
+     - ``make pnr-port_tags``
+     - 27,803 cells. Stopped in the first pass of detailed routing with 5,029 violations.
+   * - R sequencer
+     - ``make pnr-port_rseq``
+     - 6% utilization. Stopped in detailed routing when the machine ran out of memory, with the router at 10.5 GB.
+   * - Read return path
+     - ``make pnr-rdret``
+     - Stopped in detailed routing to keep memory for other runs, after the router's first pass had left 1,564 violations.
+   * - Timing engine, PHY interface
+     - ``make pnr-timing``, ``make pnr-phy_if``
+     - Still being laid out when the figures were taken.
+   * - Write data path, registers
+     - ``make pnr-wrdata``, ``make pnr-regs``
+     - Not laid out.
+   * - Scheduler and queues at reduced depths
+     - ``make pnr-sched_reduced``, ``make pnr-txq_reduced``
+     - Not laid out.
+
+Gate-level check
+----------------
+
+``make gls`` runs ``syn/gls/run.py`` on the netlist of the small build in Icarus Verilog 13. The cell models are the ASAP7 RVT models of the flow (``asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_201020.v``, ``asap7sc7p5t_SEQ_RVT_TT_220101.v`` and ``empty.v``), and the register-file macros use the project's models in ``rtl/prim/asap7``. Every flop starts at X.
+
+``NetlistInitTraffic`` (``syn/gls/gls_tests.py``) reuses ``InitTraffic`` without the queue consistency check, which reads RTL registers by name that the netlist does not keep. The start from X (``syn/gls/ydm_gls_x.sv``) checks that every control output is known in each of 400 cycles after reset is released, across one APB read. The outputs checked are AXI valid and ready, PHY command slot valid, write data valid, the frequency, update and retraining handshakes, PHY init start, APB ready and the interrupt.
+
+Icarus does not pass a netlist port's value to an array of packed structs, so both checks use harnesses of plain vectors. The test's harness (``syn/gls/ydm_gls_tb.sv``) keeps the signal names of ``dv/tb/ydm_tb.sv`` for the small build. The port monitors read the B and R payloads of all ports as one vector, and the response flops of a port that has not yet answered stay at X. The harness therefore shows the monitors each port's payload only while its valid is asserted. A payload whose valid is asserted reaches them unchanged, so an unknown bit in a response still fails the test.
+
+The checks ran ``syn/gls/run.py`` on the netlist of the synthesis run in the first row below, without synthesizing again. Together they took 7.6 min on one core, beside other runs, and peaked at 3.6 GB resident. The Verilator row is the earlier run of the same test, in which Verilator ran out of memory. It was not tried again with other options, because the test completes on Icarus in minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Time
+   * - Synthesis of the small build
+     - Netlist written
+     - 21 min on two cores, beside other runs
+   * - Start from X on Icarus
+     - Passed, 400 cycles
+     - 3.0 min for compile and simulation
+   * - ``NetlistInitTraffic`` on Icarus
+     - Passed in 624 cycles, every one of the 24 reads matching the reference model
+     - 1.3 min compile and 3.3 min simulation
+   * - ``NetlistInitTraffic`` on Verilator 5.052
+     - Not completed, because Verilator was killed when the machine ran out of memory, 50 min into its front end with 7.1 GB resident and before any C++ was written
+     - 50 min
 
 What is not run
 ---------------
 
-CI runs ``make lint elab test coverage formal mutants``. The Murphi models (``make model``), synthesis (``make synth``) and layout (``make pnr``) are run outside CI.
+CI runs ``make lint elab test coverage formal mutants``. The Murphi models (``make model``), synthesis (``make synth``), layout (``make pnr``) and the gate-level check (``make gls``) are run outside CI.

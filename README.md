@@ -33,15 +33,15 @@ Yarker-DMC is a four-channel LPDDR5X-class memory controller for x16 devices, wr
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and eqy, and Python 3 with cocotb 2.1, pyuvm, cocotbext-axi, cocotbext-apb, pytest and pytest-xdist. `.ci/run` installs the Python packages and the system packages it needs (make, a C++ compiler, Perl), checks that the other tools are on PATH and runs the six CI targets. It exits non-zero if any of them fails.
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and eqy, and Python 3 with cocotb 2.1, pyuvm, cocotbext-axi, cocotbext-apb, pytest and pytest-xdist. `.ci/run` installs the Python packages and the system packages it needs (make, a C++ compiler, Perl), checks that the other tools are on PATH and runs the six CI targets as separate steps. It exits non-zero if any of them fails.
 
-The test command is `make lint elab test coverage formal mutants`. `.ci/run` runs these six targets as separate steps, with lint and elaboration beside the tests.
+The test command is `make lint elab test coverage formal mutants`.
 
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | Yosys elaboration of both builds, failing on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make test` | every unit and top-level test (`python3 -m pytest -n auto -q --durations=20 dv`). Every test model is built once with coverage on and shared by the tests that use it, and the 20,000-cycle target tests run on the large build only |
+| `make test` | every unit and top-level test (`python3 -m pytest -n auto -q --durations=20 dv`), including the target measurements |
 | `make coverage` | merges the coverage data of the last `make test` (running it first if there is none) and fails below 90% of RTL lines or branches, or on a missed cover point without a listed reason |
 | `make formal` | the SymbiYosys proofs of the queues and hazard tracker at the formal size |
 | `make mutants` | applies each deliberate test bug of `dv/mutants/table.csv` to a copy of the RTL and runs its unit test (`dv/mutants/README.md`) |
@@ -56,33 +56,33 @@ These targets are not run in CI:
 | `make pnr` | place and route of selected units from one config and SDC in `syn/` |
 | `make gls` | synthesis of the small build and the gate-level check of its netlist (one top-level test, and a start from X) |
 
-`YDM_JOBS` sets the compile jobs of the shared top-level builds, and `YDM_COVERAGE=0` builds the test models without coverage. CI took 25 minutes on six cores and 43 minutes on two (`doc/verification.rst` lists the last runs).
+`YDM_JOBS` sets the compile jobs of the shared top-level builds, and `YDM_COVERAGE=0` builds the test models without coverage. The durations of the last CI runs are listed in `doc/verification.rst` (CI runs).
 
 ## Documents
 
 - `doc/interface.rst`: ports, registers and protocol, the reference for verification
 - `doc/architecture.rst`: microarchitecture
-- `doc/verification.rst`: test plan and cover points
+- `doc/verification.rst`: test plan, cover points, and the records of the synthesis, layout, gate-level and CI runs
 - `doc/design_review.rst`: design review findings and their tests
 - `doc/known_issues.rst`: missing features, failing tests and missed targets
 - `sw/include/ydm_regs.h`: register header for software
 
+The known-issues list is `doc/known_issues.rst`. Its ids (K4, K32 and so on) are cited below, and every failing test of `make test` is an expected failure that names its line there.
+
 ## Measured results
 
-Every figure was measured on the large build by `make test`, in the test named, from the device model's view of the PHY interface. The counters agree where the test also reads them. The timing sets are the project's own test sets in `dv/tests/cases/timing_sets.json` (listed in `doc/verification.rst`), and each figure names the point it ran at and the values that bound it.
+Every target was measured on the large build, in the test named, from the device model's view of the PHY interface. The counters agree where the test also reads them. The timing sets are the project's own test sets in `dv/tests/cases/timing_sets.json` (listed in `doc/verification.rst`).
 
-| target | requirement | measured | timing set | test |
-|---|---|---|---|---|
-| sequential 64-byte reads, one port, one channel, refresh running, 20,000 cycles | at least 90% data-bus utilization | 100% | point 0: tCCD_S 2, RL 12, tREFI 1,872, tRFCpb 68 | `test_target_sequential` |
-| six ports, uniform random 64-byte accesses, two reads per write | at least 65% per channel | 67.1% to 67.8%, with 83.8% to 84.7% of the ACT opportunities used, at the scheduler settings recommended for bandwidth | point 0: tRRD 2, tFAW 10, tRCD 9, tRP 9, tRAS 21 | `test_target_random` |
-| operating-point switch with full queues, beyond drain and PHY lock | at most 150 cycles | 67 cycles, with the switch requested while a PHY update holds the bus and the debt is at the postpone limit (`test_switch_full_queues`, the same switch requested without the hold, fails on the refresh debt of a channel that waits at the join for a slow drain, K75) | point 0 to point 1, PHY lock 300 cycles | `test_switch_full_queues_in_hold` |
-| idle read to a closed bank, AR handshake to first R beat | at most RL + 14 = 26 cycles | 26 cycles in 29 of 30 samples, 29 in one where a REFPB of another bank issues in the cycle of the AR handshake (missed, K32) | point 0: RL 12, tRCD 9, tPBR2ACT 4 | `test_target_idle_latency` |
+| target | requirement | measured | timing set | make target | test |
+|---|---|---|---|---|---|
+| sequential 64-byte reads, one port, one channel, refresh running, 20,000 cycles | at least 90% data-bus utilization | 100% | point 0: tCCD_S 2, RL 12, tREFI 1,872, tRFCpb 68 | `make test` | `test_target_sequential` |
+| six ports, uniform random 64-byte accesses, two reads per write | at least 65% per channel | 67.1% to 67.8%, with 83.8% to 84.7% of the ACT opportunities used, at the scheduler settings recommended for bandwidth | point 0: tRRD 2, tFAW 10, tRCD 9, tRP 9, tRAS 21 | `make test` | `test_target_random` |
+| operating-point switch with full queues, beyond drain and PHY lock | at most 150 cycles | 67 cycles, with the switch requested while a PHY update holds the bus and the debt is at the postpone limit (`test_switch_full_queues`, the same switch requested without the hold, fails on the refresh debt of a channel that waits at the join for a slow drain, K75) | point 0 to point 1, PHY lock 300 cycles | `make test` | `test_switch_full_queues_in_hold` |
+| idle read to a closed bank, AR handshake to first R beat | at most RL + 14 = 26 cycles | 26 cycles in 29 of 30 samples, 29 in one where a REFPB of another bank issues in the cycle of the AR handshake (missed, K32) | point 0: RL 12, tRCD 9, tPBR2ACT 4 | `make test` | `test_target_idle_latency` |
 
 ### Timing at the slow corner
 
-Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libraries, the 2,083 ps clock and the port budgets of `syn/constraints.sdc` (20% of the period on every input and output). Timing is taken on the synthesized netlist with ideal clocks and no wire parasitics.
-
-The large build is not synthesized in one run, because the slang frontend gives every instance a module of its own and a whole run did not reach technology mapping in 90 minutes. `make synth` synthesizes one channel and one port at large parameters and the top-level glue (registers, coordinator, AR address maps, reset synchronizer, with the channels and ports as black boxes), links the three netlists into the full large build and times it with the same SDC. Every channel and port copy uses the netlist synthesized with index 0. The copies differ only in the constant that a piece's channel or port field is compared with, so the assembly is used for timing and is never simulated.
+Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libraries, the 2,083 ps clock and the port budgets of `syn/constraints.sdc` (20% of the period on every input and output). Timing is taken on the synthesized netlist with ideal clocks and no wire parasitics. The large build is timed as an assembly of separately synthesized netlists (`doc/verification.rst`, Synthesis and layout runs).
 
 | design | make target | cells | area (µm²) | worst setup slack (WC) | failing endpoints |
 |---|---|---|---|---|---|
@@ -99,13 +99,11 @@ The large build is not synthesized in one run, because the slang frontend gives 
 | refresh engine | `make synth-refresh` | 5,896 | | +577.3 ps | 0 |
 | operating-point coordinator | `make synth-opctl` | 97 | 14.3 | +1,197.9 ps | 0 |
 
-The current RTL meets 480 MHz at the slow corner after synthesis, in the channel alone and in the assembled large build. The assembly was made on the RTL before the last two changes (power-down held off at the refresh postpone limit in the sequencer, and the PRE that the scheduler's stage 2 sends for an urgent per-bank refresh whose bank is open), and the channel was synthesized again after them with the same worst slack. The channel's tightest inputs are now the port's read stream into the scheduler (`rd_req_valid_i`, +159.1 ps) and the AR handshake of any port (`read_any_i`, +202.0 ps). The assembly's worst path runs from a channel's read order pointer into a port's R sequencer (+97.3 ps), the worst path from the AXI inputs into the channels starts at `s_axi_arvalid_i` (+120.5 ps), and the worst path inside a channel runs from insertion stage 2 valid to the return buffer's quota flags (+127.0 ps). In the earlier assembly every failing endpoint was inside the channels, in the scheduler's mode lock registers behind the write CAS pick, which the modes now take a cycle late, and in the write queue's entry updates behind the merge and forward block, which insertion stage 1 now decides.
-
-No timing exception is set apart from the false path on the asynchronous assertion of `rst_ni` at the top, which the reset synchronizer re-times.
+The channel of the current RTL meets 480 MHz at the slow corner after synthesis, and so does the large build assembled with the channel of 281,619 cells. No timing exception is set apart from the false path on the asynchronous assertion of `rst_ni` at the top, which the reset synchronizer re-times.
 
 ### Layout
 
-`make pnr-<unit>` runs the stock flow to the end on one unit of `PNR_UNITS` (`syn/Makefile.inc`) with the same config and SDC, at the unit's default parameters, which are those of the large build. `syn/pnr_check.tcl` then checks the routed design with wire parasitics and propagated clocks. A unit passes with every net routed, no router DRC violation and no negative setup or hold slack at the slow (WC) and fast (BC) corners. The check fails when the DRC report is missing or holds a line it does not parse, when the router's own violation count is missing or not zero, and when a corner has no timed path. `make pnr` runs every unit of the list. The units below were run one at a time, two at once on the machine.
+`make pnr-<unit>` runs the stock flow to the end on one unit of `PNR_UNITS` (`syn/Makefile.inc`) with the same config and SDC, and `syn/pnr_check.tcl` then checks the routed design with wire parasitics and propagated clocks. A unit passes with every net routed, no router DRC violation and no negative setup or hold slack at the slow (WC) and fast (BC) corners. `make pnr` runs every unit of the list.
 
 | unit | parameters | cells after synthesis | core area (µm²) | setup slack WC / BC | hold slack WC / BC | router violations | make target |
 |---|---|---|---|---|---|---|---|
@@ -119,26 +117,14 @@ No timing exception is set apart from the false path on the asynchronous asserti
 | burst splitter | defaults | 1,304 | 359.3 | +43.6 / +695.5 ps | +82.6 / +37.2 ps | 0 | `make pnr-port_split` |
 | port arbiter | `NUM_PORTS` 6 | 3,631 | 1,474.1 | +219.0 / +783.4 ps | +71.0 / +38.4 ps | 0 | `make pnr-port_arb` |
 
-Every unit in the table has no unrouted net. The first three rows were checked before the DRC report's lines and the router's count were compared, and they were laid out from earlier revisions: the refresh engine before it was split into two files, and the coordinator before its switch-ignored flag was moved to the request cycle. The sequencer was laid out before power-down was held off at the refresh postpone limit. Every unit was laid out whole at its default parameters, which are those of the large build. The scheduler and the queues are listed at reduced depths (16 read and 12 write entries, `sched_reduced` and `txq_reduced`), because at full depth each is past 40,000 cells, and neither has been laid out yet. The tag table (`make pnr-port_tags`, 27,803 cells) was stopped in the first pass of detailed routing with 5,029 violations. The R sequencer (`make pnr-port_rseq`, 6% utilization) stopped in detailed routing when the machine ran out of memory, with the router at 10.5 GB. The read return path (`make pnr-rdret`) was stopped in detailed routing, to keep memory for other runs, after the router's first pass had left 1,564 violations. The timing engine and the PHY interface were still being laid out when these figures were taken, and the write data path and the registers have not been laid out. The assembled large build is timed by `make synth` and is not laid out whole (K4).
+Every unit in the table has no unrouted net. The first three rows were checked before the DRC report's lines and the router's count were compared. Every unit was laid out whole at its default parameters, which are those of the large build. The scheduler and the queues are listed at reduced depths (16 read and 12 write entries, `sched_reduced` and `txq_reduced`), because at full depth each is past 40,000 cells, and neither has been laid out yet. The tag table, the R sequencer and the read return path were stopped in detailed routing, and the timing engine, the PHY interface, the write data path and the registers have not passed layout (`doc/verification.rst`, Synthesis and layout runs). The assembled large build is timed by `make synth` and is not laid out whole (K4).
 
 ### Gate-level check
 
-`make gls` synthesizes the small build with the same config (282,088 cells, 41,112.4 µm², 34 register-file macros) and runs `syn/gls/run.py` on the netlist in Icarus Verilog 13. The cell models are the ASAP7 RVT models of the flow (`asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_201020.v`, `asap7sc7p5t_SEQ_RVT_TT_220101.v` and `empty.v`), and the register-file macros use the project's models in `rtl/prim/asap7`. Every flop starts at X. The script runs two checks:
+`make gls` synthesizes the small build with the same config and runs `syn/gls/run.py` on the netlist in Icarus Verilog 13, with every flop starting at X.
 
-| check | what passes |
-|---|---|
-| `NetlistInitTraffic` (`syn/gls/gls_tests.py`, cocotb) | initialization, then eight 64-byte writes and twelve 64-byte reads on each of the two ports, every read checked against the reference model |
-| start from X (`syn/gls/ydm_gls_x.sv`) | every control output known in each of 400 cycles after reset is released (AXI valid and ready, PHY command slot valid, write data valid, frequency, update and retraining handshakes, PHY init start, APB ready and the interrupt), across one APB read |
-
-The test reuses `InitTraffic` without the queue consistency check, which reads RTL registers by name that the netlist does not keep. Icarus does not pass a netlist port's value to an array of packed structs, so both checks use harnesses of plain vectors. The test's harness (`syn/gls/ydm_gls_tb.sv`) keeps the signal names of `dv/tb/ydm_tb.sv` for the small build.
-
-The port monitors read the B and R payloads of all ports as one vector, and the response flops of a port that has not yet answered stay at X. The harness therefore shows the monitors each port's payload only while its valid is asserted. A payload whose valid is asserted reaches them unchanged, so an unknown bit in a response still fails the test.
-
-The checks below ran `syn/gls/run.py` on the netlist of the synthesis run in the first row, without synthesizing again. Together they took 7.6 min on one core, beside other runs, and peaked at 3.6 GB resident. The Verilator row is the earlier run of the same test, in which Verilator ran out of memory. It was not tried again with other options, because the test completes on Icarus in minutes.
-
-| run | result | time |
-|---|---|---|
-| synthesis of the small build | netlist written | 21 min on two cores, beside other runs |
-| start from X on Icarus | passed, 400 cycles | 3.0 min for compile and simulation |
-| `NetlistInitTraffic` on Icarus | passed in 624 cycles, every one of the 24 reads matching the reference model | 1.3 min compile and 3.3 min simulation |
-| `NetlistInitTraffic` on Verilator 5.052 | not completed, because Verilator was killed when the machine ran out of memory, 50 min into its front end with 7.1 GB resident and before any C++ was written | 50 min |
+| check | result | make target | test |
+|---|---|---|---|
+| synthesis of the small build | 282,088 cells, 41,112.4 µm², 34 register-file macros | `make gls` | synthesis only |
+| start from X | passed, every control output known in each of 400 cycles after reset is released | `make gls` | `syn/gls/ydm_gls_x.sv` |
+| initialization, then eight 64-byte writes and twelve 64-byte reads on each of the two ports | passed in 624 cycles, every one of the 24 reads matching the reference model | `make gls` | `NetlistInitTraffic` (`syn/gls/gls_tests.py`) |
