@@ -38,6 +38,99 @@ def cas_before(commands, cycle, names=("RD", "WR")):
     return max(cycles) if cycles else None
 
 
+def switch_figures(env, requested, drain_commands=("RD", "WR")):
+    """Switch time of the last switch on every channel. The switch joins every channel, so the
+    drain ends with the last channel's last command of `drain_commands` before its frequency
+    request, and the overhead runs from there to the first command at the new point, less
+    the PHY lock time."""
+    drains = [cas_before(env.commands[c], phy.freq_log[-1]["request"], drain_commands)
+              or requested for c, phy in enumerate(env.phys)]
+    drained = max(drains + [requested])
+    figures = []
+    for channel, phy in enumerate(env.phys):
+        freq = phy.freq_log[-1]
+        lock = freq["ack"] - freq["request"]
+        figures.append({"channel": channel, "request": requested,
+                        "drain_end": drains[channel], "drained": drained,
+                        "freq_request": freq["request"], "ack": freq["ack"],
+                        "first_command": freq["first_command"], "lock": lock,
+                        "overhead": freq["first_command"] - drained - lock})
+    return figures
+
+
+# the count from the commands may start a few cycles ahead of the controller's own
+COUNT_LEAD = 4
+
+
+def debt_at(env, channel, cycle):
+    """Refresh debt counted from the commands in `cycle`. The lowest count of the COUNT_LEAD
+    cycles before it is taken, because the count may run that far ahead of the controller's."""
+    count = env.debts[channel]
+    values = [count.at(c) for c in range(cycle - COUNT_LEAD, cycle + 1)]
+    values = [v for v in values if v is not None]
+    return min(values) if values else None
+
+
+def peak_debt(env, channel, start, end):
+    """Largest refresh debt counted from the commands in cycles `start` to `end`."""
+    count = env.debts[channel]
+    values = [count.at(start)] + [d for c, d in count.history if start < c <= end]
+    values = [v for v in values if v is not None]
+    return max(values) if values else None
+
+
+def refresh_terms(timing, shift=0):
+    """Values of the specification's refresh rules (Registers, Refresh) for a timing set and
+    a derating shift: R, A, M, D_ref, and the repayment step T, credits s and close C."""
+    close = max(timing.t_ras, timing.t_rtp, timing.wl + timing.n + timing.t_wr)
+    temp = timing.wl + timing.n + timing.t_wtr_l + timing.t_mrd + 8
+    terms = {"R": (timing.t_refi // 16) >> shift, "A": close, "M": temp,
+             "D_ref": close + max(timing.t_rp + timing.t_pbr2pbr, timing.t_rpab) + 2 * temp + 8}
+    if timing.t_rfcab < 16 * timing.t_pbr2pbr:
+        terms.update(T=timing.t_rfcab, s=16, C=close + timing.t_rpab + 8)
+    else:
+        terms.update(T=max(timing.t_pbr2pbr, close + timing.t_rp + 8), s=1,
+                     C=close + timing.t_rp + 8)
+    return terms
+
+
+def repayment(timing, excess, shift=0):
+    """Repayment of `excess` credits above the postpone limit after a PHY hold, as cycles from
+    the first cycle after the hold: the number of refreshes K, the cycle by which the K-th has
+    issued and the debt is back at the limit, and the cycle by which the last has completed."""
+    terms = refresh_terms(timing, shift)
+    rate, step, close = terms["R"], terms["T"], terms["C"]
+    count = max(1, -(-((excess + 1) * rate + close - step) // (terms["s"] * rate - step)))
+    return count, close + (count - 1) * step, close + count * step
+
+
+async def first_commands(env, limit=4000):
+    """Wait until every channel has issued a command after its last frequency handshake."""
+    start = env.cycle
+    while any(phy.freq_log[-1]["first_command"] is None for phy in env.phys):
+        if env.cycle - start > limit:
+            raise AssertionError(f"no command at the new point {limit} cycles after the switch: "
+                                 f"{[phy.freq_log[-1] for phy in env.phys]}")
+        await env.clocks(8)
+
+
+async def debt_at_limit(env, limit):
+    """Poll REFRESH_DEBT of every channel while an update holds the command bus of every
+    channel, until each has reached `limit`."""
+    regmap = env.settings.regmap
+    channels = env.settings.num_channels
+    granted = (1 << channels) - 1
+    while True:
+        await env.apb.write("CTRL", regmap["CTRL"].pack(snapshot=1))
+        await env.clocks(2)
+        debts = [(await env.apb.read_fields(f"CNT{c}_REFRESH_DEBT"))["refresh_debt"]
+                 for c in range(channels)]
+        if all(debt >= limit for debt in debts):
+            return debts
+        assert read_int(env.dut.phy_upd_ack_o) == granted, \
+            f"update ended with refresh debt {debts} below the limit"
+
+
 def hot_writes(test, rng, count, port, banks=(0, 1)):
     """Writes to distinct pieces in a few rows of a few banks of every channel, so that
     they queue up rather than merge."""
@@ -81,21 +174,6 @@ class SwitchFullQueues(YdmTest):
                              for c in range(settings.num_channels)}
         return settings
 
-    async def debt_at_limit(self, granted):
-        """Poll the refresh debt of every channel while the update holds the bus, until each
-        has reached the postpone limit."""
-        env = self.env
-        regmap = self.cfg.regmap
-        while True:
-            await env.apb.write("CTRL", regmap["CTRL"].pack(snapshot=1))
-            await env.clocks(2)
-            debts = [(await env.apb.read_fields(f"CNT{c}_REFRESH_DEBT"))["refresh_debt"]
-                     for c in range(self.cfg.num_channels)]
-            if all(debt >= self.postpone for debt in debts):
-                return debts
-            assert read_int(env.dut.phy_upd_ack_o) == granted, \
-                f"update ended with refresh debt {debts} below the limit"
-
     async def body(self):
         env = self.env
         ports = self.cfg.num_ports
@@ -117,7 +195,7 @@ class SwitchFullQueues(YdmTest):
                   for p in range(ports)}
         traffic = cocotb.start_soon(play(env, filler))
         if self.request_in_hold:
-            debts = await self.debt_at_limit(granted)
+            debts = await debt_at_limit(env, self.postpone)
             requested, finished = await switch(env, 1)
             _, before = await env.snapshot_counters()
         else:
@@ -130,22 +208,12 @@ class SwitchFullQueues(YdmTest):
         await stream
         await traffic
 
-        # the switch joins every channel, so the drain ends with the last channel's last CAS
-        drains = [cas_before(env.commands[c], phy.freq_log[-1]["request"], self.drain_commands)
-                  or requested for c, phy in enumerate(env.phys)]
-        drained = max(drains + [requested])
-        figures = []
-        for channel, phy in enumerate(env.phys):
-            freq = phy.freq_log[-1]
-            lock = freq["ack"] - freq["request"]
-            overhead = freq["first_command"] - drained - lock
-            figures.append({"channel": channel, "request": requested,
-                            "drain_end": drains[channel], "drained": drained,
-                            "freq_request": freq["request"], "ack": freq["ack"],
-                            "first_command": freq["first_command"], "lock": lock,
-                            "overhead": overhead, "wrq_peak": before[channel]["wrq_occ_peak"],
-                            "debt_at_request": debts[channel],
-                            "debt_peak": before[channel]["refresh_debt_peak"]})
+        figures = switch_figures(env, requested, self.drain_commands)
+        for figure in figures:
+            channel = figure["channel"]
+            figure.update(wrq_peak=before[channel]["wrq_occ_peak"],
+                          debt_at_request=debts[channel],
+                          debt_peak=before[channel]["refresh_debt_peak"])
         worst = max(f["overhead"] for f in figures)
         env.record(self.record_name, overhead_max=worst, target=150,
                    channels=figures, build=self.build)

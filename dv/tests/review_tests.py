@@ -1,9 +1,16 @@
+from math import ceil
+
 import cocotb
 import pyuvm
 
 from env.base_test import YdmTest
+from env.config import Program, load_programs
+from env.monitor import read_int
 from env.sequences import Traffic, play, read_item, write_item
 from model.burst import Ax
+from ops_tests import (COUNT_LEAD, UPDATE_AT, debt_at, first_commands, refresh_terms, repayment,
+                       switch, switch_figures)
+from switch_tests import SwitchLongDrain, join_release, refreshes_running
 
 FULL = (1 << 32) - 1
 
@@ -326,3 +333,377 @@ class ReviewActCapture(DirectedTest):
         await background
         env.record("test_review_act_capture", read_latency_max=worst, age_cap=2048)
         assert worst < 1024, f"read behind a write's open row took {worst} cycles"
+
+
+class HoldAtLimit(DirectedTest):
+    """PHY holds that meet refresh debt at the postpone limit, under traffic on every port.
+
+    The debt is counted from the command log. No update or retraining acknowledge may rise
+    and no frequency request may be raised while it is at or above the limit or a refresh is
+    in progress. Each acknowledge must come within UPD_WINDOW of the latest of its request,
+    the end of the sequence it arrived in and the cycle after the debt fell below the limit,
+    and so within UPD_WINDOW plus the stated repayment of the hold before it. The excess of
+    every hold must be back at the limit by the stated cycle."""
+
+    max_cycles = 60_000
+    postpone = 16
+    pullin = 4
+    window = 256
+
+    def settings(self):
+        settings = super().settings()
+        settings.fields["REF_CTRL"] = {"enable": 1, "per_bank": 1,
+                                       "postpone_limit": self.postpone,
+                                       "pullin_limit": self.pullin}
+        settings.fields["PHY_UPD"] = {"upd_window": self.window}
+        self.refi = settings.timing[settings.init_point].t_refi // 16
+        self.sequences = []
+        return settings
+
+    def widen_phy_window(self, holds):
+        """The PHY model holds each acknowledge to UPD_WINDOW alone. The specification adds
+        the repayment of a hold that ends just before, so the model's window is widened by
+        the longest repayment that `holds` can leave, and the test checks each request's
+        own window."""
+        longest = max(repayment(timing, ceil(hold / self.refi) + 1)[2]
+                      for hold in holds for timing in self.cfg.timing)
+        worst = max(refresh_terms(timing)["D_ref"] for timing in self.cfg.timing)
+        for phy in self.env.phys:
+            phy.upd_window = self.window + longest + worst + 8
+
+    def timing_at(self, channel, cycle):
+        """Timing set in force in `cycle`."""
+        point = self.cfg.init_point
+        for freq in self.env.phys[channel].freq_log:
+            if freq["end"] is not None and freq["end"] <= cycle:
+                point = freq["point"]
+        return self.cfg.timing[point]
+
+    def holds(self, channel):
+        phy = self.env.phys[channel]
+        found = [{"kind": g["kind"], "request": g["request"], "start": g["grant"],
+                  "end": g["fall"]} for g in phy.grant_log]
+        found += [{"kind": "frequency", "request": f["request"], "start": f["request"],
+                   "end": f["end"]} for f in phy.freq_log if f["end"] is not None]
+        return sorted(found, key=lambda hold: hold["start"])
+
+    def below_from(self, channel, cycle):
+        """First cycle from `cycle` on in which the counted debt is below the limit."""
+        count = self.env.debts[channel]
+        debt = count.at(cycle)
+        if debt is not None and debt < self.postpone:
+            return cycle
+        for when, value in count.history:
+            if when > cycle and value < self.postpone:
+                return when
+        return None
+
+    def sequence_end(self, cycle):
+        return max([cycle] + [end for begin, end in self.sequences if begin <= cycle <= end])
+
+    def check_holds(self, channel=0):
+        """Figures of every hold of a channel, after checking the debt at its start, its
+        repayment and the window of every acknowledge."""
+        env = self.env
+        count = env.debts[channel]
+        figures = []
+        problems = []
+        previous = None
+        for hold in self.holds(channel):
+            start = hold["start"]
+            debt = debt_at(env, channel, start)
+            # the first cycle in which the engine may issue a command after the hold
+            after = self.sequence_end(hold["end"] + (0 if hold["kind"] == "frequency" else 1))
+            timing = self.timing_at(channel, after)
+            excess = count.at(after) - self.postpone
+            figure = dict(hold, debt_at_start=debt, after=after, excess=excess,
+                          running_at_start=refreshes_running(env, channel, start - 1))
+            if debt is None or debt >= self.postpone:
+                problems.append(f"{hold['kind']} hold started in cycle {start} with debt "
+                                f"{debt} counted from the commands, limit {self.postpone}")
+            if figure["running_at_start"]:
+                problems.append(f"{hold['kind']} hold started in cycle {start} with refreshes "
+                                f"{figure['running_at_start']} in progress")
+            if excess > 0:
+                refreshes, back, ends = repayment(timing, excess)
+                figure.update(repaid_by=after + back, repayment_ends=after + ends,
+                              debt_at_repaid=count.at(after + back + COUNT_LEAD))
+                if env.cycle > after + back + COUNT_LEAD \
+                        and figure["debt_at_repaid"] > self.postpone:
+                    problems.append(f"{hold['kind']} hold left {excess} credits above the limit "
+                                    f"in cycle {after}, and the debt is still "
+                                    f"{figure['debt_at_repaid']} in cycle "
+                                    f"{after + back + COUNT_LEAD}, {refreshes} refreshes later")
+            if hold["kind"] != "frequency":
+                request = hold["request"]
+                opened = self.sequence_end(request)
+                below = self.below_from(channel, opened)
+                falls_by = opened
+                if previous is not None and previous.get("repayment_ends") is not None \
+                        and previous["after"] <= start:
+                    falls_by = previous["repayment_ends"]
+                elif (count.at(opened) or 0) >= self.postpone:
+                    falls_by = opened + refresh_terms(timing)["D_ref"]
+                stated = max(opened, falls_by) + self.window
+                figure.update(window_start=opened, debt_below=below, stated_by=stated)
+                if below is None or start - max(opened, below + 1) > self.window:
+                    problems.append(f"{hold['kind']} requested in cycle {request} acknowledged "
+                                    f"in cycle {start}, more than {self.window} after the "
+                                    f"later of cycle {opened} and the debt falling below the "
+                                    f"limit in cycle {below}")
+                if start > stated:
+                    problems.append(f"{hold['kind']} requested in cycle {request} acknowledged "
+                                    f"in cycle {start}, after the stated cycle {stated}")
+            figures.append(figure)
+            previous = figure
+        for figure in figures:
+            self.logger.info(f"channel {channel} hold: {figure}")
+        assert not problems, "; ".join(problems)
+        return figures
+
+    def traffic(self, blocks=48):
+        env = self.env
+        self.running = True
+        background = Traffic(self.rng, self.blocks(blocks), ids=4, read_share=0.6)
+
+        def stream():
+            while self.running:
+                yield background.item()
+        return cocotb.start_soon(play(env, {p: stream() for p in range(self.cfg.num_ports)}))
+
+    async def acknowledged(self, kind, channel=0):
+        """Cycle in which the next acknowledge of `kind` rises."""
+        handle = getattr(self.env.dut, "phy_upd_ack_o" if kind == "update"
+                         else "phy_retrain_ack_o")
+        while not (read_int(handle) >> channel) & 1:
+            await self.env.clocks(1)
+        return self.env.cycle
+
+
+@pyuvm.test()
+class Dr19UpdateRetrain(HoldAtLimit):
+    """An update holds the command bus until the debt is a few credits above the postpone
+    limit, and a retraining request, the longest hold, is raised in the cycle in which the
+    update request drops, and another update in the cycle in which the retraining request
+    drops. Neither may be acknowledged before the excess of the hold before it is repaid,
+    and each must be acknowledged within UPD_WINDOW plus that repayment."""
+
+    excess = 4
+    retrain_rounds = 12
+    update_rounds = 3
+
+    def settings(self):
+        settings = super().settings()
+        self.first = (self.postpone + self.pullin + self.excess) * self.refi
+        self.upd_schedule = {0: [(UPDATE_AT, "update", self.first)]}
+        return settings
+
+    async def body(self):
+        env = self.env
+        phy = env.phys[0]
+        retrain = self.retrain_rounds * self.refi
+        update = self.update_rounds * self.refi
+        self.widen_phy_window([self.first, retrain, update])
+        traffic = self.traffic()
+
+        granted = await self.acknowledged("update")
+        phy.request("retrain", retrain, granted + self.first)
+        granted = await self.acknowledged("retrain")
+        phy.request("update", update, granted + retrain)
+        while len(phy.grant_log) < 3:
+            assert env.cycle < granted + retrain + 4 * self.window + 2000, \
+                f"holds not granted: {phy.grant_log}"
+            await env.clocks(16)
+        self.running = False
+        await traffic
+
+        figures = self.check_holds()
+        env.record("test_dr19_update_retrain", build=self.build, window=self.window,
+                   postpone_limit=self.postpone, holds=figures)
+        assert figures[0]["debt_at_end"] >= self.postpone + 2, \
+            f"precondition: the first update ended with debt {figures[0]['debt_at_end']}, " \
+            f"not above the limit {self.postpone}"
+
+
+@pyuvm.test()
+class Dr19HeldSwitchUpdate(HoldAtLimit):
+    """A switch that holds the queues is requested while an update holds the command bus
+    with the debt at the postpone limit, and a second update is requested during the PHY
+    lock of the switch. The frequency request must wait until the excess of the first update
+    is repaid, and the second update must wait for the end of the switch and the repayment
+    of the lock's excess, and come within UPD_WINDOW plus that repayment."""
+
+    window = 128
+    # the lock alone takes the debt past the limit, from wherever the request finds it
+    lock_extra = 4
+
+    def settings(self):
+        settings = super().settings()
+        settings.program = Program.build(switch="switch_hold")
+        self.lock_rounds = self.postpone + self.lock_extra
+        settings.lock_cycles = self.lock_rounds * self.refi
+        self.first = (self.postpone + self.pullin + 2) * self.refi
+        self.upd_schedule = {0: [(UPDATE_AT, "update", self.first)]}
+        return settings
+
+    async def body(self):
+        env = self.env
+        phy = env.phys[0]
+        regmap = self.cfg.regmap
+        self.widen_phy_window([self.first, self.cfg.lock_cycles])
+        self.switching = False
+        phy.sequence_active = lambda: self.switching
+        await env.apb.write("IRQ_ENABLE", regmap["IRQ_ENABLE"].pack(switch_done=1))
+        traffic = self.traffic()
+
+        # switch requested in the update once the debt has reached the limit
+        await self.acknowledged("update")
+        while True:
+            _, counters = await env.snapshot_counters()
+            if counters[0]["refresh_debt"] >= self.postpone:
+                break
+            assert read_int(env.dut.phy_upd_ack_o) & 1, \
+                f"update ended with refresh debt {counters[0]['refresh_debt']} below the limit"
+        self.switching = True
+        await env.apb.write("CTRL", regmap["CTRL"].pack(switch=1, switch_point=1))
+        requested = env.cycle
+        freq_before = len(phy.freq_log)
+        while len(phy.freq_log) == freq_before:
+            await env.clocks(1)
+        phy.request("update", 30, phy.freq_log[-1]["request"] + 10)
+        while not read_int(env.dut.irq_o):
+            await env.clocks(1)
+        ended = env.cycle
+        self.switching = False
+        self.sequences.append((requested, ended))
+        while len(phy.grant_log) < 2:
+            assert env.cycle < ended + 4 * self.window + 2000, \
+                f"update requested in the switch not granted: {phy.grant_log}"
+            await env.clocks(16)
+        self.running = False
+        await traffic
+
+        figures = self.check_holds()
+        env.record("test_dr19_held_switch_update", build=self.build, window=self.window,
+                   postpone_limit=self.postpone, switch_request=requested, switch_end=ended,
+                   holds=figures)
+        kinds = [figure["kind"] for figure in figures]
+        assert kinds == ["update", "frequency", "update"], f"holds in order {kinds}"
+        assert figures[1]["debt_at_end"] >= self.postpone + 2, \
+            f"precondition: the PHY lock ended with debt {figures[1]['debt_at_end']}, below " \
+            f"the limit {self.postpone}"
+
+
+@pyuvm.test()
+class Dr21SwitchAfterSelfRefresh(SwitchLongDrain):
+    """Channel 0 idles into self-refresh while the other channels carry traffic, and channel
+    1 fills its queues with pieces to one bank, each to a row of its own. A switch is then
+    requested. Channel 0 leaves self-refresh for it, in the all-bank fallback and with empty
+    queues, and waits at the join for as long as channel 1 drains, longer than it takes its
+    debt to reach the postpone limit. At the join it must pull in no refresh and keep the
+    debt within the limit, at most one refresh may still run when the join releases, and
+    the switch time must stay within 150 cycles beyond the drain and the PHY lock."""
+
+    max_cycles = 80_000
+    postpone = 16
+    pullin = 8
+    sleeper = 0
+    slow_reads = 96
+    pd_idle = 64
+    sr_idle = 400
+    record_name = "test_dr21_switch_after_self_refresh"
+
+    def settings(self):
+        settings = super().settings()
+        self.upd_schedule = None
+        settings.fields["REF_CTRL"] = {"enable": 1, "per_bank": 1,
+                                       "postpone_limit": self.postpone,
+                                       "pullin_limit": self.pullin}
+        settings.fields["POWER_CTRL"] = {"pd_enable": 1, "sr_enable": 1}
+        settings.fields["POWER_PD_IDLE"] = {"pd_idle": self.pd_idle}
+        settings.fields["POWER_SR_IDLE"] = {"sr_idle": self.sr_idle}
+        return settings
+
+    def awake(self):
+        return [c for c in range(self.cfg.num_channels) if c != self.sleeper]
+
+    def other_writes(self):
+        amap = self.cfg.address_map()
+        others = [c for c in self.awake() if c != self.slow]
+        return [write_item(self.rng, Ax(id=index % 4, addr=amap.to_addr(
+                    others[index % len(others)], 2 + index % 8, 40 + index % 3, index % 64),
+                    len=1, size=5)) for index in range(8 * len(others))]
+
+    async def asleep(self):
+        env = self.env
+        device = env.devices[self.sleeper]
+        start = env.cycle
+        while True:
+            assert env.cycle - start < self.sr_idle + 6000, \
+                f"channel {self.sleeper} did not enter self-refresh"
+            if device.power == "self-refresh":
+                status = await env.apb.read_fields(f"CHAN_STATUS{self.sleeper}")
+                if status["power"] == 2 and not status["seq_busy"] \
+                        and device.power == "self-refresh":
+                    return env.cycle
+            await env.clocks(4)
+
+    async def wake_reads(self, requested):
+        """Reads to the sleeping channel, presented once it has left self-refresh for the
+        switch, so that its intake is blocked and its queues stay empty until the release."""
+        env = self.env
+        while not any(c >= requested and cmd.name == "SRX"
+                      for c, _, cmd in env.commands[self.sleeper]):
+            await env.clocks(4)
+        blocks = self.blocks(4, channel=self.sleeper)
+        await play(env, {4: [read_item(Ax(id=3, addr=b, len=1, size=5)) for b in blocks]})
+
+    async def body(self):
+        env = self.env
+        stream = self.background([c for c in self.awake() if c != self.slow])
+        traffic = cocotb.start_soon(play(env, {**self.slow_stream(), 3: self.other_writes()}))
+        entered = await self.asleep()
+        requested, _ = await switch(env, 1)
+        await self.wake_reads(requested)
+        await first_commands(env)
+        self.running = False
+        await stream
+        await traffic
+        _, counters = await env.snapshot_counters()
+
+        figures = switch_figures(env, requested)
+        steps = load_programs()[0][self.program_name]
+        release = join_release(env, requested, steps)
+        srx = next(c for c, _, cmd in env.commands[self.sleeper]
+                   if c >= requested and cmd.name == "SRX")
+        for figure in figures:
+            channel = figure["channel"]
+            figure.update(self.wait_figures(channel, figure, release),
+                          wrq_peak=counters[channel]["wrq_occ_peak"])
+        sleeper = figures[self.sleeper]
+        worst = max(f["overhead"] for f in figures)
+        env.record(self.record_name, overhead_max=worst, target=150, release=release,
+                   self_refresh=entered, srx=srx, channels=figures, build=self.build)
+        self.logger.info(f"switch overhead beyond drain and lock: {worst} cycles, target 150")
+        for figure in figures:
+            self.logger.info(f"channel {figure['channel']}: {figure}")
+
+        assert entered < requested < srx < sleeper["freq_request"], \
+            f"precondition: self-refresh from {entered}, switch requested in {requested}, SRX " \
+            f"in {srx}, frequency request in {sleeper['freq_request']}"
+        cas = [c for c, _, cmd in env.commands[self.sleeper]
+               if cmd.name in ("RD", "WR") and srx <= c < sleeper["freq_request"]]
+        assert not cas, f"precondition: channel {self.sleeper} issued RD or WR in cycles {cas} " \
+                        f"between its SRX and its frequency request"
+        assert sleeper["wait_debt_peak"] >= self.postpone - 1, \
+            f"precondition: channel {self.sleeper} waited at the join with the debt at most " \
+            f"{sleeper['wait_debt_peak']}, not near the limit {self.postpone}"
+        kinds = {name for _, name, _ in sleeper["wait_refreshes"]}
+        assert kinds == {"REFAB"}, \
+            f"precondition: channel {self.sleeper} refreshed with {kinds or 'nothing'} at the " \
+            f"join, not in the all-bank fallback"
+        self.check_waits([f for f in figures if f["channel"] != self.slow])
+        assert len(sleeper["running_at_release"]) <= 1, \
+            f"channel {self.sleeper}: refreshes {sleeper['running_at_release']} still running " \
+            f"when the join released in cycle {release}"
+        assert worst <= 150, f"switch overhead {worst} cycles beyond drain and lock, target 150"

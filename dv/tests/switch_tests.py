@@ -4,9 +4,12 @@ import pyuvm
 from env.base_test import YdmTest
 from env.config import load_programs
 from env.monitor import read_int
-from env.sequences import Traffic, play
+from env.sequences import Traffic, play, read_item, write_item
+from model.burst import Ax
+from model.device import REFAB
 
-from ops_tests import switch
+from ops_tests import (UPDATE_AT, debt_at_limit, first_commands, peak_debt, switch,
+                       switch_figures)
 
 
 async def chan_status(env):
@@ -151,3 +154,198 @@ class SwitchIgnored(YdmTest):
         self.running = False
         await traffic
         assert not self.problems, "; ".join(self.problems)
+
+
+def join_release(env, requested, steps):
+    """Cycle before the first command or frequency request that follows OP_JOIN in `steps`
+    on any channel, the latest cycle in which the join of the switch requested in
+    `requested` can have released."""
+    join = next(i for i, step in enumerate(steps) if step["op"] == "JOIN")
+    before = [step for step in steps[:join] if step["op"] in ("CMD", "PREA", "REFAB")]
+    after = next(step for step in steps[join + 1:]
+                 if step["op"] in ("CMD", "PREA", "REFAB", "FREQ"))
+    # LOAD takes a cycle of its own ahead of FREQ
+    gap = 1 + sum(1 for step in steps[join + 1:steps.index(after)] if step["op"] == "LOAD")
+    cycles = []
+    for channel, phy in enumerate(env.phys):
+        if after["op"] == "FREQ":
+            cycles.append(phy.freq_log[-1]["request"])
+            continue
+        name = after.get("cmd", after["op"])
+        # commands of the same kind ahead of the join come first, and the refresh engine's own
+        # PREA at the join is told apart by the MRW that follows the sequence's
+        skip = sum(1 for step in before if step.get("cmd", step["op"]) == name)
+        seen = [c for c, _, cmd in env.commands[channel] if c >= requested and cmd.name == name
+                and c < phy.freq_log[-1]["request"]]
+        if name == "PREA":
+            mrws = [c for c, _, cmd in env.commands[channel]
+                    if c >= requested and cmd.name == "MRW"]
+            seen = [c for c in seen if not mrws or c < mrws[-1]][-1:]
+            skip = 0
+        if len(seen) > skip:
+            cycles.append(seen[skip])
+    return min(cycles) - gap
+
+
+def refreshes_running(env, channel, cycle):
+    """Refreshes of a channel issued at or before `cycle` and still running in it, as
+    (issue cycle, end cycle)."""
+    timing = env.devices[channel].t
+    found = []
+    for issued, _, cmd in env.commands[channel]:
+        if issued > cycle or cmd.name not in ("REFPB", "REFAB"):
+            continue
+        end = issued + (timing.t_rfcab if cmd.cmd == REFAB else timing.t_rfcpb)
+        if end > cycle:
+            found.append((issued, end))
+    return found
+
+
+@pyuvm.test()
+class SwitchLongDrain(YdmTest):
+    """A switch in which one channel drains for a long time, because a refilling write
+    stream has filled its write queue with writes to one bank, each to a row of its own. The
+    switch is requested while an update holds the command bus of every channel, once every
+    debt has reached the postpone limit, and PAYDOWN_THRESHOLD is the postpone limit, so the
+    other channels reach the join with the debt near the limit and wait there for the slow
+    channel. Their debt counted from the commands must stay within the limit while they wait,
+    the switch time must stay within 150 cycles beyond the drain and the PHY lock, and
+    nothing may be lost."""
+
+    max_cycles = 60_000
+    lock = 300
+    postpone = 8
+    pullin = 2
+    hold_extra = 3
+    slow = 1
+    slow_reads = 0
+    record_name = "test_switch_long_drain"
+
+    def settings(self):
+        settings = super().settings()
+        settings.lock_cycles = self.lock
+        settings.fields["REF_CTRL"] = {"enable": 1, "per_bank": 1,
+                                       "postpone_limit": self.postpone,
+                                       "pullin_limit": self.pullin,
+                                       "paydown_threshold": self.postpone}
+        self.refi = settings.timing[0].t_refi // 16
+        hold = (self.postpone + self.pullin + self.hold_extra) * self.refi
+        self.upd_schedule = {c: [(UPDATE_AT, "update", hold)]
+                             for c in range(settings.num_channels)}
+        return settings
+
+    def slow_stream(self):
+        """Writes to bank 0 of the slow channel, and reads when `slow_reads` asks for them,
+        each to a row of its own, so every piece needs its own row cycle."""
+        amap = self.cfg.address_map()
+        writes = [write_item(self.rng, Ax(id=index % 4, addr=amap.to_addr(
+                      self.slow, 0, 256 + index, (5 * index) % 64), len=1, size=5))
+                  for index in range(self.cfg.regmap.wrq_depth + 16)]
+        reads = [read_item(Ax(id=4 + index % 4, addr=amap.to_addr(
+                     self.slow, 0, 1024 + index, (7 * index) % 64), len=1, size=5))
+                 for index in range(self.slow_reads)]
+        # the read queue fills only if the port may have as many reads outstanding
+        self.env.agent(2).driver.limit = max(self.env.agent(2).driver.limit,
+                                             self.cfg.regmap.rdq_depth)
+        return {1: writes, **({2: reads} if reads else {})}
+
+    def other_writes(self):
+        amap = self.cfg.address_map()
+        others = [c for c in range(self.cfg.num_channels) if c != self.slow]
+        return [write_item(self.rng, Ax(id=index % 4, addr=amap.to_addr(
+                    others[index % len(others)], 2 + index % 8, 40 + index % 3, index % 64),
+                    len=1, size=5)) for index in range(8 * len(others))]
+
+    def background(self, channels):
+        """Reads on port 0 to every channel in `channels` until self.running is cleared, so
+        the new point has work at once. The slow channel is left out, because its queues
+        would stall the port."""
+        blocks = [b for c in channels for b in self.blocks(16, channel=c)]
+        self.running = True
+
+        def reads(rng):
+            while self.running:
+                yield read_item(Ax(id=9, addr=rng.choice(blocks), len=1, size=5))
+        return cocotb.start_soon(play(self.env, {0: reads(self.rng)}))
+
+    async def request_switch(self):
+        env = self.env
+        granted = (1 << self.cfg.num_channels) - 1
+        while read_int(env.dut.phy_upd_ack_o) != granted:
+            await env.clocks(1)
+        traffic = cocotb.start_soon(play(env, {**self.slow_stream(), 3: self.other_writes()}))
+        debts = await debt_at_limit(env, self.postpone)
+        requested, _ = await switch(env, 1)
+        return requested, debts, traffic
+
+    async def body(self):
+        env = self.env
+        stream = self.background([c for c in range(self.cfg.num_channels) if c != self.slow])
+        requested, debts, traffic = await self.request_switch()
+        await first_commands(env)
+        self.running = False
+        await stream
+        await traffic
+        _, counters = await env.snapshot_counters()
+
+        figures = switch_figures(env, requested)
+        steps = load_programs()[0][self.program_name]
+        release = join_release(env, requested, steps)
+        for figure in figures:
+            channel = figure["channel"]
+            figure.update(self.wait_figures(channel, figure, release), debt_at_request=debts[
+                channel], wrq_peak=counters[channel]["wrq_occ_peak"])
+        worst = max(f["overhead"] for f in figures)
+        env.record(self.record_name, overhead_max=worst, target=150, release=release,
+                   channels=figures, build=self.build)
+        self.logger.info(f"switch overhead beyond drain and lock: {worst} cycles, target 150")
+        for figure in figures:
+            self.logger.info(f"channel {figure['channel']}: {figure}")
+        self.check_figures(figures, worst)
+
+    program_name = "switch"
+
+    def wait_figures(self, channel, figure, release):
+        """The debt and the refreshes of a channel at the join: from the end of its own drain,
+        once the debt counted from the commands is back at the limit after the update, to its
+        frequency request."""
+        env = self.env
+        count = env.debts[channel]
+        end = figure["freq_request"]
+        holds = [g["fall"] for g in env.phys[channel].grant_log if g["fall"] < end]
+        start = max([figure["drain_end"]] + holds)
+        if count.at(start) > self.postpone:
+            start = next((c for c, value in count.history
+                          if c > start and value <= self.postpone), end)
+        refreshes = [(c, cmd.name, count.at(c - 1)) for c, _, cmd in env.commands[channel]
+                     if cmd.name in ("REFPB", "REFAB") and start <= c < end]
+        # a REFPB falls due while the debt is above zero, a REFAB once it reaches 16
+        pulled = [r for r in refreshes if r[2] is None or r[2] < (16 if r[1] == "REFAB" else 1)]
+        running = refreshes_running(env, channel, release)
+        return {"wait_start": start, "wait_debt_peak": peak_debt(env, channel, start, end),
+                "wait_refreshes": refreshes, "wait_pulled_in": pulled,
+                "running_at_release": running,
+                "release_tail": max([stop - release for _, stop in running], default=0)}
+
+    def check_figures(self, figures, worst):
+        slow = figures[self.slow]
+        others = [f for f in figures if f["channel"] != self.slow]
+        assert slow["wrq_peak"] == self.cfg.regmap.wrq_depth, \
+            f"precondition: write queue peak {slow['wrq_peak']} on the slow channel, not full"
+        assert all(debt >= self.postpone for debt in (f["debt_at_request"] for f in figures)), \
+            f"precondition: debts {[f['debt_at_request'] for f in figures]} at the request"
+        longest_other = max(f["drain_end"] for f in others)
+        assert slow["drain_end"] - longest_other >= 1000, \
+            f"precondition: the slow channel drained until {slow['drain_end']}, only " \
+            f"{slow['drain_end'] - longest_other} cycles after the others"
+        self.check_waits(others)
+        assert worst <= 150, f"switch overhead {worst} cycles beyond drain and lock, target 150"
+
+    def check_waits(self, waiting):
+        high = [(f["channel"], f["wait_debt_peak"]) for f in waiting
+                if f["wait_debt_peak"] > self.postpone + 1]
+        assert not high, f"debt counted from the commands above the postpone limit " \
+                         f"{self.postpone} (one credit of slack) while waiting at the join: {high}"
+        pulled = [(f["channel"], f["wait_pulled_in"]) for f in waiting if f["wait_pulled_in"]]
+        assert not pulled, f"refreshes pulled in at the join (cycle, command, debt before): " \
+                           f"{pulled}"

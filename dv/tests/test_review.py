@@ -36,3 +36,28 @@ def test_review_chained_write():
 
 def test_review_act_capture():
     run_top("ReviewActCapture", "small", "review_tests")
+
+
+@pytest.mark.xfail(reason="K83: an update or retraining acknowledge rises within a few cycles "
+                          "of the end of the hold before it, with the debt counted from the "
+                          "commands still above the postpone limit, so the excesses of two "
+                          "holds add up.",
+                   strict=False)
+def test_dr19_update_retrain():
+    run_top("Dr19UpdateRetrain", "small", "review_tests")
+
+
+@pytest.mark.xfail(reason="K83: the update requested during the PHY lock of a held switch is "
+                          "acknowledged 3 cycles after the switch, with the debt counted from "
+                          "the commands 9 credits above the postpone limit.",
+                   strict=False)
+def test_dr19_held_switch_update():
+    run_top("Dr19HeldSwitchUpdate", "small", "review_tests")
+
+
+@pytest.mark.xfail(reason="K75: a channel that has drained waits at the switch join with its "
+                          "refresh engine quiet, so its debt counted from the commands passes "
+                          "the postpone limit of 16 while the slow channel drains.",
+                   strict=False)
+def test_dr21_switch_after_self_refresh():
+    run_top("Dr21SwitchAfterSelfRefresh", "large", "review_tests")
