@@ -4,7 +4,7 @@ import cocotb
 import pyuvm
 
 from env.base_test import YdmTest
-from env.config import Program, load_programs
+from env.config import Program
 from env.monitor import read_int
 from env.sequences import Traffic, play, read_item, write_item
 from model.burst import Ax
@@ -412,8 +412,11 @@ class HoldAtLimit(DirectedTest):
         for hold in self.holds(channel):
             start = hold["start"]
             debt = debt_at(env, channel, start)
-            # the first cycle in which the engine may issue a command after the hold
-            after = self.sequence_end(hold["end"] + (0 if hold["kind"] == "frequency" else 1))
+            # the first cycle in which the engine may issue a command after the hold, which
+            # for a frequency handshake is the end of its switch
+            after = hold["end"] + 1
+            if hold["kind"] == "frequency":
+                after = self.sequence_end(hold["end"])
             timing = self.timing_at(channel, after)
             excess = count.at(after) - self.postpone
             figure = dict(hold, debt_at_start=debt, after=after, excess=excess,
@@ -672,13 +675,13 @@ class Dr21SwitchAfterSelfRefresh(SwitchLongDrain):
         _, counters = await env.snapshot_counters()
 
         figures = switch_figures(env, requested)
-        steps = load_programs()[0][self.program_name]
+        steps = self.switch_steps()
         release = join_release(env, requested, steps)
         srx = next(c for c, _, cmd in env.commands[self.sleeper]
                    if c >= requested and cmd.name == "SRX")
         for figure in figures:
             channel = figure["channel"]
-            figure.update(self.wait_figures(channel, figure, release),
+            figure.update(self.wait_figures(channel, figure, release, steps),
                           wrq_peak=counters[channel]["wrq_occ_peak"])
         sleeper = figures[self.sleeper]
         worst = max(f["overhead"] for f in figures)

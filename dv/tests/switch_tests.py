@@ -187,17 +187,17 @@ def join_release(env, requested, steps):
     return min(cycles) - gap
 
 
-def refreshes_running(env, channel, cycle):
+def refreshes_running(env, channel, cycle, timing=None):
     """Refreshes of a channel issued at or before `cycle` and still running in it, as
-    (issue cycle, end cycle)."""
-    timing = env.devices[channel].t
+    (issue cycle, end cycle, command)."""
+    timing = timing or env.devices[channel].t
     found = []
     for issued, _, cmd in env.commands[channel]:
         if issued > cycle or cmd.name not in ("REFPB", "REFAB"):
             continue
         end = issued + (timing.t_rfcab if cmd.cmd == REFAB else timing.t_rfcpb)
         if end > cycle:
-            found.append((issued, end))
+            found.append((issued, end, cmd.name))
     return found
 
 
@@ -289,12 +289,13 @@ class SwitchLongDrain(YdmTest):
         _, counters = await env.snapshot_counters()
 
         figures = switch_figures(env, requested)
-        steps = load_programs()[0][self.program_name]
+        steps = self.switch_steps()
         release = join_release(env, requested, steps)
         for figure in figures:
             channel = figure["channel"]
-            figure.update(self.wait_figures(channel, figure, release), debt_at_request=debts[
-                channel], wrq_peak=counters[channel]["wrq_occ_peak"])
+            figure.update(self.wait_figures(channel, figure, release, steps),
+                          debt_at_request=debts[channel],
+                          wrq_peak=counters[channel]["wrq_occ_peak"])
         worst = max(f["overhead"] for f in figures)
         env.record(self.record_name, overhead_max=worst, target=150, release=release,
                    channels=figures, build=self.build)
@@ -303,29 +304,52 @@ class SwitchLongDrain(YdmTest):
             self.logger.info(f"channel {figure['channel']}: {figure}")
         self.check_figures(figures, worst)
 
-    program_name = "switch"
+    def switch_steps(self):
+        return load_programs()[0]["switch"]
 
-    def wait_figures(self, channel, figure, release):
-        """The debt and the refreshes of a channel at the join: from the end of its own drain,
-        once the debt counted from the commands is back at the limit after the update, to its
-        frequency request."""
+    def join_arrival(self, channel, figure, steps):
+        """Earliest cycle in which a channel can have reached the join: after its last CAS,
+        after the update, once the debt counted from the commands is at or below
+        PAYDOWN_THRESHOLD (the end of OP_DRAIN), and after the commands of the steps ahead of
+        the join."""
         env = self.env
         count = env.debts[channel]
         end = figure["freq_request"]
         holds = [g["fall"] for g in env.phys[channel].grant_log if g["fall"] < end]
         start = max([figure["drain_end"]] + holds)
-        if count.at(start) > self.postpone:
-            start = next((c for c, value in count.history
-                          if c > start and value <= self.postpone), end)
+        threshold = self.cfg.field_value("REF_CTRL", "paydown_threshold")
+        if count.at(start) > threshold:
+            start = next((c for c, value in count.history if c > start and value <= threshold),
+                         end)
+        join = next(i for i, step in enumerate(steps) if step["op"] == "JOIN")
+        names = [step["cmd"] for step in steps[:join] if step["op"] == "CMD"]
+        if names:
+            issued = [c for c, _, cmd in env.commands[channel]
+                      if figure["request"] <= c < end and cmd.name in names]
+            if len(issued) >= len(names):
+                start = max(start, issued[len(names) - 1] + 1)
+        return start
+
+    def wait_figures(self, channel, figure, release, steps):
+        """The debt and the refreshes of a channel while it waits at the join, up to the
+        release."""
+        env = self.env
+        count = env.debts[channel]
+        start = self.join_arrival(channel, figure, steps)
+        end = max(start, min(figure["freq_request"], release + 1))
         refreshes = [(c, cmd.name, count.at(c - 1)) for c, _, cmd in env.commands[channel]
                      if cmd.name in ("REFPB", "REFAB") and start <= c < end]
         # a REFPB falls due while the debt is above zero, a REFAB once it reaches 16
         pulled = [r for r in refreshes if r[2] is None or r[2] < (16 if r[1] == "REFAB" else 1)]
-        running = refreshes_running(env, channel, release)
-        return {"wait_start": start, "wait_debt_peak": peak_debt(env, channel, start, end),
+        timing = env.devices[channel].sets[self.cfg.init_point]
+        running = refreshes_running(env, channel, release, timing)
+        late = [r for r in running if r[1] > release + 1 + (
+            timing.t_rfcab if r[2] == "REFAB" else timing.t_rfcpb)]
+        return {"release": release, "wait_start": start, "wait_end": end,
+                "wait_debt_peak": peak_debt(env, channel, start, end),
                 "wait_refreshes": refreshes, "wait_pulled_in": pulled,
-                "running_at_release": running,
-                "release_tail": max([stop - release for _, stop in running], default=0)}
+                "running_at_release": running, "running_late": late,
+                "release_tail": max([r[1] - release for r in running], default=0)}
 
     def check_figures(self, figures, worst):
         slow = figures[self.slow]
@@ -349,3 +373,6 @@ class SwitchLongDrain(YdmTest):
         pulled = [(f["channel"], f["wait_pulled_in"]) for f in waiting if f["wait_pulled_in"]]
         assert not pulled, f"refreshes pulled in at the join (cycle, command, debt before): " \
                            f"{pulled}"
+        late = [(f["channel"], f["running_late"]) for f in waiting if f["running_late"]]
+        assert not late, f"refreshes (issue, end) ending more than tRFC + 1 after the join " \
+                         f"released in cycle {waiting[0]['release']}: {late}"
