@@ -209,13 +209,17 @@ class SwitchFullQueues(YdmTest):
         await traffic
 
         figures = switch_figures(env, requested, self.drain_commands)
-        for figure in figures:
+        # the specification ends the drain with the last RD or WR, and counts the refreshes
+        # of the drain step after it in the overhead
+        for figure, spec in zip(figures, switch_figures(env, requested)):
             channel = figure["channel"]
             figure.update(wrq_peak=before[channel]["wrq_occ_peak"],
                           debt_at_request=debts[channel],
-                          debt_peak=before[channel]["refresh_debt_peak"])
+                          debt_peak=before[channel]["refresh_debt_peak"],
+                          cas_drained=spec["drained"], overhead_after_cas=spec["overhead"])
         worst = max(f["overhead"] for f in figures)
         env.record(self.record_name, overhead_max=worst, target=150,
+                   overhead_after_cas_max=max(f["overhead_after_cas"] for f in figures),
                    channels=figures, build=self.build)
         self.logger.info(f"switch overhead beyond drain and lock: {worst} cycles, target 150")
 
