@@ -510,19 +510,21 @@ Refresh
 
 Each bank must be refreshed at least once in every window of ``REFRESH_WINDOW`` tREFIpb intervals, where tREFIpb is tREFI / 16 of the active timing set, derated as programmed. The window used by the testbench is 9 tREFI (144 tREFIpb). A REFAB refreshes every bank. In self-refresh the device refreshes itself. The derated rate applies from the first temperature MRR that returns the new temperature.
 
-The register settings must fit the postpone limit, one round of 16 per-bank refreshes and the longest PHY hold (update, retraining or frequency lock) inside the window. What the postpone limit and the round leave of the window, ``REFRESH_WINDOW - 16 - REF_CTRL.POSTPONE_LIMIT`` tREFIpb, is the hold headroom. A refresh that is due at the postpone limit is issued before an update or retraining acknowledge or a frequency request is raised. The debt can therefore pass the limit only through a PHY hold. It rises into the headroom by one credit for every tREFIpb of the hold, and the excess is paid after the hold ends.
+The register settings must fit the postpone limit, one round of 16 per-bank refreshes and the longest PHY hold (update, retraining or frequency lock) inside the window. What the postpone limit and the round leave of the window, ``REFRESH_WINDOW - 16 - REF_CTRL.POSTPONE_LIMIT`` tREFIpb, is the hold headroom. It is counted in the tREFIpb of the highest derating in use, because a hotter device fills it faster. The longest hold ``H`` must satisfy ``ceil((H + C) / tREFIpb) <= REFRESH_WINDOW - 16 - REF_CTRL.POSTPONE_LIMIT`` at that derating, where ``C`` is the close that starts the repayment (Registers, Refresh).
+
+A refresh that is due at the postpone limit is issued before a PHY hold begins. The controller takes an update or retraining request, and raises a frequency request, only while the debt is below the postpone limit. The debt can therefore pass the limit only through a PHY hold that began below it. It rises into the headroom by one credit for every tREFIpb of the hold, and the excess is repaid after the hold at the rate given in Registers, Refresh. No new hold begins before that repayment is complete, so the excesses of two holds never add up.
 
 Over any long interval the number of refreshes of every bank must keep up with the elapsed time. After ``k`` whole tREFIpb intervals outside self-refresh, each bank has had at least ``floor((k - 1) / 16) - P`` refreshes. ``P`` is the postpone limit plus the hold headroom, divided by 16 and rounded up, which the testbench computes from ``REF_CTRL.POSTPONE_LIMIT`` and its window. With the testbench window ``P`` is 8 for every postpone limit, because the headroom shrinks as the limit grows. Debt kept through self-refresh counts against the same allowance after the exit. A test whose settings leave a negative headroom fails before it starts.
 
 Frequency change
 ~~~~~~~~~~~~~~~~
 
-The controller raises ``phy_freq_req_o`` with ``phy_freq_point_o`` and ``phy_freq_ratio_o`` stable, only while every bank is closed and no data is in flight, and issues no command until the PHY acknowledges. The PHY raises ``phy_freq_ack_i`` once it has locked at the new point, and holds it until the request drops. The controller drops the request in the cycle after it sees the acknowledge and issues no command until the acknowledge has dropped. The timing set of the new point is in force from the first command after the handshake.
+The controller raises ``phy_freq_req_o`` with ``phy_freq_point_o`` and ``phy_freq_ratio_o`` stable, only while every bank is closed, no data is in flight, no refresh is in progress and the refresh debt is below the postpone limit, and issues no command until the PHY acknowledges. The PHY raises ``phy_freq_ack_i`` once it has locked at the new point, and holds it until the request drops. The controller drops the request in the cycle after it sees the acknowledge and issues no command until the acknowledge has dropped. The timing set of the new point is in force from the first command after the handshake.
 
 Update and retraining
 ~~~~~~~~~~~~~~~~~~~~~
 
-The PHY raises ``phy_upd_req_i`` (or ``phy_retrain_req_i``) and holds it until its work is done. The controller raises the matching acknowledge once every issued command has completed, refreshes included, and all data has been transferred. For retraining every bank is also closed. The acknowledge stays high until the request drops and falls in the next cycle. No command is issued while an acknowledge is high or in the cycle after it falls. The acknowledge is raised within ``PHY_CFG.UPD_WINDOW`` cycles of the request, except when the request arrives during a sequence (initialization, operating-point switch or power-state change) or in self-refresh. Then the window starts when the sequence or the self-refresh exit ends, and a pending request is a reason to leave self-refresh. The acknowledge may also come before the sequence ends, for example during the drain of a switch, whenever the conditions above hold.
+The PHY raises ``phy_upd_req_i`` (or ``phy_retrain_req_i``) and holds it until its work is done. The controller raises the matching acknowledge once every issued command has completed, refreshes included, and all data has been transferred. For retraining every bank is also closed. The acknowledge stays high until the request drops and falls in the next cycle. No command is issued while an acknowledge is high or in the cycle after it falls. The acknowledge is raised within ``PHY_CFG.UPD_WINDOW`` cycles of the request, except when the request arrives during a sequence (initialization, operating-point switch or power-state change), in self-refresh, or while the refresh debt is at or above the postpone limit. Then the window starts when the sequence or the self-refresh exit ends, or in the cycle after the debt falls below the limit, whichever comes last. A pending request is a reason to leave self-refresh. The debt falls below the limit within the time of one refresh at the limit (``D_ref`` in Registers, Refresh), or, after an earlier hold, within that hold's repayment time, so a request that follows a hold at once is acknowledged within ``UPD_WINDOW`` plus the repayment time of that hold. The acknowledge may also come before the sequence ends, for example during the drain of a switch, whenever the conditions above hold.
 
 Initialization
 ~~~~~~~~~~~~~~
@@ -536,10 +538,16 @@ The controller holds four timing sets, one per operating point, in the registers
 
 The coordinator takes a switch request only when initialization has completed and neither a switch nor a drain to the configuration state is running. A request in the configuration state (initialization included), during a switch or during a drain, or written together with ``CTRL.INIT``, is ignored. An ignored request starts no sequence on any channel and leaves ``STATUS.SWITCH_BUSY``, ``STATUS.CUR_POINT``, every ``CHAN_STATUS`` and the PHY ports as they would be without it, and a switch that is running completes at its own target point. It sets ``STATUS.SWITCH_IGNORED`` (and so ``irq_o`` when ``IRQ_ENABLE.SWITCH_IGNORED`` is set) in time for the next APB access to read it. ``CHAN_STATUS.SWITCH_IGNORED`` is not set by a request that the coordinator ignores. A switch requested while a channel runs a power-down or self-refresh sequence is not ignored. It waits for that sequence and the exit sequence and then runs. ``CTRL.DRAIN`` written together with a switch that is taken has no effect.
 
+Each channel runs the switch sequence on its own until ``OP_JOIN``, and every channel leaves ``OP_JOIN`` in the same cycle, once the last one has reached it. A channel that waits at the join of a switch leaves the command bus to its refresh engine, as in ``OP_DRAIN`` and ``OP_HOLD``, so its debt does not grow while another channel drains. At the join the engine pulls in no refresh and issues no temperature read or calibration command. It issues only the refreshes that fall due: in per-bank mode a REFPB while the debt is above zero, in all-bank mode a REFAB once the debt reaches 16, each with the PRE or PREA that it needs. The queues stay blocked or held, and no other command is issued. In ``OP_FREQ``, while the request has not been raised because the debt is at or above the postpone limit, the engine issues the refreshes due at the limit in the same way.
+
+A refresh issued at the join can still be in progress when the join releases. The last one ends at most ``tRFCpb + 1`` cycles (REFPB) or ``tRFCab + 1`` cycles (REFAB) after the cycle of the release. The commands after the release wait for it only as the timing rules require, so a PREA or MRW may follow a REFPB at once, and every command waits tRFCab after a REFAB. The frequency request waits until every refresh has completed. The switch sequence should therefore place ``OP_JOIN`` right after ``OP_DRAIN`` or ``OP_HOLD``, so that the precharge-all and the mode-register writes follow the join and overlap a refresh in progress.
+
+The switch time runs from the request to the first command at the new point. Beyond the drain, which ends with the last RD or WR of the last channel to drain, and the PHY lock time, from the frequency request to its acknowledge, it is made of the cycles of the sequence's own instructions and waits after the drain, the refreshes that bring the debt down to ``PAYDOWN_THRESHOLD`` in ``OP_DRAIN``, the rest of the refresh in progress at the join release, and any refresh due at the postpone limit in ``OP_FREQ``. A channel that waits at the join adds nothing else, so a long drain of another channel does not lengthen the switch.
+
 Power-down and self-refresh
 ---------------------------
 
-When enabled, a channel with no queued work enters power-down after ``POWER_CFG.PD_IDLE`` idle cycles and self-refresh after ``POWER_CFG.SR_IDLE`` idle cycles, through the sequences at their entry points. A request for the channel at a port, a refresh that falls due in power-down, a pending PHY update or retraining, or a switch wakes the channel through the exit sequence. Refresh debt owed at self-refresh entry is kept and repaid after exit. Power-down entry and exit, and the refreshes issued between them, do not restart the idle count, so an idle channel that wakes from power-down only to refresh still reaches self-refresh.
+When enabled, a channel with no queued work enters power-down after ``POWER_CFG.PD_IDLE`` idle cycles and self-refresh after ``POWER_CFG.SR_IDLE`` idle cycles, through the sequences at their entry points. A request for the channel at a port, a refresh that falls due in power-down, a temperature read or calibration command that falls due in power-down, a pending PHY update or retraining, or a switch wakes the channel through the exit sequence. Power-down is not entered while the refresh debt is at or above the postpone limit or a temperature read or calibration command is due, so a channel woken for one of them issues it before it powers down again. Refresh debt owed at self-refresh entry is kept and repaid after exit. Power-down entry and exit, and the refreshes issued between them, do not restart the idle count, so an idle channel that wakes from power-down only to refresh still reaches self-refresh.
 
 Sequence table
 --------------
@@ -597,7 +605,7 @@ Each channel runs the microcode in the 64-word sequence table from the entry poi
      - Precharge all banks, or refresh all banks
    * - ``OP_FREQ``
      - 9
-     - Frequency handshake to the target point, with the ratio of the active set
+     - Frequency handshake to the target point, with the ratio of the active set. The request waits until the refresh debt is below the postpone limit and no refresh is in progress
    * - ``OP_PHYINIT``
      - 10
      - PHY initialization handshake
@@ -609,7 +617,7 @@ Each channel runs the microcode in the 64-word sequence table from the entry poi
      - Set the power state from ``mr_data[1:0]``: 0 active, 1 power-down, 2 self-refresh
    * - ``OP_JOIN``
      - 13
-     - Wait until every channel has reached its join
+     - Wait until every channel has reached its join. In a switch sequence the channel issues the refreshes that fall due while it waits (Operating points)
    * - ``OP_END``
      - 15
      - End of sequence
@@ -1395,8 +1403,11 @@ From the cycle in which an entry becomes the oldest urgent entry of its channel,
 ``P`` is the number of cycles a piece occupies the data bus (2, 4 or 8 at ratio 16, 8 or 4). ``S`` is the sum of the following, counted in the same interval:
 
 * every cycle in which a sequence owns the command bus, a switch holds the queues, or a PHY update or retraining is acknowledged;
-* for every refresh issued at or above the postpone limit or at a bank's own deadline, for the all-bank fallback, and for every temperature read or calibration command, tRPab + tRFCab;
-* every cycle in which such a refresh is requested and not yet issued.
+* for every PHY hold (update or retraining acknowledge, or frequency handshake) that leaves the refresh debt ``E`` > 0 credits above the postpone limit in its cycle ``h``, the repayment ``C + K * T``, with ``C``, ``K``, ``T`` and ``h`` as given in Registers, Refresh, counted from ``h``;
+* for every other refresh issued at or above the postpone limit or at a bank's own deadline, for the all-bank fallback, and for every temperature read or calibration command, tRPab + tRFCab;
+* every cycle outside a repayment in which such a refresh is requested and not yet issued.
+
+The repayment term counts the credits that accrue while the excess is repaid. In all-bank repayment it is the excess in rounds divided by the share of each derated tREFI that a REFAB leaves free, times tRFCab, plus the close: ``K`` is at most ``ceil((E + 1) * R / (16 * R - tRFCab))`` whenever ``C <= tRFCab``. The refreshes of a repayment are not counted again in the third item.
 
 With the top point's test set and the reset values (tRC 30, ``MIN_BATCH`` 8) and no hold or forced refresh, ``B`` is 372 cycles. A piece is therefore served within ``AGE_CAP`` plus ``B + S`` cycles of its arrival whenever no older entry of its channel is urgent at the time.
 
@@ -1453,7 +1464,7 @@ Refresh is disabled after reset. Debt limits count per-bank refresh credits. No 
      - 1
      - PER_BANK
      - 1
-     - Refresh per bank. When clear, only all-bank refresh is used.
+     - Refresh per bank. When clear, or when the per-bank constraint below does not hold, only all-bank refresh is used.
    * - REF_CTRL
      - 2
      - TEMP_ENABLE
@@ -1468,7 +1479,7 @@ Refresh is disabled after reset. Debt limits count per-bank refresh credits. No 
      - 13:8
      - POSTPONE_LIMIT
      - 32
-     - Largest debt. At this debt the target bank is refreshed at once.
+     - Largest debt. At this debt the target bank is refreshed at once. Must be at least 1.
    * - REF_CTRL
      - 19:16
      - PULLIN_LIMIT
@@ -1526,7 +1537,66 @@ In per-bank mode a refresh is requested whenever the debt is above zero. While t
 
 In all-bank mode a REFAB is requested once the debt reaches 16. While the channel is idle it is also pulled in, as long as the debt after it is not below minus ``PULLIN_LIMIT``, and open banks are then closed by a PREA first. No refresh is pulled in during power-down or self-refresh.
 
+The rules below use the following values of the active timing set, all in cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 40
+
+   * - Symbol
+     - Value
+     - Meaning
+   * - ``R``
+     - ``floor(T_REFI / 16) >> DERATE[i]``
+     - tREFIpb in force, derated
+   * - ``P``
+     - 2, 4 or 8 at ratio 16, 8 or 4
+     - cycles of one piece on the data bus
+   * - ``A``
+     - ``max(tRAS, tRTP, WL + P + tWR)``
+     - longest wait to close a bank after its last ACT or CAS
+   * - ``M``
+     - ``WL + P + tWTR_L + tMRD + 8``
+     - longest wait for one temperature read or calibration command
+   * - ``D_ref``
+     - ``A + max(tRP + tPBR2PBR, tRPab) + 2 * M + 8``
+     - longest wait of a refresh due at the postpone limit
+   * - ``D_temp``
+     - ``A + max(tRP + tPBR2PBR, tRPab + tRFCab) + 2 * M + 8``
+     - longest wait of a temperature read or calibration command
+
+Per-bank refresh keeps up only while REFPBs can be issued clearly faster than credits accrue, so the engine refreshes per bank only while ``8 * tPBR2PBR <= 7 * R``. At equality the debt at the limit would never fall, and with the margin of one eighth every REFPB at the limit repays at least an eighth of a credit. When the constraint does not hold for the ``R`` in force, the engine refreshes all banks as with ``PER_BANK`` clear, and it returns to per-bank refresh once the derating falls. With the top point's test set (tPBR2PBR 44, T_REFI 1872) per-bank refresh holds up to a derating shift of 1 (``R`` = 58), and all-bank refresh serves a shift of 2 and above. Software that wants per-bank refresh at every temperature must program sets that meet the constraint at the highest derating in use. Refresh of any kind keeps up only while ``A + tRPab + 8 + tRFCab < 16 * R``, which the settings must also meet at that derating.
+
+While the debt is above the postpone limit, which happens only after a PHY hold, the engine repays the excess at the highest rate that the timing set allows and then returns to its normal requests. It repays with all-bank refresh when ``tRFCab < 16 * tPBR2PBR``, which holds for every project set, and with per-bank refresh otherwise. Every refresh of the repayment is urgent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 16 14 30
+
+   * - Repayment
+     - Step ``T``
+     - Credits ``s``
+     - Close ``C``
+   * - all-bank: every bank blocked, a PREA if a bank is open, then REFABs back to back
+     - tRFCab
+     - 16
+     - ``A + tRPab + 8``
+   * - per-bank: urgent REFPBs, each bank closed first if open
+     - ``max(tPBR2PBR, A + tRP + 8)``
+     - 1
+     - ``A + tRP + 8``
+
+Let ``h`` be the first cycle after the hold in which the engine may issue a command (no acknowledge high or fallen in the cycle before, no sequence owning the command bus), and ``E`` the debt in cycle ``h`` less ``POSTPONE_LIMIT``. The first refresh of the repayment is issued by cycle ``h + C`` and each further one within ``T`` cycles of the one before. The credits that accrue meanwhile, at most ``1 + (C + (k - 1) * T) / R`` up to the ``k``-th refresh, are repaid with the excess. The debt is therefore at or below the postpone limit from the ``K``-th refresh on, which is issued by cycle ``h + C + (K - 1) * T``, with
+
+``K = max(1, ceil(((E + 1) * R + C - T) / (s * R - T)))``
+
+and the last refresh of the repayment has completed by ``h + C + K * T``. A temperature read or calibration command may be issued between two refreshes of the repayment (see below), and each one delays the rest by at most ``M`` cycles. As an example, with the top point's test set, a derating shift of 2 (``R`` = 29) and ``E`` = 64, ``C`` is 44, ``K`` is 6, the debt is back at the limit by ``h + 719`` and the repayment ends by ``h + 854``.
+
 With ``TEMP_ENABLE`` set, the engine requests an MRR of ``TEMP_MR_ADDR`` every ``TEMP_INTERVAL`` cycles. Read data returns in issue order. A temperature MRR issued in cycle ``s`` skips the data of every earlier MRR whose last data cycle is ``s - 1`` or later, whether a sequence or an earlier temperature read issued it, and takes the value from the first data cycle of its own MRR. An earlier temperature read skipped in this way sets no derating. The value is masked with ``TEMP_MASK``, shifted right by ``TEMP_SHIFT``, and its low three bits select ``DERATE[i]``, which shifts T_REFI right. The new tREFIpb applies from the third cycle after the last data cycle of that MRR, and the interval that is running is measured against it, so a credit falls due at once if the interval has already reached the new value. Clearing ``TEMP_ENABLE`` returns the shift to 0. At the ports this is seen as the spacing of refresh credits, and so of REFPB commands, after the data of the engine's own MRR.
+
+Temperature reads fall due every ``TEMP_INTERVAL`` cycles, counted from the cycle in which ``TEMP_ENABLE`` is set, and calibration commands every ``CAL_INTERVAL`` cycles in the same way. A late command does not move the next due cycle. A due temperature read or calibration command waits behind at most one refresh: once a refresh has been issued, or is in progress, while one of them is due, both go ahead of every refresh, the urgent ones included, and a refresh below the postpone limit that has not yet been granted gives way to them. While the engine requests a temperature read or calibration command, every bank is blocked to traffic, so the data bus drains for it. A due temperature read or calibration command is therefore issued within ``D_temp`` cycles of falling due, not counting the cycles in which a sequence runs, a PHY update or retraining request has been taken and its acknowledge has not yet fallen, or the channel is in self-refresh. One that falls due in power-down wakes the channel (Power-down and self-refresh), and the cycles of the exit sequence are not counted. Two consecutive temperature reads are thus at least ``TEMP_INTERVAL - D_temp`` and at most ``TEMP_INTERVAL + D_temp`` cycles apart, plus the cycles not counted between their due cycles. With the top point's test set ``D_temp`` is 237 cycles and ``D_ref`` is 144. A read due while the previous one is still waiting is merged with it.
+
+A refresh due at the postpone limit is issued within ``D_ref`` cycles of the credit that brought the debt to the limit, not counting the cycles named above. The debt then falls below the limit, so a PHY hold waits at most ``D_ref`` for it.
 
 Power and PHY
 ~~~~~~~~~~~~~
