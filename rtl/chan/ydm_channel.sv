@@ -164,6 +164,9 @@ module ydm_channel
   logic                      upd_hold;
   logic                      seq_bus_own;
   logic                      refresh_quiet;
+  logic                      refresh_open;
+  logic                      refresh_limit;
+  logic                      maint_due;
   logic                      upd_pending;
   logic                      upd_prea;
   logic                      phy_idle;
@@ -216,7 +219,7 @@ module ydm_channel
   assign traffic_stop = seq_bus_own || sched_hold || upd_hold;
 
   // no maintenance command may reach the device before it is initialized
-  assign refresh_quiet = seq_bus_own || !status_o.init_done;
+  assign refresh_quiet = (seq_bus_own && !refresh_open) || !status_o.init_done;
 
   assign chan_idle = (rd_count == '0) && (wr_count == '0) && !ins_valid;
   assign empty_o = chan_idle && phy_idle;
@@ -397,6 +400,7 @@ module ydm_channel
     .init_done_i   (status_o.init_done),
     .power_i       (power),
     .seq_busy_i    (refresh_quiet),
+    .due_only_i    (refresh_open),
     .mrr_valid_i   (mrr_valid),
     .mrr_data_i    (mrr_data),
     .maint_req_o   (maint_req),
@@ -404,7 +408,9 @@ module ydm_channel
     .maint_urgent_o(maint_urgent),
     .maint_gnt_i   (maint_gnt),
     .bank_block_o  (bank_block),
-    .debt_o        (refresh_debt)
+    .debt_o        (refresh_debt),
+    .limit_o       (refresh_limit),
+    .maint_due_o   (maint_due)
   );
 
   ydm_seq #(
@@ -424,10 +430,13 @@ module ydm_channel
     .busy_o          (seq_busy_o),
     .bus_own_o       (seq_bus_own),
     .join_o          (seq_join_o),
+    .refresh_open_o  (refresh_open),
     .chan_idle_i     (chan_idle),
     .req_pending_i   (req_pending),
     .refresh_debt_i  (refresh_debt),
     .maint_req_i     (maint_req),
+    .maint_due_i     (maint_due),
+    .refresh_limit_i (refresh_limit),
     .upd_pending_i   (upd_pending),
     .timing_idle_i   (timing_idle),
     .cmd_req_o       (seq_cmd_req),
@@ -467,6 +476,7 @@ module ydm_channel
     .power_i           (power),
     .bank_open_i       (bank_open),
     .timing_idle_i     (timing_idle),
+    .refresh_limit_i   (refresh_limit),
     .phy_upd_req_i     (phy_upd_req_i),
     .phy_upd_ack_o     (phy_upd_ack_o),
     .phy_retrain_req_i (phy_retrain_req_i),

@@ -24,6 +24,7 @@ module ydm_phy_if
     input power_e power_i,
     input logic [NUM_BANKS-1:0] bank_open_i,
     input logic timing_idle_i,
+    input logic refresh_limit_i,
     input logic phy_upd_req_i,
     output logic phy_upd_ack_o,
     input logic phy_retrain_req_i,
@@ -233,7 +234,8 @@ module ydm_phy_if
 
   // update and retraining arbiter
   assign req_any = phy_upd_req_i || phy_retrain_req_i;
-  assign can_hold = !seq_busy_i && (power_i != PWR_SR);
+  // a refresh due at the postpone limit goes first, and an earlier hold's excess is repaid
+  assign can_hold = !seq_busy_i && (power_i != PWR_SR) && !refresh_limit_i;
   assign kind_req = retrain_q ? phy_retrain_req_i : phy_upd_req_i;
   assign other_req = retrain_q ? phy_upd_req_i : phy_retrain_req_i;
   assign quiet = timing_idle_i && idle_o && !any_cmd && (!retrain_q || (bank_open_i == '0));
@@ -257,7 +259,7 @@ module ydm_phy_if
       end
       UPD_ACK: begin
         if (!kind_req) begin
-          if (other_req) begin
+          if (other_req && can_hold) begin
             upd_state_d = UPD_HOLD;
             retrain_d   = !retrain_q;
           end else begin
@@ -313,6 +315,8 @@ module ydm_phy_if
       rddata_at_rl_a,
       (tset_i.rl != '0) && rd_line_q[tset_i.rl-1'b1] |-> phy_rddata_valid_i && (group_q == '0))
   `YDM_ASSERT(upd_ack_with_req_a, phy_upd_ack_o |-> phy_upd_req_i)
+  `YDM_ASSERT(hold_below_limit_a, ((upd_state_q == UPD_HOLD) && ($past(upd_state_q) != UPD_HOLD))
+                                   |-> !$past(refresh_limit_i))
   `YDM_ASSERT(retrain_ack_with_req_a, phy_retrain_ack_o |-> phy_retrain_req_i)
   `YDM_ASSERT(quiet_during_ack_a, (phy_upd_ack_o || phy_retrain_ack_o) |-> !any_cmd)
   `YDM_ASSERT(retrain_banks_closed_a, phy_retrain_ack_o |-> (bank_open_i == '0))

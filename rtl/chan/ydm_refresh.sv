@@ -16,6 +16,7 @@ module ydm_refresh
     input logic init_done_i,
     input power_e power_i,
     input logic seq_busy_i,
+    input logic due_only_i,
     input logic mrr_valid_i,
     input logic [MR_DATA_W-1:0] mrr_data_i,
     output logic maint_req_o,
@@ -23,7 +24,9 @@ module ydm_refresh
     output logic maint_urgent_o,
     input logic maint_gnt_i,
     output logic [NUM_BANKS-1:0] bank_block_o,
-    output logic [7:0] debt_o
+    output logic [7:0] debt_o,
+    output logic limit_o,
+    output logic maint_due_o
 );
 
   localparam int unsigned DEBT_W = 10;
@@ -33,6 +36,8 @@ module ydm_refresh
   localparam int unsigned READ_HOLD_W = 3;
   localparam logic [READ_HOLD_W-1:0] READ_HOLD_MAX = 3'd6;
   localparam logic signed [DEBT_W-1:0] REFAB_CREDIT = 10'sd16;
+  localparam int unsigned MR_WAIT_W = 4;
+  localparam logic [MR_WAIT_W-1:0] MR_BLOCK_AFTER = 4'd8;
 
   typedef enum logic [1:0] {
     REQ_IDLE,
@@ -47,7 +52,6 @@ module ydm_refresh
   logic signed [DEBT_W-1:0] pullin_floor;
 
   assign enable = refresh_cfg_i.enable;
-  assign per_bank = refresh_cfg_i.per_bank;
   assign postpone_limit = DEBT_W'(refresh_cfg_i.postpone_limit);
   assign pullin_floor = -DEBT_W'(refresh_cfg_i.pullin_limit);
 
@@ -83,6 +87,8 @@ module ydm_refresh
   // credit, debt and bank ages
   logic signed [DEBT_W-1:0] debt;
   logic at_limit;
+  logic repay_all;
+  logic refresh_ending;
   logic fallback;
   logic [NUM_BANKS-1:0] forced;
   logic [NUM_BANKS-1:0] aged;
@@ -105,14 +111,18 @@ module ydm_refresh
       .refab_count_i (refab_count),
       .debt_o        (debt),
       .at_limit_o    (at_limit),
+      .per_bank_o    (per_bank),
+      .repay_all_o   (repay_all),
       .fallback_o    (fallback),
       .forced_o      (forced),
       .aged_o        (aged),
       .round_done_o  (round_done),
-      .in_refresh_o  (in_refresh)
+      .in_refresh_o  (in_refresh),
+      .refresh_ending_o(refresh_ending)
   );
 
   assign debt_o = (debt < 0) ? 8'd0 : debt[7:0];
+  assign limit_o = at_limit && (debt > 0);
 
   // periodic temperature read and calibration
   logic [TIMER_W-1:0] temp_timer_q;
@@ -153,6 +163,26 @@ module ydm_refresh
           cal_due_q <= 1'b0;
         end
       end
+    end
+  end
+
+  assign maint_due_o = temp_due_q || cal_due_q;
+
+  // A due temperature read or calibration waits behind one refresh at most, so once a refresh
+  // has been issued or is running while it is due, it goes ahead of every refresh.
+  logic mr_due;
+  logic mr_first_q;
+  logic refresh_granted;
+
+  assign mr_due = (temp_due_q || cal_due_q) && !due_only_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mr_first_q <= 1'b0;
+    end else if (!temp_due_q && !cal_due_q) begin
+      mr_first_q <= 1'b0;
+    end else if (refresh_granted || (in_refresh != '0)) begin
+      mr_first_q <= 1'b1;
     end
   end
 
@@ -206,6 +236,7 @@ module ydm_refresh
     return pick;
   endfunction
 
+  logic [NUM_BANKS-1:0] pending_hits;
   logic [NUM_BANKS-1:0] closed_free;
   logic [NUM_BANKS-1:0] open_free;
   logic [NUM_BANKS-1:0] round_pool;
@@ -214,8 +245,10 @@ module ydm_refresh
   logic [BANK_W:0] closed_pick;
   logic [BANK_W:0] open_pick;
 
-  assign closed_free = ~bank_open_i & ~hit_pending_i & ~in_refresh;
-  assign open_free   = bank_open_i & ~hit_pending_i & ~in_refresh;
+  // at the switch join the queues are held for the precharge-all, so their hits do not count
+  assign pending_hits = due_only_i ? '0 : hit_pending_i;
+  assign closed_free = ~bank_open_i & ~pending_hits & ~in_refresh;
+  assign open_free   = bank_open_i & ~pending_hits & ~in_refresh;
   assign round_pool  = ~round_done & ~in_refresh;
   assign urgent_pool = (forced != '0) ? forced : round_pool;
   assign closed_pick = first_bank(round_pool & closed_free);
@@ -243,6 +276,7 @@ module ydm_refresh
   logic [1:0] gap_q;
   logic req_q;
   logic urgent_q;
+  logic pull_q;
   phy_cmd_t cmd_q;
   logic hold_valid_q;
   logic [BANK_W-1:0] hold_bank_q;
@@ -258,8 +292,14 @@ module ydm_refresh
   logic [BANK_W-1:0] urgent_target;
   logic urgent_target_ok;
 
+  logic refresh_due;
+  logic pull_in_ok;
+  logic mr_ahead;
+  phy_cmd_t mr_cmd;
+
   logic new_req;
   logic new_urgent;
+  logic new_pull;
   phy_cmd_t new_cmd;
   logic new_hold;
   logic new_all_block;
@@ -267,12 +307,15 @@ module ydm_refresh
   assign cal_instr = seq_instr_t'(seq_table_i[refresh_cfg_i.cal_seq_entry]);
   assign allowed = !seq_busy_i && (power_i != PWR_SR);
   assign in_pd = (power_i == PWR_PD);
-  assign urgent_all = enable && (fallback || (!per_bank && at_limit));
+  assign refresh_due = per_bank ? (debt > 0) : (debt >= REFAB_CREDIT);
+  assign pull_in_ok = chan_idle_i && !due_only_i;
+  assign urgent_all = enable && (fallback || (!per_bank && at_limit) || repay_all);
   assign urgent_bank = enable && per_bank && ((forced != '0) || at_limit || hold_valid_q);
-  assign want_pb = enable && per_bank && ((debt > 0) || (chan_idle_i && (debt > pullin_floor)));
+  assign want_pb = enable && per_bank && ((debt > 0) || (pull_in_ok && (debt > pullin_floor)));
   assign want_ab = enable && !per_bank
       && ((debt >= REFAB_CREDIT)
-          || (chan_idle_i && ((debt - REFAB_CREDIT) >= pullin_floor)));
+          || (pull_in_ok && ((debt - REFAB_CREDIT) >= pullin_floor)));
+  assign mr_ahead = mr_first_q && mr_due;
   assign urgent_target = hold_valid_q ? hold_bank_q : urgent_pick[BANK_W-1:0];
   assign urgent_target_ok = hold_valid_q || urgent_pick[BANK_W];
 
@@ -287,18 +330,29 @@ module ydm_refresh
   endfunction
 
   always_comb begin
+    mr_cmd = bank_cmd(temp_due_q ? CMD_MRR : CMD_MPC, '0);
+    mr_cmd.mr_addr = temp_due_q ? refresh_cfg_i.temp_mr_addr : cal_instr.mr_addr;
+    mr_cmd.mr_data = temp_due_q ? '0 : cal_instr.mr_data;
+  end
+
+  always_comb begin
     new_req = 1'b0;
     new_urgent = 1'b0;
     new_cmd = '0;
     new_hold = 1'b0;
     new_all_block = 1'b0;
-    if (urgent_all) begin
+    new_pull = 1'b0;
+    if (mr_ahead) begin
+      new_req = 1'b1;
+      new_cmd = mr_cmd;
+    end else if (urgent_all) begin
       new_urgent = 1'b1;
       new_all_block = 1'b1;
       if (bank_open_i != '0) begin
         new_req = 1'b1;
         new_cmd = bank_cmd(CMD_PREA, '0);
-      end else if (in_refresh == '0) begin
+      end else if (refresh_ending) begin
+        // asked for a few cycles early, the timing check of the grant keeps tRFCab exact
         new_req = 1'b1;
         new_cmd = bank_cmd(CMD_REFAB, '0);
       end
@@ -309,15 +363,9 @@ module ydm_refresh
         new_hold = 1'b1;
         new_cmd  = bank_cmd(bank_open_i[urgent_target] ? CMD_PRE : CMD_REFPB, urgent_target);
       end
-    end else if (temp_due_q) begin
+    end else if (mr_due) begin
       new_req = 1'b1;
-      new_cmd = bank_cmd(CMD_MRR, '0);
-      new_cmd.mr_addr = refresh_cfg_i.temp_mr_addr;
-    end else if (cal_due_q) begin
-      new_req = 1'b1;
-      new_cmd = bank_cmd(CMD_MPC, '0);
-      new_cmd.mr_addr = cal_instr.mr_addr;
-      new_cmd.mr_data = cal_instr.mr_data;
+      new_cmd = mr_cmd;
     end else if (!in_pd && want_pb) begin
       if (closed_pick[BANK_W]) begin
         new_req = 1'b1;
@@ -330,11 +378,13 @@ module ydm_refresh
       if ((bank_open_i == '0) && (in_refresh == '0)) begin
         new_req = 1'b1;
         new_cmd = bank_cmd(CMD_REFAB, '0);
-      end else if ((bank_open_i != '0) && chan_idle_i) begin
+      end else if ((bank_open_i != '0) && (chan_idle_i || due_only_i)) begin
         new_req = 1'b1;
         new_cmd = bank_cmd(CMD_PREA, '0);
       end
     end
+    new_pull = !new_urgent && !refresh_due
+        && (new_cmd.cmd inside {CMD_REFPB, CMD_PRE, CMD_PREA, CMD_REFAB});
   end
 
   // withdraw a request the engine no longer wants as it stands
@@ -343,26 +393,29 @@ module ydm_refresh
   logic withdraw;
 
   assign cmd_bank_open = bank_open_i[{cmd_q.bg, cmd_q.ba}];
-  assign cmd_bank_hit  = hit_pending_i[{cmd_q.bg, cmd_q.ba}];
+  assign cmd_bank_hit  = pending_hits[{cmd_q.bg, cmd_q.ba}];
 
-  logic refresh_due;
   logic cmd_is_refresh;
+  logic cmd_is_mr;
 
-  assign refresh_due = per_bank ? (debt > 0) : (debt >= REFAB_CREDIT);
   assign cmd_is_refresh = cmd_q.cmd inside {CMD_REFPB, CMD_PRE, CMD_PREA, CMD_REFAB};
+  assign cmd_is_mr = cmd_q.cmd inside {CMD_MRR, CMD_MPC};
 
   always_comb begin
     withdraw = !allowed;
     // the all-bank fallback takes over from a per-bank refresh still waiting for its grant
     withdraw |= urgent_all && (cmd_q.cmd inside {CMD_PRE, CMD_REFPB});
     if (!urgent_q) begin
-      withdraw |= urgent_all || urgent_bank;
-      // a pulled-in refresh gives way once traffic returns
-      withdraw |= cmd_is_refresh && !refresh_due && !chan_idle_i;
+      withdraw |= (urgent_all || urgent_bank) && !(cmd_is_mr && mr_first_q);
+      // a pulled-in refresh gives way once traffic returns or at the switch join
+      withdraw |= cmd_is_refresh && !refresh_due && (!chan_idle_i || due_only_i);
+      // a refresh below the limit gives way to due maintenance, none of which runs at the join
+      withdraw |= cmd_is_refresh && mr_due;
+      withdraw |= cmd_is_mr && due_only_i;
       unique case (cmd_q.cmd)
         CMD_REFPB: withdraw |= cmd_bank_open;
         CMD_PRE:   withdraw |= cmd_bank_hit;
-        CMD_PREA:  withdraw |= !chan_idle_i;
+        CMD_PREA:  withdraw |= !chan_idle_i && !due_only_i;
         CMD_REFAB: withdraw |= (bank_open_i != '0);
         default:   ;
       endcase
@@ -370,6 +423,7 @@ module ydm_refresh
   end
 
   assign temp_granted = req_q && maint_gnt_i && (cmd_q.cmd == CMD_MRR);
+  assign refresh_granted = req_q && maint_gnt_i && (cmd_q.cmd inside {CMD_REFPB, CMD_REFAB});
   assign cal_granted  = req_q && maint_gnt_i && (cmd_q.cmd == CMD_MPC);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -378,6 +432,7 @@ module ydm_refresh
       gap_q <= '0;
       req_q <= 1'b0;
       urgent_q <= 1'b0;
+      pull_q <= 1'b0;
       cmd_q <= '0;
     end else begin
       unique case (req_state_q)
@@ -386,6 +441,7 @@ module ydm_refresh
             req_state_q <= REQ_ON;
             req_q <= 1'b1;
             urgent_q <= new_urgent;
+            pull_q <= new_pull;
             cmd_q <= new_cmd;
           end
         end
@@ -433,12 +489,29 @@ module ydm_refresh
     end
   end
 
+  // A temperature read or calibration that has waited a few cycles blocks every bank, so the
+  // data bus drains for it under traffic. The delay lets an idle read's fast activate go first.
+  logic [MR_WAIT_W-1:0] mr_wait_q;
+  logic mr_block;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mr_wait_q <= '0;
+    end else if (!req_q || !cmd_is_mr) begin
+      mr_wait_q <= '0;
+    end else if (mr_wait_q != MR_BLOCK_AFTER) begin
+      mr_wait_q <= mr_wait_q + 1'b1;
+    end
+  end
+
+  assign mr_block = (mr_wait_q == MR_BLOCK_AFTER);
+
   always_comb begin
     bank_block_o = '0;
     if (hold_valid_q) begin
       bank_block_o[hold_bank_q] = 1'b1;
     end
-    if (all_block_q || fallback) begin
+    if (all_block_q || fallback || repay_all || mr_block) begin
       bank_block_o = '1;
     end
   end
@@ -463,7 +536,8 @@ module ydm_refresh
     end
   end
 
-  assign maint_req_o = req_q && !read_hold;
+  // a pulled-in refresh or maintenance asked for before the switch join is not issued there
+  assign maint_req_o = req_q && !read_hold && !(due_only_i && (pull_q || cmd_is_mr));
   assign maint_cmd_o = cmd_q;
   assign maint_urgent_o = req_q && urgent_q;
 
@@ -473,18 +547,18 @@ module ydm_refresh
   // debt at the limit is served
   `YDM_ASSERT(
       debt_served_at_limit_a,
-      (enable && (debt > postpone_limit) && (req_state_q == REQ_IDLE) && allowed && (in_refresh == '0)) |=> (maint_req_o && maint_urgent_o))
+      (enable && (debt > postpone_limit) && (req_state_q == REQ_IDLE) && allowed && (in_refresh == '0) && !mr_ahead) |=> (maint_req_o && maint_urgent_o))
 
   // no request for a bank in refresh
   `YDM_ASSERT(no_req_bank_in_refresh_a,
               (maint_req_o && (maint_cmd_o.cmd inside {CMD_REFPB, CMD_PRE})) |-> !in_refresh[{
               maint_cmd_o.bg, maint_cmd_o.ba}])
   `YDM_ASSERT(no_refab_in_refresh_a,
-              (maint_req_o && (maint_cmd_o.cmd == CMD_REFAB)) |-> (in_refresh == '0))
+              (maint_req_o && (maint_cmd_o.cmd == CMD_REFAB)) |-> refresh_ending)
 
   // urgency only at the limit
   `YDM_ASSERT(urgent_at_limit_a,
-              maint_urgent_o |-> (at_limit || (forced != '0) || fallback || hold_valid_q))
+              maint_urgent_o |-> (at_limit || (forced != '0) || fallback || hold_valid_q || repay_all))
   `YDM_ASSERT(urgent_bank_blocked_a,
               (maint_urgent_o && (maint_cmd_o.cmd inside {CMD_REFPB, CMD_PRE})) |-> bank_block_o[{
               maint_cmd_o.bg, maint_cmd_o.ba}])
@@ -497,6 +571,10 @@ module ydm_refresh
   `YDM_ASSERT(urgent_never_held_a, (req_q && urgent_q) |-> maint_req_o)
   `YDM_ASSERT(read_hold_bounded_a, read_hold_count_q <= READ_HOLD_MAX)
   `YDM_ASSERT(quiet_when_not_allowed_a, !allowed |=> !maint_req_o)
+
+  // only refreshes that fall due at the switch join
+  `YDM_ASSERT(join_due_only_a, (maint_req_o && due_only_i) |-> (!pull_q && !cmd_is_mr))
+  `YDM_ASSERT(mr_block_only_mr_a, mr_block |-> (req_q && cmd_is_mr))
   `YDM_ASSERT_KNOWN(req_known_a, maint_req_o)
 
 endmodule

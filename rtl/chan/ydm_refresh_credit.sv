@@ -17,11 +17,14 @@ module ydm_refresh_credit
     input logic [1:0] refab_count_i,
     output logic signed [DEBT_W-1:0] debt_o,
     output logic at_limit_o,
+    output logic per_bank_o,
+    output logic repay_all_o,
     output logic fallback_o,
     output logic [NUM_BANKS-1:0] forced_o,
     output logic [NUM_BANKS-1:0] aged_o,
     output logic [NUM_BANKS-1:0] round_done_o,
-    output logic [NUM_BANKS-1:0] in_refresh_o
+    output logic [NUM_BANKS-1:0] in_refresh_o,
+    output logic refresh_ending_o
 );
 
   localparam int unsigned AGE_W = 7;
@@ -31,16 +34,20 @@ module ydm_refresh_credit
   localparam logic signed [DEBT_W-1:0] DEBT_MAX = DEBT_W'(255);
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
   localparam logic [AGE_W-1:0] ROUND_TICKS = AGE_W'(NUM_BANKS);
+  // an all-bank refresh may be requested this many cycles before the one in progress ends
+  localparam logic [RFC_W-1:0] REFAB_LEAD = RFC_W'(3);
 
   // settings
   logic enable;
   logic per_bank;
+  logic per_bank_keeps_up_q;
+  logic refab_repays_faster_q;
   logic signed [DEBT_W-1:0] postpone_limit;
   logic signed [DEBT_W-1:0] pullin_floor;
   logic [AGE_W-1:0] deadline;
 
   assign enable = refresh_cfg_i.enable;
-  assign per_bank = refresh_cfg_i.per_bank;
+  assign per_bank = refresh_cfg_i.per_bank && per_bank_keeps_up_q;
   assign postpone_limit = DEBT_W'(refresh_cfg_i.postpone_limit);
   assign pullin_floor = -DEBT_W'(refresh_cfg_i.pullin_limit);
   assign deadline = AGE_W'(refresh_cfg_i.postpone_limit) + ROUND_TICKS;
@@ -75,6 +82,27 @@ module ydm_refresh_credit
 
   assign refi_pb = tset_i.t_refi[15:4] >> derate_shift_i;
   assign tick = accrue && (interval_q >= period_last_q);
+
+  // Per-bank refresh keeps up only while 8 tPBR2PBR <= 7 tREFIpb, and after a hold the excess
+  // is repaid by all-bank refresh when that pays faster, 16 credits per tRFCab.
+  logic [REFI_W-1:0] refi_q;
+  logic [REFI_W+2:0] refpb_span;
+  logic [REFI_W+2:0] refi_share;
+
+  assign refpb_span = (REFI_W + 3)'(tset_i.t_pbr2pbr) << 3;
+  assign refi_share = ((REFI_W + 3)'(refi_q) << 3) - (REFI_W + 3)'(refi_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refi_q <= '1;
+      per_bank_keeps_up_q <= 1'b1;
+      refab_repays_faster_q <= 1'b1;
+    end else begin
+      refi_q <= refi_pb;
+      per_bank_keeps_up_q <= (refpb_span <= refi_share);
+      refab_repays_faster_q <= ((RFC_W + 4)'(tset_i.t_rfcab) < ((RFC_W + 4)'(tset_i.t_pbr2pbr) << 4));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,6 +158,23 @@ module ydm_refresh_credit
 
   assign debt_o = debt_q;
   assign at_limit_o = enable && (debt_q >= postpone_limit);
+  logic over_limit;
+
+  assign over_limit = enable && (debt_q > postpone_limit);
+
+  // every bank stays blocked while an excess is repaid by all-bank refresh
+  logic repay_all_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      repay_all_q <= 1'b0;
+    end else begin
+      repay_all_q <= over_limit && refab_repays_faster_q;
+    end
+  end
+
+  assign repay_all_o = repay_all_q;
+  assign per_bank_o = per_bank;
 
   // fallback to all-bank refresh
   logic [FALLBACK_W-1:0] limit_cycles_q;
@@ -208,12 +253,20 @@ module ydm_refresh_credit
 
   assign round_done_o = round_q;
 
+  always_comb begin
+    refresh_ending_o = 1'b1;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      refresh_ending_o &= (rfc_q[b] <= REFAB_LEAD);
+    end
+  end
+
   logic unused_inputs;
   assign unused_inputs = ^{tset_i, refresh_cfg_i};
 
   // debt stays within its limits
   `YDM_ASSERT(debt_above_floor_a, debt_q >= pullin_floor)
   `YDM_ASSERT(debt_below_max_a, debt_q <= DEBT_MAX)
+  `YDM_ASSERT(repay_only_over_limit_a, repay_all_q |-> $past(over_limit))
   `YDM_ASSERT(debt_zero_disabled_a, (!enable || !init_done_i) |=> (debt_q == '0))
 
 endmodule

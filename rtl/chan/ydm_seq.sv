@@ -22,10 +22,13 @@ module ydm_seq
     output logic busy_o,
     output logic bus_own_o,
     output logic join_o,
+    output logic refresh_open_o,
     input logic chan_idle_i,
     input logic req_pending_i,
     input logic [7:0] refresh_debt_i,
     input logic maint_req_i,
+    input logic maint_due_i,
+    input logic refresh_limit_i,
     input logic upd_pending_i,
     input logic timing_idle_i,
     output logic cmd_req_o,
@@ -172,7 +175,7 @@ module ydm_seq
   logic sr_fire;
   logic refresh_owed;
 
-  assign wake_pd = req_pending_i || maint_req_i || !chan_idle_i;
+  assign wake_pd = req_pending_i || maint_req_i || maint_due_i || !chan_idle_i;
   assign wake_sr = req_pending_i || upd_pending_i || !chan_idle_i;
   // Power-down entry and exit do not restart the idle count. A refresh that wakes the
   // channel from power-down would otherwise keep it out of self-refresh.
@@ -184,7 +187,7 @@ module ydm_seq
   assign refresh_owed = refresh_cfg_i.enable && (refresh_debt_i != '0)
       && (refresh_debt_i >= 8'(refresh_cfg_i.postpone_limit));
   assign pd_fire = power_cfg_i.pd_enable && (power_q == PWR_ACTIVE) && !maint_req_i
-      && !refresh_owed && (idle_q >= IDLE_W'(power_cfg_i.pd_idle));
+      && !maint_due_i && !refresh_owed && (idle_q >= IDLE_W'(power_cfg_i.pd_idle));
   assign sr_fire = power_cfg_i.sr_enable && (power_q != PWR_SR) && !maint_req_i
       && (idle_q >= power_cfg_i.sr_idle);
 
@@ -356,8 +359,9 @@ module ydm_seq
           end
           OP_HOLD:  hold_q <= 1'b1;
           OP_FREQ: begin
-            // four-phase: raise only while the acknowledge is low, after in-flight commands
-            if (!freq_req_q && !phy_freq_ack_i && timing_idle_i) begin
+            // four-phase: raise only while the acknowledge is low, after in-flight commands and
+            // once a refresh due at the postpone limit has been issued
+            if (!freq_req_q && !phy_freq_ack_i && timing_idle_i && !refresh_limit_i) begin
               freq_req_q   <= 1'b1;
               freq_point_q <= point_q;
               freq_ratio_q <= tset_i.ratio;
@@ -419,6 +423,9 @@ module ydm_seq
   assign bus_own_o = running && !(exec && ((op == OP_DRAIN) || (op == OP_HOLD)));
   assign busy_o = running || pend_valid_q;
   assign join_o = exec && (op == OP_JOIN);
+  // refreshes that fall due go on while a switch waits at the join or to raise its request
+  assign refresh_open_o = exec && (entry_q == SEQ_SWITCH)
+      && ((op == OP_JOIN) || ((op == OP_FREQ) && !freq_req_q && refresh_limit_i));
   assign intake_block_o = block_q;
   assign sched_hold_o = hold_q || (exec && (op == OP_HOLD));
   assign sched_drain_o = exec && (op == OP_DRAIN);
@@ -457,6 +464,9 @@ module ydm_seq
 
   // sequencer state
   `YDM_ASSERT(join_only_running_a, join_o |-> busy_o)
+  `YDM_ASSERT(refresh_open_owned_a, refresh_open_o |-> bus_own_o)
+  `YDM_ASSERT(freq_req_below_limit_a, (phy_freq_req_o && !$past(phy_freq_req_o)) |-> !$past(
+              refresh_limit_i))
   `YDM_ASSERT(bus_only_running_a, bus_own_o |-> busy_o)
   `YDM_ASSERT(drain_only_running_a, (sched_drain_o || sched_hold_o) |-> busy_o)
   `YDM_ASSERT(load_only_running_a, tset_load_o |-> busy_o)

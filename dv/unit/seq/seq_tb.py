@@ -15,7 +15,8 @@ from seq_program import (CMD_MRW, CMD_PREA, CMD_REFAB, HOLD_SWITCH_SEQ, OP_BLOCK
                          OP_DRAIN, OP_END, OP_FREQ, OP_HOLD, OP_JOIN, OP_LOAD, OP_PHYINIT,
                          OP_POWER, OP_PREA, OP_REFAB, OP_RELEASE, OP_WAIT, OP_WAIT_T, PWR_ACTIVE,
                          PWR_PD, PWR_SR, SEQ_INIT, SEQ_PDE, SEQ_PDX, SEQ_SRE, SEQ_SRX, SEQ_SWITCH,
-                         WT_CKE, WT_MRW, WT_RPAB, WT_SR, WT_XP, WT_XSR, Program, instr)
+                         SWITCH_SEQ, WT_CKE, WT_MRW, WT_RPAB, WT_SR, WT_XP, WT_XSR, Program,
+                         instr)
 
 NUM_CHANNELS = 2
 NUM_PORTS = 2
@@ -51,6 +52,8 @@ class Bench:
         self.req_pending = [0] * NUM_CHANNELS
         self.debt = [0] * NUM_CHANNELS
         self.maint_req = [0] * NUM_CHANNELS
+        self.maint_due = [0] * NUM_CHANNELS
+        self.limit = [0] * NUM_CHANNELS
         self.upd_pending = [0] * NUM_CHANNELS
         self.port_idle = (1 << NUM_PORTS) - 1
         self.gnt_wait = [None] * NUM_CHANNELS
@@ -100,6 +103,8 @@ class Bench:
         dut.req_pending_i.value = self.vec(self.req_pending)
         dut.refresh_debt_i.value = self.vec(self.debt, 8)
         dut.maint_req_i.value = self.vec(self.maint_req)
+        dut.maint_due_i.value = self.vec(self.maint_due)
+        dut.refresh_limit_i.value = self.vec(self.limit)
         dut.upd_pending_i.value = self.vec(self.upd_pending)
         dut.timing_idle_i.value = self.vec([int(b == 0) for b in self.busy_after_gnt])
         dut.cmd_gnt_i.value = self.vec(gnt or [0] * NUM_CHANNELS)
@@ -128,7 +133,8 @@ class Bench:
         for c in range(NUM_CHANNELS):
             row = dict(
                 busy=self.field("busy_o", c), own=self.field("bus_own_o", c),
-                join=self.field("join_o", c), cmd_req=self.field("cmd_req_o", c),
+                join=self.field("join_o", c), open=self.field("refresh_open_o", c),
+                cmd_req=self.field("cmd_req_o", c),
                 cmd=self.field("cmd_o", c, 4), addr=self.field("cmd_mr_addr_o", c, 8),
                 data=self.field("cmd_mr_data_o", c, 8), block=self.field("intake_block_o", c),
                 hold=self.field("sched_hold_o", c), drain=self.field("sched_drain_o", c),
@@ -181,6 +187,7 @@ class Bench:
                        chan_idle=self.chan_idle[c], debt=self.debt[c],
                        timing_idle=int(self.busy_after_gnt[c] == 0), release=glob["release"],
                        req_pending=self.req_pending[c], maint_req=self.maint_req[c],
+                       maint_due=self.maint_due[c], limit=self.limit[c],
                        upd=self.upd_pending[c])
             self.trace[c].append(row)
         self.glob.append(glob)
@@ -204,6 +211,8 @@ class Bench:
         seq = self.program.seqs[entry]
         e = exec_cycle
         label = f"channel {c} sequence {entry}"
+        # cycles in which the refresh engine may issue refreshes that fall due
+        open_cycles = set()
 
         def first(start, cond):
             for t in range(start, len(trace)):
@@ -260,7 +269,10 @@ class Bench:
                     assert not trace[done + 1]["drain"], f"{where}: drain kept after {done}"
                 end = done + wait
             elif op == OP_FREQ:
-                raise_at = first(e, lambda r: not r["ack"] and r["timing_idle"])
+                raise_at = first(e, lambda r: not r["ack"] and r["timing_idle"] and not r["limit"])
+                if entry == SEQ_SWITCH:
+                    # the window follows the limit input held from the cycle before
+                    open_cycles.update(t for t in range(e, raise_at + 1) if trace[t - 1]["limit"])
                 assert not trace[raise_at]["freq"], f"{where}: early frequency request"
                 r = trace[raise_at + 1]
                 assert r["freq"], f"{where}: no frequency request at {raise_at + 1}"
@@ -294,9 +306,14 @@ class Bench:
                 released = first(e, lambda r: r["release"])
                 for t in range(e, released + 1):
                     assert trace[t]["join"], f"{where}: join low at {t}"
+                if entry == SEQ_SWITCH:
+                    open_cycles.update(range(e, released + 1))
                 assert not trace[released + 1]["join"], f"{where}: join held"
                 end = released + wait
             elif op == OP_END:
+                for t in range(exec_cycle, e + 1):
+                    assert trace[t]["open"] == int(t in open_cycles), \
+                        f"{label}: refresh window {trace[t]['open']} at {t}"
                 return e
             else:
                 end = e + wait
@@ -615,3 +632,101 @@ async def seq_no_command_before_phy_init(dut):
         issued = [bench.trace[c][t]["cmd"] for t in range(mark, bench.now)
                   if bench.trace[c][t]["gnt"]]
         assert issued == [CMD_MRW, CMD_PREA, CMD_REFAB, CMD_MRW], issued
+
+
+# the order the specification recommends, with the precharge-all after the join
+JOIN_FIRST_SEQ = [
+    instr(OP_BLOCK),
+    instr(OP_DRAIN),
+    instr(OP_JOIN),
+    instr(OP_PREA),
+    instr(OP_WAIT_T, mr_data=WT_RPAB),
+    instr(OP_CMD, CMD_MRW, 0x0D, 0x40),
+    instr(OP_WAIT_T, mr_data=WT_MRW),
+    instr(OP_LOAD),
+    instr(OP_FREQ),
+    instr(OP_WAIT, wait=4),
+    instr(OP_RELEASE),
+    instr(OP_END),
+]
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+@cocotb.parametrize(join_first=[False, True])
+async def seq_switch_refresh_window(dut, join_first):
+    """A channel that waits at the switch join leaves the bus to refreshes that fall due, and
+    the frequency request waits while the debt is at the postpone limit, with refreshes let
+    through meanwhile. Initialization opens no such window."""
+    bench = Bench(dut, 9, Program(JOIN_FIRST_SEQ if join_first else SWITCH_SEQ))
+    await bench.start()
+    await bench.init()
+    for c in range(NUM_CHANNELS):
+        bench.chan_idle[c] = 0
+        bench.debt[c] = PAYDOWN + 2
+    start = bench.now + 1
+    bench.pulse("switch_req_i", start, point=1)
+    await bench.run(5)
+
+    # channel 1 drains at once and waits at the join for channel 0
+    bench.chan_idle[1] = 1
+    bench.debt[1] = 0
+    await bench.run(150)
+    waiting = bench.trace[1][-1]
+    assert waiting["join"] and waiting["open"] and waiting["own"], waiting
+    assert not bench.trace[0][-1]["open"], "a draining channel opened the refresh window"
+
+    # both reach the postpone limit before their frequency requests
+    bench.limit = [1, 1]
+    bench.chan_idle[0] = 1
+    bench.debt[0] = 1
+    await bench.run_until(lambda: all(bench.trace[c][-1]["open"] and not bench.trace[c][-1]["join"]
+                                      for c in range(NUM_CHANNELS)), 600)
+    await bench.run(25)
+    assert not any(bench.trace[c][-1]["freq"] for c in range(NUM_CHANNELS)), \
+        "frequency request raised at the postpone limit"
+    bench.limit = [0, 1]
+    await bench.run(17)
+    bench.limit = [0, 0]
+    await bench.run_until(lambda: not bench.glob[-1]["switch_busy"], 2000)
+    await bench.run(3)
+    for c in range(NUM_CHANNELS):
+        bench.check_sequence(c, SEQ_SWITCH, start + 4, 1)
+    freq_rise = [next(t for t in range(start, bench.now) if bench.trace[c][t]["freq"])
+                 for c in range(NUM_CHANNELS)]
+    assert freq_rise[1] > freq_rise[0] + 16, f"frequency requests at {freq_rise}"
+    assert bench.glob[-1]["cur_point"] == 1
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def seq_due_maintenance_wakes_power_down(dut):
+    """A temperature read or calibration that is due keeps the channel out of power-down and
+    wakes it from power-down, even while the refresh engine requests nothing."""
+    pd_idle = 60
+    bench = Bench(dut, 10)
+    await bench.start(pd=(1, pd_idle))
+    bench.chan_idle[1] = 0
+    ends = await bench.init()
+    trace = bench.trace[0]
+
+    bench.maint_due[0] = 1
+    await bench.run(3 * pd_idle)
+    assert not any(trace[t]["busy"] for t in range(ends[0] + 2, bench.now)), \
+        "power-down entered while maintenance was due"
+    # the idle count ran on, so power-down follows at once
+    bench.maint_due[0] = 0
+    drop = bench.now
+    await bench.run_until(lambda: trace[-1]["power"] == PWR_PD and not trace[-1]["busy"], 100)
+    assert bench.busy_rise(0, drop) == drop + 1, "power-down entry not at once"
+    bench.check_sequence(0, SEQ_PDE, drop + 2, 0)
+
+    await bench.run(30)
+    bench.maint_due[0] = 1
+    wake = bench.now
+    await bench.run_until(lambda: trace[-1]["power"] == PWR_ACTIVE and not trace[-1]["busy"], 200)
+    assert bench.busy_rise(0, wake - 5) == wake + 1, "due maintenance did not wake the channel"
+    bench.check_sequence(0, SEQ_PDX, wake + 2, 0)
+    await bench.run(3 * pd_idle)
+    assert trace[-1]["power"] == PWR_ACTIVE and not trace[-1]["busy"], \
+        "power-down entered again while maintenance was due"
+    bench.maint_due[0] = 0
+    await bench.run_until(lambda: trace[-1]["power"] == PWR_PD and not trace[-1]["busy"], 100)
