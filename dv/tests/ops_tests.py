@@ -13,16 +13,28 @@ FULL = (1 << 32) - 1
 UPDATE_AT = 3000
 
 
-async def switch(env, point, polls=20_000):
-    """Request a switch to `point`; returns the cycle of the request and of its end."""
+async def switch(env, point, polls=20_000, snapshot=False):
+    """Request a switch to `point`, with a counter snapshot in the same cycle when asked;
+    returns the cycle of the request and of its end."""
     regmap = env.settings.regmap
-    await env.apb.write("CTRL", regmap["CTRL"].pack(switch=1, switch_point=point))
+    await env.apb.write("CTRL", regmap["CTRL"].pack(switch=1, switch_point=point,
+                                                    snapshot=int(snapshot)))
     requested = env.cycle
     for _ in range(polls):
         status = await env.apb.read_fields("STATUS")
         if not status["switch_busy"] and status["cur_point"] == point:
             return requested, env.cycle
     raise AssertionError(f"switch to point {point} did not complete")
+
+
+async def snapshot_read(env, channel):
+    """Counter registers of a channel as the last SNAPSHOT left them, as field values."""
+    regmap = env.settings.regmap
+    words = {}
+    for reg in regmap:
+        if reg.name.startswith(f"CNT{channel}_"):
+            words[reg.offset] = await env.apb.read(reg.offset)
+    return regmap.counter_fields(channel, words)
 
 
 async def wait_grants(env, count, limit=40_000):
@@ -199,10 +211,13 @@ class SwitchFullQueues(YdmTest):
             requested, finished = await switch(env, 1)
             _, before = await env.snapshot_counters()
         else:
-            await wait_grants(env, 1)
-            _, before = await env.snapshot_counters()
+            # requested as the update of the first channel ends, before any excess of the
+            # hold is repaid
+            while read_int(env.dut.phy_upd_ack_o) == granted:
+                await env.clocks(1)
+            requested, finished = await switch(env, 1, snapshot=True)
+            before = [await snapshot_read(env, c) for c in range(self.cfg.num_channels)]
             debts = [c["refresh_debt"] for c in before]
-            requested, finished = await switch(env, 1)
         await env.clocks(200)
         self.running = False
         await stream

@@ -418,7 +418,8 @@ class HoldAtLimit(DirectedTest):
             if hold["kind"] == "frequency":
                 after = self.sequence_end(hold["end"])
             timing = self.timing_at(channel, after)
-            excess = count.at(after) - self.postpone
+            # the debt left by the hold, before any refresh after it
+            excess = max(count.at(c) for c in range(hold["end"] - 1, after)) - self.postpone
             figure = dict(hold, debt_at_start=debt, after=after, excess=excess,
                           running_at_start=refreshes_running(env, channel, start - 1))
             if debt is None or debt >= self.postpone:
@@ -441,6 +442,10 @@ class HoldAtLimit(DirectedTest):
                 request = hold["request"]
                 opened = self.sequence_end(request)
                 below = self.below_from(channel, opened)
+                if below is not None:
+                    # the acknowledge also waits for the refresh that took the debt below
+                    below = max([below] + [end - 1 for _, end, _ in
+                                           refreshes_running(env, channel, below, timing)])
                 falls_by = opened
                 if previous is not None and previous.get("repayment_ends") is not None \
                         and previous["after"] <= start:
@@ -523,9 +528,9 @@ class Dr19UpdateRetrain(HoldAtLimit):
         figures = self.check_holds()
         env.record("test_dr19_update_retrain", build=self.build, window=self.window,
                    postpone_limit=self.postpone, holds=figures)
-        assert figures[0]["debt_at_end"] >= self.postpone + 2, \
-            f"precondition: the first update ended with debt {figures[0]['debt_at_end']}, " \
-            f"not above the limit {self.postpone}"
+        assert figures[0]["excess"] >= 2, \
+            f"precondition: the first update left {figures[0]['excess']} credits above the " \
+            f"limit {self.postpone}"
 
 
 @pyuvm.test()
@@ -536,7 +541,6 @@ class Dr19HeldSwitchUpdate(HoldAtLimit):
     is repaid, and the second update must wait for the end of the switch and the repayment
     of the lock's excess, and come within UPD_WINDOW plus that repayment."""
 
-    window = 128
     # the lock alone takes the debt past the limit, from wherever the request finds it
     lock_extra = 4
 
@@ -592,9 +596,9 @@ class Dr19HeldSwitchUpdate(HoldAtLimit):
                    holds=figures)
         kinds = [figure["kind"] for figure in figures]
         assert kinds == ["update", "frequency", "update"], f"holds in order {kinds}"
-        assert figures[1]["debt_at_end"] >= self.postpone + 2, \
-            f"precondition: the PHY lock ended with debt {figures[1]['debt_at_end']}, below " \
-            f"the limit {self.postpone}"
+        assert figures[1]["excess"] >= 2, \
+            f"precondition: the PHY lock left {figures[1]['excess']} credits above the limit " \
+            f"{self.postpone}"
 
 
 @pyuvm.test()
@@ -710,3 +714,12 @@ class Dr21SwitchAfterSelfRefresh(SwitchLongDrain):
             f"channel {self.sleeper}: refreshes {sleeper['running_at_release']} still running " \
             f"when the join released in cycle {release}"
         assert worst <= 150, f"switch overhead {worst} cycles beyond drain and lock, target 150"
+
+
+@pyuvm.test()
+class Dr19HeldSwitchShortWindow(Dr19HeldSwitchUpdate):
+    """As Dr19HeldSwitchUpdate with an UPD_WINDOW of 128 cycles, shorter than tRFCab. The
+    REFAB that repays the excess of the lock takes the debt below the limit in the cycle it
+    issues, and the acknowledge still waits tRFCab for it to complete."""
+
+    window = 128

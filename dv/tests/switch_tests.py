@@ -214,9 +214,11 @@ class SwitchLongDrain(YdmTest):
 
     max_cycles = 60_000
     lock = 300
-    postpone = 8
+    postpone = 16
     pullin = 2
-    hold_extra = 3
+    # a hold excess of up to 14 credits is repaid by one REFAB, which leaves the debt a few
+    # credits below the limit at the end of the drain
+    hold_extra = 11
     slow = 1
     slow_reads = 0
     record_name = "test_switch_long_drain"
@@ -362,6 +364,10 @@ class SwitchLongDrain(YdmTest):
         assert slow["drain_end"] - longest_other >= 1000, \
             f"precondition: the slow channel drained until {slow['drain_end']}, only " \
             f"{slow['drain_end'] - longest_other} cycles after the others"
+        low = [(f["channel"], f["wait_debt_peak"]) for f in others
+               if f["wait_debt_peak"] < self.postpone - 6]
+        assert not low, f"precondition: channels reached the join with debts {low}, not near " \
+                        f"the limit {self.postpone}"
         self.check_waits(others)
         assert worst <= 150, f"switch overhead {worst} cycles beyond drain and lock, target 150"
 

@@ -61,3 +61,7 @@ def test_dr19_held_switch_update():
                    strict=False)
 def test_dr21_switch_after_self_refresh():
     run_top("Dr21SwitchAfterSelfRefresh", "large", "review_tests")
+
+
+def test_dr19_held_switch_short_window():
+    run_top("Dr19HeldSwitchShortWindow", "small", "review_tests")
