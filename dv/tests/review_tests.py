@@ -605,17 +605,24 @@ class Dr19HeldSwitchUpdate(HoldAtLimit):
 class Dr21SwitchAfterSelfRefresh(SwitchLongDrain):
     """Channel 0 idles into self-refresh while the other channels carry traffic, and channel
     1 fills its queues with pieces to one bank, each to a row of its own. A switch is then
-    requested. Channel 0 leaves self-refresh for it, in the all-bank fallback and with empty
-    queues, and waits at the join for as long as channel 1 drains, longer than it takes its
-    debt to reach the postpone limit. At the join it must pull in no refresh and keep the
-    debt within the limit, at most one refresh may still run when the join releases, and
-    the switch time must stay within 150 cycles beyond the drain and the PHY lock."""
+    requested. Channel 0 leaves self-refresh for it with empty queues, and waits at the join
+    for as long as channel 1 drains, longer than it takes its debt to reach the postpone
+    limit. At the join it must pull in no refresh and keep the debt within the limit, at most
+    one refresh may still run when the join releases, and the switch time must stay within
+    150 cycles beyond the drain and the PHY lock.
+
+    Refresh is all-bank (PER_BANK clear). The specification states no all-bank fallback at
+    a self-refresh exit, and the channel refreshes per bank after it, so all-bank mode is
+    programmed to give the join the REFABs of the fallback. PAYDOWN_THRESHOLD is the
+    postpone limit, so that the drain step adds no REFAB after the last RD or WR of the slow
+    channel."""
 
     max_cycles = 80_000
     postpone = 16
     pullin = 8
     sleeper = 0
     slow_reads = 96
+    paydown = 16
     pd_idle = 64
     sr_idle = 400
     record_name = "test_dr21_switch_after_self_refresh"
@@ -623,9 +630,10 @@ class Dr21SwitchAfterSelfRefresh(SwitchLongDrain):
     def settings(self):
         settings = super().settings()
         self.upd_schedule = None
-        settings.fields["REF_CTRL"] = {"enable": 1, "per_bank": 1,
+        settings.fields["REF_CTRL"] = {"enable": 1, "per_bank": 0,
                                        "postpone_limit": self.postpone,
-                                       "pullin_limit": self.pullin}
+                                       "pullin_limit": self.pullin,
+                                       "paydown_threshold": self.paydown}
         settings.fields["POWER_CTRL"] = {"pd_enable": 1, "sr_enable": 1}
         settings.fields["POWER_PD_IDLE"] = {"pd_idle": self.pd_idle}
         settings.fields["POWER_SR_IDLE"] = {"sr_idle": self.sr_idle}
@@ -708,7 +716,7 @@ class Dr21SwitchAfterSelfRefresh(SwitchLongDrain):
         kinds = {name for _, name, _ in sleeper["wait_refreshes"]}
         assert kinds == {"REFAB"}, \
             f"precondition: channel {self.sleeper} refreshed with {kinds or 'nothing'} at the " \
-            f"join, not in the all-bank fallback"
+            f"join, not all banks at once"
         self.check_waits([f for f in figures if f["channel"] != self.slow])
         assert len(sleeper["running_at_release"]) <= 1, \
             f"channel {self.sleeper}: refreshes {sleeper['running_at_release']} still running " \
@@ -723,3 +731,12 @@ class Dr19HeldSwitchShortWindow(Dr19HeldSwitchUpdate):
     issues, and the acknowledge still waits tRFCab for it to complete."""
 
     window = 128
+
+
+@pyuvm.test()
+class Dr21SwitchAfterSelfRefreshPaydown(Dr21SwitchAfterSelfRefresh):
+    """As Dr21SwitchAfterSelfRefresh with the reset PAYDOWN_THRESHOLD of 4, so the drain step
+    of the slow channel may end with a REFAB after its last RD or WR."""
+
+    paydown = 4
+    record_name = "test_dr21_switch_after_self_refresh_paydown"

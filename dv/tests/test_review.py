@@ -65,3 +65,7 @@ def test_dr21_switch_after_self_refresh():
 
 def test_dr19_held_switch_short_window():
     run_top("Dr19HeldSwitchShortWindow", "small", "review_tests")
+
+
+def test_dr21_switch_after_self_refresh_paydown():
+    run_top("Dr21SwitchAfterSelfRefreshPaydown", "large", "review_tests")
