@@ -623,6 +623,7 @@ class Dr21SwitchAfterSelfRefresh(SwitchLongDrain):
     sleeper = 0
     slow_reads = 96
     paydown = 16
+    release_refresh = False
     pd_idle = 64
     sr_idle = 400
     record_name = "test_dr21_switch_after_self_refresh"
@@ -663,13 +664,15 @@ class Dr21SwitchAfterSelfRefresh(SwitchLongDrain):
                     return env.cycle
             await env.clocks(4)
 
-    async def wake_reads(self, requested):
+    async def wake_reads(self, since):
         """Reads to the sleeping channel, presented once it has left self-refresh for the
-        switch, so that its intake is blocked and its queues stay empty until the release."""
+        switch and started the switch sequence, so that its intake is blocked and its queues
+        stay empty until the release."""
         env = self.env
-        while not any(c >= requested and cmd.name == "SRX"
+        while not any(c >= since and cmd.name == "SRX"
                       for c, _, cmd in env.commands[self.sleeper]):
             await env.clocks(4)
+        await env.clocks(env.devices[self.sleeper].t.t_xsr + 16)
         blocks = self.blocks(4, channel=self.sleeper)
         await play(env, {4: [read_item(Ax(id=3, addr=b, len=1, size=5)) for b in blocks]})
 
@@ -678,8 +681,9 @@ class Dr21SwitchAfterSelfRefresh(SwitchLongDrain):
         stream = self.background([c for c in self.awake() if c != self.slow])
         traffic = cocotb.start_soon(play(env, {**self.slow_stream(), 3: self.other_writes()}))
         entered = await self.asleep()
+        waking = cocotb.start_soon(self.wake_reads(env.cycle))
         requested, _ = await switch(env, 1)
-        await self.wake_reads(requested)
+        await waking
         await first_commands(env)
         self.running = False
         await stream
@@ -717,6 +721,10 @@ class Dr21SwitchAfterSelfRefresh(SwitchLongDrain):
         assert kinds == {"REFAB"}, \
             f"precondition: channel {self.sleeper} refreshed with {kinds or 'nothing'} at the " \
             f"join, not all banks at once"
+        if self.release_refresh:
+            assert any(f["running_at_release"] for f in figures), \
+                f"precondition: no refresh of the join still running at the release in cycle " \
+                f"{release}"
         self.check_waits([f for f in figures if f["channel"] != self.slow])
         assert len(sleeper["running_at_release"]) <= 1, \
             f"channel {self.sleeper}: refreshes {sleeper['running_at_release']} still running " \
@@ -740,3 +748,14 @@ class Dr21SwitchAfterSelfRefreshPaydown(Dr21SwitchAfterSelfRefresh):
 
     paydown = 4
     record_name = "test_dr21_switch_after_self_refresh_paydown"
+
+
+@pyuvm.test()
+class Dr21SwitchAfterSelfRefreshRelease(Dr21SwitchAfterSelfRefresh):
+    """As Dr21SwitchAfterSelfRefresh with fewer reads queued on the slow channel, so that the
+    join releases while the REFAB that the waiting channels issued at the limit is still
+    running, and the slow channel finds its own REFAB due at the limit after the release."""
+
+    slow_reads = 38
+    release_refresh = True
+    record_name = "test_dr21_switch_after_self_refresh_release"

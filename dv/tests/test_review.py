@@ -69,3 +69,7 @@ def test_dr19_held_switch_short_window():
 
 def test_dr21_switch_after_self_refresh_paydown():
     run_top("Dr21SwitchAfterSelfRefreshPaydown", "large", "review_tests")
+
+
+def test_dr21_switch_after_self_refresh_release():
+    run_top("Dr21SwitchAfterSelfRefreshRelease", "large", "review_tests")
