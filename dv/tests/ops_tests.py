@@ -95,7 +95,7 @@ def refresh_terms(timing, shift=0):
     """Values of the specification's refresh rules (Registers, Refresh) for a timing set and
     a derating shift: R, A, M, D_ref, and the repayment step T, credits s and close C."""
     close = max(timing.t_ras, timing.t_rtp, timing.wl + timing.n + timing.t_wr)
-    temp = timing.wl + timing.n + timing.t_wtr_l + timing.t_mrd + 8
+    temp = timing.wl + timing.n + timing.t_wtr_l + timing.t_mrd + 16
     terms = {"R": (timing.t_refi // 16) >> shift, "A": close, "M": temp,
              "D_ref": close + max(timing.t_rp + timing.t_pbr2pbr, timing.t_rpab) + 2 * temp + 8}
     if timing.t_rfcab < 16 * timing.t_pbr2pbr:
@@ -170,8 +170,6 @@ class SwitchFullQueues(YdmTest):
     hold_extra = 3
     request_in_hold = False
     record_name = "test_switch_full_queues"
-    # commands whose last one before the frequency request ends the drain
-    drain_commands = ("RD", "WR")
 
     def settings(self):
         settings = super().settings()
@@ -223,18 +221,21 @@ class SwitchFullQueues(YdmTest):
         await stream
         await traffic
 
-        figures = switch_figures(env, requested, self.drain_commands)
-        # the specification ends the drain with the last RD or WR, and counts the refreshes
-        # of the drain step after it in the overhead
-        for figure, spec in zip(figures, switch_figures(env, requested)):
+        # the drain ends with the last RD or WR, and the refreshes of the drain step after it
+        # count in the overhead, which is also given from the last of them
+        figures = switch_figures(env, requested)
+        paid = switch_figures(env, requested, ("RD", "WR", "REFPB", "REFAB"))
+        for figure, after_refreshes in zip(figures, paid):
             channel = figure["channel"]
             figure.update(wrq_peak=before[channel]["wrq_occ_peak"],
                           debt_at_request=debts[channel],
                           debt_peak=before[channel]["refresh_debt_peak"],
-                          cas_drained=spec["drained"], overhead_after_cas=spec["overhead"])
+                          refreshes_drained=after_refreshes["drained"],
+                          overhead_after_refreshes=after_refreshes["overhead"])
         worst = max(f["overhead"] for f in figures)
         env.record(self.record_name, overhead_max=worst, target=150,
-                   overhead_after_cas_max=max(f["overhead_after_cas"] for f in figures),
+                   overhead_after_refreshes_max=max(f["overhead_after_refreshes"]
+                                                    for f in figures),
                    channels=figures, build=self.build)
         self.logger.info(f"switch overhead beyond drain and lock: {worst} cycles, target 150")
 
@@ -262,13 +263,13 @@ class SwitchFullQueuesInHold(SwitchFullQueues):
     full and the debt at the limit in the cycle in which the switch starts. The debt may
     pass the limit only by the credits of the hold, and the excess is paid after it.
 
-    The drain step of the switch also pays the debt down to PAYDOWN_THRESHOLD, which here
-    takes longer than the queues, so the drain ends with its last CAS or refresh."""
+    The drain step of the switch also pays the debt down to PAYDOWN_THRESHOLD. The refreshes
+    that it issues after the last RD or WR count in the overhead, as in the switch time of
+    the specification."""
 
     hold_extra = 6
     request_in_hold = True
     record_name = "test_switch_full_queues_in_hold"
-    drain_commands = ("RD", "WR", "REFPB", "REFAB")
 
     def build_phase(self):
         super().build_phase()
