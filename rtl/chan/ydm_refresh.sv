@@ -168,21 +168,29 @@ module ydm_refresh
 
   assign maint_due_o = temp_due_q || cal_due_q;
 
-  // A due temperature read or calibration waits behind one refresh at most, so once a refresh
-  // has been issued or is running while it is due, it goes ahead of every refresh.
+  // A due temperature read or calibration waits behind one refresh at most. Once a refresh
+  // has been issued while it is due, or was running when it fell due, it goes ahead of every
+  // refresh. Refreshes are not starved by a short interval, because each due read lets one by.
   logic mr_due;
+  logic mr_fell_due;
   logic mr_first_q;
+  logic mr_due_q;
   logic refresh_granted;
 
   assign mr_due = (temp_due_q || cal_due_q) && !due_only_i;
+  assign mr_fell_due = (temp_due_q || cal_due_q) && !mr_due_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mr_first_q <= 1'b0;
-    end else if (!temp_due_q && !cal_due_q) begin
-      mr_first_q <= 1'b0;
-    end else if (refresh_granted || (in_refresh != '0)) begin
-      mr_first_q <= 1'b1;
+      mr_due_q <= 1'b0;
+    end else begin
+      mr_due_q <= temp_due_q || cal_due_q;
+      if (!temp_due_q && !cal_due_q) begin
+        mr_first_q <= 1'b0;
+      end else if (refresh_granted || (mr_fell_due && (in_refresh != '0))) begin
+        mr_first_q <= 1'b1;
+      end
     end
   end
 
@@ -504,7 +512,7 @@ module ydm_refresh
     end
   end
 
-  assign mr_block = (mr_wait_q == MR_BLOCK_AFTER);
+  assign mr_block = req_q && (mr_wait_q == MR_BLOCK_AFTER);
 
   always_comb begin
     bank_block_o = '0;

@@ -54,11 +54,20 @@ class Config:
         self.cal_entry = 37
         self.cal_opcode = 0x4F
         self.cal_mr_addr = 0x0B
+        self.t_pbr2pbr = T_PBR2PBR
+        self.t_rfcab = T_RFCAB
         self.__dict__.update(kw)
 
     @property
     def deadline(self):
         return self.postpone + NUM_BANKS
+
+    def per_bank_keeps_up(self, shift):
+        """The specification's per-bank constraint, 8 tPBR2PBR <= 7 tREFIpb."""
+        return 8 * self.t_pbr2pbr <= 7 * ((T_REFI >> 4) >> shift)
+
+    def refab_repays_faster(self):
+        return self.t_rfcab < 16 * self.t_pbr2pbr
 
 
 class Model:
@@ -139,7 +148,8 @@ class Model:
 class Banks:
     """Bank state as the timing engine would report it, plus legality checks."""
 
-    def __init__(self):
+    def __init__(self, cfg):
+        self.cfg = cfg
         self.open = [False] * NUM_BANKS
         self.act_at = [0] * NUM_BANKS
         self.act_ok_at = [0] * NUM_BANKS
@@ -147,14 +157,17 @@ class Banks:
         self.last_refpb = -100
 
     def in_refresh(self, bank, now):
-        return now <= self.rfc_end[bank]
+        # a refresh issued in cycle a allows the next command to its bank from a + tRFC
+        return now < self.rfc_end[bank]
 
     def legal(self, cmd, bank, now):
         if cmd == CMD_REFPB:
             return (not self.open[bank] and now >= self.act_ok_at[bank]
-                    and not self.in_refresh(bank, now) and now - self.last_refpb >= T_PBR2PBR)
+                    and not self.in_refresh(bank, now)
+                    and now - self.last_refpb >= self.cfg.t_pbr2pbr)
         if cmd == CMD_PRE:
-            return self.open[bank] and now - self.act_at[bank] >= T_RAS
+            # a precharge of a closed bank is allowed and has no effect
+            return not self.open[bank] or now - self.act_at[bank] >= T_RAS
         if cmd == CMD_PREA:
             return all(now - self.act_at[b] >= T_RAS for b in range(NUM_BANKS) if self.open[b])
         if cmd == CMD_REFAB:
@@ -172,7 +185,7 @@ class Banks:
             self.act_at[bank] = now
         elif cmd == CMD_PRE:
             self.open[bank] = False
-            self.act_ok_at[bank] = now + T_RP
+            self.act_ok_at[bank] = max(self.act_ok_at[bank], now + T_RP)
         elif cmd == CMD_PREA:
             for b in range(NUM_BANKS):
                 if self.open[b]:
@@ -183,7 +196,7 @@ class Banks:
             self.last_refpb = now
         elif cmd == CMD_REFAB:
             for b in range(NUM_BANKS):
-                self.rfc_end[b] = now + T_RFCAB
+                self.rfc_end[b] = now + self.cfg.t_rfcab
 
 
 def table_word(op, cmd, mr_addr, mr_data, wait):
@@ -196,7 +209,7 @@ class Bench:
         self.cfg = cfg
         self.rng = random.Random(seed)
         self.model = Model(cfg)
-        self.banks = Banks()
+        self.banks = Banks(cfg)
         self.now = 0
         self.pending = []          # (cmd, bank, source) for the next cycle's slots
         self.mrr_returns = {}      # cycle -> (data, is_temperature)
@@ -218,10 +231,18 @@ class Bench:
         self.stats = {"refpb": 0, "refab": 0, "mrr": 0, "mpc": 0, "urgent": 0, "forced": 0,
                       "temp_skipped": 0, "seq_skipped": 0,
                       "pullin": 0, "max_age": 0, "max_debt": 0, "fallback": 0, "seq_refab": 0,
-                      "held": 0, "near_grants": 0}
+                      "held": 0, "near_grants": 0, "repay_refab": 0}
         self.expect_refab = False
         self.max_age_excess = 0
         self.debt_relax = 0
+        self.due_only = False
+        self.hold_traffic = False
+        self.shift_history = [0] * 4
+        self.over_since_refab = False
+        self.slot_log = []
+        self.due_log = []
+        self.prev_due = 0
+        self.prev_over = False
 
     # ---- setup ----
     def configure(self):
@@ -249,7 +270,9 @@ class Bench:
         dut.seq_table_i.value = table
         dut.t_refi_i.value = T_REFI
         dut.t_rfcpb_i.value = T_RFCPB
-        dut.t_rfcab_i.value = T_RFCAB
+        dut.t_rfcab_i.value = cfg.t_rfcab
+        dut.t_pbr2pbr_i.value = cfg.t_pbr2pbr
+        dut.due_only_i.value = 0
         self.drive_slots([])
         dut.hit_pending_i.value = 0
         dut.bank_open_i.value = 0
@@ -299,10 +322,24 @@ class Bench:
         urgent = int(dut.maint_urgent_o.value)
         block = int(dut.bank_block_o.value)
         debt_o = int(dut.debt_o.value)
+        limit_o = int(dut.limit_o.value)
+        due_o = int(dut.maint_due_o.value)
 
         # debt seen at the port is the model debt held during this cycle
         assert debt_o == max(model.debt, 0), \
             f"cycle {now}: debt_o {debt_o}, model {model.debt}"
+        at_limit = bool(cfg.enable and model.debt >= cfg.postpone and model.debt > 0)
+        assert limit_o == int(at_limit), f"cycle {now}: limit_o {limit_o}, debt {model.debt}"
+        if due_o and not self.prev_due:
+            self.due_log.append(now)
+        self.prev_due = due_o
+        # an excess repaid by all-bank refresh keeps every bank blocked
+        if self.prev_over and cfg.refab_repays_faster():
+            assert block == (1 << NUM_BANKS) - 1, f"cycle {now}: repayment without blocking"
+        self.prev_over = cfg.enable and model.debt > cfg.postpone
+        if self.prev_over:
+            self.over_since_refab = True
+        self.shift_history = self.shift_history[1:] + [model.shift]
         self.stats["max_debt"] = max(self.stats["max_debt"], model.debt)
         # after a hold the debt must come back under the limit at the service rate
         if self.debt_relax == 0 and cfg.enable:
@@ -339,7 +376,9 @@ class Bench:
         if model.fallback:
             assert block == (1 << NUM_BANKS) - 1, f"cycle {now}: fallback without blocking every bank"
         if req and not self.prev_req and self.prev_fallback_seen:
-            assert cmd in (CMD_PREA, CMD_REFAB), f"cycle {now}: per-bank request while falling back"
+            # a due temperature read or calibration may go ahead of the fallback's refresh
+            assert cmd in (CMD_PREA, CMD_REFAB, CMD_MRR, CMD_MPC), \
+                f"cycle {now}: per-bank request while falling back"
         self.prev_fallback_seen = model.fallback
         self.prev_req = req
 
@@ -359,6 +398,7 @@ class Bench:
                 self.mrr_returns[now + READ_LATENCY] = (data, is_temp)
             if source == "maint":
                 self.check_maint_slot(scmd, sbank, now)
+                self.slot_log.append((now, scmd, sbank, self.model.debt))
             if scmd == CMD_REFAB:
                 self.held_bank = None
             if scmd == CMD_REFPB and self.held_bank == sbank:
@@ -378,6 +418,7 @@ class Bench:
         # they would in the channel, so they are driven before the grant is decided.
         dut.read_near_i.value = int(self.read_near)
         dut.chan_idle_i.value = int(self.chan_idle)
+        dut.due_only_i.value = int(self.due_only)
         self.near_driven = self.read_near
         self.idle_driven = self.chan_idle
         await Timer(1, unit="ps")
@@ -413,6 +454,11 @@ class Bench:
                         self.stats["pullin"] += 1
                 if urgent:
                     self.stats["urgent"] += 1
+            elif (urgent and cmd == CMD_REFPB and banks.open[bank] and (block >> bank) & 1
+                  and banks.legal(CMD_PRE, bank, now + 1)):
+                # the scheduler closes a bank that an activate opened under the urgent hold
+                self.pending.append((CMD_PRE, bank, "close"))
+                busy_banks.add(bank)
         dut.maint_gnt_i.value = gnt
         self.traffic_commands(block, busy_banks, now)
 
@@ -442,7 +488,8 @@ class Bench:
                 self.max_age_excess = max(self.max_age_excess,
                                           model.age[b] - model.excused[b] - cfg.deadline)
                 assert model.age[b] <= limit, \
-                    f"cycle {now}: bank {b} unrefreshed for {model.age[b]} tREFIpb (bound {limit})"
+                    f"cycle {now}: bank {b} unrefreshed for {model.age[b]} tREFIpb (bound {limit})" \
+                    f", ages {model.age}, debt {model.debt}, last {self.slot_log[-12:]}"
         self.stats["max_age"] = max(self.stats["max_age"], max(model.age))
 
         self.prev_allowed = allowed_now
@@ -456,8 +503,12 @@ class Bench:
         cfg, model = self.cfg, self.model
         self.dut._log.debug("cycle %d: maint %d bank %d debt %d age %d ages %s", now, cmd, bank,
                             model.debt, model.age[bank], model.age)
+        per_bank_ok = [cfg.per_bank_keeps_up(shift) for shift in self.shift_history]
         if cmd == CMD_REFPB:
             assert cfg.per_bank, f"cycle {now}: per-bank refresh in all-bank mode"
+            assert any(per_bank_ok), \
+                f"cycle {now}: per-bank refresh with tPBR2PBR {cfg.t_pbr2pbr} against " \
+                f"tREFIpb {(T_REFI >> 4) >> model.shift}"
             self.stats["refpb"] += 1
             if model.age[bank] >= cfg.deadline:
                 self.stats["forced"] += 1
@@ -466,9 +517,12 @@ class Bench:
                     f"cycle {now}: bank {bank} refreshed twice in one round"
         elif cmd == CMD_REFAB:
             self.stats["refab"] += 1
-            if cfg.per_bank:
-                assert model.fallback, f"cycle {now}: all-bank refresh without fallback"
-                self.stats["fallback"] += 1
+            if cfg.per_bank and all(per_bank_ok):
+                repaying = self.over_since_refab and cfg.refab_repays_faster()
+                assert model.fallback or repaying, \
+                    f"cycle {now}: all-bank refresh without fallback or an excess to repay"
+                self.stats["fallback" if model.fallback else "repay_refab"] += 1
+            self.over_since_refab = False
         elif cmd == CMD_MRR:
             self.stats["mrr"] += 1
         elif cmd == CMD_MPC:
@@ -477,11 +531,11 @@ class Bench:
     def traffic_commands(self, block, busy_banks, now):
         """Row commands of the queues, obeying bank blocking."""
         banks, rng = self.banks, self.rng
-        if self.seq_busy or self.power != PWR_ACTIVE or self.stall:
+        if self.seq_busy or self.power != PWR_ACTIVE or self.stall or self.hold_traffic:
             return
         mode = self.traffic
         if mode == "idle":
-            open_banks = [b for b in range(NUM_BANKS) if banks.open[b]]
+            open_banks = [b for b in range(NUM_BANKS) if banks.open[b] and not (block >> b) & 1]
             if open_banks and rng.random() < 0.05:
                 b = rng.choice(open_banks)
                 if b not in busy_banks and banks.legal(CMD_PRE, b, now + 1):
@@ -498,6 +552,7 @@ class Bench:
                 return
         if mode == "mixed" and rng.random() < 0.2:
             idle_open = [b for b in range(NUM_BANKS) if banks.open[b] and b not in busy_banks
+                         and not (block >> b) & 1
                          and banks.legal(CMD_PRE, b, now + 1)]
             if idle_open:
                 b = rng.choice(idle_open)
@@ -675,7 +730,9 @@ async def refresh_postpone_and_fallback(dut):
     await bench.phase("stream", 1500)
     await bench.phase("idle", 1500)
     dut._log.info("stats %s, worst age beyond deadline %d", bench.stats, bench.max_age_excess)
-    assert bench.stats["fallback"] > 0, "no fallback to all-bank refresh"
+    # the debt held above the limit is repaid by all-bank refresh before the fallback time
+    assert bench.stats["fallback"] + bench.stats["repay_refab"] > 0, \
+        "no all-bank refresh took over"
     assert bench.model.debt <= 0, "debt not repaid while idle"
 
 
@@ -832,3 +889,185 @@ async def refresh_temperature_skips_earlier_reads(dut):
     dut._log.info("stats %s", stats)
     assert stats["temp_skipped"] > 0, "no temperature read overtaken by the next"
     assert stats["seq_skipped"] > 0, "no sequence read ahead of a temperature read"
+
+
+def slots_between(bench, first, last, cmds):
+    return [entry for entry in bench.slot_log if first <= entry[0] <= last and entry[1] in cmds]
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+@cocotb.parametrize(per_bank=[1, 0], held=[False, True])
+async def refresh_switch_join(dut, per_bank, held):
+    """At the switch join the engine issues only the refreshes that fall due, with the
+    precharges they need, also in banks whose held entries still hit. It pulls in nothing and
+    issues no temperature read or calibration command until the join ends."""
+    cfg = Config(per_bank=per_bank, postpone=8 if per_bank else 20, pullin=4,
+                 temp_interval=350, cal_interval=500)
+    bench = Bench(dut, cfg, 81 + 2 * per_bank + int(held))
+    await bench.start()
+    bench.grant_rate = 1.0
+    await bench.phase("stream", 1500)
+
+    # drained or held queues, the sequencer waiting at the join
+    bench.hold_traffic = True
+    bench.chan_idle = not held
+    bench.traffic = "stream" if held else "idle"
+    bench.due_only = True
+    start = bench.now
+    debts = []
+    for _ in range(2500):
+        await bench.cycle()
+        debts.append(bench.model.debt)
+    end = bench.now
+
+    refresh_cmds = (CMD_REFPB,) if per_bank else (CMD_REFAB,)
+    refreshes = slots_between(bench, start + 1, end, refresh_cmds)
+    due = 1 if per_bank else 16
+    dut._log.info("join: %d refreshes, debt %d to %d, peak %d", len(refreshes), debts[0],
+                  debts[-1], max(debts))
+    assert refreshes, "no refresh at the join"
+    for cycle, _, _, debt in refreshes:
+        assert debt >= due, f"cycle {cycle}: refresh at the join with debt {debt}, not due"
+    assert not slots_between(bench, start + 1, end, (CMD_MRR, CMD_MPC)), \
+        "temperature read or calibration at the join"
+    assert max(debts[400:]) <= (1 if per_bank else 16), f"debt rose to {max(debts[400:])}"
+    assert min(debts) >= min(debts[0], 0), "refresh pulled in at the join"
+
+    # after the join the due temperature read and calibration follow at once
+    bench.due_only = False
+    bench.hold_traffic = False
+    bench.chan_idle = True
+    bench.traffic = "idle"
+    resume = bench.now
+    await bench.phase("idle", 400)
+    issued = slots_between(bench, resume, resume + 40, (CMD_MRR, CMD_MPC))
+    assert {cmd for _, cmd, _, _ in issued} == {CMD_MRR, CMD_MPC}, issued
+    if per_bank:
+        assert bench.model.debt == -cfg.pullin, "no pull-in after the join"
+    else:
+        pulled = [entry for entry in slots_between(bench, resume, bench.now, (CMD_REFAB,))
+                  if entry[3] < 16]
+        assert pulled, f"no pull-in after the join: {bench.slot_log[-6:]}"
+
+
+def maintenance_bound(cfg):
+    """D_temp of the specification with the testbench's timing. Its PRE waits only for tRAS
+    and its MRR and MPC are never held by data-bus timing, so M is the latency alone."""
+    close = T_RAS
+    wait_mr = 16
+    return close + max(T_RP + cfg.t_pbr2pbr, T_RPAB + cfg.t_rfcab) + 2 * wait_mr + 8
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+@cocotb.parametrize(per_bank=[1, 0])
+async def refresh_maintenance_behind_one_refresh(dut, per_bank):
+    """With the debt at the postpone limit most of the time, a due temperature read or
+    calibration command waits behind one refresh at most and issues within D_temp, and the
+    reads fall due every TEMP_INTERVAL cycles whatever their delay."""
+    temp_interval, cal_interval = 230, 370
+    cfg = Config(per_bank=per_bank, postpone=1, pullin=1, temp_interval=temp_interval,
+                 cal_interval=cal_interval, derate=[0] * 8)
+    bench = Bench(dut, cfg, 91 + per_bank)
+    await bench.start()
+    bench.grant_rate = 1.0
+    for kind in ("stream", "mixed", "stream", "mixed"):
+        await bench.phase(kind, 2000)
+
+    first = bench.due_log[0]
+    temp_due = list(range(first, bench.now, temp_interval))
+    cal_due = list(range(first, bench.now, cal_interval))
+    predicted = set(temp_due) | set(cal_due)
+    assert set(bench.due_log) <= predicted, \
+        f"maintenance fell due at {sorted(set(bench.due_log) - predicted)[:4]}"
+
+    bound = maintenance_bound(cfg)
+    worst = 0
+    for dues, cmd in ((temp_due, CMD_MRR), (cal_due, CMD_MPC)):
+        issued = [cycle for cycle, c, _, _ in bench.slot_log if c == cmd]
+        waiting = list(dues)
+        for cycle in issued:
+            served = [d for d in waiting if d < cycle]
+            assert served, f"cycle {cycle}: command {cmd} issued without falling due"
+            due = served[0]
+            # reads that fell due while one waited are merged with it
+            waiting = [d for d in waiting if d >= cycle]
+            ahead = slots_between(bench, due + 1, cycle - 1, (CMD_REFPB, CMD_REFAB))
+            assert len(ahead) <= 1, \
+                f"command {cmd} due at {due} issued at {cycle} behind refreshes {ahead}"
+            assert cycle - due <= bound, \
+                f"command {cmd} due at {due} issued at {cycle}, bound {bound}"
+            worst = max(worst, cycle - due)
+        assert len(waiting) <= 1, f"command {cmd} never issued for dues {waiting}"
+    dut._log.info("stats %s, longest wait %d of %d", bench.stats, worst, bound)
+    assert bench.stats["urgent"] > 50, "the postpone limit was seldom reached"
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+@cocotb.parametrize(mode=["all_bank", "per_bank"])
+async def refresh_repay_after_hold(dut, mode):
+    """After a hold the excess is repaid at the rate of the specification, REFABs one tRFCab
+    apart when they pay faster and REFPBs otherwise, and the debt is back at the postpone
+    limit by h + C + (K - 1) T, counting the credits that accrue meanwhile."""
+    if mode == "all_bank":
+        cfg = Config(postpone=6, pullin=2, temp_enable=0, cal_enable=0)
+    else:
+        cfg = Config(postpone=6, pullin=2, temp_enable=0, cal_enable=0, t_pbr2pbr=3, t_rfcab=60)
+    all_bank = cfg.refab_repays_faster()
+    assert all_bank == (mode == "all_bank")
+    period = T_REFI >> 4
+    if all_bank:
+        step, credits, close = cfg.t_rfcab, 16, T_RAS + T_RPAB + 8
+    else:
+        close = T_RAS + T_RP + 8
+        step, credits = max(cfg.t_pbr2pbr, close), 1
+    bench = Bench(dut, cfg, 101 + int(all_bank))
+    await bench.start()
+    bench.grant_rate = 1.0
+    await bench.phase("mixed", 1500)
+
+    for hold_periods in (9, 14, 10, 30):
+        await bench.phase("mixed", 300)
+        await bench.phase("stall", hold_periods * period)
+        h = bench.now
+        excess = bench.model.debt - cfg.postpone
+        assert excess > 0, f"hold of {hold_periods} tREFIpb left no excess"
+        count = max(1, -(-((excess + 1) * period + close - step) // (credits * period - step)))
+        back_by = h + close + (count - 1) * step
+        back_at = None
+        while back_at is None:
+            await bench.cycle()
+            if bench.model.debt <= cfg.postpone:
+                back_at = bench.now - 1
+            assert bench.now <= back_by + 2, \
+                f"excess {excess} from cycle {h} not repaid by {back_by}: " \
+                f"{[e for e in bench.slot_log if e[0] >= h]}"
+        repaid = slots_between(bench, h, back_at, (CMD_REFPB, CMD_REFAB))
+        kinds = {cmd for _, cmd, _, _ in repaid}
+        assert kinds == {CMD_REFAB if all_bank else CMD_REFPB}, repaid
+        assert repaid[0][0] <= h + close, f"first repayment refresh at {repaid[0][0]}, h {h}"
+        for earlier, later in zip(repaid, repaid[1:]):
+            assert later[0] - earlier[0] <= step, \
+                f"repayment refreshes at {earlier[0]} and {later[0]}, step {step}"
+        assert back_at <= back_by, f"debt back at the limit in {back_at}, bound {back_by}"
+        dut._log.info("hold %d tREFIpb: excess %d repaid by %d refreshes in %d cycles, bound %d",
+                      hold_periods, excess, len(repaid), back_at - h, back_by - h)
+    assert bench.stats["repay_refab"] > 0 if all_bank else bench.stats["refab"] == 0
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+@cocotb.parametrize(t_pbr2pbr=[36, 20])
+async def refresh_per_bank_constraint(dut, t_pbr2pbr):
+    """Per-bank refresh only while 8 tPBR2PBR <= 7 tREFIpb at the derating in force, all-bank
+    refresh otherwise, and the debt kept at the postpone limit either way. With tPBR2PBR of 36
+    no derating allows per-bank refresh, with 20 only the underated rate does."""
+    cfg = Config(t_pbr2pbr=t_pbr2pbr, postpone=8, pullin=2, temp_interval=250, cal_enable=0,
+                 fallback=0)
+    phases = random_phases(111, 14, ["idle", "mixed", "stream"], [1, 2, 2])
+    bench = await run_random(dut, cfg, 111, phases)
+    stats = bench.stats
+    dut._log.info("stats %s", stats)
+    assert stats["refab"] > 0, "no all-bank refresh where per-bank refresh cannot keep up"
+    if cfg.per_bank_keeps_up(0):
+        assert stats["refpb"] > 0, "no per-bank refresh at the underated rate"
+    else:
+        assert stats["refpb"] == 0

@@ -23,6 +23,7 @@ module tb_refresh
     input  logic [            15:0] t_refi_i,
     input  logic [             7:0] t_rfcpb_i,
     input  logic [             7:0] t_rfcab_i,
+    input  logic [             7:0] t_pbr2pbr_i,
     // issued commands
     input  logic [             1:0] slot_valid_i,
     input  logic [             7:0] slot_cmd_i,
@@ -34,6 +35,7 @@ module tb_refresh
     input  logic                    init_done_i,
     input  logic [             1:0] power_i,
     input  logic                    seq_busy_i,
+    input  logic                    due_only_i,
     input  logic                    mrr_valid_i,
     input  logic [   MR_DATA_W-1:0] mrr_data_i,
     output logic                    maint_req_o,
@@ -44,7 +46,9 @@ module tb_refresh
     output logic                    maint_urgent_o,
     input  logic                    maint_gnt_i,
     output logic [   NUM_BANKS-1:0] bank_block_o,
-    output logic [             7:0] debt_o
+    output logic [             7:0] debt_o,
+    output logic                    limit_o,
+    output logic                    maint_due_o
 );
 
   // the design sees no clock edge before the testbench drives its reset, whatever the random
@@ -83,6 +87,7 @@ module tb_refresh
     tset.t_refi = t_refi_i;
     tset.t_rfcpb = t_rfcpb_i;
     tset.t_rfcab = t_rfcab_i;
+    tset.t_pbr2pbr = t_pbr2pbr_i;
 
     slot = '0;
     for (int s = 0; s < 2; s++) begin
@@ -107,6 +112,7 @@ module tb_refresh
       .init_done_i   (init_done_i),
       .power_i       (power_e'(power_i)),
       .seq_busy_i    (seq_busy_i),
+      .due_only_i    (due_only_i),
       .mrr_valid_i   (mrr_valid_i),
       .mrr_data_i    (mrr_data_i),
       .maint_req_o   (maint_req_o),
@@ -114,7 +120,9 @@ module tb_refresh
       .maint_urgent_o(maint_urgent_o),
       .maint_gnt_i   (maint_gnt_i),
       .bank_block_o  (bank_block_o),
-      .debt_o        (debt_o)
+      .debt_o        (debt_o),
+      .limit_o       (limit_o),
+      .maint_due_o   (maint_due_o)
   );
 
   assign maint_cmd_o = maint_cmd.cmd;
