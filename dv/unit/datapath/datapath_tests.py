@@ -81,12 +81,14 @@ class UpdateModel:
         pending = (upd and not upd_ack) or (retrain and not retrain_ack)
         return hold, upd_ack, retrain_ack, pending
 
-    def step(self, upd, retrain, seq_busy, power, quiet_base, banks_closed):
+    def step(self, upd, retrain, seq_busy, power, quiet_base, banks_closed, at_limit):
         kind_req = retrain if self.retrain else upd
         other_req = upd if self.retrain else retrain
         quiet = quiet_base and (banks_closed or not self.retrain)
+        # no hold begins while the refresh debt is at the postpone limit or above it
+        can_hold = not seq_busy and power != PWR_SR and not at_limit
         if self.state == UPD_IDLE:
-            if (upd or retrain) and not seq_busy and power != PWR_SR:
+            if (upd or retrain) and can_hold:
                 self.state = UPD_HOLD
                 self.retrain = not upd
         elif self.state == UPD_HOLD:
@@ -96,7 +98,7 @@ class UpdateModel:
                 self.state = UPD_ACK
         else:
             if not kind_req:
-                if other_req:
+                if other_req and can_hold:
                     self.state = UPD_HOLD
                     self.retrain = not self.retrain
                 else:
@@ -148,6 +150,7 @@ class Datapath:
         self.retrain_req = False
         self.req_hold_left = 0
         self.seq_busy = False
+        self.refresh_limit = False
         self.power = PWR_ACTIVE
         self.bank_open = 0
         self.timing_idle = True
@@ -170,7 +173,7 @@ class Datapath:
                      "ins_s1_valid_i", "ins_s1_port_i", "wb_we_i", "wb_slot_i",
                      "fwd_req_valid_i", "fwd_req_slot_i", "fwd_req_owner_i", "rb_alloc_i",
                      "rb_alloc_port_i", "rd_req_i", "rd_line_i", "free_i", "free_line_i",
-                     "seq_busy_i", "power_i", "bank_open_i", "phy_upd_req_i",
+                     "seq_busy_i", "power_i", "bank_open_i", "phy_upd_req_i", "refresh_limit_i",
                      "phy_retrain_req_i"):
             getattr(dut, name).value = 0
         dut.timing_idle_i.value = 1
@@ -180,6 +183,8 @@ class Datapath:
         rng = self.rng
         if rng.random() < 0.02:
             self.seq_busy = not self.seq_busy
+        if rng.random() < (0.03 if self.refresh_limit else 0.01):
+            self.refresh_limit = not self.refresh_limit
         if rng.random() < 0.01:
             self.power = rng.choice([PWR_ACTIVE, PWR_ACTIVE, PWR_PD, PWR_SR])
         if self.power == PWR_SR and rng.random() < 0.05:
@@ -435,6 +440,7 @@ class Datapath:
         dut.power_i.value = self.power
         dut.bank_open_i.value = self.bank_open
         dut.timing_idle_i.value = int(self.timing_idle)
+        dut.refresh_limit_i.value = int(self.refresh_limit)
         dut.phy_upd_req_i.value = int(self.upd_req)
         dut.phy_retrain_req_i.value = int(self.retrain_req)
         return dict(slot_valid=slot_valid, slot_cmd=slot_cmd, rd_req=rd_req, any_cmd=any_cmd,
@@ -549,8 +555,12 @@ class Datapath:
             self.stats["retrain_acks"] += 1
         self.last_upd_ack = upd_ack
         self.last_retrain_ack = retrain_ack
+        if (self.upd_req or self.retrain_req) and not hold and self.refresh_limit \
+                and not self.seq_busy and self.power != PWR_SR:
+            self.stats["limit_waits"] = self.stats.get("limit_waits", 0) + 1
         self.upd.step(self.upd_req, self.retrain_req, self.seq_busy, self.power,
-                      self.timing_idle and idle and not driven["any_cmd"], self.bank_open == 0)
+                      self.timing_idle and idle and not driven["any_cmd"], self.bank_open == 0,
+                      self.refresh_limit)
 
     def filled(self, line, data):
         assert line in self.line_port, f"cycle {self.cycle}: fill of free line {line}"
@@ -620,6 +630,8 @@ async def run_datapath(dut, ratio, rl, wl, seed, cycles, write_share=0.3, drain=
     for key in ("writes", "reads", "mrrs", "forwards", "readouts", "cut_through", "merges"):
         assert model.stats[key] > 0, f"no {key} exercised"
     assert model.stats["upd_acks"] + model.stats["retrain_acks"] > 0, "no update granted"
+    if cycles >= 4000:
+        assert model.stats.get("limit_waits", 0) > 0, "no update waited for the refresh limit"
     assert model.stats["line_full"] > 0 or model.stats["quota_block"] > 0, "no return-buffer limit"
     assert model.stats.get("fwd_held", 0) > 0, "no forward copy waited for a dram fill"
     return model
