@@ -87,6 +87,7 @@ module ydm_refresh
   // credit, debt and bank ages
   logic signed [DEBT_W-1:0] debt;
   logic at_limit;
+  logic limit;
   logic repay_all;
   logic refresh_ending;
   logic fallback;
@@ -111,6 +112,7 @@ module ydm_refresh
       .refab_count_i (refab_count),
       .debt_o        (debt),
       .at_limit_o    (at_limit),
+      .limit_o       (limit),
       .per_bank_o    (per_bank),
       .repay_all_o   (repay_all),
       .fallback_o    (fallback),
@@ -122,7 +124,7 @@ module ydm_refresh
   );
 
   assign debt_o = (debt < 0) ? 8'd0 : debt[7:0];
-  assign limit_o = at_limit && (debt > 0);
+  assign limit_o = limit;
 
   // periodic temperature read and calibration
   logic [TIMER_W-1:0] temp_timer_q;

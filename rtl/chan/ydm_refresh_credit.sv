@@ -17,6 +17,7 @@ module ydm_refresh_credit
     input logic [1:0] refab_count_i,
     output logic signed [DEBT_W-1:0] debt_o,
     output logic at_limit_o,
+    output logic limit_o,
     output logic per_bank_o,
     output logic repay_all_o,
     output logic fallback_o,
@@ -174,6 +175,20 @@ module ydm_refresh_credit
   end
 
   assign repay_all_o = repay_all_q;
+
+  // The limit seen by the sequencer and the update arbiter is registered from the next debt,
+  // so it matches the debt register in every cycle without a compare on their paths.
+  logic limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limit_q <= 1'b0;
+    end else begin
+      limit_q <= enable && (debt_d >= postpone_limit) && (debt_d > 0);
+    end
+  end
+
+  assign limit_o = limit_q;
   assign per_bank_o = per_bank;
 
   // fallback to all-bank refresh
@@ -266,6 +281,8 @@ module ydm_refresh_credit
   // debt stays within its limits
   `YDM_ASSERT(debt_above_floor_a, debt_q >= pullin_floor)
   `YDM_ASSERT(debt_below_max_a, debt_q <= DEBT_MAX)
+  `YDM_ASSERT(limit_matches_debt_a,
+              $stable(refresh_cfg_i) |-> (limit_q == (at_limit_o && (debt_q > 0))))
   `YDM_ASSERT(repay_only_over_limit_a, repay_all_q |-> $past(over_limit))
   `YDM_ASSERT(debt_zero_disabled_a, (!enable || !init_done_i) |=> (debt_q == '0))
 
