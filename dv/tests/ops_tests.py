@@ -169,6 +169,7 @@ class SwitchFullQueues(YdmTest):
     # update hold in tREFIpb beyond the postpone limit
     hold_extra = 3
     request_in_hold = False
+    request_after_hold = False
     record_name = "test_switch_full_queues"
 
     def settings(self):
@@ -208,6 +209,11 @@ class SwitchFullQueues(YdmTest):
             debts = await debt_at_limit(env, self.postpone)
             requested, finished = await switch(env, 1)
             _, before = await env.snapshot_counters()
+        elif self.request_after_hold:
+            await wait_grants(env, 1)
+            _, before = await env.snapshot_counters()
+            debts = [c["refresh_debt"] for c in before]
+            requested, finished = await switch(env, 1)
         else:
             # requested as the update of the first channel ends, before any excess of the
             # hold is repaid
@@ -284,6 +290,28 @@ class SwitchFullQueuesInHold(SwitchFullQueues):
             f"refresh debt peaks {peaks} through the switch, above the limit " \
             f"{self.postpone} plus the {self.postpone + self.hold_extra} credits of the hold"
         super().check_figures(figures, worst)
+
+
+@pyuvm.test()
+class SwitchFullQueuesAfterHold(SwitchFullQueues):
+    """The stimulus of SwitchFullQueues at its seed, with the switch requested once the update
+    has ended on every channel and the counters have been read. The excess of the hold is
+    repaid by then, so only the write queues must be full at the request. On the large build
+    a row of bank 0 kept for a read stalls the drain of channel 0, and the other channels
+    wait at the join for about 1,000 cycles."""
+
+    request_after_hold = True
+    record_name = "test_switch_full_queues_after_hold"
+
+    def build_phase(self):
+        super().build_phase()
+        self.rng = random.Random(self.seed * 7919 + len(SwitchFullQueues.__name__))
+
+    def check_figures(self, figures, worst):
+        for figure in figures:
+            assert figure["wrq_peak"] == self.cfg.regmap.wrq_depth, \
+                f"precondition: write queue peak {figure['wrq_peak']}, not full"
+        assert worst <= 150, f"switch overhead {worst} cycles beyond drain and lock, target 150"
 
 
 @pyuvm.test()

@@ -7,6 +7,10 @@ def test_switch_full_queues():
     run_top("SwitchFullQueues", "large", "ops_tests")
 
 
+def test_switch_full_queues_after_hold():
+    run_top("SwitchFullQueuesAfterHold", "large", "ops_tests")
+
+
 def test_update_at_refresh_limit():
     run_top("UpdateAtRefreshLimit", "small", "ops_tests")
 
