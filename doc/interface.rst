@@ -512,7 +512,7 @@ Each bank must be refreshed at least once in every window of ``REFRESH_WINDOW`` 
 
 The register settings must fit the postpone limit, one round of 16 per-bank refreshes and the longest PHY hold (update, retraining or frequency lock) inside the window. What the postpone limit and the round leave of the window, ``REFRESH_WINDOW - 16 - REF_CTRL.POSTPONE_LIMIT`` tREFIpb, is the hold headroom. It is counted in the tREFIpb of the highest derating in use, because a hotter device fills it faster. The longest hold ``H`` must satisfy ``ceil((H + C) / tREFIpb) <= REFRESH_WINDOW - 16 - REF_CTRL.POSTPONE_LIMIT`` at that derating, where ``C`` is the close that starts the repayment (Registers, Refresh).
 
-A refresh that is due at the postpone limit is issued before a PHY hold begins. The controller takes an update or retraining request, and raises a frequency request, only while the debt is below the postpone limit. The debt can therefore pass the limit only through a PHY hold that began below it. It rises into the headroom by one credit for every tREFIpb of the hold, and the excess is repaid after the hold at the rate given in Registers, Refresh. No new hold begins before that repayment is complete, so the excesses of two holds never add up.
+A refresh that is due at the postpone limit is issued before a PHY hold begins. The controller takes an update or retraining request, and raises a frequency request, only while the debt is below the postpone limit. The debt can therefore pass the limit only through a PHY hold that began below it, or by one credit when a power-down entry and the exit that follows it last longer than one tREFIpb. It rises into the headroom by one credit for every tREFIpb of the hold, and the excess is repaid after the hold at the rate given in Registers, Refresh. No new hold begins before that repayment is complete, so the excesses of two holds never add up.
 
 Over any long interval the number of refreshes of every bank must keep up with the elapsed time. After ``k`` whole tREFIpb intervals outside self-refresh, each bank has had at least ``floor((k - 1) / 16) - P`` refreshes. ``P`` is the postpone limit plus the hold headroom, divided by 16 and rounded up, which the testbench computes from ``REF_CTRL.POSTPONE_LIMIT`` and its window. With the testbench window ``P`` is 8 for every postpone limit, because the headroom shrinks as the limit grows. Debt kept through self-refresh counts against the same allowance after the exit. A test whose settings leave a negative headroom fails before it starts.
 
@@ -547,7 +547,7 @@ The switch time runs from the request to the first command at the new point. Bey
 Power-down and self-refresh
 ---------------------------
 
-When enabled, a channel with no queued work enters power-down after ``POWER_CFG.PD_IDLE`` idle cycles and self-refresh after ``POWER_CFG.SR_IDLE`` idle cycles, through the sequences at their entry points. A request for the channel at a port, a refresh that falls due in power-down, a temperature read or calibration command that falls due in power-down, a pending PHY update or retraining, or a switch wakes the channel through the exit sequence. Power-down is not entered while the refresh debt is at or above the postpone limit or a temperature read or calibration command is due, so a channel woken for one of them issues it before it powers down again. Refresh debt owed at self-refresh entry is kept and repaid after exit. Power-down entry and exit, and the refreshes issued between them, do not restart the idle count, so an idle channel that wakes from power-down only to refresh still reaches self-refresh.
+When enabled, a channel with no queued work enters power-down after ``POWER_CFG.PD_IDLE`` idle cycles and self-refresh after ``POWER_CFG.SR_IDLE`` idle cycles, through the sequences at their entry points. A request for the channel at a port, a refresh that falls due in power-down, a temperature read or calibration command that falls due in power-down, a pending PHY update or retraining, or a switch wakes the channel through the exit sequence. Power-down is not entered while the refresh debt is at or above the postpone limit, a refresh is in progress, or a temperature read or calibration command is due, so a channel woken for one of them issues it before it powers down again. Refresh debt owed at self-refresh entry is kept and repaid after exit. Power-down entry and exit, and the refreshes issued between them, do not restart the idle count, so an idle channel that wakes from power-down only to refresh still reaches self-refresh.
 
 Sequence table
 --------------
@@ -1567,7 +1567,7 @@ The rules below use the following values of the active timing set, all in cycles
 
 Per-bank refresh keeps up only while REFPBs can be issued clearly faster than credits accrue, so the engine refreshes per bank only while ``8 * tPBR2PBR <= 7 * R``. At equality the debt at the limit would never fall, and with the margin of one eighth every REFPB at the limit repays at least an eighth of a credit. When the constraint does not hold for the ``R`` in force, the engine refreshes all banks as with ``PER_BANK`` clear, and it returns to per-bank refresh once the derating falls. With the top point's test set (tPBR2PBR 44, T_REFI 1872) per-bank refresh holds up to a derating shift of 1 (``R`` = 58), and all-bank refresh serves a shift of 2 and above. Software that wants per-bank refresh at every temperature must program sets that meet the constraint at the highest derating in use. Refresh of any kind keeps up only while ``A + tRPab + 8 + tRFCab < 16 * R``, which the settings must also meet at that derating.
 
-While the debt is above the postpone limit, which happens only after a PHY hold, the engine repays the excess at the highest rate that the timing set allows and then returns to its normal requests. It repays with all-bank refresh when ``tRFCab < 16 * tPBR2PBR``, which holds for every project set, and with per-bank refresh otherwise. Every refresh of the repayment is urgent.
+While the debt is above the postpone limit, which happens only after a PHY hold or a power-down exit, the engine repays the excess at the highest rate that the timing set allows and then returns to its normal requests. It repays with all-bank refresh when ``tRFCab < 16 * tPBR2PBR``, which holds for every project set, and with per-bank refresh otherwise. Every refresh of the repayment is urgent.
 
 .. list-table::
    :header-rows: 1

@@ -186,8 +186,11 @@ module ydm_seq
   // the channel out of power-down until the refreshes due at the postpone limit are issued.
   assign refresh_owed = refresh_cfg_i.enable && (refresh_debt_i != '0)
       && (refresh_debt_i >= 8'(refresh_cfg_i.postpone_limit));
+  // Power-down entry waits for a refresh in progress, which would hold the entry and keep the
+  // refresh engine off the bus while more debt accrues.
   assign pd_fire = power_cfg_i.pd_enable && (power_q == PWR_ACTIVE) && !maint_req_i
-      && !maint_due_i && !refresh_owed && (idle_q >= IDLE_W'(power_cfg_i.pd_idle));
+      && !maint_due_i && !refresh_owed && timing_idle_i
+      && (idle_q >= IDLE_W'(power_cfg_i.pd_idle));
   assign sr_fire = power_cfg_i.sr_enable && (power_q != PWR_SR) && !maint_req_i
       && (idle_q >= power_cfg_i.sr_idle);
 

@@ -243,6 +243,7 @@ class Bench:
         self.due_log = []
         self.prev_due = 0
         self.prev_over = False
+        self.stalls = []
 
     # ---- setup ----
     def configure(self):
@@ -619,6 +620,7 @@ class Bench:
             # a long phy hold, nothing is granted
             self.stall = True
             self.debt_relax = max(self.debt_relax, length + 1)
+            self.stalls.append((self.now, self.now + length))
             await self.run_cycles(length)
             self.stall = False
         elif kind == "pd":
@@ -959,19 +961,23 @@ def maintenance_bound(cfg):
 
 
 @cocotb.test(timeout_time=1, timeout_unit="ms")
-@cocotb.parametrize(per_bank=[1, 0])
-async def refresh_maintenance_behind_one_refresh(dut, per_bank):
-    """With the debt at the postpone limit most of the time, a due temperature read or
-    calibration command waits behind one refresh at most and issues within D_temp, and the
-    reads fall due every TEMP_INTERVAL cycles whatever their delay."""
+@cocotb.parametrize(mode=["per_bank", "per_bank_repay", "all_bank"])
+async def refresh_maintenance_behind_one_refresh(dut, mode):
+    """With the debt at the postpone limit most of the time, and above it after holds while
+    the excess is repaid, a due temperature read or calibration command waits behind one
+    refresh at most and issues within D_temp, not counting the holds. The reads fall due
+    every TEMP_INTERVAL cycles whatever their delay."""
     temp_interval, cal_interval = 230, 370
-    cfg = Config(per_bank=per_bank, postpone=1, pullin=1, temp_interval=temp_interval,
-                 cal_interval=cal_interval, derate=[0] * 8)
-    bench = Bench(dut, cfg, 91 + per_bank)
+    timing = {"t_pbr2pbr": 3, "t_rfcab": 60} if mode == "per_bank_repay" else {}
+    cfg = Config(per_bank=int(mode != "all_bank"), postpone=1, pullin=1,
+                 temp_interval=temp_interval, cal_interval=cal_interval, derate=[0] * 8,
+                 **timing)
+    bench = Bench(dut, cfg, 91 + len(mode))
     await bench.start()
     bench.grant_rate = 1.0
-    for kind in ("stream", "mixed", "stream", "mixed"):
-        await bench.phase(kind, 2000)
+    for kind, length in (("stream", 2000), ("stall", 700), ("mixed", 1500), ("stall", 1100),
+                         ("stream", 1500), ("stall", 900), ("mixed", 1500)):
+        await bench.phase(kind, length)
 
     first = bench.due_log[0]
     temp_due = list(range(first, bench.now, temp_interval))
@@ -980,8 +986,12 @@ async def refresh_maintenance_behind_one_refresh(dut, per_bank):
     assert set(bench.due_log) <= predicted, \
         f"maintenance fell due at {sorted(set(bench.due_log) - predicted)[:4]}"
 
+    def held(first, last):
+        return sum(max(0, min(last, end) - max(first, begin)) for begin, end in bench.stalls)
+
     bound = maintenance_bound(cfg)
     worst = 0
+    behind_one = 0
     for dues, cmd in ((temp_due, CMD_MRR), (cal_due, CMD_MPC)):
         issued = [cycle for cycle, c, _, _ in bench.slot_log if c == cmd]
         waiting = list(dues)
@@ -994,12 +1004,15 @@ async def refresh_maintenance_behind_one_refresh(dut, per_bank):
             ahead = slots_between(bench, due + 1, cycle - 1, (CMD_REFPB, CMD_REFAB))
             assert len(ahead) <= 1, \
                 f"command {cmd} due at {due} issued at {cycle} behind refreshes {ahead}"
-            assert cycle - due <= bound, \
-                f"command {cmd} due at {due} issued at {cycle}, bound {bound}"
-            worst = max(worst, cycle - due)
+            behind_one += len(ahead)
+            wait = cycle - due - held(due, cycle)
+            assert wait <= bound, f"command {cmd} due at {due} issued at {cycle}, bound {bound}"
+            worst = max(worst, wait)
         assert len(waiting) <= 1, f"command {cmd} never issued for dues {waiting}"
-    dut._log.info("stats %s, longest wait %d of %d", bench.stats, worst, bound)
+    dut._log.info("stats %s, longest wait %d of %d, %d behind a refresh", bench.stats, worst,
+                  bound, behind_one)
     assert bench.stats["urgent"] > 50, "the postpone limit was seldom reached"
+    assert behind_one > 0, "no maintenance waited behind a refresh"
 
 
 @cocotb.test(timeout_time=1, timeout_unit="ms")

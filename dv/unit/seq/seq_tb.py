@@ -469,8 +469,9 @@ def power_steps(trace):
     return step
 
 
-def idle_launch(trace, begin, threshold):
-    """First cycle at which the channel has been idle for `threshold` cycles."""
+def idle_launch(trace, begin, threshold, power_down=False):
+    """First cycle at which the channel has been idle for `threshold` cycles. Power-down
+    entry also waits for the timing engine to be idle, so that no refresh is in progress."""
     # power-down entry and exit do not restart the idle count
     step = power_steps(trace)
     # idle time counts from the end of the last other sequence before `begin`
@@ -481,7 +482,8 @@ def idle_launch(trace, begin, threshold):
         r = trace[t]
         idle = (r["init_done"] and (not r["busy"] or step[t]) and r["chan_idle"]
                 and not r["req_pending"] and not r["upd"])
-        if count >= threshold and idle and not r["busy"] and not r["maint_req"]:
+        if count >= threshold and idle and not r["busy"] and not r["maint_req"] \
+                and (r["timing_idle"] or not power_down):
             return t
         count = count + 1 if idle else 0
     raise AssertionError("idle timer never expired")
@@ -500,7 +502,7 @@ async def seq_power_down_and_self_refresh(dut):
 
     # power-down after pd_idle idle cycles
     await bench.run_until(lambda: trace[-1]["power"] == PWR_PD and not trace[-1]["busy"], 400)
-    launch = idle_launch(trace, ends[0] + 1, pd_idle)
+    launch = idle_launch(trace, ends[0] + 1, pd_idle, power_down=True)
     pde_end = bench.check_sequence(0, SEQ_PDE, launch + 2, 0)
     assert bench.busy_rise(0, ends[0] + 1) == launch + 1
 
@@ -527,7 +529,7 @@ async def seq_power_down_and_self_refresh(dut):
     # power-down, then self-refresh through a power-down exit once sr_idle is reached
     resume = bench.now
     await bench.run_until(lambda: trace[-1]["power"] == PWR_SR and not trace[-1]["busy"], 2000)
-    launch = idle_launch(trace, resume, pd_idle)
+    launch = idle_launch(trace, resume, pd_idle, power_down=True)
     pde_end = bench.check_sequence(0, SEQ_PDE, launch + 2, 0)
     sr_launch = idle_launch(trace, resume, sr_idle)
     pdx_end = bench.check_sequence(0, SEQ_PDX, sr_launch + 2, 0)
