@@ -538,7 +538,7 @@ The controller holds four timing sets, one per operating point, in the registers
 
 The coordinator takes a switch request only when initialization has completed and neither a switch nor a drain to the configuration state is running. A request in the configuration state (initialization included), during a switch or during a drain, or written together with ``CTRL.INIT``, is ignored. An ignored request starts no sequence on any channel and leaves ``STATUS.SWITCH_BUSY``, ``STATUS.CUR_POINT``, every ``CHAN_STATUS`` and the PHY ports as they would be without it, and a switch that is running completes at its own target point. It sets ``STATUS.SWITCH_IGNORED`` (and so ``irq_o`` when ``IRQ_ENABLE.SWITCH_IGNORED`` is set) in time for the next APB access to read it. ``CHAN_STATUS.SWITCH_IGNORED`` is not set by a request that the coordinator ignores. A switch requested while a channel runs a power-down or self-refresh sequence is not ignored. It waits for that sequence and the exit sequence and then runs. ``CTRL.DRAIN`` written together with a switch that is taken has no effect.
 
-Each channel runs the switch sequence on its own until ``OP_JOIN``, and every channel leaves ``OP_JOIN`` in the same cycle, once the last one has reached it. A channel that waits at the join of a switch leaves the command bus to its refresh engine, as in ``OP_DRAIN`` and ``OP_HOLD``, so its debt does not grow while another channel drains. At the join the engine pulls in no refresh and issues no temperature read or calibration command. It issues only the refreshes that fall due: in per-bank mode a REFPB while the debt is above zero, in all-bank mode a REFAB once the debt reaches 16, each with the PRE or PREA that it needs. The queues stay blocked or held, and no other command is issued. In ``OP_FREQ``, while the request has not been raised because the debt is at or above the postpone limit, the engine issues the refreshes due at the limit in the same way.
+Each channel runs the switch sequence on its own until ``OP_JOIN``, and every channel leaves ``OP_JOIN`` in the same cycle, once the last one has reached it. A channel that waits at the join of a switch leaves the command bus to its refresh engine, as in ``OP_DRAIN`` and ``OP_HOLD``, so its debt does not grow while another channel drains. At the join the engine pulls in no refresh and issues no temperature read or calibration command. It issues only the refreshes that fall due: in per-bank mode a REFPB while the debt is above zero, in all-bank mode a REFAB once the debt reaches 16, each with the PRE or PREA that it needs. The queues are empty or held, so apart from these refreshes only the page policy may close an idle row of a drained channel. In ``OP_FREQ``, while the request has not been raised because the debt is at or above the postpone limit, the engine issues the refreshes due at the limit in the same way.
 
 A refresh issued at the join can still be in progress when the join releases. The last one ends at most ``tRFCpb + 1`` cycles (REFPB) or ``tRFCab + 1`` cycles (REFAB) after the cycle of the release. The commands after the release wait for it only as the timing rules require, so a PREA or MRW may follow a REFPB at once, and every command waits tRFCab after a REFAB. The frequency request waits until every refresh has completed. The switch sequence should therefore place ``OP_JOIN`` right after ``OP_DRAIN`` or ``OP_HOLD``, so that the precharge-all and the mode-register writes follow the join and overlap a refresh in progress.
 
