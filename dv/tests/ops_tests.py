@@ -13,16 +13,28 @@ FULL = (1 << 32) - 1
 UPDATE_AT = 3000
 
 
-async def switch(env, point, polls=20_000):
-    """Request a switch to `point`; returns the cycle of the request and of its end."""
+async def switch(env, point, polls=20_000, snapshot=False):
+    """Request a switch to `point`, with a counter snapshot in the same cycle when asked;
+    returns the cycle of the request and of its end."""
     regmap = env.settings.regmap
-    await env.apb.write("CTRL", regmap["CTRL"].pack(switch=1, switch_point=point))
+    await env.apb.write("CTRL", regmap["CTRL"].pack(switch=1, switch_point=point,
+                                                    snapshot=int(snapshot)))
     requested = env.cycle
     for _ in range(polls):
         status = await env.apb.read_fields("STATUS")
         if not status["switch_busy"] and status["cur_point"] == point:
             return requested, env.cycle
     raise AssertionError(f"switch to point {point} did not complete")
+
+
+async def snapshot_read(env, channel):
+    """Counter registers of a channel as the last SNAPSHOT left them, as field values."""
+    regmap = env.settings.regmap
+    words = {}
+    for reg in regmap:
+        if reg.name.startswith(f"CNT{channel}_"):
+            words[reg.offset] = await env.apb.read(reg.offset)
+    return regmap.counter_fields(channel, words)
 
 
 async def wait_grants(env, count, limit=40_000):
@@ -36,6 +48,99 @@ async def wait_grants(env, count, limit=40_000):
 def cas_before(commands, cycle, names=("RD", "WR")):
     cycles = [c for c, _, cmd in commands if cmd.name in names and c < cycle]
     return max(cycles) if cycles else None
+
+
+def switch_figures(env, requested, drain_commands=("RD", "WR")):
+    """Switch time of the last switch on every channel. The switch joins every channel, so the
+    drain ends with the last channel's last command of `drain_commands` before its frequency
+    request, and the overhead runs from there to the first command at the new point, less
+    the PHY lock time."""
+    drains = [cas_before(env.commands[c], phy.freq_log[-1]["request"], drain_commands)
+              or requested for c, phy in enumerate(env.phys)]
+    drained = max(drains + [requested])
+    figures = []
+    for channel, phy in enumerate(env.phys):
+        freq = phy.freq_log[-1]
+        lock = freq["ack"] - freq["request"]
+        figures.append({"channel": channel, "request": requested,
+                        "drain_end": drains[channel], "drained": drained,
+                        "freq_request": freq["request"], "ack": freq["ack"],
+                        "first_command": freq["first_command"], "lock": lock,
+                        "overhead": freq["first_command"] - drained - lock})
+    return figures
+
+
+# the count from the commands may start a few cycles ahead of the controller's own
+COUNT_LEAD = 4
+
+
+def debt_at(env, channel, cycle):
+    """Refresh debt counted from the commands in `cycle`. The lowest count of the COUNT_LEAD
+    cycles before it is taken, because the count may run that far ahead of the controller's."""
+    count = env.debts[channel]
+    values = [count.at(c) for c in range(cycle - COUNT_LEAD, cycle + 1)]
+    values = [v for v in values if v is not None]
+    return min(values) if values else None
+
+
+def peak_debt(env, channel, start, end):
+    """Largest refresh debt counted from the commands in cycles `start` to `end`."""
+    count = env.debts[channel]
+    values = [count.at(start)] + [d for c, d in count.history if start < c <= end]
+    values = [v for v in values if v is not None]
+    return max(values) if values else None
+
+
+def refresh_terms(timing, shift=0):
+    """Values of the specification's refresh rules (Registers, Refresh) for a timing set and
+    a derating shift: R, A, M, D_ref, and the repayment step T, credits s and close C."""
+    close = max(timing.t_ras, timing.t_rtp, timing.wl + timing.n + timing.t_wr)
+    temp = timing.wl + timing.n + timing.t_wtr_l + timing.t_mrd + 16
+    terms = {"R": (timing.t_refi // 16) >> shift, "A": close, "M": temp,
+             "D_ref": close + max(timing.t_rp + timing.t_pbr2pbr, timing.t_rpab) + 2 * temp + 8}
+    if timing.t_rfcab < 16 * timing.t_pbr2pbr:
+        terms.update(T=timing.t_rfcab, s=16, C=close + timing.t_rpab + 8)
+    else:
+        terms.update(T=max(timing.t_pbr2pbr, close + timing.t_rp + 8), s=1,
+                     C=close + timing.t_rp + 8)
+    return terms
+
+
+def repayment(timing, excess, shift=0):
+    """Repayment of `excess` credits above the postpone limit after a PHY hold, as cycles from
+    the first cycle after the hold: the number of refreshes K, the cycle by which the K-th has
+    issued and the debt is back at the limit, and the cycle by which the last has completed."""
+    terms = refresh_terms(timing, shift)
+    rate, step, close = terms["R"], terms["T"], terms["C"]
+    count = max(1, -(-((excess + 1) * rate + close - step) // (terms["s"] * rate - step)))
+    return count, close + (count - 1) * step, close + count * step
+
+
+async def first_commands(env, limit=4000):
+    """Wait until every channel has issued a command after its last frequency handshake."""
+    start = env.cycle
+    while any(phy.freq_log[-1]["first_command"] is None for phy in env.phys):
+        if env.cycle - start > limit:
+            raise AssertionError(f"no command at the new point {limit} cycles after the switch: "
+                                 f"{[phy.freq_log[-1] for phy in env.phys]}")
+        await env.clocks(8)
+
+
+async def debt_at_limit(env, limit):
+    """Poll REFRESH_DEBT of every channel while an update holds the command bus of every
+    channel, until each has reached `limit`."""
+    regmap = env.settings.regmap
+    channels = env.settings.num_channels
+    granted = (1 << channels) - 1
+    while True:
+        await env.apb.write("CTRL", regmap["CTRL"].pack(snapshot=1))
+        await env.clocks(2)
+        debts = [(await env.apb.read_fields(f"CNT{c}_REFRESH_DEBT"))["refresh_debt"]
+                 for c in range(channels)]
+        if all(debt >= limit for debt in debts):
+            return debts
+        assert read_int(env.dut.phy_upd_ack_o) == granted, \
+            f"update ended with refresh debt {debts} below the limit"
 
 
 def hot_writes(test, rng, count, port, banks=(0, 1)):
@@ -64,9 +169,8 @@ class SwitchFullQueues(YdmTest):
     # update hold in tREFIpb beyond the postpone limit
     hold_extra = 3
     request_in_hold = False
+    request_after_hold = False
     record_name = "test_switch_full_queues"
-    # commands whose last one before the frequency request ends the drain
-    drain_commands = ("RD", "WR")
 
     def settings(self):
         settings = super().settings()
@@ -80,21 +184,6 @@ class SwitchFullQueues(YdmTest):
         self.upd_schedule = {c: [(UPDATE_AT, "update", hold)]
                              for c in range(settings.num_channels)}
         return settings
-
-    async def debt_at_limit(self, granted):
-        """Poll the refresh debt of every channel while the update holds the bus, until each
-        has reached the postpone limit."""
-        env = self.env
-        regmap = self.cfg.regmap
-        while True:
-            await env.apb.write("CTRL", regmap["CTRL"].pack(snapshot=1))
-            await env.clocks(2)
-            debts = [(await env.apb.read_fields(f"CNT{c}_REFRESH_DEBT"))["refresh_debt"]
-                     for c in range(self.cfg.num_channels)]
-            if all(debt >= self.postpone for debt in debts):
-                return debts
-            assert read_int(env.dut.phy_upd_ack_o) == granted, \
-                f"update ended with refresh debt {debts} below the limit"
 
     async def body(self):
         env = self.env
@@ -117,37 +206,42 @@ class SwitchFullQueues(YdmTest):
                   for p in range(ports)}
         traffic = cocotb.start_soon(play(env, filler))
         if self.request_in_hold:
-            debts = await self.debt_at_limit(granted)
+            debts = await debt_at_limit(env, self.postpone)
             requested, finished = await switch(env, 1)
             _, before = await env.snapshot_counters()
-        else:
+        elif self.request_after_hold:
             await wait_grants(env, 1)
             _, before = await env.snapshot_counters()
             debts = [c["refresh_debt"] for c in before]
             requested, finished = await switch(env, 1)
+        else:
+            # requested as the update of the first channel ends, before any excess of the
+            # hold is repaid
+            while read_int(env.dut.phy_upd_ack_o) == granted:
+                await env.clocks(1)
+            requested, finished = await switch(env, 1, snapshot=True)
+            before = [await snapshot_read(env, c) for c in range(self.cfg.num_channels)]
+            debts = [c["refresh_debt"] for c in before]
         await env.clocks(200)
         self.running = False
         await stream
         await traffic
 
-        # the switch joins every channel, so the drain ends with the last channel's last CAS
-        drains = [cas_before(env.commands[c], phy.freq_log[-1]["request"], self.drain_commands)
-                  or requested for c, phy in enumerate(env.phys)]
-        drained = max(drains + [requested])
-        figures = []
-        for channel, phy in enumerate(env.phys):
-            freq = phy.freq_log[-1]
-            lock = freq["ack"] - freq["request"]
-            overhead = freq["first_command"] - drained - lock
-            figures.append({"channel": channel, "request": requested,
-                            "drain_end": drains[channel], "drained": drained,
-                            "freq_request": freq["request"], "ack": freq["ack"],
-                            "first_command": freq["first_command"], "lock": lock,
-                            "overhead": overhead, "wrq_peak": before[channel]["wrq_occ_peak"],
-                            "debt_at_request": debts[channel],
-                            "debt_peak": before[channel]["refresh_debt_peak"]})
+        # the drain ends with the last RD or WR, and the refreshes of the drain step after it
+        # count in the overhead, which is also given from the last of them
+        figures = switch_figures(env, requested)
+        paid = switch_figures(env, requested, ("RD", "WR", "REFPB", "REFAB"))
+        for figure, after_refreshes in zip(figures, paid):
+            channel = figure["channel"]
+            figure.update(wrq_peak=before[channel]["wrq_occ_peak"],
+                          debt_at_request=debts[channel],
+                          debt_peak=before[channel]["refresh_debt_peak"],
+                          refreshes_drained=after_refreshes["drained"],
+                          overhead_after_refreshes=after_refreshes["overhead"])
         worst = max(f["overhead"] for f in figures)
         env.record(self.record_name, overhead_max=worst, target=150,
+                   overhead_after_refreshes_max=max(f["overhead_after_refreshes"]
+                                                    for f in figures),
                    channels=figures, build=self.build)
         self.logger.info(f"switch overhead beyond drain and lock: {worst} cycles, target 150")
 
@@ -175,13 +269,13 @@ class SwitchFullQueuesInHold(SwitchFullQueues):
     full and the debt at the limit in the cycle in which the switch starts. The debt may
     pass the limit only by the credits of the hold, and the excess is paid after it.
 
-    The drain step of the switch also pays the debt down to PAYDOWN_THRESHOLD, which here
-    takes longer than the queues, so the drain ends with its last CAS or refresh."""
+    The drain step of the switch also pays the debt down to PAYDOWN_THRESHOLD. The refreshes
+    that it issues after the last RD or WR count in the overhead, as in the switch time of
+    the specification."""
 
     hold_extra = 6
     request_in_hold = True
     record_name = "test_switch_full_queues_in_hold"
-    drain_commands = ("RD", "WR", "REFPB", "REFAB")
 
     def build_phase(self):
         super().build_phase()
@@ -196,6 +290,28 @@ class SwitchFullQueuesInHold(SwitchFullQueues):
             f"refresh debt peaks {peaks} through the switch, above the limit " \
             f"{self.postpone} plus the {self.postpone + self.hold_extra} credits of the hold"
         super().check_figures(figures, worst)
+
+
+@pyuvm.test()
+class SwitchFullQueuesAfterHold(SwitchFullQueues):
+    """The stimulus of SwitchFullQueues at its seed, with the switch requested once the update
+    has ended on every channel and the counters have been read. The excess of the hold is
+    repaid by then, so only the write queues must be full at the request. On the large build
+    a row of bank 0 kept for a read stalls the drain of channel 0, and the other channels
+    wait at the join for about 1,000 cycles."""
+
+    request_after_hold = True
+    record_name = "test_switch_full_queues_after_hold"
+
+    def build_phase(self):
+        super().build_phase()
+        self.rng = random.Random(self.seed * 7919 + len(SwitchFullQueues.__name__))
+
+    def check_figures(self, figures, worst):
+        for figure in figures:
+            assert figure["wrq_peak"] == self.cfg.regmap.wrq_depth, \
+                f"precondition: write queue peak {figure['wrq_peak']}, not full"
+        assert worst <= 150, f"switch overhead {worst} cycles beyond drain and lock, target 150"
 
 
 @pyuvm.test()

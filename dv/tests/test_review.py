@@ -36,3 +36,41 @@ def test_review_chained_write():
 
 def test_review_act_capture():
     run_top("ReviewActCapture", "small", "review_tests")
+
+
+def test_dr19_update_retrain():
+    run_top("Dr19UpdateRetrain", "small", "review_tests")
+
+
+def test_dr19_held_switch_update():
+    run_top("Dr19HeldSwitchUpdate", "small", "review_tests")
+
+
+def test_dr21_switch_after_self_refresh():
+    run_top("Dr21SwitchAfterSelfRefresh", "large", "review_tests")
+
+
+@pytest.mark.xfail(reason="K85: with UPD_WINDOW of 128 cycles, below tRFCab, the REFAB that "
+                          "repays the excess of the PHY lock runs for 135 cycles after the debt "
+                          "falls below the limit, and the assertion upd_window_a of the PHY "
+                          "interface stops the simulation before the acknowledge.",
+                   strict=False)
+def test_dr19_held_switch_short_window():
+    run_top("Dr19HeldSwitchShortWindow", "small", "review_tests")
+
+
+@pytest.mark.xfail(reason="K84: in all-bank refresh the drain step of the slow channel ends "
+                          "with a REFAB after its last WR, and the switch overhead is 214 "
+                          "cycles against the target of 150.",
+                   strict=False)
+def test_dr21_switch_after_self_refresh_paydown():
+    run_top("Dr21SwitchAfterSelfRefreshPaydown", "large", "review_tests")
+
+
+@pytest.mark.xfail(reason="K84: in all-bank refresh the join releases while a REFAB issued at "
+                          "the limit still runs, and the slow channel finds a REFAB due at the "
+                          "limit in its frequency step, so the switch overhead is 205 cycles "
+                          "against the target of 150.",
+                   strict=False)
+def test_dr21_switch_after_self_refresh_release():
+    run_top("Dr21SwitchAfterSelfRefreshRelease", "large", "review_tests")
