@@ -1,23 +1,23 @@
 """Transaction-level reference model: a sequential byte memory with the AXI ordering rules,
 fed only with the handshakes seen at the ports.
 
-Each 64-byte block, keyed by its device location, holds for every byte the set of values it
-may have after its retired writes (normally one), and the write pieces not yet retired. A
-read is checked at its RLAST byte by byte against the port specification ("Outcomes on one
-address"). A byte may show the value of a write that could be the last to arrive before the
-read: one that may have arrived and that no write known to arrive before the read follows.
+Each 64-byte block, keyed by its device location, holds the value of every byte after its
+retired writes, and the write pieces not yet retired. A read piece is checked at its RLAST
+against the port specification ("Outcomes on one address"): the bytes it shows must all come
+from one arrival order, in which some of the writes in flight have arrived, each whole.
 Writes known to arrive before the read are those with B before the AR, those seen by an
 earlier read of the same port or by a read answered before the AR, and every write ahead of
-one of these. What a read shows narrows this: a value only one write could have given means
-that write arrived, after every other arrived write of that byte, and a byte that a write
-could not have left means that write did not arrive, so the read shows none of its bytes.
-The work per read grows with the writes in flight to the block, never with their orders.
+one of these. A byte that only one write explains means that write arrived after every other
+arrived writer of the byte, and the orders found this way must not form a cycle. Bytes that
+several writes explain, because they wrote equal values, are then tried one write at a time
+within a fixed number of states, so the work never grows with the orders of all writes in
+flight.
 
 A write piece retires once its B is in, no open read of its block may still miss it, and
-every younger write lands after it. Writes retired together whose order is still open leave
-each byte its own set of values, so from then on the bytes of one such write are no longer
-tied together. Methods take the cycle of the handshake and raise RefModelError on a
-violation.
+every younger write lands after it. A byte whose last writers agree takes their value. The
+last writers of a byte that they leave open stay pending with that byte, so a later read
+still sees each of them whole. Methods take the cycle of the handshake and raise
+RefModelError on a violation.
 """
 
 from collections import Counter, deque
@@ -27,6 +27,9 @@ from model.burst import DECERR, OKAY, PIECE_BYTES, RESP_NAMES, SLVERR, Ax, piece
 from model.pattern import initial_piece
 
 FULL_MASK = (1 << PIECE_BYTES) - 1
+
+# states tried for one read piece before it is reported undecided
+SEARCH_LIMIT = 20_000
 
 
 class RefModelError(AssertionError):
@@ -389,9 +392,11 @@ class RefModel:
         if count == 0:
             return
 
-        # each byte keeps the values of the prefix writes that no other prefix write follows
+        # a byte whose last writers agree takes their value; otherwise those writers stay
+        # pending with that byte alone, so each keeps its bytes together
         prefix_bits = (1 << count) - 1
         base = list(block.base)
+        kept = [0] * count
         for offset in range(PIECE_BYTES):
             writers = 0
             for i in range(count):
@@ -399,156 +404,233 @@ class RefModel:
                     writers |= 1 << i
             if not writers:
                 continue
-            values = set()
-            for i in range(count):
-                if (writers >> i) & 1 and not after[i] & writers & prefix_bits:
-                    values.add((pending[i].data >> (8 * offset)) & 0xFF)
-            base[offset] = frozenset(values)
+            last = [i for i in _bits(writers) if not after[i] & writers & prefix_bits]
+            values = {(pending[i].data >> (8 * offset)) & 0xFF for i in last}
+            if len(values) == 1:
+                base[offset] = frozenset(values)
+            else:
+                for i in last:
+                    kept[i] |= 1 << offset
         block.base = base
 
-        retired = {write.uid for write in pending[:count]}
-        for write in pending[:count]:
+        # keep the order of the writes that stay, including what it owed to those that go
+        staying = [i for i in range(count) if kept[i]]
+        for i in staying:
+            later = {pending[j].uid for j in staying if (after[i] >> j) & 1}
+            if later:
+                block.after[pending[i].uid] = block.after.get(pending[i].uid, set()) | later
+        retired = set()
+        for i in range(count):
+            write = pending[i]
             block.written |= write.mask
-            block.after.pop(write.uid, None)
+            if kept[i]:
+                write.mask = kept[i]
+            else:
+                retired.add(write.uid)
+                block.after.pop(write.uid, None)
+        if not retired:
+            return
         for uid in list(block.after):
             block.after[uid] = block.after[uid] - retired
             if not block.after[uid]:
                 del block.after[uid]
-        del pending[:count]
+        block.pending = [write for write in pending if write.uid not in retired]
         block.seen = [(port, order, t_last, uids - retired)
                       for port, order, t_last, uids in block.seen if uids - retired]
-        self.stats["retired"] += count
+        self.stats["retired"] += len(retired)
 
     def _solve(self, block, need, observed, must, allowed):
-        """Narrow what a read of the block shows to what the ordering rules allow.
+        """Find one arrival order of the pending writes that gives every byte the read shows.
 
         `must` and `allowed` are bit masks over the pending writes: those known to have
-        arrived before the read and those that may have. Returns a Solution whose `bad` lists
-        the bytes that no allowed write, nor the retired content, can explain.
+        arrived before the read and those that may have. A byte can come from a write that
+        arrived and that no other arrived writer of the byte follows, or from the retired
+        content when no writer of it arrived. Choices that only one write explains are
+        followed first, each adding an arrival or an order, and a cycle in the order means
+        the bytes shown tear a write. Bytes that several writes could give are tried one at
+        a time, up to SEARCH_LIMIT states, and a read still undecided then fails.
+        Returns a Solution whose `bad` holds the reason when no order exists.
         """
         pending = block.pending
         earlier, after = self._order(block, pending)
-        for i in range(len(pending)):
-            if (must >> i) & 1:
-                must |= earlier[i]
-        absent = ((1 << len(pending)) - 1) & ~allowed
-        solution = Solution(must=must, absent=absent, observed=observed)
-        if must & absent:
-            solution.bad.append((None, "a write known to have arrived had no complete data"))
-            return solution
-
-        offsets = [offset for offset in range(PIECE_BYTES) if (need >> offset) & 1]
-        writers = {}
-        values = {}
-        for offset in offsets:
-            bits = 0
+        solution = Solution(must=must, absent=0, observed=observed)
+        state = _State(list(after), list(earlier), must,
+                       ((1 << len(pending)) - 1) & ~allowed)
+        bytes_shown = []
+        for offset in range(PIECE_BYTES):
+            if not (need >> offset) & 1:
+                continue
+            shown = (observed >> (8 * offset)) & 0xFF
+            writers = sources = 0
             for i, write in enumerate(pending):
                 if (write.mask >> offset) & 1:
-                    bits |= 1 << i
-            writers[offset] = bits
-            values[offset] = [(write.data >> (8 * offset)) & 0xFF for write in pending]
+                    writers |= 1 << i
+                    if (write.data >> (8 * offset)) & 0xFF == shown:
+                        sources |= 1 << i
+            base = block.base[offset]
+            bytes_shown.append(_Byte(offset, shown, writers, sources,
+                                     base is None or shown in base))
 
+        alone = state.copy()
+        failure = self._propagate(block, bytes_shown, state)
+        if failure is not None:
+            offset = failure[0]
+            byte = next((b for b in bytes_shown if b.offset == offset), None)
+            if byte is not None and self._explained_alone(byte, alone):
+                failure = (None, f"byte {offset} is {byte.shown:02x}, which the other bytes "
+                                 f"shown rule out, so the read tears a write (allowed "
+                                 f"{failure[1]})")
+            solution.bad.append(failure)
+            return solution
+        solution.must = state.inside
+        solution.absent = state.outside
+        solution.edges = list(state.edges)
+        solution.pins = [byte.offset for byte in bytes_shown
+                         if byte.offset in state.chosen and state.chosen[byte.offset] is None]
+
+        budget = [SEARCH_LIMIT]
+        found = self._search(block, bytes_shown, state, budget)
+        self.stats["search_states"] += SEARCH_LIMIT - budget[0]
+        if found is None:
+            if budget[0] <= 0:
+                reason = (f"no arrival order of the writes was found among {SEARCH_LIMIT} "
+                          f"tried, so the read is undecided")
+            else:
+                reason = ("no single arrival order of the writes gives every byte shown, so "
+                          "the read tears a write")
+            solution.bad.append((None, reason))
+        return solution
+
+    def _search(self, block, bytes_shown, state, budget):
+        """A state that settles every byte, trying the writes of the least open byte in
+        turn, or None."""
+        budget[0] -= 1
+        if budget[0] < 0:
+            return None
+        choice = None
+        for byte in bytes_shown:
+            if byte.offset in state.chosen:
+                continue
+            present = byte.writers & state.inside
+            if present:
+                last = [i for i in _bits(present) if not state.succ[i] & present]
+                if all((byte.sources >> i) & 1 for i in last):
+                    continue
+            elif byte.from_base:
+                continue
+            options = state.options(byte)
+            count = _count(options) + (byte.from_base and not present)
+            if choice is None or count < choice[0]:
+                choice = (count, byte, options)
+        if choice is None:
+            return state
+        _, byte, options = choice
+        trials = [None] if byte.from_base and not byte.writers & state.inside else []
+        trials += list(_bits(options))
+        for source in trials:
+            trial = state.copy()
+            trial.chosen[byte.offset] = source
+            if self._propagate(block, bytes_shown, trial) is None:
+                found = self._search(block, bytes_shown, trial, budget)
+                if found is not None:
+                    return found
+            if budget[0] < 0:
+                return None
+        return None
+
+    def _propagate(self, block, bytes_shown, state):
+        """Apply every byte that has one explanation left until nothing changes. Returns
+        None, or the (offset, reason) that no explanation is left for."""
+        pending = block.pending
         changed = True
         while changed:
             changed = False
-            for offset in offsets:
-                sources, from_base = self._sources(block, offset, writers[offset],
-                                                   values[offset], observed, solution, after)
-                if from_base or len(sources) != 1:
+            inside = state.inside
+            for i in _bits(inside):
+                inside |= state.pred[i]
+            outside = state.outside
+            for i in _bits(outside):
+                outside |= state.succ[i]
+            state.inside, state.outside = inside, outside
+            if inside & outside:
+                return (None, "the bytes shown need a write both arrived and not arrived")
+            for byte in bytes_shown:
+                present = byte.writers & state.inside
+                chosen = state.chosen.get(byte.offset, -1)
+                options = state.options(byte)
+                from_base = byte.from_base and not present
+                if chosen is None:
+                    options, from_base = 0, not present
+                elif chosen >= 0:
+                    options, from_base = options & (1 << chosen), False
+                count = _count(options) + from_base
+                if count == 0:
+                    return (byte.offset, self._allowed_text(block, byte, state))
+                if count > 1:
                     continue
-                i = sources[0]
-                if not (solution.must >> i) & 1:
-                    solution.must |= (1 << i) | earlier[i]
-                    changed = True
-
-            # a write that arrived leaves each of its bytes to itself or a later write
-            for i in range(len(pending)):
-                bit = 1 << i
-                if solution.absent & bit:
+                if from_base:
+                    state.chosen.setdefault(byte.offset, None)
+                    if byte.writers & ~state.outside:
+                        state.outside |= byte.writers
+                        changed = True
                     continue
-                for offset in offsets:
-                    if not (writers[offset] & bit):
-                        continue
-                    sources, from_base = self._sources(block, offset, writers[offset],
-                                                       values[offset], observed, solution,
-                                                       after)
-                    if i in sources or (not sources and not from_base):
-                        continue
-                    if any(not (earlier[i] >> j) & 1 for j in sources):
-                        continue
-                    solution.absent |= bit | after[i]
+                source = options.bit_length() - 1
+                state.chosen.setdefault(byte.offset, source)
+                if not (state.inside >> source) & 1:
+                    state.inside |= 1 << source
+                    present |= 1 << source
                     changed = True
-                    break
-            if solution.must & solution.absent:
-                solution.bad.append((None, "the bytes shown need a write both arrived and not "
-                                           "arrived"))
-                return solution
-
-        for offset in offsets:
-            sources, from_base = self._sources(block, offset, writers[offset], values[offset],
-                                               observed, solution, after)
-            solution.sources[offset] = (sources, from_base)
-            if not sources and not from_base:
-                solution.bad.append((offset, self._allowed_text(
-                    block, offset, writers[offset], values[offset], solution, after)))
-        return solution
+                for other in _bits(present & ~(1 << source)):
+                    if (state.succ[other] >> source) & 1:
+                        continue
+                    if not state.order(other, source):
+                        return (None, f"byte {byte.offset} is {byte.shown:02x}, which only "
+                                      f"the {pending[source]} gives, and other bytes shown "
+                                      f"need the {pending[other]} to land after it, so the "
+                                      f"read tears a write")
+                    changed = True
+                late = byte.writers & state.succ[source] & ~state.outside
+                if late:
+                    state.outside |= late
+                    changed = True
+        return None
 
     @staticmethod
-    def _sources(block, offset, writers, values, observed, solution, after):
-        """Pending writes, and whether the retired content, that may give the byte shown."""
-        shown = (observed >> (8 * offset)) & 0xFF
-        arrived = writers & solution.must
-        sources = []
-        rest = writers & ~solution.absent
-        while rest:
-            low = rest & -rest
-            i = low.bit_length() - 1
-            rest ^= low
-            if after[i] & arrived:
-                continue
-            if values[i] == shown:
-                sources.append(i)
-        base = block.base[offset]
-        from_base = not arrived and (base is None or shown in base)
-        return sources, from_base
+    def _explained_alone(byte, state):
+        """True when the byte, were it the only one shown, could be read."""
+        inside = state.inside
+        for i in _bits(inside):
+            inside |= state.pred[i]
+        outside = state.outside
+        for i in _bits(outside):
+            outside |= state.succ[i]
+        present = byte.writers & inside
+        if byte.from_base and not present:
+            return True
+        return any(not state.succ[i] & present for i in _bits(byte.sources & ~outside))
 
     @staticmethod
-    def _allowed_text(block, offset, writers, values, solution, after):
-        arrived = writers & solution.must
+    def _allowed_text(block, byte, state):
+        present = byte.writers & state.inside
         options = set()
-        rest = writers & ~solution.absent
-        while rest:
-            low = rest & -rest
-            i = low.bit_length() - 1
-            rest ^= low
-            if not after[i] & arrived:
-                options.add(f"{values[i]:02x}")
-        base = block.base[offset]
-        if not arrived:
+        for i in _bits(byte.writers & ~state.outside):
+            if not state.succ[i] & present:
+                options.add(f"{(block.pending[i].data >> (8 * byte.offset)) & 0xFF:02x}")
+        base = block.base[byte.offset]
+        if not present:
             options |= {"any"} if base is None else {f"{value:02x}" for value in base}
         return " or ".join(sorted(options)) or "nothing"
 
     def _learn(self, block, solution):
-        """Keep what a checked read showed: the order of arrived writes on each byte and the
-        retired content of bytes that only it can explain."""
+        """Keep what every explanation of a checked read shares: the orders it forced
+        between arrived writes, and the retired content of bytes only it can explain."""
         pending = block.pending
-        for offset, (sources, from_base) in solution.sources.items():
-            if from_base and not sources:
-                base = block.base[offset]
-                shown = solution.observed_byte(offset)
-                if base is None or len(base) > 1:
-                    block.base[offset] = frozenset((shown,))
-                continue
-            if from_base or len(sources) != 1:
-                continue
-            last = pending[sources[0]]
-            rest = solution.must & ~(1 << sources[0])
-            while rest:
-                low = rest & -rest
-                other = pending[low.bit_length() - 1]
-                rest ^= low
-                if (other.mask >> offset) & 1:
-                    block.after.setdefault(other.uid, set()).add(last.uid)
+        for first, last in solution.edges:
+            block.after.setdefault(pending[first].uid, set()).add(pending[last].uid)
+        for offset in solution.pins:
+            base = block.base[offset]
+            if base is None or len(base) > 1:
+                block.base[offset] = frozenset((solution.observed_byte(offset),))
 
     def _check_read(self, cycle, burst):
         touched = set()
@@ -583,7 +665,7 @@ class RefModel:
             where = "" if offset is None else (f" byte {offset} is "
                                                f"{solution.observed_byte(offset):02x}, "
                                                f"allowed {text}")
-            reason = text if offset is None else ""
+            reason = f" {text}" if offset is None else ""
             writes = "; ".join(str(write) for write in pending) or "none"
             self.fail(cycle, f"port {burst.port} read burst {burst.ax} (AR in cycle "
                              f"{burst.t_ar}), piece at {read.block:#x}: returned "
@@ -593,9 +675,7 @@ class RefModel:
         self._learn(block, solution)
         if allowed & ~must:
             self.stats["reads_in_flight"] += 1
-        if solution.must & ~must or any(
-                sources and not from_base and all(not (must >> i) & 1 for i in sources)
-                for sources, from_base in solution.sources.values()):
+        if solution.must & ~must:
             self.stats["reads_saw_in_flight"] += 1
         uids = frozenset(pending[i].uid for i in range(len(pending))
                          if (solution.must >> i) & 1)
@@ -678,11 +758,73 @@ class Solution:
     must: int
     absent: int
     bad: list = field(default_factory=list)
-    sources: dict = field(default_factory=dict)
+    edges: list = field(default_factory=list)
+    pins: list = field(default_factory=list)
     observed: int = 0
 
     def observed_byte(self, offset):
         return (self.observed >> (8 * offset)) & 0xFF
+
+
+@dataclass
+class _Byte:
+    offset: int
+    shown: int
+    writers: int
+    sources: int
+    from_base: bool
+
+
+class _State:
+    """One partial explanation of a read: the writes known to have arrived (`inside`) and
+    not to have arrived (`outside`), the order of the writes closed under transitivity, and
+    the write chosen for each settled byte (None for the retired content)."""
+
+    def __init__(self, succ, pred, inside, outside, edges=None, chosen=None):
+        self.succ = succ
+        self.pred = pred
+        self.inside = inside
+        self.outside = outside
+        self.edges = edges if edges is not None else []
+        self.chosen = chosen if chosen is not None else {}
+
+    def copy(self):
+        return _State(list(self.succ), list(self.pred), self.inside, self.outside,
+                      list(self.edges), dict(self.chosen))
+
+    def options(self, byte):
+        """Writes that may give the byte: not known absent, and no arrived writer of the
+        byte is known to land after them."""
+        present = byte.writers & self.inside
+        found = 0
+        for i in _bits(byte.sources & ~self.outside):
+            if not self.succ[i] & present:
+                found |= 1 << i
+        return found
+
+    def order(self, first, last):
+        """Put `first` before `last`; False when that closes a cycle."""
+        if first == last or (self.succ[last] >> first) & 1:
+            return False
+        ahead = self.pred[first] | (1 << first)
+        behind = self.succ[last] | (1 << last)
+        for i in _bits(ahead):
+            self.succ[i] |= behind
+        for i in _bits(behind):
+            self.pred[i] |= ahead
+        self.edges.append((first, last))
+        return True
+
+
+def _bits(mask):
+    while mask:
+        low = mask & -mask
+        yield low.bit_length() - 1
+        mask ^= low
+
+
+def _count(mask):
+    return bin(mask).count("1")
 
 
 class AllowedContents:

@@ -1,3 +1,4 @@
+import itertools
 import random
 
 import pytest
@@ -349,6 +350,146 @@ def test_overlapping_writes_order_learned_per_byte():
     bench.ar(2, BASE, rid=3)
     with pytest.raises(RefModelError, match="byte 0 is 10"):
         bench.r(2, block(0x10)[:16] + bench.initial(BASE)[16:], rid=3)
+
+
+def concurrent_writes(bench, values, respond=True):
+    """Full writes of `values` to BASE from ports 0, 1, ..., all in flight together."""
+    axes = [Ax(id=port, addr=BASE, len=1, size=5) for port in range(len(values))]
+    for port, value in enumerate(values):
+        bench.write(port, BASE, block(value), ax=axes[port], respond=False)
+    if respond:
+        for port, ax in enumerate(axes):
+            bench.model.b(bench.tick(), port, ax.id, OKAY)
+    return axes
+
+
+def test_torn_write_in_flight_is_rejected():
+    bench = Bench(num_ports=3)
+    bench.ar(2, BASE)
+    concurrent_writes(bench, (0x10, 0x20), respond=False)
+    with pytest.raises(RefModelError, match="tears a write"):
+        bench.r(2, block(0x10)[:32] + block(0x20)[32:])
+
+
+def test_torn_write_after_retiring_is_rejected():
+    # both writes retire with their order open, and a later read still sees one of them whole
+    for returned, ok in (("first", True), ("second", True), ("mixed", False)):
+        bench = Bench(num_ports=3)
+        concurrent_writes(bench, (0x10, 0x20))
+        data = {"first": block(0x10), "second": block(0x20),
+                "mixed": block(0x20)[:40] + block(0x10)[40:]}[returned]
+        bench.ar(2, BASE)
+        if ok:
+            bench.r(2, data)
+        else:
+            with pytest.raises(RefModelError, match="tears a write"):
+                bench.r(2, data)
+
+
+def test_torn_masked_writes_after_retiring_are_rejected():
+    # three writes with overlapping masks: any order is allowed, but only whole
+    strobes = {0x10: [FULL32, 0], 0x20: [0xFFFF0000, 0xFFFF], 0x30: [0xFF, 0xFF]}
+    bench = Bench(num_ports=4)
+    for port, (value, strobe) in enumerate(strobes.items()):
+        bench.write(port, BASE, block(value), strobes=strobe,
+                    ax=Ax(id=port, addr=BASE, len=1, size=5), respond=False)
+    for port in range(3):
+        bench.model.b(bench.tick(), port, port, OKAY)
+    initial = bench.initial(BASE)
+
+    def content(order):
+        data = bytearray(initial)
+        for value in order:
+            mask = strobes[value][0] | (strobes[value][1] << 32)
+            for offset in range(64):
+                if (mask >> offset) & 1:
+                    data[offset] = value
+        return bytes(data)
+
+    allowed = bench.model.read_piece(BASE)
+    assert content((0x10, 0x20, 0x30)) in allowed
+    assert content((0x30, 0x20, 0x10)) in allowed
+    assert content((0x20, 0x30, 0x10)) in allowed
+    # 0x20 last on bytes 16 to 31 and 0x10 last on byte 0 needs 0x10 after 0x20 after 0x10
+    torn = bytearray(content((0x30, 0x10, 0x20)))
+    torn[0] = 0x30
+    assert bytes(torn) not in allowed
+    bench.ar(3, BASE)
+    with pytest.raises(RefModelError, match="tears a write"):
+        bench.r(3, bytes(torn))
+
+
+def test_order_shown_once_is_kept_after_retiring():
+    bench = Bench(num_ports=3)
+    concurrent_writes(bench, (0x10, 0x20))
+    bench.ar(2, BASE, rid=1)
+    bench.r(2, block(0x20), rid=1)
+    bench.ar(2, BASE, rid=2)
+    with pytest.raises(RefModelError, match="returned"):
+        bench.r(2, block(0x10), rid=2)
+
+
+def arrival_outcomes(initial, writes, every=False):
+    """Every content a read can show when each write of `writes` (port, data, mask) may or
+    may not have arrived (or has, with `every`), writes of one port in their order: by
+    enumeration."""
+    found = set()
+    for order in itertools.permutations(range(len(writes))):
+        for count in range(len(writes) if every else 0, len(writes) + 1):
+            arrived = order[:count]
+            legal = True
+            for position, index in enumerate(arrived):
+                port = writes[index][0]
+                earlier = [i for i in range(index) if writes[i][0] == port]
+                if any(i not in arrived[:position] for i in earlier):
+                    legal = False
+            if not legal:
+                continue
+            data = bytearray(initial)
+            for index in arrived:
+                _, value, mask = writes[index]
+                for offset in range(64):
+                    if (mask >> offset) & 1:
+                        data[offset] = value[offset]
+            found.add(bytes(data))
+    return found
+
+
+@pytest.mark.parametrize("retired", [False, True])
+@pytest.mark.parametrize("seed", range(12))
+def test_allowed_contents_match_enumeration(seed, retired):
+    # few byte values, so that several writes often give the same byte and the search runs
+    rng = random.Random(seed)
+    bench = Bench(num_ports=4)
+    initial = bench.initial(BASE)
+    writes = []
+    for index in range(rng.randrange(3, 6)):
+        port = rng.randrange(3)
+        value = bytes(rng.choice((1, 2, 3)) for _ in range(64))
+        strobes = [rng.choice((FULL32, 0xFFFF0000, 0x0F0F0F0F, 0x1, 0xFF00)) for _ in range(2)]
+        bench.write(port, BASE, value, strobes=strobes,
+                    ax=Ax(id=port, addr=BASE, len=1, size=5), respond=False)
+        writes.append((port, value, strobes[0] | (strobes[1] << 32)))
+    if retired:
+        for port, _, _ in writes:
+            bench.model.b(bench.tick(), port, port, OKAY)
+    outcomes = arrival_outcomes(initial, writes, every=retired)
+    allowed = bench.model.read_piece(BASE)
+    for content in outcomes:
+        assert content in allowed
+    tried = 0
+    for _ in range(300):
+        base = rng.choice(sorted(outcomes))
+        other = rng.choice(sorted(outcomes))
+        cut = rng.randrange(1, 64)
+        mixed = base[:cut] + other[cut:]
+        if rng.random() < 0.3:
+            mixed = bytearray(mixed)
+            mixed[rng.randrange(64)] = rng.choice((1, 2, 3))
+            mixed = bytes(mixed)
+        assert (mixed in allowed) == (mixed in outcomes), mixed.hex()
+        tried += mixed not in outcomes
+    assert tried > 0
 
 
 def test_many_writes_in_flight_from_several_ports():
