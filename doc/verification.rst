@@ -22,7 +22,7 @@ The top-level testbench (``dv/tb/ydm_tb.sv``) wraps ``ydm_top`` for either build
      - cocotbext-apb master, register programming from ``dv/common/ydm_regmap.py``
    * - Reference model
      - ``dv/model/ref_model.py``
-     - Sequential byte memory with the AXI ordering rules of "Outcomes on one address", kept as the set of values each byte may hold
+     - Sequential byte memory with the AXI ordering rules of "Outcomes on one address", kept as the retired content of each byte and the write pieces whose arrival or order is still open
    * - Device model
      - ``dv/model/device.py``
      - One per channel. Sparse data, every command checked against the active timing set, bank state and power state, refresh deadline and refresh count of every bank, set point
@@ -40,7 +40,7 @@ The consistency check follows the flushing method of *Formal Verification of Pip
 
 Every test has a fixed seed and a cycle watchdog. The device model fails a test on the first forbidden command, and the reference model fails it on the first wrong byte, response or order. At the end of every test each accepted burst must have been answered exactly once.
 
-The reference model checks each read piece at its RLAST, byte by byte. A byte may show the value of any write that could be the last to arrive before the read, or the retired content when no write to it is known to have arrived. A write is known to have arrived when its B came before the AR, when an earlier read of the same port or a read answered before the AR saw it, or when a known write of the same port follows it. What the read shows narrows the choice: a value that only one write can give means that write arrived, after every other arrived write of that byte, and a byte that an arrived write cannot explain means the write did not arrive, so none of its bytes may show. The order learned this way is kept for later reads. The work per read grows with the number of writes in flight to the block, not with the number of their orders. Writes that retire together with their order still open leave each byte its own set of values, so from then on the bytes of one such write are no longer tied together.
+The reference model checks each read piece at its RLAST. The bytes it shows must come from one arrival order in which each write piece that arrived is seen whole. A write is known to have arrived when its B came before the AR, when an earlier read of the same port or a read answered before the AR saw it, or when a known write of the same port follows it. A byte that only one write can give means that write arrived after every other arrived write of that byte, so the model adds that order, and it fails the read when the orders added for its bytes form a cycle, because then the read mixes bytes of two writes. A byte that no arrived write can explain rules its writes out, so none of their bytes may show. Bytes that several writes can give, because the writes hold equal values there, are then tried one write at a time, with each choice followed through the other bytes. The search stops after 20,000 states for one piece, and a read still undecided then fails, which has not happened in any test. The orders that every explanation of a read shares are kept for later reads. When writes retire, each byte whose last writers agree takes their value, and the last writers of a byte whose order is still open stay pending with that byte alone, so a later read must still see each of them whole.
 
 The device model checks every bank against the device's refresh window, 144 tREFIpb of the timing set and derating in force, restarted at SRX. The controller's own debt is counted from the command log by the rule of the specification's refresh registers section and must stay at or below the postpone limit, except for the credits that accrue while an update or retraining acknowledge or a frequency handshake holds the command bus. That excess, at most the hold headroom, must be paid within as many tREFIpb after the hold as it has credits, plus one. One credit of slack covers the refresh that a credit at the limit forces and the few cycles by which the count starts ahead of the controller's. The specification does not say whether the tXSR after SRX counts as self-refresh, and the count adds no credit in it. The check runs in every top-level test with refresh enabled, and ``test_review_sr_debt`` also compares the count with ``REFRESH_DEBT`` at its end.
 
@@ -149,6 +149,8 @@ Top-level tests
      - ``test_random_mixed`` on the small build with the closed page policy and ``FAST_ACT_EN`` clear, and with the open page policy, an age cap of 64 cycles and write watermarks of 6 and 2 with a batch of 2
    * - ``test_same_address``
      - Forward, hold, merge, WAR and WAW across ports, including a read that hits a partially masked queued write
+   * - ``test_forward_sources``
+     - On the large build two ports write one block of channel 0 in each of 16 rounds with their AWs together, so the order of the two writes stays open at the ports, and a third port reads the block after each write arrives while a fourth keeps reads queued on other banks. The reads are served by forwards (28 of 32), and each must show the two writes whole
    * - ``test_dr1_window`` to ``test_dr6_first_cycle``
      - The design review cases DR1 to DR6 (``doc/design_review.rst``)
    * - ``test_static_registers``

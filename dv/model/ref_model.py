@@ -490,7 +490,9 @@ class RefModel:
 
         budget = [SEARCH_LIMIT]
         found = self._search(block, bytes_shown, state, budget)
-        self.stats["search_states"] += SEARCH_LIMIT - budget[0]
+        used = SEARCH_LIMIT - budget[0]
+        self.stats["search_states"] += used
+        self.stats["search_states_max"] = max(self.stats["search_states_max"], used)
         if found is None:
             if budget[0] <= 0:
                 reason = (f"no arrival order of the writes was found among {SEARCH_LIMIT} "

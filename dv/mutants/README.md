@@ -18,6 +18,8 @@ A survivor gets a new test or is proved equivalent with eqy. At most two survivo
 
 The results come from one full run of `run.py` with three jobs on a shared machine, after the scheduler's forward-progress rework and the refresh split. Of the 30 rows then in the table, 27 were killed, 2 survived and M23 had lost its line, so M23 left the table. Two rows were then drawn with `draw.py 2` (M31 in control logic, M32 in data) and run alone. M32 was killed at once. M31, a reset value of the registered urgent-read flag, survived its first run, because the queues are empty for the cycle in which that value is seen. The assertion `oldest_from_urgent_a` (the oldest urgent entry register is set only from an urgent pick two cycles earlier) was then added to the scheduler, and it kills M31. The last column gives the check that failed, as recorded in the earlier runs for the rows that they killed. Both survivors change logic that does not reach an output and are waived with their reasons in `waivers.csv`.
 
+M33 was not drawn. It was written by hand as a forward that takes the lower 32 bytes of its line from the forward before it, which is an older write when both forwards serve one block, and it names `test_forward_sources`. It was run alone with `run.py --ids M33` and killed by the reference model, which found the first read that shows the two writes of a round torn. With the earlier reference model, which let each byte come from its own write, the same test passes on the same copy.
+
 | id | unit | kind | file | result | caught by |
 |---|---|---|---|---|---|
 | M01 | regs | control | `ydm_regs.sv` | killed | register model mismatch |
@@ -51,3 +53,4 @@ The results come from one full run of `run.py` with three jobs on a shared machi
 | M30 | datapath | data | `ydm_phy_if.sv` | killed | phy_retrain_ack_o |
 | M31 | sched | control | `ydm_sched_mode.sv` | killed | RTL assertion oldest_from_urgent_a |
 | M32 | regs | data | `ydm_regs.sv` | killed | register reset values |
+| M33 | datapath | data | `ydm_wrdata.sv` | killed | `test_forward_sources`: the read tears a write |
