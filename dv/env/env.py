@@ -9,6 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from pyuvm import ConfigDB, uvm_env
 
+from env.aging import AgingCheck
 from env.apb_agent import ApbAgent
 from env.axi_agent import AxiAgent
 from env.config import configure, initialize
@@ -96,8 +97,9 @@ class YdmEnv(uvm_env):
             agent.attach(dut, dut.clk_i, dut.rst_ni, random.Random(self.rng.random()))
         self.monitor.attach(dut, settings.num_ports)
         self.scoreboard.start(settings.address_map(), settings.num_ports,
-                              settings.interleave_disabled)
+                              settings.interleave_disabled, monitor=self.monitor)
         self.reset_handles = [getattr(dut, name) for name in RESET_LOW]
+        self.aging = AgingCheck(self)
 
         await RisingEdge(dut.clk_i)
         for phy in self.phys:
@@ -135,6 +137,7 @@ class YdmEnv(uvm_env):
             self.cycle += 1
             self._check_reset()
             self.monitor.sample(self.cycle)
+            self.aging.sample(self.cycle)
             if self.cycle > self.max_cycles:
                 self.fail(f"watchdog: test still running after {self.max_cycles} cycles")
             if (not self.scoreboard.model.idle()
@@ -217,6 +220,7 @@ class YdmEnv(uvm_env):
         self.dut.rst_ni.value = 0
         await FallingEdge(self.dut.clk_i)
         self.scoreboard.model.reset(self.cycle)
+        self.scoreboard.times.reset()
         for agent in self.agents:
             agent.driver.flush()
         await self.clocks(cycles)
@@ -269,6 +273,8 @@ class YdmEnv(uvm_env):
                 self.logger.info(f"channel {channel}: largest refresh debt {debt.peak}, "
                                  f"largest excess after a PHY hold {debt.peak_excess}")
         self.scoreboard.model.finish(self.cycle)
+        figures = self.aging.check()
+        self.logger.info(f"aging bound: {figures}")
         for phy in self.phys:
             phy.stop()
 

@@ -28,6 +28,13 @@ def read_int(handle):
     return int(handle._handle.get_signal_val_binstr(), 2)
 
 
+def _count_bits(counts, bits):
+    while bits:
+        low = bits & -bits
+        counts[low.bit_length() - 1] += 1
+        bits ^= low
+
+
 def unpack(value, layout, index=0):
     width = sum(w for _, w in layout)
     value = (value >> (index * width)) & ((1 << width) - 1)
@@ -58,12 +65,30 @@ class AxiPortsMonitor(uvm_component):
         self.num_ports = num_ports
         self.handles = [(kind, getattr(dut, valid), getattr(dut, ready), getattr(dut, payload),
                          layout) for kind, valid, ready, payload, layout in self.CHANNELS]
+        # running cycle counts per port: R or B valid, and valid held against a low ready
+        self.valid = {"r": [0] * num_ports, "b": [0] * num_ports}
+        self.stalls = {"r": [0] * num_ports, "b": [0] * num_ports}
+        self.any_r_stall = 0
 
     def sample(self, cycle):
+        # stalls of this cycle are counted before any of its handshakes is published
+        fired = []
         for kind, valid, ready, payload, layout in self.handles:
-            fire = read_int(valid) & read_int(ready)
-            if not fire:
+            valid_bits = read_int(valid)
+            if not valid_bits:
                 continue
+            ready_bits = read_int(ready)
+            if kind in self.stalls:
+                _count_bits(self.valid[kind], valid_bits)
+                held = valid_bits & ~ready_bits
+                if held:
+                    _count_bits(self.stalls[kind], held)
+                    if kind == "r":
+                        self.any_r_stall += 1
+            if valid_bits & ready_bits:
+                fired.append((kind, valid_bits & ready_bits, payload, layout))
+
+        for kind, fire, payload, layout in fired:
             value = read_int(payload)
             for port in range(self.num_ports):
                 if (fire >> port) & 1:

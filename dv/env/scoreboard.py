@@ -2,6 +2,7 @@
 
 from pyuvm import uvm_subscriber
 
+from env.latency import RequestTimes
 from model.ref_model import RefModel
 
 
@@ -11,15 +12,18 @@ class Scoreboard(uvm_subscriber):
         self.last_activity = 0
         self.handshakes = 0
 
-    def start(self, address_map, num_ports, interleave_disabled=()):
+    def start(self, address_map, num_ports, interleave_disabled=(), monitor=None):
         self.model = RefModel(address_map, num_ports, interleave_disabled,
                               log=self.logger)
+        self.times = RequestTimes(monitor, num_ports) if monitor is not None else None
 
     def write(self, event):
         model = self.model
         fields = event.fields
         self.last_activity = event.cycle
         self.handshakes += 1
+        if self.times is not None:
+            self.times.event(event)
         if event.kind == "aw":
             model.aw(event.cycle, event.port, fields["ax"])
         elif event.kind == "w":

@@ -382,11 +382,12 @@ class ReturnPathStall(YdmTest):
 @pyuvm.test()
 class QosAging(YdmTest):
     """High-QoS ports saturate channel 0 with reads and writes while a low-QoS port issues
-    one read and one write at a time to the same channel. The low-QoS port's wait at the
-    arbiter (AW handshake to B, an upper bound) must stay within AGE_LIMIT + AGE_CAP. Every
-    write of every port must reach its WR within twice AGE_CAP of its B, and every read its
-    RD within the sum of both bounds of its AR. Every address is used once, so each CAS
-    names its piece."""
+    one read and one write at a time to the same channel. A write has arrived in its queue
+    by its B, so every write must reach its WR within D + S cycles of its B, the queue
+    bound of the specification's aging bound. The environment holds every read and write of
+    every port to the port bounds. The waits of the low-QoS port at the arbiter (AW
+    handshake to B) and from AR to RD are reported. Every address is used once, so each
+    CAS names its piece."""
 
     max_cycles = 80_000
     age_limit = 64
@@ -477,6 +478,7 @@ class QosAging(YdmTest):
         # holds a read's wait at the arbiter and in the queue
         address_to_cas = {"aw": [], "ar": []}
         queued = []
+        late = []
         b_cycles = {}
         for event in events:
             if event.kind == "b":
@@ -493,29 +495,28 @@ class QosAging(YdmTest):
             if event.kind == "aw":
                 b = b_cycles[(event.port, ax.id)].pop(0)
                 queued.append(cas - b)
+                deadline = env.aging.piece_deadline(b, cas)
+                if cas > deadline:
+                    late.append((event.port, ax, b, deadline, cas))
         low_reads = [wait for wait, port in address_to_cas["ar"] if port == low]
         reads = [wait for wait, _ in address_to_cas["ar"]]
 
-        arbiter_bound = self.age_limit + self.age_cap
-        queue_bound = 2 * self.age_cap
+        bound, queue_bound = env.aging.queue_constants(0, env.cycle)
         env.record("test_qos_aging", low_qos_arbiter_wait_max=max(arbiter),
-                   low_qos_writes=len(arbiter), arbiter_bound=arbiter_bound,
-                   write_queue_wait_max=max(queued), read_wait_max=max(reads),
-                   low_qos_read_wait_max=max(low_reads), writes=len(queued),
-                   reads=len(reads), queue_bound=queue_bound, age_limit=self.age_limit,
+                   low_qos_writes=len(arbiter), write_queue_wait_max=max(queued),
+                   read_wait_max=max(reads), low_qos_read_wait_max=max(low_reads),
+                   writes=len(queued), reads=len(reads), queue_bound_d=queue_bound,
+                   forward_progress_b=bound, age_limit=self.age_limit,
                    worst_low_qos_write=worst, writes_passing_it_once_aged=passed,
-                   age_cap=self.age_cap, build=self.build)
+                   late_writes=len(late), age_cap=self.age_cap, build=self.build)
         self.logger.info(f"low-QoS write at the arbiter up to {max(arbiter)} cycles over "
-                         f"{len(arbiter)} writes, bound {arbiter_bound}, {passed} other "
-                         f"writes passed the worst once aged; writes queued up to "
-                         f"{max(queued)} cycles, bound {queue_bound}; AR to RD up to "
-                         f"{max(reads)} cycles (low QoS {max(low_reads)}), bound "
-                         f"{arbiter_bound + queue_bound}")
+                         f"{len(arbiter)} writes, {passed} other writes passed the worst once "
+                         f"aged; writes queued up to {max(queued)} cycles, bound D + S with D "
+                         f"{queue_bound}; AR to RD up to {max(reads)} cycles (low QoS "
+                         f"{max(low_reads)})")
         assert len(arbiter) >= 20, f"precondition: only {len(arbiter)} low-QoS writes"
-        assert max(arbiter) <= arbiter_bound, \
-            f"low-QoS write waited {max(arbiter)} cycles, bound {arbiter_bound}"
-        assert max(queued) <= queue_bound, \
-            f"a write waited {max(queued)} cycles in the queue, bound {queue_bound}"
-        assert max(reads) <= arbiter_bound + queue_bound, \
-            f"a read waited {max(reads)} cycles from AR to RD, bound " \
-            f"{arbiter_bound + queue_bound}"
+        if late:
+            port, ax, b, deadline, cas = late[0]
+            raise AssertionError(
+                f"{len(late)} writes past D + S in the queue: port {port} write {ax}, B in "
+                f"cycle {b}, deadline {deadline}, WR in cycle {cas}")
