@@ -194,7 +194,7 @@ Top-level tests
    * - ``test_power_wake``
      - Reads arriving in power-down, in self-refresh and during an update grant
    * - ``test_qos_aging``
-     - Five ports at QoS 15 keep both queues of channel 0 full while a port at QoS 0 keeps one read and one write in flight. The QoS 0 write must pass the arbiter (AW to B) within AGE_LIMIT + AGE_CAP, every write must issue within twice AGE_CAP of its B and every read within the sum of the two of its AR. The specification gives no bound for either wait, so these are the test's own until it does.
+     - Five ports at QoS 15 keep both queues of channel 0 full while a port at QoS 0 keeps one read and one write in flight (``AGE_LIMIT`` 64, ``AGE_CAP`` 512). A write has arrived in its queue by its B handshake, so every WR must follow its B within D + S, the queue term of the specification's aging bound. The waits of the QoS 0 port at the arbiter (AW to B) and from AR to RD are reported, and the environment holds every request to the port bounds
    * - ``test_return_path_stall``
      - Port 0 holds RREADY low for about 3,900 cycles with reads up to its return-buffer quota (16 lines) in every channel, while ports 1 to 5 stream reads through the same channels. Their R beats per cycle must reach at least 90% of what they reach with port 0 idle, and port 0's data is checked once RREADY rises.
    * - ``test_power_idle_refresh``
@@ -255,7 +255,9 @@ Top-level tests
 Progress audit
 ~~~~~~~~~~~~~~
 
-The ``test_progress_*`` tests check the forward-progress bound of the specification (B + S, "Forward progress bound") from the port handshakes and the command log. A piece is tracked when no other piece of the test uses its 64-byte block, so its RD or WR is the only one to that block. A write has arrived by its B handshake, so it is urgent by that cycle plus ``AGE_CAP`` and the pauses of the command bus since then. It is the oldest urgent entry by the later of that cycle and the last departure of every piece whose address handshake came before its B, and its WR must follow within B + S. A write with such a piece whose departure cannot be seen is not checked this way. Every tracked write is also held to the weaker deadline of one B per entry that may be queued ahead of it, which needs no departures. S counts the cycles of PHY holds and held switches, tRPab + tRFCab for every temperature read and calibration command, and for every refresh issued with the debt from the command log at or above the postpone limit less one tRPab + tRFCab and the cycles since the previous refresh, which bound the time that its request waited. A refresh forced at a bank's own deadline with less debt is not recognized, so a test that meets one can fail where the specification allows the wait. Reads are not held to a deadline, because their arrival cannot be seen at the ports. Their waits from AR to RD are reported.
+The ``test_progress_*`` tests check the forward-progress bound of the specification (B + S, "Forward progress bound") from the port handshakes and the command log. A piece is tracked when no other piece of the test uses its 64-byte block, so its RD or WR is the only one to that block. A write has arrived by its B handshake, so it is urgent by that cycle plus ``AGE_CAP`` and the pauses of the command bus since then. It is the oldest urgent entry by the later of that cycle and the last departure of every piece whose address handshake came before its B, and its WR must follow within B + S. A write with such a piece whose departure cannot be seen is not checked this way. Every tracked write is also held to the weaker deadline of one B per entry that may be queued ahead of it, which needs no departures. S counts the cycles of PHY holds and held switches, tRPab + tRFCab for every temperature read and calibration command, and for every refresh issued with the debt from the command log at or above the postpone limit less one, tRPab + tRFCab and the cycles since the debt reached that level, in which its request can have waited. A refresh forced at a bank's own deadline with less debt is not recognized, because the specification does not state that deadline, so a test that meets one can fail where the specification allows the wait. The arrival of a read cannot be seen at the ports, so reads are held to the aging bound below, from their AR handshake.
+
+Every top-level test holds every read and write to the aging bound of the specification (Scheduler, "Aging bound"), in ``dv/env/aging.py`` at the end of the test. A read must send its first R beat within (n + 1) * R + S + X cycles of its AR handshake, and a write must send B within 4 * (``AGE_LIMIT`` + 2 * ``NUM_PORTS`` + D + 8) + 4 + S + X cycles of the later of its AW handshake and its last W beat. The settings are followed from the APB writes, each at the largest value it held during the wait, and the timing values are the largest of the sets that the device models ran. S is summed over every channel. It holds the cycles of PHY update and retraining acknowledges, the cycles from PDE to tXP after PDX and from the PREA before SRE to tXSR after SRX, tRPab + tRFCab for every temperature read, calibration command, all-bank fallback and refresh counted as forced as above, and the cycles in which the counted debt was at the postpone limit less one. X counts the cycles of the port's own R or B valid and, when L is not 0, of R held back on any port. A switch counts in X from the APB write of ``CTRL.SWITCH`` to the first ``STATUS`` read that shows ``SWITCH_BUSY`` clear, or to 8 cycles after the switch program's instructions that follow the frequency handshake, whichever comes first. A port with ``AGE_LIMIT`` 0 during a wait has no bound, and requests dropped by a reset are not checked. The bound charges B for every queue entry, so with the test settings it is tens of thousands of cycles and more, far above the waits that the tests see, and a test's cycle watchdog stops a starved request first in most tests. The check is therefore a limit on starvation, as the specification says, and the largest wait and the smallest margin of every test are written to its log.
 
 Results
 -------
@@ -272,19 +274,19 @@ Figures measured by the tests below on the stated build, with the seeds of the s
      - Result
    * - ``test_qos_aging``
      - large
-     - Longest wait of the QoS 0 port's writes at the arbiter (AW to B), over 103 writes. Eight writes of other ports entered the channel while the worst one had aged.
-     - 576 cycles (AGE_LIMIT 64 + AGE_CAP 512)
-     - 387 cycles
+     - Longest wait of the QoS 0 port's writes at the arbiter (AW to B), over 81 writes. Five writes of other ports entered the channel while the worst one had aged.
+     - none stated, reported only
+     - 489 cycles
    * - ``test_qos_aging``
      - large
-     - Longest time a write spends in the queue (B to WR), over 1,572 writes
-     - 1,024 cycles (twice AGE_CAP)
-     - 894 cycles before the forward-progress rules, 1,081 cycles with them (K76)
+     - Longest time a write spends in the queue (B to WR), over 1,657 writes
+     - D + S, with D 45,984 cycles and S 0 in this test
+     - 1,081 cycles
    * - ``test_qos_aging``
      - large
-     - Longest AR to RD, over 1,280 reads (QoS 0 port alone 824)
-     - 1,600 cycles
-     - 1,118 cycles
+     - Longest AR to first R beat, over 1,287 reads, and longest last W beat to B, over 1,657 writes
+     - (n + 1) * R + S + X, at least 142,542 cycles, and 184,276 + S + X cycles
+     - 1,482 and 486 cycles
    * - ``test_return_path_stall``
      - large
      - R beats per cycle of ports 1 to 5, port 0 idle and port 0 stalled with 64 reads held

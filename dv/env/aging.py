@@ -233,10 +233,10 @@ class AgingCheck:
             elif command.name == "SRE":
                 entry = cycle - t.t_rpab - 2
             elif command.name == "PDX" and entry is not None:
-                paused.append((entry, cycle + t.t_xp + 2))
+                paused.append((entry, cycle + t.t_xp + 4))
                 entry = None
             elif command.name == "SRX" and entry is not None:
-                paused.append((entry, cycle + t.t_xsr + 2))
+                paused.append((entry, cycle + t.t_xsr + 4))
                 entry = None
         if entry is not None:
             paused.append((entry, end_of_test + 1))

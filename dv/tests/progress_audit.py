@@ -17,20 +17,33 @@ def oldest_urgent_bound(cfg, point):
 
 def stretch_events(env, channel, postpone_limit, cost):
     """(cycle, cycles) that the specification adds to S for the commands of a channel: a
-    refresh that may have been forced adds `cost` (tRPab + tRFCab) and the cycles since the
-    previous refresh, which is when its request can have been raised at the earliest, and
-    every temperature read or calibration command adds `cost`."""
+    refresh that may have been forced adds `cost` (tRPab + tRFCab) and the cycles in which
+    its request can have waited, those in which the counted debt was at the postpone limit
+    less one before it, and every temperature read or calibration command adds `cost`.
+    Without a debt count (refresh enabled after the start) the request is taken to wait
+    from the previous refresh."""
     forced = set(forced_refresh_cycles(env, channel, postpone_limit))
+    counted = channel < len(env.debts)
+    history = env.debts[channel].history if counted else []
     events = []
-    previous = None
+    step = 0
+    since = None
     for cycle, _, cmd in env.commands[channel]:
+        while step < len(history) and history[step][0] < cycle:
+            when, debt = history[step]
+            if debt < postpone_limit - 1:
+                since = None
+            elif since is None:
+                since = when
+            step += 1
         if cmd.name in ("MRR", "MPC"):
             events.append((cycle, cost))
         elif cmd.name in ("REFPB", "REFAB"):
             if cycle in forced:
-                waited = cycle - previous if previous is not None else 0
+                waited = cycle - since if since is not None else 0
                 events.append((cycle, cost + waited))
-            previous = cycle
+            if not counted:
+                since = cycle
     return events
 
 
