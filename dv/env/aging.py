@@ -10,7 +10,10 @@ the sets in use, and S as the sum over every channel."""
 
 from bisect import bisect_left, bisect_right
 from dataclasses import dataclass, field
+from types import SimpleNamespace
 
+from common.ydm_regmap import OPS
+from env.config import load_programs
 from env.latency import ANY_R_STALLED, VALID
 from env.monitor import read_int
 from model.burst import pieces, slverr
@@ -174,27 +177,24 @@ class AgingCheck:
         status = self.settings.regmap["STATUS"]
         tail = self._switch_tail()
         spans = []
-        for index, start in enumerate(self.switch_writes):
+        for start in self.switch_writes:
             ends = [end_of_test]
             for cycle, value in self.status_reads:
                 if cycle > start and not status.unpack(value)["switch_busy"]:
                     ends.append(cycle)
                     break
-            handshakes = [entry["end"] for phy in self.env.phys for entry in phy.freq_log
-                          if entry["request"] >= start and entry["end"] is not None]
-            following = self.switch_writes[index + 1:]
-            if handshakes and (not following or min(handshakes) < following[0]):
-                ends.append(max(h for h in handshakes
-                                if not following or h < following[0]) + tail)
+            handshakes = []
+            for phy in self.env.phys:
+                handshakes += [entry["end"] for entry in phy.freq_log
+                               if entry["request"] >= start and entry["end"] is not None][:1]
+            if len(handshakes) == len(self.env.phys):
+                ends.append(max(handshakes) + tail)
             spans.append((start, min(ends) + 1))
         return Spans(spans)
 
     def _switch_tail(self):
         """Cycles of the switch program after its frequency handshake, each instruction one
         cycle plus its wait, timing waits at the largest value in use."""
-        from common.ydm_regmap import OPS
-        from env.config import load_programs
-
         _, wait_params = load_programs()
         names = {code: name for name, code in OPS.items()}
         program = self.settings.program
@@ -441,10 +441,6 @@ def _piece_count(ax):
 
 
 def _largest_timing(sets):
-    """A stand-in timing set holding the largest value of every field over `sets`."""
-    class Largest:
-        pass
-    largest = Largest()
-    for name in vars(sets[0]):
-        setattr(largest, name, max(getattr(t, name) for t in sets))
-    return largest
+    """The largest value of every field over the timing sets `sets`."""
+    return SimpleNamespace(**{name: max(getattr(t, name) for t in sets)
+                              for name in vars(sets[0])})

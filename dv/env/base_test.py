@@ -69,6 +69,7 @@ class YdmTest(uvm_test):
         # the simulation runs in the test's own build folder
         Path("summary.json").write_text(json.dumps(
             {"cycles": env.cycle, "reference_model": stats, "devices": devices,
+             "aging_bound": env.aging.figures,
              "frequency_changes": [phy.freq_log for phy in env.phys],
              "grants": [phy.grant_log for phy in env.phys]}, indent=1))
 
