@@ -240,7 +240,7 @@ Top-level tests
    * - ``test_progress_poll_written_line``
      - A full write W to A on the small build, then both ports poll A with back-to-back reads while port 1 also reads other banks of the channel, which keeps read mode, with ``AGE_CAP`` 64. The polls are forwarded from W until it is urgent. W's WR must issue within ``AGE_CAP`` + B + S of its B handshake, and at least one poll must be answered before it.
    * - ``test_progress_alternating_overwrites``
-     - On the small build port 0 writes full lines to A back to back, and port 1 writes full lines to A between them and reads other banks of the channel, for about 2,200 cycles with ``AGE_CAP`` 128, so that every write could merge into the queued one while the reads keep read mode. After every WR to A, the next one must issue within ``AGE_CAP`` + B + S of the later of that WR and the next B handshake of a write to A. Port 1 keeps one write in flight, because the reference model searches every order of writes in flight together from different ports.
+     - On the small build port 0 writes full lines to A back to back, and port 1 writes full lines to A between them and reads other banks of the channel, for about 2,200 cycles with ``AGE_CAP`` 128, so that every write could merge into the queued one while the reads keep read mode. After every WR to A, the next one must issue within ``AGE_CAP`` + B + S of the later of that WR and the next B handshake of a write to A. Port 1 keeps one write in flight.
    * - ``test_progress_derated_hold[update]``, ``test_progress_derated_hold[retrain]``
      - Reads and writes queued on channel 0 of the small build across a 2,000-cycle PHY update or retraining at 4x refresh derating (the temperature read returns table index 2, ``DERATE2`` 2) with all-bank refresh. The device model checks every bank's derated window and count, and the progress audit checks every tracked write.
    * - ``test_progress_hold_resume[update]``, ``test_progress_hold_resume[switch]``
