@@ -241,7 +241,7 @@ class AgingCheck:
         if entry is not None:
             paused.append((entry, end_of_test + 1))
 
-        # forced refreshes from the counted debt; with no count every refresh is forced
+        # forced refreshes from the counted debt, every refresh when there is no count
         limit = self.settings.postpone_limit
         debt = env.debts[channel] if channel < len(env.debts) else None
         per_bank = self.registers.values("REF_CTRL", "per_bank")
