@@ -22,7 +22,7 @@ The top-level testbench (``dv/tb/ydm_tb.sv``) wraps ``ydm_top`` for either build
      - cocotbext-apb master, register programming from ``dv/common/ydm_regmap.py``
    * - Reference model
      - ``dv/model/ref_model.py``
-     - Sequential byte memory with the AXI ordering rules of "Outcomes on one address", kept as the set of values each byte may hold
+     - Sequential byte memory with the AXI ordering rules of "Outcomes on one address", kept as the retired content of each byte and the write pieces whose arrival or order is still open
    * - Device model
      - ``dv/model/device.py``
      - One per channel. Sparse data, every command checked against the active timing set, bank state and power state, refresh deadline and refresh count of every bank, set point
@@ -40,7 +40,7 @@ The consistency check follows the flushing method of *Formal Verification of Pip
 
 Every test has a fixed seed and a cycle watchdog. The device model fails a test on the first forbidden command, and the reference model fails it on the first wrong byte, response or order. At the end of every test each accepted burst must have been answered exactly once.
 
-The reference model checks each read piece at its RLAST, byte by byte. A byte may show the value of any write that could be the last to arrive before the read, or the retired content when no write to it is known to have arrived. A write is known to have arrived when its B came before the AR, when an earlier read of the same port or a read answered before the AR saw it, or when a known write of the same port follows it. What the read shows narrows the choice: a value that only one write can give means that write arrived, after every other arrived write of that byte, and a byte that an arrived write cannot explain means the write did not arrive, so none of its bytes may show. The order learned this way is kept for later reads. The work per read grows with the number of writes in flight to the block, not with the number of their orders. Writes that retire together with their order still open leave each byte its own set of values, so from then on the bytes of one such write are no longer tied together.
+The reference model checks each read piece at its RLAST. The bytes it shows must come from one arrival order in which each write piece that arrived is seen whole. A write is known to have arrived when its B came before the AR, when an earlier read of the same port or a read answered before the AR saw it, or when a known write of the same port follows it. A byte that only one write can give means that write arrived after every other arrived write of that byte, so the model adds that order, and it fails the read when the orders added for its bytes form a cycle, because then the read mixes bytes of two writes. A byte that no arrived write can explain rules its writes out, so none of their bytes may show. Bytes that several writes can give, because the writes hold equal values there, are then tried one write at a time, with each choice followed through the other bytes. The search stops after 20,000 states for one piece, and a read still undecided then fails. In a run of every top-level test no piece needed more than 2 states. The orders that every explanation of a read shares are kept for later reads. When writes retire, each byte whose last writers agree takes their value, and the last writers of a byte whose order is still open stay pending with that byte alone, so a later read must still see each of them whole.
 
 The device model checks every bank against the device's refresh window, 144 tREFIpb of the timing set and derating in force, restarted at SRX. The controller's own debt is counted from the command log by the rule of the specification's refresh registers section and must stay at or below the postpone limit, except for the credits that accrue while an update or retraining acknowledge or a frequency handshake holds the command bus. That excess, at most the hold headroom, must be paid within as many tREFIpb after the hold as it has credits, plus one. One credit of slack covers the refresh that a credit at the limit forces and the few cycles by which the count starts ahead of the controller's. The specification does not say whether the tXSR after SRX counts as self-refresh, and the count adds no credit in it. The check runs in every top-level test with refresh enabled, and ``test_review_sr_debt`` also compares the count with ``REFRESH_DEBT`` at its end.
 
@@ -149,6 +149,8 @@ Top-level tests
      - ``test_random_mixed`` on the small build with the closed page policy and ``FAST_ACT_EN`` clear, and with the open page policy, an age cap of 64 cycles and write watermarks of 6 and 2 with a batch of 2
    * - ``test_same_address``
      - Forward, hold, merge, WAR and WAW across ports, including a read that hits a partially masked queued write
+   * - ``test_forward_sources``
+     - On the large build two ports write one block of channel 0 in each of 16 rounds with their AWs together, so the order of the two writes stays open at the ports, and a third port reads the block after each write arrives while a fourth keeps reads queued on other banks. The reads are served by forwards (28 of 32), and each must show the two writes whole
    * - ``test_dr1_window`` to ``test_dr6_first_cycle``
      - The design review cases DR1 to DR6 (``doc/design_review.rst``)
    * - ``test_static_registers``
@@ -192,7 +194,7 @@ Top-level tests
    * - ``test_power_wake``
      - Reads arriving in power-down, in self-refresh and during an update grant
    * - ``test_qos_aging``
-     - Five ports at QoS 15 keep both queues of channel 0 full while a port at QoS 0 keeps one read and one write in flight. The QoS 0 write must pass the arbiter (AW to B) within AGE_LIMIT + AGE_CAP, every write must issue within twice AGE_CAP of its B and every read within the sum of the two of its AR. The specification gives no bound for either wait, so these are the test's own until it does.
+     - Five ports at QoS 15 keep both queues of channel 0 full while a port at QoS 0 keeps one read and one write in flight (``AGE_LIMIT`` 64, ``AGE_CAP`` 512). A write has arrived in its queue by its B handshake, so every WR must follow its B within D + S, the queue term of the specification's aging bound. The waits of the QoS 0 port at the arbiter (AW to B) and from AR to RD are reported, and the environment holds every request to the port bounds
    * - ``test_return_path_stall``
      - Port 0 holds RREADY low for about 3,900 cycles with reads up to its return-buffer quota (16 lines) in every channel, while ports 1 to 5 stream reads through the same channels. Their R beats per cycle must reach at least 90% of what they reach with port 0 idle, and port 0's data is checked once RREADY rises.
    * - ``test_power_idle_refresh``
@@ -238,7 +240,7 @@ Top-level tests
    * - ``test_progress_poll_written_line``
      - A full write W to A on the small build, then both ports poll A with back-to-back reads while port 1 also reads other banks of the channel, which keeps read mode, with ``AGE_CAP`` 64. The polls are forwarded from W until it is urgent. W's WR must issue within ``AGE_CAP`` + B + S of its B handshake, and at least one poll must be answered before it.
    * - ``test_progress_alternating_overwrites``
-     - On the small build port 0 writes full lines to A back to back, and port 1 writes full lines to A between them and reads other banks of the channel, for about 2,200 cycles with ``AGE_CAP`` 128, so that every write could merge into the queued one while the reads keep read mode. After every WR to A, the next one must issue within ``AGE_CAP`` + B + S of the later of that WR and the next B handshake of a write to A. Port 1 keeps one write in flight, because the reference model searches every order of writes in flight together from different ports.
+     - On the small build port 0 writes full lines to A back to back, and port 1 writes full lines to A between them and reads other banks of the channel, for about 2,200 cycles with ``AGE_CAP`` 128, so that every write could merge into the queued one while the reads keep read mode. After every WR to A, the next one must issue within ``AGE_CAP`` + B + S of the later of that WR and the next B handshake of a write to A. Port 1 keeps one write in flight.
    * - ``test_progress_derated_hold[update]``, ``test_progress_derated_hold[retrain]``
      - Reads and writes queued on channel 0 of the small build across a 2,000-cycle PHY update or retraining at 4x refresh derating (the temperature read returns table index 2, ``DERATE2`` 2) with all-bank refresh. The device model checks every bank's derated window and count, and the progress audit checks every tracked write.
    * - ``test_progress_hold_resume[update]``, ``test_progress_hold_resume[switch]``
@@ -253,7 +255,9 @@ Top-level tests
 Progress audit
 ~~~~~~~~~~~~~~
 
-The ``test_progress_*`` tests check the forward-progress bound of the specification (B + S, "Forward progress bound") from the port handshakes and the command log. A piece is tracked when no other piece of the test uses its 64-byte block, so its RD or WR is the only one to that block. A write has arrived by its B handshake, so it is urgent by that cycle plus ``AGE_CAP`` and the pauses of the command bus since then. It is the oldest urgent entry by the later of that cycle and the last departure of every piece whose address handshake came before its B, and its WR must follow within B + S. A write with such a piece whose departure cannot be seen is not checked this way. Every tracked write is also held to the weaker deadline of one B per entry that may be queued ahead of it, which needs no departures. S counts the cycles of PHY holds and held switches, tRPab + tRFCab for every temperature read and calibration command, and for every refresh issued with the debt from the command log at or above the postpone limit less one tRPab + tRFCab and the cycles since the previous refresh, which bound the time that its request waited. A refresh forced at a bank's own deadline with less debt is not recognized, so a test that meets one can fail where the specification allows the wait. Reads are not held to a deadline, because their arrival cannot be seen at the ports. Their waits from AR to RD are reported.
+The ``test_progress_*`` tests check the forward-progress bound of the specification (B + S, "Forward progress bound") from the port handshakes and the command log. A piece is tracked when no other piece of the test uses its 64-byte block, so its RD or WR is the only one to that block. A write has arrived by its B handshake, so it is urgent by that cycle plus ``AGE_CAP`` and the pauses of the command bus since then. It is the oldest urgent entry by the later of that cycle and the last departure of every piece whose address handshake came before its B, and its WR must follow within B + S. A write with such a piece whose departure cannot be seen is not checked this way. Every tracked write is also held to the weaker deadline of one B per entry that may be queued ahead of it, which needs no departures. S counts the cycles of PHY holds and held switches, tRPab + tRFCab for every temperature read and calibration command, and for every refresh issued with the debt from the command log at or above the postpone limit less one, tRPab + tRFCab and the cycles since the debt reached that level, in which its request can have waited. A refresh forced at a bank's own deadline with less debt is not recognized, because the specification does not state that deadline, so a test that meets one can fail where the specification allows the wait. The arrival of a read cannot be seen at the ports, so reads are held to the aging bound below, from their AR handshake.
+
+Every top-level test holds every read and write to the aging bound of the specification (Scheduler, "Aging bound"), in ``dv/env/aging.py`` at the end of the test. A read must send its first R beat within (n + 1) * R + S + X cycles of its AR handshake, and a write must send B within 4 * (``AGE_LIMIT`` + 2 * ``NUM_PORTS`` + D + 8) + 4 + S + X cycles of the later of its AW handshake and its last W beat. The settings are followed from the APB writes, each at the largest value it held during the wait, and the timing values are the largest of the sets that the device models ran. S is summed over every channel. It holds the cycles of PHY update and retraining acknowledges, the cycles from PDE to tXP after PDX and from the PREA before SRE to tXSR after SRX, tRPab + tRFCab for every temperature read, calibration command, all-bank fallback and refresh counted as forced as above, and the cycles in which the counted debt was at the postpone limit less one. X counts the cycles of the port's own R or B valid and, when L is not 0, of R held back on any port. A switch counts in X from the APB write of ``CTRL.SWITCH`` to the first ``STATUS`` read that shows ``SWITCH_BUSY`` clear, or to 8 cycles after the switch program's instructions that follow the frequency handshake, whichever comes first. A port with ``AGE_LIMIT`` 0 during a wait has no bound, and requests dropped by a reset are not checked. The bound charges B for every queue entry, so with the test settings it is tens of thousands of cycles and more, far above the waits that the tests see, and a test's cycle watchdog stops a starved request first in most tests. The check is therefore a limit on starvation, as the specification says, and the largest wait and the smallest margin of every test are written to its log.
 
 Results
 -------
@@ -270,19 +274,19 @@ Figures measured by the tests below on the stated build, with the seeds of the s
      - Result
    * - ``test_qos_aging``
      - large
-     - Longest wait of the QoS 0 port's writes at the arbiter (AW to B), over 103 writes. Eight writes of other ports entered the channel while the worst one had aged.
-     - 576 cycles (AGE_LIMIT 64 + AGE_CAP 512)
-     - 387 cycles
+     - Longest wait of the QoS 0 port's writes at the arbiter (AW to B), over 81 writes. Five writes of other ports entered the channel while the worst one had aged.
+     - none stated, reported only
+     - 489 cycles
    * - ``test_qos_aging``
      - large
-     - Longest time a write spends in the queue (B to WR), over 1,572 writes
-     - 1,024 cycles (twice AGE_CAP)
-     - 894 cycles before the forward-progress rules, 1,081 cycles with them (K76)
+     - Longest time a write spends in the queue (B to WR), over 1,657 writes
+     - D + S, with D 45,984 cycles and S 0 in this test
+     - 1,081 cycles
    * - ``test_qos_aging``
      - large
-     - Longest AR to RD, over 1,280 reads (QoS 0 port alone 824)
-     - 1,600 cycles
-     - 1,118 cycles
+     - Longest AR to first R beat, over 1,287 reads, and longest last W beat to B, over 1,657 writes
+     - (n + 1) * R + S + X, at least 142,542 cycles, and 184,276 + S + X cycles
+     - 1,482 and 486 cycles
    * - ``test_return_path_stall``
      - large
      - R beats per cycle of ports 1 to 5, port 0 idle and port 0 stalled with 64 reads held
