@@ -46,7 +46,9 @@ module ydm_port_arb
   logic [NUM_REQ-1:0][NUM_REQ-1:0] beaten_by;
   logic [NUM_REQ-1:0] outranked;
   logic [NUM_REQ-1:0] top;
+  logic [NUM_REQ-1:0] first;
   logic [NUM_REQ-1:0] gnt;
+  logic [NUM_REQ-1:0][NUM_REQ-1:0] aged_before_d, aged_before_q;
   logic [NUM_REQ-1:0][WAIT_W-1:0] wait_d, wait_q;
 
   logic rd_won;
@@ -89,13 +91,19 @@ module ydm_port_arb
 
   assign top = eligible & ~outranked;
 
+  // Aged streams go in the order in which they aged, so a stream that is not eligible in
+  // some cycles cannot be passed again and again by one that ages anew after each grant.
+  for (genvar r = 0; r < NUM_REQ; r++) begin : g_first
+    assign first[r] = top[r] && ((top & aged_before_q[r]) == '0);
+  end
+
   // round robin among equals
   ydm_rr_arb #(
       .N(NUM_REQ)
   ) u_rr_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (top),
+      .req_i    (first),
       .advance_i(1'b1),
       .gnt_o    (gnt),
       // the one-hot grant is all that is needed
@@ -191,13 +199,25 @@ module ydm_port_arb
     end
   end
 
+  // aged_before_q[r][s] is set when stream s aged in an earlier cycle than r and both still are
+  always_comb begin
+    for (int r = 0; r < NUM_REQ; r++) begin
+      for (int s = 0; s < NUM_REQ; s++) begin
+        aged_before_d[r][s] = aged_d[r] && aged_d[s] && aged_q[s] &&
+            (!aged_q[r] || aged_before_q[r][s]);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wait_q <= '0;
-      aged_q <= '0;
+      wait_q        <= '0;
+      aged_q        <= '0;
+      aged_before_q <= '0;
     end else begin
-      wait_q <= wait_d;
-      aged_q <= aged_d;
+      wait_q        <= wait_d;
+      aged_q        <= aged_d;
+      aged_before_q <= aged_before_d;
     end
   end
 
@@ -212,5 +232,11 @@ module ydm_port_arb
   `YDM_ASSERT(wr_gnt_valid_a, (wr_gnt_o & ~present[NUM_REQ-1:NUM_PORTS]) == '0)
   `YDM_ASSERT(gnt_progress_a, (|eligible) |-> (|gnt))
   `YDM_ASSERT_KNOWN(gnt_known_a, {rd_gnt_o, wr_gnt_o})
+  for (genvar r = 0; r < NUM_REQ; r++) begin : g_aged_order
+    `YDM_ASSERT(aged_first_a, gnt[r] |-> ((top & aged_before_q[r]) == '0))
+    for (genvar s = r + 1; s < NUM_REQ; s++) begin : g_pair
+      `YDM_ASSERT(aged_order_a, !(aged_before_q[r][s] && aged_before_q[s][r]))
+    end
+  end
 
 endmodule

@@ -38,11 +38,14 @@ def unpack_ins(word):
 
 
 class ArbiterModel:
-    """Aged streams first, then higher QoS, then round robin from the last winner."""
+    """Aged streams first, in the order in which they aged, then higher QoS, then round robin
+    from the last winner."""
 
     def __init__(self):
         self.wait = [0] * NUM_REQ
         self.aged = [False] * NUM_REQ
+        self.aged_since = [0] * NUM_REQ
+        self.cycle = 0
         self.pointer = 0
         self.expected_ins = None
 
@@ -53,6 +56,9 @@ class ArbiterModel:
             return None
         best = max(level[r] for r in candidates)
         top = [r for r in candidates if level[r] == best]
+        if best == 16:
+            earliest = min(self.aged_since[r] for r in top)
+            top = [r for r in top if self.aged_since[r] == earliest]
         after = [r for r in top if r >= self.pointer]
         return min(after) if after else min(top)
 
@@ -64,7 +70,11 @@ class ArbiterModel:
             else:
                 self.wait[r] = min(self.wait[r] + 1, WAIT_MAX)
             limit = limits[r % NUM_PORTS]
-            self.aged[r] = limit != 0 and self.wait[r] >= limit
+            aged = limit != 0 and self.wait[r] >= limit
+            if aged and not self.aged[r]:
+                self.aged_since[r] = self.cycle
+            self.aged[r] = aged
+        self.cycle += 1
         if grant is not None:
             self.pointer = grant + 1
 
@@ -298,3 +308,33 @@ async def port_arb_qos_and_aging(dut):
     assert all(count > 0 for count in grants), f"starved stream: {grants}"
     assert max(worst) <= bound, f"wait {max(worst)} beyond the aging bound {bound}: {worst}"
     dut._log.info(f"aging: grants {grants}, worst wait {worst}")
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def port_arb_aged_order_scarce_room(dut):
+    """Write room opens once in 40 cycles while reads are granted in between. A write stream
+    that ages again soon after each grant must not take every opening from the others."""
+    rng = random.Random(23)
+    await setup(dut)
+    model = ArbiterModel()
+    streams = Streams(rng, chan_weights=[0, 1, 0, 0], qos_of=lambda r: 0)
+    cycle = [0]
+
+    def scarce_writes(rng):
+        cycle[0] += 1
+        return (False, True, cycle[0] % 40 == 0, True, (1 << NUM_PORTS) - 1)
+
+    write_grants = []
+
+    def track(cycle, grant):
+        if grant >= NUM_PORTS:
+            write_grants.append(grant)
+
+    await run_arbiter(dut, rng, streams, model, 4000, [8] * NUM_PORTS, scarce_writes,
+                      on_grant=track, valid_rate=1.0)
+    # every write stream is aged and requesting at each opening, so each gets one in NUM_PORTS
+    for start in range(len(write_grants) - NUM_PORTS + 1):
+        window = set(write_grants[start:start + NUM_PORTS])
+        assert len(window) == NUM_PORTS, \
+            f"write grants {write_grants[start:start + NUM_PORTS]} skip a stream"
+    dut._log.info(f"aged order: {len(write_grants)} write grants, {write_grants[:12]}")
