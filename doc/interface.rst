@@ -1398,7 +1398,77 @@ From the cycle in which an entry becomes the oldest urgent entry of its channel,
 * for every refresh issued at or above the postpone limit or at a bank's own deadline, for the all-bank fallback, and for every temperature read or calibration command, tRPab + tRFCab;
 * every cycle in which such a refresh is requested and not yet issued.
 
-With the top point's test set and the reset values (tRC 30, ``MIN_BATCH`` 8) and no hold or forced refresh, ``B`` is 372 cycles. A piece is therefore served within ``AGE_CAP`` plus ``B + S`` cycles of its arrival whenever no older entry of its channel is urgent at the time.
+With the top point's test set and the reset values (tRC 30, ``MIN_BATCH`` 8) and no hold or forced refresh, ``B`` is 402 cycles. A piece is therefore served within ``AGE_CAP`` plus ``B + S`` cycles of its arrival whenever no older entry of its channel is urgent at the time.
+
+Aging bound
+^^^^^^^^^^^
+
+Every request is answered within a bound that follows from the aging of the channel arbiters, the return-buffer quotas and the bound above. It is stated per AXI burst, with the timing values of the active set.
+
+The head of a port's read or write stream waits at the arbiter of its channel. Every cycle in which it is presented there and not granted counts toward ``AGE_LIMIT`` of the port's PORT register, and once the count reaches the limit the head is aged. Aged heads rank above every QoS level and are granted in the order in which they aged, with round robin among heads that aged in the same cycle. A head is granted only while its channel's queue has a free entry, and a read head also needs a free return-buffer line and room under its port's ``RB_QUOTA``. An aged head is therefore passed by at most 2 * ``NUM_PORTS`` - 1 heads that aged before it, whatever its gates do in between. A port whose ``AGE_LIMIT`` is 0 can be held back by higher QoS without limit, and no aging bound applies to its requests.
+
+A piece that has arrived in a channel queue issues its RD or WR within ``D + S`` cycles, where
+
+``D = AGE_CAP + (RDQ_DEPTH + WRQ_DEPTH) * (B + 4)``
+
+The piece is urgent after ``AGE_CAP`` cycles. From then on the oldest urgent entry of the channel is always the piece itself or an older entry, every oldest urgent entry issues within ``B + S`` cycles and the next one is taken within 4 cycles, and at most ``RDQ_DEPTH + WRQ_DEPTH - 1`` entries are older than the piece.
+
+For a read burst of port ``p``, the first R beat is sent within ``(n + 1) * R + S + X`` cycles of the AR handshake, where
+
+``R = AGE_LIMIT + 3 * NUM_PORTS + 2 * D + L + RL + 16``
+
+``n`` is the number of read pieces of port ``p`` whose burst had its AR handshake earlier and has not sent its last R beat by the handshake of this burst. A burst has one piece for each 64-byte aligned block that its beats touch. ``L`` is 0 when every port of the build has a non-zero ``RB_QUOTA`` and the quotas add up to at most 64, the return-buffer lines of a channel, and is ``D + 64 * (64 + NUM_PORTS)`` otherwise. Each piece ahead is waited for in turn. It becomes the stream head, ages, waits at most ``D`` for a queue entry that the heads aged before it have not taken, at most ``L`` for a line that another port still holds, and ``D`` for its RD, and its data leaves through the port's return path.
+
+For a write burst of port ``p``, the B response is valid within ``4 * (AGE_LIMIT + 2 * NUM_PORTS + D + 8) + 4 + S + X`` cycles of the later of its AW handshake and the handshake of its last W beat. A write piece waits at the arbiter only once all its beats are held in one of the port's four staging lines, so at most four pieces of the port, this burst's last piece included, are still to arrive, and the B response is sent once they have.
+
+``S`` is the sum of the ``S`` terms of the forward progress bound over the whole interval. A testbench that does not follow the refresh debt can count every REFPB, REFAB, MRR and MPC of the channel's command log as a forced refresh, which only raises the bound. ``X`` counts the cycles of the interval in which the port is held up by its own response channel or by another burst's data on it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Request
+     - Cycles counted in ``X``
+   * - Read
+     - Every cycle in which ``s_axi_rvalid_o[p]`` is high. These are the beats of other bursts and the cycles of R backpressure on the port. When ``L`` is not 0, also every cycle in which any port has ``s_axi_rvalid_o`` high and ``s_axi_rready_i`` low, because that port's lines are then held in every channel.
+   * - Write
+     - Every cycle in which ``s_axi_bvalid_o[p]`` is high. These are the responses of earlier bursts and the cycles of B backpressure on the port.
+   * - Both
+     - Every cycle from the APB write of ``CTRL.SWITCH`` that starts a switch to the fall of ``STATUS.SWITCH_BUSY``, because the arbiters grant nothing during a switch, its drain included.
+
+The following values hold for the top point's test set (``B`` 402, RL 12) without hold, sequence or refresh, so with ``S`` and ``X`` at 0. ``R`` is given for both cases of ``L``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 18 18 20
+
+   * - Build and settings
+     - ``D``
+     - ``R``, quotas 0
+     - ``R``, quotas set
+     - Write bound
+   * - Large, reset values
+     - 45,984
+     - 142,542
+     - 92,078
+     - 184,276
+   * - Large, recommended settings
+     - 47,520
+     - 147,150
+     - 95,150
+     - 190,420
+   * - Small, reset values
+     - 23,248
+     - 74,066
+     - 46,594
+     - 93,300
+   * - Small, recommended settings
+     - 24,784
+     - 78,674
+     - 49,666
+     - 99,444
+
+The bound charges ``B`` for every older entry of the channel and for every piece ahead, so it is a limit for starvation checks and not a latency figure.
 
 Recommended settings
 ^^^^^^^^^^^^^^^^^^^^
