@@ -1368,7 +1368,7 @@ The timeout is kept between ``PAGE_TIMEOUT_MIN`` and ``PAGE_TIMEOUT_MAX``, and `
 Read and write modes
 ^^^^^^^^^^^^^^^^^^^^
 
-Each channel issues RD commands only in read mode and WR commands only in write mode. Read mode changes to write mode when the write queue holds ``WR_HIGH_WM`` entries, or when writes are eligible and no read is. Write mode lasts until ``MIN_BATCH`` WRs have issued and then ends at ``WR_LOW_WM``, and it ends at once when no write is eligible. An entry counts as eligible for these decisions only if its dependencies have issued and its bank holds no row that was opened for the other queue and has not yet had a CAS.
+Each channel issues RD commands only in read mode and WR commands only in write mode. Read mode changes to write mode when the write queue holds ``WR_HIGH_WM`` entries, or when writes are eligible and no read is. Write mode lasts until ``MIN_BATCH`` WRs have issued and then ends at ``WR_LOW_WM``, and it ends at once when no write is eligible. An entry counts as eligible for these decisions only if its dependencies have issued and its bank holds no row that was opened for the other queue and has not yet had a CAS. The oldest urgent entry (see below) always counts as eligible.
 
 An entry is urgent once it has been queued for ``AGE_CAP`` cycles. Cycles in which a sequence owns the command bus (a switch, initialization, power-down or self-refresh entry and exit) or a PHY update or retraining is acknowledged do not count. A read that waits for a write because the write lacks some of its bytes makes that write urgent once the read itself is urgent, and until then the write goes ahead of other writes in write mode. Urgency passes from a write to the reads queued ahead of it to the same address and to the write it is chained behind.
 
@@ -1383,7 +1383,9 @@ Other urgent entries go ahead of the non-urgent entries of their queue and have 
 Rows
 ^^^^
 
-Every ACT from a queue and every fast-path ACT is issued for one queued or arriving entry. After it, the scheduler issues no PRE to that bank until a RD or WR has used the row, except for the oldest urgent entry. Refresh at the postpone limit, precharge-all of a sequence and a retraining hold still close the bank. An ACT is issued only for an entry of the current mode's queue, of the next mode's queue once a change of mode has been decided, or for the oldest urgent entry. A change counts as decided while the oldest urgent entry is in the other queue, in read mode while the write queue holds at least ``WR_HIGH_WM`` - 8 entries and a write is eligible, and in write mode once ``MIN_BATCH`` WRs have issued and the write queue holds at most ``WR_LOW_WM`` + 8 entries. Before the change itself, the next mode's queue opens rows only in banks for which the current queue holds no eligible entry. The fast-path ACT is issued only in read mode and only when no queued write targets the bank.
+Every ACT from a queue and every fast-path ACT is issued for one queued or arriving entry. After it, the scheduler issues no PRE to that bank until a RD or WR has used the row, except for the oldest urgent entry. Refresh at the postpone limit, precharge-all of a sequence and a retraining hold still close the bank. An ACT is issued only for an entry of the current mode's queue, of the next mode's queue once a change of mode has been decided, or for the oldest urgent entry. A change counts as decided while an ordinary change waits for the rows kept for the current queue (at most 15 cycles, see below) and once an ACT has been issued for the other queue. Before that, the other queue opens a row only for the oldest urgent entry. The fast-path ACT is issued only in read mode and only when no queued write targets the bank.
+
+An ordinary change of mode waits up to 15 cycles while rows opened for the current queue still wait for their CAS, and the ACTs then go to the next mode's queue. A change for the oldest urgent entry does not wait. A change of mode that has opened a row is kept. Once an ACT has been issued for the queue of the other mode, the current queue opens no more rows (the fast path included) other than for the oldest urgent entry. The current mode then ends once it has issued a CAS and every row opened for its own queue has had its CAS, and at the latest after ``MIN_BATCH`` further CASes or tRC cycles, whatever its queue does. This does not apply while the oldest urgent entry is waiting, or while a mode entered for it serves its own urgent entries. A row opened for the queue of the other mode therefore gets its RD or WR within ``B`` cycles of its ACT (``B`` as in the forward progress bound below). These cycles are counted as for the oldest urgent entry, and the cycles in which an oldest urgent entry is waiting are not counted.
 
 Forward progress bound
 ^^^^^^^^^^^^^^^^^^^^^^

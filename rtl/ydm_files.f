@@ -25,6 +25,7 @@ chan/ydm_sched_pick.sv
 chan/ydm_sched_ready.sv
 chan/ydm_sched_mode.sv
 chan/ydm_sched_page.sv
+chan/ydm_sched_select.sv
 chan/ydm_sched_issue.sv
 chan/ydm_sched.sv
 chan/ydm_timing_pkg.sv

@@ -69,8 +69,8 @@ module ydm_sched
 
   logic write_mode;
   logic act_write;
-  logic act_both;
-  logic fresh_hit_q;
+  logic act_other;
+  logic fresh_rd_hit_q, fresh_wr_hit_q;
 
   // stage 1, queue ready vectors
   logic [NUM_BANKS-1:0] rd_has, rd_hit_bank, rd_miss_bank, rd_queued_hit;
@@ -124,8 +124,6 @@ module ydm_sched
       .urgent_i     (rd_urgent_i),
       .first_i      ('0),
       .oldest_i     (rd_oldest),
-      .spare_i      (act_both && !act_write),
-      .other_has_i  (wr_has),
       .addr_i       (rd_addr_i),
       .cas_rdy_i    (rd_rdy_i),
       .act_rdy_i    (act_rdy_i),
@@ -159,8 +157,6 @@ module ydm_sched
       .urgent_i     (wr_urgent_i),
       .first_i      (wr_held_on_i),
       .oldest_i     (wr_oldest),
-      .spare_i      (act_both && act_write),
-      .other_has_i  (rd_has),
       .addr_i       (wr_addr_i),
       .cas_rdy_i    (wr_rdy_i),
       .act_rdy_i    (act_rdy_i),
@@ -219,10 +215,11 @@ module ydm_sched
       .wr_count_i     (wr_count_i),
       .rd_pick_valid_i(prev_rd_q),
       .wr_pick_valid_i(prev_wr_q),
-      .fresh_hit_i    (fresh_hit_q),
+      .fresh_rd_hit_i (fresh_rd_hit_q),
+      .fresh_wr_hit_i (fresh_wr_hit_q),
+      .act_other_i    (act_other),
       .write_mode_o   (write_mode),
       .act_write_o    (act_write),
-      .act_both_o     (act_both),
       .oldest_valid_o (oldest_valid),
       .oldest_write_o (oldest_write),
       .oldest_idx_o   (oldest_idx),
@@ -286,133 +283,70 @@ module ydm_sched
 
   assign hit_pending_o = hit_pending_q;
 
-  // stage 2, candidates masked by the commands on the slots
+  // stage 2, candidates and first picks
   logic [NUM_BANKS-1:0] cas_bank_block, act_bank_block;
   logic cas_allowed, act_allowed;
-
-  logic [RDQ_DEPTH-1:0] rd_cas_cand, rd_act_cand, rd_just_issued;
-  logic [WRQ_DEPTH-1:0] wr_cas_cand, wr_act_cand, wr_just_issued;
-
-  always_comb begin
-    for (int i = 0; i < RDQ_DEPTH; i++) begin
-      logic [BANK_W-1:0] bank;
-      logic present;
-      bank = bank_of(rd_addr_i[i]);
-      rd_just_issued[i] = prev_rd_q && (prev_rd_idx_q == RDQ_W'(i));
-      present = rd_valid_i[i] && rd_ready_i[i] && !rd_just_issued[i];
-      rd_cas_cand[i] = present && rd_cas_q[i] && rd_hit_i[i] && !cas_bank_block[bank] &&
-          cas_allowed && !write_mode;
-      rd_act_cand[i] = present && (act_write ? rd_act_alt_q[i] : rd_act_q[i]) &&
-          !rd_hit_i[i] && !act_bank_block[bank] && act_allowed;
-    end
-    for (int i = 0; i < WRQ_DEPTH; i++) begin
-      logic [BANK_W-1:0] bank;
-      logic present;
-      bank = bank_of(wr_addr_i[i]);
-      wr_just_issued[i] = prev_wr_q && (prev_wr_idx_q == WRQ_W'(i));
-      present = wr_valid_i[i] && wr_ready_i[i] && !wr_just_issued[i];
-      wr_cas_cand[i] = present && wr_cas_q[i] && wr_hit_i[i] && !wr_cas_block_i[i] &&
-          !cas_bank_block[bank] && cas_allowed && write_mode;
-      wr_act_cand[i] = present && (act_write ? wr_act_q[i] : wr_act_alt_q[i]) &&
-          !wr_hit_i[i] && !act_bank_block[bank] && act_allowed;
-    end
-  end
-
-  // Urgent entries rank ahead of the others and the age matrix orders each group. The rank is
-  // formed from registered state beside stage 2, so the pick waits on no reduction of the
-  // candidates.
-  logic [RDQ_DEPTH-1:0][RDQ_DEPTH-1:0] rd_rank;
-  logic [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_rank;
-
-  always_comb begin
-    for (int i = 0; i < RDQ_DEPTH; i++) begin
-      rd_rank[i] = rd_urgent_q[i] ? (rd_urgent_q & rd_older_i[i]) : (rd_urgent_q | rd_older_i[i]);
-    end
-    for (int i = 0; i < WRQ_DEPTH; i++) begin
-      wr_rank[i] = wr_urgent_q[i] ? (wr_urgent_q & wr_older_i[i]) : (wr_urgent_q | wr_older_i[i]);
-    end
-  end
-
-  // stage 2, first picks
   logic rd_cas_valid, wr_cas_valid, rd_act_valid, wr_act_valid;
-  logic [RDQ_DEPTH-1:0] rd_cas_onehot, rd_act_onehot;
-  logic [WRQ_DEPTH-1:0] wr_cas_onehot, wr_act_onehot;
   logic [RDQ_W-1:0] rd_cas_idx;
   logic [WRQ_W-1:0] wr_cas_idx;
-  // the activate goes out by address, so its index is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [RDQ_W-1:0] rd_act_idx;
-  logic [WRQ_W-1:0] wr_act_idx;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  ydm_sched_pick #(
-      .DEPTH(RDQ_DEPTH)
-  ) u_rd_cas_pick (
-      .cand_i  (rd_cas_cand),
-      .rank_i  (rd_rank),
-      .valid_o (rd_cas_valid),
-      .onehot_o(rd_cas_onehot),
-      .idx_o   (rd_cas_idx)
-  );
-
-  ydm_sched_pick #(
-      .DEPTH(WRQ_DEPTH)
-  ) u_wr_cas_pick (
-      .cand_i  (wr_cas_cand),
-      .rank_i  (wr_rank),
-      .valid_o (wr_cas_valid),
-      .onehot_o(wr_cas_onehot),
-      .idx_o   (wr_cas_idx)
-  );
-
-  ydm_sched_pick #(
-      .DEPTH(RDQ_DEPTH)
-  ) u_rd_act_pick (
-      .cand_i  (rd_act_cand),
-      .rank_i  (rd_rank),
-      .valid_o (rd_act_valid),
-      .onehot_o(rd_act_onehot),
-      .idx_o   (rd_act_idx)
-  );
-
-  ydm_sched_pick #(
-      .DEPTH(WRQ_DEPTH)
-  ) u_wr_act_pick (
-      .cand_i  (wr_act_cand),
-      .rank_i  (wr_rank),
-      .valid_o (wr_act_valid),
-      .onehot_o(wr_act_onehot),
-      .idx_o   (wr_act_idx)
-  );
-
-  // picked addresses
   dram_addr_t rd_cas_addr, rd_act_addr, wr_cas_addr, wr_act_addr;
   rb_owner_t rd_cas_owner;
-
-  always_comb begin
-    rd_cas_addr  = '0;
-    rd_act_addr  = '0;
-    rd_cas_owner = '0;
-    for (int i = 0; i < RDQ_DEPTH; i++) begin
-      rd_cas_addr |= rd_cas_onehot[i] ? rd_addr_i[i] : '0;
-      rd_act_addr |= rd_act_onehot[i] ? rd_addr_i[i] : '0;
-      rd_cas_owner |= rd_cas_onehot[i] ? rd_owner_i[i] : '0;
-    end
-    wr_cas_addr = '0;
-    wr_act_addr = '0;
-    for (int i = 0; i < WRQ_DEPTH; i++) begin
-      wr_cas_addr |= wr_cas_onehot[i] ? wr_addr_i[i] : '0;
-      wr_act_addr |= wr_act_onehot[i] ? wr_addr_i[i] : '0;
-    end
-  end
-
-  // the activate of the oldest urgent entry goes ahead of the other queue's
   logic rd_act_urgent, wr_act_urgent;
   logic [RDQ_DEPTH-1:0] rd_oldest_q;
   logic [WRQ_DEPTH-1:0] wr_oldest_q;
 
-  assign rd_act_urgent = (rd_act_cand & rd_oldest_q) != '0;
-  assign wr_act_urgent = (wr_act_cand & wr_oldest_q) != '0;
+  ydm_sched_select #(
+      .RDQ_DEPTH(RDQ_DEPTH),
+      .WRQ_DEPTH(WRQ_DEPTH)
+  ) u_select (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .rd_valid_i      (rd_valid_i),
+      .rd_ready_i      (rd_ready_i),
+      .rd_hit_i        (rd_hit_i),
+      .rd_addr_i       (rd_addr_i),
+      .rd_owner_i      (rd_owner_i),
+      .rd_older_i      (rd_older_i),
+      .rd_cas_q_i      (rd_cas_q),
+      .rd_act_q_i      (rd_act_q),
+      .rd_act_alt_q_i  (rd_act_alt_q),
+      .rd_urgent_q_i   (rd_urgent_q),
+      .rd_oldest_q_i   (rd_oldest_q),
+      .wr_valid_i      (wr_valid_i),
+      .wr_ready_i      (wr_ready_i),
+      .wr_hit_i        (wr_hit_i),
+      .wr_addr_i       (wr_addr_i),
+      .wr_older_i      (wr_older_i),
+      .wr_cas_block_i  (wr_cas_block_i),
+      .wr_cas_q_i      (wr_cas_q),
+      .wr_act_q_i      (wr_act_q),
+      .wr_act_alt_q_i  (wr_act_alt_q),
+      .wr_urgent_q_i   (wr_urgent_q),
+      .wr_oldest_q_i   (wr_oldest_q),
+      .prev_rd_i       (prev_rd_q),
+      .prev_rd_idx_i   (prev_rd_idx_q),
+      .prev_wr_i       (prev_wr_q),
+      .prev_wr_idx_i   (prev_wr_idx_q),
+      .cas_bank_block_i(cas_bank_block),
+      .act_bank_block_i(act_bank_block),
+      .cas_allowed_i   (cas_allowed),
+      .act_allowed_i   (act_allowed),
+      .write_mode_i    (write_mode),
+      .act_write_i     (act_write),
+      .rd_cas_valid_o  (rd_cas_valid),
+      .rd_cas_idx_o    (rd_cas_idx),
+      .rd_cas_addr_o   (rd_cas_addr),
+      .rd_cas_owner_o  (rd_cas_owner),
+      .wr_cas_valid_o  (wr_cas_valid),
+      .wr_cas_idx_o    (wr_cas_idx),
+      .wr_cas_addr_o   (wr_cas_addr),
+      .rd_act_valid_o  (rd_act_valid),
+      .rd_act_addr_o   (rd_act_addr),
+      .rd_act_urgent_o (rd_act_urgent),
+      .wr_act_valid_o  (wr_act_valid),
+      .wr_act_addr_o   (wr_act_addr),
+      .wr_act_urgent_o (wr_act_urgent)
+  );
 
   // activate candidates registered by stage 1, for the fast activate
   logic queue_act;
@@ -487,6 +421,9 @@ module ydm_sched
       .conflict_pre_o  (conflict_pre)
   );
 
+  // an ACT on the slots for the queue of the other mode
+  assign act_other = (slot_act_bank != '0) && (slot_act_write != write_mode);
+
   // A fast-path piece can be forwarded instead of queued, and then no entry needs its row. A
   // kept row with no queued hit three cycles after its ACT is given up.
   logic [NUM_BANKS-1:0][1:0] fresh_age_q;
@@ -529,7 +466,8 @@ module ydm_sched
       prev_wr_idx_q  <= '0;
       fresh_q        <= '0;
       fresh_write_q  <= '0;
-      fresh_hit_q    <= 1'b0;
+      fresh_rd_hit_q <= 1'b0;
+      fresh_wr_hit_q <= 1'b0;
       rd_oldest_q    <= '0;
       wr_oldest_q    <= '0;
       wr_queued_q    <= '0;
@@ -545,7 +483,8 @@ module ydm_sched
       fresh_q        <= slot_act_bank | (fresh_q & ~slot_cas_bank & bank_open_i & ~fresh_lost);
       fresh_write_q  <= slot_act_write ? (fresh_write_q | slot_act_bank) :
           (fresh_write_q & ~slot_act_bank);
-      fresh_hit_q    <= (fresh_q & (write_mode ? wr_hit_bank : rd_hit_bank)) != '0;
+      fresh_rd_hit_q <= (fresh_q & rd_hit_bank) != '0;
+      fresh_wr_hit_q <= (fresh_q & wr_hit_bank) != '0;
       rd_oldest_q    <= rd_oldest;
       wr_oldest_q    <= wr_oldest;
       wr_queued_q    <= wr_queued;
@@ -561,18 +500,6 @@ module ydm_sched
   `YDM_ASSERT(
       wr_pick_ready_a,
       wr_pick_valid_o |-> (wr_valid_i[wr_pick_idx_o] && wr_ready_i[wr_pick_idx_o] && wr_hit_i[wr_pick_idx_o] && !wr_cas_block_i[wr_pick_idx_o]))
-  `YDM_ASSERT(rd_pick_onehot_a, $onehot0(rd_cas_onehot))
-  `YDM_ASSERT(wr_pick_onehot_a, $onehot0(wr_cas_onehot))
-  `YDM_ASSERT(rd_act_onehot_a, $onehot0(rd_act_onehot))
-  `YDM_ASSERT(wr_act_onehot_a, $onehot0(wr_act_onehot))
-  `YDM_ASSERT(rd_pick_found_a, rd_cas_valid |-> (rd_cas_onehot != '0))
-  `YDM_ASSERT(wr_pick_found_a, wr_cas_valid |-> (wr_cas_onehot != '0))
-  `YDM_ASSERT(rd_act_found_a, rd_act_valid |-> (rd_act_onehot != '0))
-  `YDM_ASSERT(wr_act_found_a, wr_act_valid |-> (wr_act_onehot != '0))
-  `YDM_ASSERT(rd_urgent_first_a,
-              ((rd_cas_cand & rd_urgent_q) != '0) |-> ((rd_cas_onehot & rd_urgent_q) != '0))
-  `YDM_ASSERT(wr_urgent_first_a,
-              ((wr_cas_cand & wr_urgent_q) != '0) |-> ((wr_cas_onehot & wr_urgent_q) != '0))
 
 `ifdef YDM_ASSERT_ON
   // rows kept for their CAS, from the commands on the slots
@@ -620,6 +547,7 @@ module ydm_sched
   // oldest urgent entry, cycles counted while traffic may issue
   logic [15:0] urgent_wait_q;
   logic [15:0] urgent_bound;
+  logic [15:0] progress_bound;
   logic [15:0] urgent_extra_q;
   logic maint_counted;
   logic oldest_write_q, oldest_seen_q;
@@ -638,9 +566,10 @@ module ydm_sched
   assign maint_counted = maint_gnt_o && (maint_urgent_i ||
       (maint_cmd_i.cmd inside {CMD_MRR, CMD_MRW, CMD_MPC}));
 
-  assign urgent_bound = urgent_extra_q + (16'(sched_cfg_i.min_batch) + 16'd3) * 16'(tset_i.t_rc) +
+  assign progress_bound = (16'(sched_cfg_i.min_batch) + 16'd3) * 16'(tset_i.t_rc) +
       16'(tset_i.t_rcd) + 16'(tset_i.wl) + 16'(tset_i.t_wr) + 16'(tset_i.t_rtw) +
       16'(tset_i.t_wtr_l) + 16'(4) * 16'(piece_cycles) + 16'd16;
+  assign urgent_bound = urgent_extra_q + progress_bound;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -667,12 +596,52 @@ module ydm_sched
       end
     end
   end
+
+  // rows kept for the queue of the other mode, counted as for the oldest urgent entry and not
+  // while an oldest urgent entry waits
+  logic [NUM_BANKS-1:0] kept_other_now;
+  logic [NUM_BANKS-1:0] kept_seen_q;
+  logic [NUM_BANKS-1:0][15:0] kept_wait_q;
+  logic [NUM_BANKS-1:0][15:0] kept_extra_q;
+  logic kept_counted;
+
+  assign kept_other_now = write_mode ? kept_for_rd : kept_for_wr;
+  assign kept_counted = !stop_i && !hold_i && !upd_hold_i && !seq_cmd_req_i && !maint_urgent_i &&
+      !oldest_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_seen_q  <= '0;
+      kept_wait_q  <= '0;
+      kept_extra_q <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (slot_act_bank[b] || !fresh_q[b]) begin
+          kept_seen_q[b]  <= 1'b0;
+          kept_wait_q[b]  <= '0;
+          kept_extra_q[b] <= '0;
+        end else if (kept_seen_q[b] || kept_other_now[b]) begin
+          kept_seen_q[b] <= 1'b1;
+          if (kept_counted && (kept_wait_q[b] != '1)) begin
+            kept_wait_q[b] <= kept_wait_q[b] + 1'b1;
+          end
+          if (maint_counted) begin
+            kept_extra_q[b] <= kept_extra_q[b] + 16'(tset_i.t_rpab) + 16'(tset_i.t_rfcab);
+          end
+        end
+      end
+    end
+  end
 `endif
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_kept
-    `YDM_ASSERT(kept_row_a, (slot_pre_kept[b] && slot_pre_bank[b]) |->
-                (slot_pre_urgent && oldest_miss_past_q[1][b]))
+    `YDM_ASSERT(
+        kept_row_a,
+        (slot_pre_kept[b] && slot_pre_bank[b]) |-> (slot_pre_urgent && oldest_miss_past_q[1][b]))
   end
   `YDM_ASSERT(urgent_bound_a, urgent_wait_q <= urgent_bound)
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_kept_cas
+    `YDM_ASSERT(kept_cas_bound_a, kept_wait_q[b] <= kept_extra_q[b] + progress_bound)
+  end
 
 endmodule

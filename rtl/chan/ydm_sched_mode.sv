@@ -37,10 +37,11 @@ module ydm_sched_mode
     input  logic       [      WRQ_W:0]                wr_count_i,
     input  logic                                      rd_pick_valid_i,
     input  logic                                      wr_pick_valid_i,
-    input  logic                                      fresh_hit_i,
+    input  logic                                      fresh_rd_hit_i,
+    input  logic                                      fresh_wr_hit_i,
+    input  logic                                      act_other_i,
     output logic                                      write_mode_o,
     output logic                                      act_write_o,
-    output logic                                      act_both_o,
     output logic                                      oldest_valid_o,
     output logic                                      oldest_write_o,
     output logic       [    COUNT_W-1:0]              oldest_idx_o,
@@ -49,8 +50,6 @@ module ydm_sched_mode
 );
 
   localparam int unsigned WM_W = RDQ_IDX_W + 1;
-  // write queue entries from a watermark at which the next mode counts as decided
-  localparam int unsigned NEAR = 8;
   localparam int unsigned CMP_W = (COUNT_W > WM_W) ? COUNT_W : WM_W;
 
   // oldest eligible urgent entry of each queue
@@ -105,8 +104,6 @@ module ydm_sched_mode
   logic             rd_empty_q;
   logic             wr_high_q;
   logic             wr_low_q;
-  logic             wr_near_high_q;
-  logic             wr_near_low_q;
   logic             rd_urgent_q;
   logic             wr_urgent_q;
   logic [RDQ_W-1:0] rd_urgent_idx_q;
@@ -121,8 +118,6 @@ module ydm_sched_mode
       rd_empty_q      <= 1'b1;
       wr_high_q       <= 1'b0;
       wr_low_q        <= 1'b1;
-      wr_near_high_q  <= 1'b0;
-      wr_near_low_q   <= 1'b1;
       rd_urgent_q     <= 1'b0;
       wr_urgent_q     <= 1'b0;
       rd_urgent_idx_q <= '0;
@@ -135,10 +130,6 @@ module ydm_sched_mode
       rd_empty_q      <= rd_count_i == '0;
       wr_high_q       <= CMP_W'(wr_count_i) >= CMP_W'(sched_cfg_i.wr_high_wm);
       wr_low_q        <= CMP_W'(wr_count_i) <= CMP_W'(sched_cfg_i.wr_low_wm);
-      wr_near_high_q  <= (CMP_W + 1)'(wr_count_i) + (CMP_W + 1)'(NEAR) >=
-          (CMP_W + 1)'(sched_cfg_i.wr_high_wm);
-      wr_near_low_q   <= (CMP_W + 1)'(wr_count_i) <=
-          (CMP_W + 1)'(sched_cfg_i.wr_low_wm) + (CMP_W + 1)'(NEAR);
       rd_urgent_q     <= rd_urgent_any;
       wr_urgent_q     <= wr_urgent_any;
       rd_urgent_idx_q <= rd_urgent_idx;
@@ -198,7 +189,6 @@ module ydm_sched_mode
   logic [      5:0] batch_q;
   logic [      3:0] delay_q;
   logic             act_write_q;
-  logic             act_both_q;
   logic             cas_done_q;
   logic [      7:0] run_q;
   logic             served_q;
@@ -212,6 +202,7 @@ module ydm_sched_mode
   logic             switch_wait;
   logic             batch_done;
   logic             cas_now;
+  logic             fresh_hit;
   logic             own_eligible;
   logic             own_urgent;
   logic             served;
@@ -219,6 +210,7 @@ module ydm_sched_mode
   logic             oldest_there;
 
   assign cas_now = write_mode_q ? wr_pick_valid_i : rd_pick_valid_i;
+  assign fresh_hit = write_mode_q ? fresh_wr_hit_i : fresh_rd_hit_i;
   assign batch_done = batch_q >= sched_cfg_i.min_batch;
   assign own_eligible = write_mode_q ? wr_elig_q : rd_elig_q;
   assign own_urgent = write_mode_q ? wr_urgent_q : rd_urgent_q;
@@ -234,6 +226,18 @@ module ydm_sched_mode
   assign served = served_q && (served_count_q < sched_cfg_i.min_batch) && own_urgent &&
       (gap_q < t_rc_i);
 
+  // Once an ACT has opened a row for the other queue, the change of mode is kept. The mode ends
+  // when its own rows have had their CAS, or after MIN_BATCH more CASes or tRC, whatever its
+  // queue does, so a refilling queue cannot strand the row.
+  logic       committed_q;
+  logic [5:0] commit_cas_q;
+  logic [7:0] commit_run_q;
+  logic       commit_end;
+
+  assign commit_end = committed_q && !oldest_hold && !served &&
+      ((cas_done_q && !fresh_hit) || (commit_cas_q >= sched_cfg_i.min_batch) ||
+       (commit_run_q >= t_rc_i));
+
   always_comb begin
     switch_d      = 1'b0;
     switch_urgent = 1'b0;
@@ -241,6 +245,8 @@ module ydm_sched_mode
       if (oldest_there && !served && (cas_done_q || (run_q >= t_rc_i) || !own_eligible)) begin
         switch_d      = 1'b1;
         switch_urgent = 1'b1;
+      end else if (commit_end) begin
+        switch_d = 1'b1;
       end else if (!write_mode_q) begin
         if (wr_elig_q && (wr_high_q || !rd_elig_q || (drain_i && rd_empty_q))) begin
           switch_d = 1'b1;
@@ -253,10 +259,12 @@ module ydm_sched_mode
     end
   end
 
-  // An ordinary switch waits up to 15 cycles for the rows already opened for this mode to take
-  // their CAS, and the activates go to the next mode from the cycle after. Switching at once
-  // would close those rows unused and waste their activates.
-  assign switch_wait = switch_d && !switch_urgent && fresh_hit_i && (delay_q != '1);
+  // An ordinary switch waits for the rows already opened for this mode to take their CAS, up to
+  // the mode's first CAS and then for up to 15 cycles, and the activates go to the next mode
+  // from the cycle after. Switching at once would close those rows unused and waste their
+  // activates, and a mode just entered still waits out its turnaround.
+  assign switch_wait = switch_d && !switch_urgent && !commit_end && fresh_hit &&
+      (!cas_done_q || (delay_q != '1));
 
   always_comb begin
     write_mode_d = write_mode_q;
@@ -268,7 +276,7 @@ module ydm_sched_mode
     end
 
     if (switch_wait) begin
-      delay_d = delay_q + 1'b1;
+      delay_d = (cas_done_q && (delay_q != '1)) ? delay_q + 1'b1 : delay_q;
     end else if (switch_d) begin
       write_mode_d = !write_mode_q;
       if (!write_mode_q) begin
@@ -287,28 +295,39 @@ module ydm_sched_mode
       batch_q        <= '0;
       delay_q        <= '0;
       act_write_q    <= 1'b0;
-      act_both_q     <= 1'b0;
       cas_done_q     <= 1'b0;
       run_q          <= '0;
       served_q       <= 1'b0;
       served_count_q <= '0;
       gap_q          <= '0;
+      committed_q    <= 1'b0;
+      commit_cas_q   <= '0;
+      commit_run_q   <= '0;
     end else begin
       write_mode_q <= write_mode_d;
       batch_q      <= batch_d;
       delay_q      <= delay_d;
-      act_write_q  <= switch_wait ? !write_mode_q : write_mode_d;
-      // Once a change is decided, for the other queue's oldest entry or because the watermark is
-      // near, the next mode's queue may open rows in banks the current queue does not use.
-      act_both_q   <= !mode_change && !oldest_here && (oldest_there ||
-          (write_mode_q ? (batch_done && wr_near_low_q) : (wr_elig_q && wr_near_high_q)));
+      act_write_q  <= (switch_wait || (!mode_change && (committed_q || act_other_i))) ?
+          !write_mode_q : write_mode_d;
       if (mode_change) begin
         cas_done_q     <= 1'b0;
         run_q          <= '0;
         served_q       <= switch_urgent;
         served_count_q <= '0;
         gap_q          <= '0;
+        committed_q    <= 1'b0;
+        commit_cas_q   <= '0;
+        commit_run_q   <= '0;
       end else begin
+        committed_q <= committed_q || act_other_i;
+        if (committed_q) begin
+          if (cas_now && (commit_cas_q != '1)) begin
+            commit_cas_q <= commit_cas_q + 1'b1;
+          end
+          if (commit_run_q != '1) begin
+            commit_run_q <= commit_run_q + 1'b1;
+          end
+        end
         cas_done_q <= cas_done_q || cas_now;
         if (run_q != '1) begin
           run_q <= run_q + 1'b1;
@@ -327,11 +346,11 @@ module ydm_sched_mode
 
   assign write_mode_o = write_mode_q;
   assign act_write_o  = act_write_q;
-  assign act_both_o   = act_both_q;
 
   // checks
   `YDM_ASSERT(urgent_mode_kept_a, oldest_here |-> !mode_change)
   `YDM_ASSERT(oldest_from_urgent_a, oldest_q |-> $past(rd_urgent_any || wr_urgent_any, 2))
   `YDM_ASSERT(urgent_switch_toward_a, switch_urgent |-> oldest_there)
+  `YDM_ASSERT(commit_end_kept_a, commit_end |-> mode_change)
 
 endmodule

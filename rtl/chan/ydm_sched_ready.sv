@@ -13,8 +13,6 @@ module ydm_sched_ready
     input  logic       [    DEPTH-1:0] urgent_i,
     input  logic       [    DEPTH-1:0] first_i,
     input  logic       [    DEPTH-1:0] oldest_i,
-    input  logic                       spare_i,
-    input  logic       [NUM_BANKS-1:0] other_has_i,
     // only the bank of each entry is needed here
     /* verilator lint_off UNUSEDSIGNAL */
     input  dram_addr_t [    DEPTH-1:0] addr_i,
@@ -71,8 +69,9 @@ module ydm_sched_ready
         end else begin
           miss_o |= bank_onehot[i];
         end
-        // an entry behind a row kept for the other queue cannot go in this mode
-        if ((bank_onehot[i] & kept_other_i) == '0) begin
+        // An entry behind a row kept for the other queue cannot go in this mode. The oldest
+        // urgent entry always counts, because its PRE may close that row.
+        if (((bank_onehot[i] & kept_other_i) == '0) || oldest_i[i]) begin
           eligible_o = 1'b1;
         end
       end
@@ -97,9 +96,8 @@ module ydm_sched_ready
           (!oldest_miss_i[bank] || fresh_i[bank]);
       act_d[i] = eligible[i] && !hit_i[i] && !bank_open_i[bank] && act_rdy_i[bank] &&
           !bank_block_i[bank] && !(oldest_miss_i[bank] && !oldest_i[i]);
-      // The queue of the other mode opens a row for the oldest urgent entry, and, once a
-      // change to its mode is decided, in banks that the current queue does not use.
-      act_alt_d[i] = act_d[i] && (oldest_i[i] || (spare_i && !other_has_i[bank]));
+      // the queue that is not the ACT mode's opens a row only for the oldest urgent entry
+      act_alt_d[i] = act_d[i] && oldest_i[i];
     end
   end
 

@@ -415,6 +415,9 @@ class Harness:
         # rows opened and not yet used by a CAS
         self.kept = [False] * NUM_BANKS
         self.most_acts_without_cas = 0
+        # last ACT that may have been for each queue, and the first CAS of the current mode
+        self.last_act_for = {"RD": NEVER, "WR": NEVER}
+        self.mode_start = 0
 
     # setup
     async def start(self, watchdog_cycles):
@@ -596,6 +599,8 @@ class Harness:
             self.checker.check(cycle, command)
             self.issued.append((cycle, command))
             if command.name == "ACT":
+                for kind in self.act_queues(command):
+                    self.last_act_for[kind] = cycle
                 self.kept[command.bank] = True
                 self.open[command.bank] = True
                 self.row[command.bank] = command.row
@@ -673,6 +678,19 @@ class Harness:
             for entry in queue.entries.values():
                 entry.hit = self.open[entry.bank] and self.row[entry.bank] == entry.row
 
+    def act_queues(self, command):
+        """Queues for which an ACT may have been issued, from the entries that hit its row."""
+        kinds = {"RD" if queue is self.rdq else "WR"
+                 for queue in (self.rdq, self.wrq) for e in queue.entries.values()
+                 if e.bank == command.bank and e.row == command.row}
+        return kinds or {"RD", "WR"}
+
+    def committed(self, leaving):
+        """True when an ACT may have opened a row for the other queue during the mode that is
+        left, so the change of mode was kept."""
+        other = "WR" if leaving == "RD" else "RD"
+        return self.last_act_for[other] >= self.mode_start - MODE_LAG
+
     def window(self, key):
         start = self.last_cas_cycle - MODE_LAG
         return any(conds[key] for when, conds in self.history if start <= when < self.cycle)
@@ -685,14 +703,16 @@ class Harness:
             self.last_cas = name
             return
         self.last_cas_cycle = previous
+        committed = self.committed(self.last_cas)
         if name == "WR":
             if not (self.window("wr_high") or self.window("rd_not_elig") or
-                    self.window("wr_urgent") or (self.drain and self.window("rd_empty"))):
+                    self.window("wr_urgent") or (self.drain and self.window("rd_empty")) or
+                    committed):
                 self.fail("write mode entered without watermark, idle reads or urgent write")
             self.turnarounds += 1
             self.batch = 1
         else:
-            early = self.window("wr_not_elig") or self.window("rd_urgent_first")
+            early = self.window("wr_not_elig") or self.window("rd_urgent_first") or committed
             if self.batch < self.sched["min_batch"]:
                 if not early:
                     self.fail(f"write mode left after {self.batch} writes without a reason")
@@ -702,6 +722,7 @@ class Harness:
             self.turnarounds += 1
         self.last_cas = name
         self.last_cas_cycle = self.cycle
+        self.mode_start = self.cycle
 
     def kept_for(self, queue):
         """Banks whose open row has had no CAS since its ACT and that an entry of the queue hits,
@@ -713,15 +734,18 @@ class Harness:
         # an entry behind a row kept for the other queue does not count as eligible
         kept_rd = self.kept_for(self.rdq)
         kept_wr = self.kept_for(self.wrq)
-        rd_elig = [e for e in self.rdq.entries.values()
-                   if e.ready and not (e.bank in kept_wr and e.bank not in kept_rd)]
-        wr_elig = [e for e in self.wrq.entries.values()
-                   if e.ready and not (e.bank in kept_rd and e.bank not in kept_wr)]
         rd_urgent = [e for e in self.rdq.entries.values() if e.ready and self.urgent(e)]
         wr_urgent = [e for e in self.wrq.entries.values() if e.ready and self.urgent(e)]
         # a read and a write can arrive in one cycle, so arrival order is (cycle, sequence)
         oldest_rd = min(((e.born, e.seq) for e in rd_urgent), default=None)
         oldest_wr = min(((e.born, e.seq) for e in wr_urgent), default=None)
+        oldest = min((e for e in rd_urgent + wr_urgent), key=lambda e: (e.born, e.seq),
+                     default=None)
+        # the oldest urgent entry always counts as eligible
+        rd_elig = [e for e in self.rdq.entries.values()
+                   if e.ready and (e is oldest or not (e.bank in kept_wr and e.bank not in kept_rd))]
+        wr_elig = [e for e in self.wrq.entries.values()
+                   if e.ready and (e is oldest or not (e.bank in kept_rd and e.bank not in kept_wr))]
         return {
             "rd_not_elig": not rd_elig,
             "wr_not_elig": not wr_elig,

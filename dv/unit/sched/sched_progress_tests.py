@@ -357,3 +357,104 @@ async def urgent_refpb_on_row_opened_under_it(dut):
     assert refreshed[0] - start <= h.tset["t_ras"] + h.tset["t_rp"] + 8, \
         f"REFPB granted {refreshed[0] - start} cycles after the request"
     h.assert_clean()
+
+
+@cocotb.test()
+async def dr20_oldest_read_behind_row_kept_for_write(dut):
+    """DR20: a read R0 is held behind write Wh. The change to write mode opens bank B for write
+    W1. Wh issues, R0 becomes the oldest urgent entry and read mode returns, but R0's bank
+    holds the row kept for W1. R0 still counts as eligible, so read mode is kept, its PRE
+    closes the kept row, and it issues within the bound."""
+    h = Harness(dut, seed=223, sched={"wr_high_wm": 2, "wr_low_wm": 0, "min_batch": 1,
+                                       "age_cap": 4000, "page_policy": PAGE_OPEN})
+    await h.start(watchdog_cycles=3000)
+    bank_a, bank_b = 2, 11
+    bound = urgent_bound(h)
+
+    # row 5 of bank A open, so that Wh is a row hit in write mode
+    opener = h.add("rd", bank_a, 5, 0)
+    await until_issued(h, [opener], 80)
+    assert opener.issued is not None
+    await h.run(4)
+
+    r0 = h.add("rd", bank_b, 1, 0, ready=False)
+    wh = h.add("wr", bank_a, 5, 1)
+    wh.held_on = True
+    w1 = h.add("wr", bank_b, 2, 0)
+    await until_issued(h, [wh], 200)
+    assert wh.issued is not None, "the write that R0 waits on never issued"
+    r0.ready = True
+    r0.forced_urgent = True
+    oldest_since = h.cycle
+
+    # read mode returns while W1's row is still kept
+    returned = None
+    for _ in range(60):
+        await h.step()
+        if h.last_cas == "RD" or r0.issued is not None:
+            break
+        if returned is None and h.kept[bank_b] and h.open[bank_b] and h.row[bank_b] == 2 and \
+                int(dut.u_sched.write_mode.value) == 0:
+            returned = h.cycle
+    assert returned is not None, "read mode did not return with the row kept for W1 in bank B"
+    await until_issued(h, [r0], bound + 20)
+    assert r0.issued is not None, "R0 never issued"
+    assert r0.issued - oldest_since <= bound, \
+        f"R0 issued {r0.issued - oldest_since} cycles after it became oldest, bound {bound}"
+    wrs = [cyc for cyc, c in h.issued if returned <= cyc < r0.issued and c.name == "WR"]
+    assert not wrs, f"read mode was ended for writes in cycles {wrs} before R0 issued"
+    await until_issued(h, [w1], 200)
+    assert w1.issued is not None, "W1 never issued"
+    h.assert_clean()
+
+
+@cocotb.test()
+async def dr23_refilling_write_queue_keeps_the_change(dut):
+    """DR23: write mode reaches its low watermark and rows are opened for queued reads, then
+    the write queue refills and stays well above the low watermark. The change of mode is
+    kept: write mode ends, every read whose row was opened takes its CAS within the bound,
+    and no bank drains its writes one per row cycle."""
+    h = Harness(dut, seed=224, sched={"wr_high_wm": 16, "wr_low_wm": 6, "min_batch": 4,
+                                       "age_cap": 4000, "page_policy": PAGE_OPEN})
+    await h.start(watchdog_cycles=6000)
+    bound = urgent_bound(h)
+    write_banks = list(range(0, 10))
+    read_banks = [12, 13, 14, 15]
+
+    for i in range(18):
+        h.add("wr", write_banks[i % len(write_banks)], 1 + i // len(write_banks), i)
+    for _ in range(200):
+        await h.step()
+        if h.last_cas == "WR":
+            break
+    assert h.last_cas == "WR", "write mode never started"
+    reads = [h.add("rd", bank, 3, 0) for bank in read_banks]
+
+    # refill the write queue once a row has been opened for a read
+    opened = {}
+    refill = {"on": False, "rows": 10}
+
+    def watch_and_refill(hh):
+        for cyc, c in hh.issued[-2:]:
+            if c.name == "ACT" and c.bank in read_banks and c.bank not in opened:
+                opened[c.bank] = cyc
+                refill["on"] = True
+        if refill["on"]:
+            while hh.wrq.count() < hh.sched["wr_low_wm"] + 10:
+                bank = hh.rng.choice(write_banks)
+                refill["rows"] += 1
+                if hh.add("wr", bank, refill["rows"] % 200, 0) is None:
+                    break
+
+    h.on_cycle.append(watch_and_refill)
+    await until_issued(h, reads, 1500)
+    h.on_cycle = []
+    assert opened, "no row was opened for a read in write mode"
+    assert all(r.issued is not None for r in reads), "a read behind its opened row never issued"
+    for read in reads:
+        if read.bank in opened:
+            waited = read.issued - opened[read.bank]
+            assert waited <= bound, \
+                f"read to bank {read.bank} issued {waited} cycles after its ACT, bound {bound}"
+    await drain_all(h, 3000)
+    h.assert_clean()
