@@ -350,6 +350,8 @@ module ydm_channel
     .upd_hold_i     (upd_hold),
     .upd_prea_i     (upd_prea),
     .stop_i         (traffic_stop),
+    .refresh_debt_i (refresh_debt),
+    .refresh_cfg_i  (cfg_i.refresh),
     .rd_pick_valid_o(rd_pick_valid),
     .rd_pick_idx_o  (rd_pick_idx),
     .wr_pick_valid_o(wr_pick_valid),
