@@ -1383,9 +1383,9 @@ Other urgent entries go ahead of the non-urgent entries of their queue and have 
 Rows
 ^^^^
 
-Every ACT from a queue and every fast-path ACT is issued for one queued or arriving entry. After it, the scheduler issues no PRE to that bank until a RD or WR has used the row, except for the oldest urgent entry. Refresh at the postpone limit, precharge-all of a sequence and a retraining hold still close the bank. An ACT is issued only for an entry of the current mode's queue, of the next mode's queue once a change of mode has been decided, or for the oldest urgent entry. A change counts as decided while an ordinary change waits for the rows kept for the current queue (at most 15 cycles, see below) and once an ACT has been issued for the other queue. Before that, the other queue opens a row only for the oldest urgent entry. The fast-path ACT is issued only in read mode and only when no queued write targets the bank.
+Every ACT from a queue and every fast-path ACT is issued for one queued or arriving entry. After it, the scheduler issues no PRE to that bank until a RD or WR has used the row, except for the oldest urgent entry. Refresh at the postpone limit, precharge-all of a sequence and a retraining hold still close the bank. An ACT is issued only for an entry of the current mode's queue, of the next mode's queue once a change of mode has been decided, or for the oldest urgent entry. A change counts as decided while an ordinary change waits for the rows kept for the current queue (see below) and once an ACT has been issued for the other queue. Before that, the other queue opens a row only for the oldest urgent entry. The fast-path ACT is issued only in read mode and only when no queued write targets the bank.
 
-An ordinary change of mode waits up to 15 cycles while rows opened for the current queue still wait for their CAS, and the ACTs then go to the next mode's queue. A change for the oldest urgent entry does not wait. A change of mode that has opened a row is kept. Once an ACT has been issued for the queue of the other mode, the current queue opens no more rows (the fast path included) other than for the oldest urgent entry. The current mode then ends once it has issued a CAS and every row opened for its own queue has had its CAS, and at the latest after ``MIN_BATCH`` further CASes or tRC cycles, whatever its queue does. This does not apply while the oldest urgent entry is waiting, or while a mode entered for it serves its own urgent entries. A row opened for the queue of the other mode therefore gets its RD or WR within ``B`` cycles of its ACT (``B`` as in the forward progress bound below). These cycles are counted as for the oldest urgent entry, and the cycles in which an oldest urgent entry is waiting are not counted.
+An ordinary change of mode waits while rows opened for the current queue still wait for their CAS, until the mode has issued a CAS and then for at most 15 cycles, and the ACTs then go to the next mode's queue. A change for the oldest urgent entry does not wait. A change of mode that has opened a row is kept. Once an ACT has been issued for the queue of the other mode, the current queue opens no more rows (the fast path included) other than for the oldest urgent entry. The current mode then ends once it has issued a CAS and every row opened for its own queue has had its CAS, and at the latest after ``MIN_BATCH`` further CASes or tRC cycles, whatever its queue does. This does not apply while the oldest urgent entry is waiting, or while a mode entered for it serves its own urgent entries. A row opened for the queue of the other mode therefore gets its RD or WR within ``B`` cycles of its ACT (``B`` as in the forward progress bound below). These cycles are counted as for the oldest urgent entry, and the cycles in which an oldest urgent entry is waiting are not counted.
 
 Forward progress bound
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -1415,15 +1415,15 @@ A piece that has arrived in a channel queue issues its RD or WR within ``D + S``
 
 The piece is urgent after ``AGE_CAP`` cycles. From then on the oldest urgent entry of the channel is always the piece itself or an older entry, every oldest urgent entry issues within ``B + S`` cycles and the next one is taken within 4 cycles, and at most ``RDQ_DEPTH + WRQ_DEPTH - 1`` entries are older than the piece.
 
-For a read burst of port ``p``, the first R beat is sent within ``(n + 1) * R + S + X`` cycles of the AR handshake, where
+For a read burst of port ``p``, the first R beat is sent within ``(n + 1) * G + S + X`` cycles of the AR handshake, where
 
-``R = AGE_LIMIT + 3 * NUM_PORTS + 2 * D + L + RL + 16``
+``G = AGE_LIMIT + 3 * NUM_PORTS + 2 * D + L + RL + 16``
 
 ``n`` is the number of read pieces of port ``p`` whose burst had its AR handshake earlier and has not sent its last R beat by the handshake of this burst. A burst has one piece for each 64-byte aligned block that its beats touch. ``L`` is 0 when every port of the build has a non-zero ``RB_QUOTA`` and the quotas add up to at most 64, the return-buffer lines of a channel, and is ``D + 64 * (64 + NUM_PORTS)`` otherwise. Each piece ahead is waited for in turn. It becomes the stream head, ages, waits at most ``D`` for a queue entry that the heads aged before it have not taken, at most ``L`` for a line that another port still holds, and ``D`` for its RD, and its data leaves through the port's return path.
 
 For a write burst of port ``p``, the B response is valid within ``4 * (AGE_LIMIT + 2 * NUM_PORTS + D + 8) + 4 + S + X`` cycles of the later of its AW handshake and the handshake of its last W beat. A write piece waits at the arbiter only once all its beats are held in one of the port's four staging lines, so at most four pieces of the port, this burst's last piece included, are still to arrive, and the B response is sent once they have.
 
-``S`` is the sum of the ``S`` terms of the forward progress bound over the whole interval. A testbench that does not follow the refresh debt can count every REFPB, REFAB, MRR and MPC of the channel's command log as a forced refresh, which only raises the bound. ``X`` counts the cycles of the interval in which the port is held up by its own response channel or by another burst's data on it:
+``S`` is the sum of the ``S`` terms of the forward progress bound over the whole interval. ``X`` counts the cycles of the interval in which the port is held up by its own response channel or by another burst's data on it:
 
 .. list-table::
    :header-rows: 1
@@ -1438,7 +1438,7 @@ For a write burst of port ``p``, the B response is valid within ``4 * (AGE_LIMIT
    * - Both
      - Every cycle from the APB write of ``CTRL.SWITCH`` that starts a switch to the fall of ``STATUS.SWITCH_BUSY``, because the arbiters grant nothing during a switch, its drain included.
 
-The following values hold for the top point's test set (``B`` 402, RL 12) without hold, sequence or refresh, so with ``S`` and ``X`` at 0. ``R`` is given for both cases of ``L``.
+The following values hold for the top point's test set (``B`` 402, RL 12) without hold, sequence or refresh, so with ``S`` and ``X`` at 0. ``G`` is given for both cases of ``L``.
 
 .. list-table::
    :header-rows: 1
@@ -1446,8 +1446,8 @@ The following values hold for the top point's test set (``B`` 402, RL 12) withou
 
    * - Build and settings
      - ``D``
-     - ``R``, quotas 0
-     - ``R``, quotas set
+     - ``G``, quotas 0
+     - ``G``, quotas set
      - Write bound
    * - Large, reset values
      - 45,984
