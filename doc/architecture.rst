@@ -142,7 +142,7 @@ When a bank is chosen for a refresh below the postpone limit, the oldest urgent 
 
 The mode logic sees the CAS picks a cycle late, from the registered picks that also mask stage 2. The write CAS pick waits on the merge and forward block of insertion stage 2, and that path does not fit in one cycle in front of the mode registers. The oldest urgent entry's hold ends when its valid bit drops, the cycle after its pick, and the batch and CAS counts of a mode are a cycle behind.
 
-An ordinary change of mode waits up to 15 cycles while kept rows of the current mode still wait for their CAS, and the ACTs already go to the next mode's queue in that time. A change for the oldest urgent entry does not wait.
+An ordinary change of mode waits while kept rows of the current mode still wait for their CAS, until the mode has issued a CAS and then for at most 15 cycles, and the ACTs already go to the next mode's queue in that time. A change for the oldest urgent entry does not wait.
 
 Four assertions check the rules in every simulation: ``kept_row_a`` (no PRE of the scheduler closes a kept row except for the oldest urgent entry), ``urgent_mode_kept_a`` (a mode is not ended while the oldest urgent entry is in its queue), ``urgent_bound_a`` (the oldest urgent entry issues within ``B + S`` of the specification's scheduler section, where the cycles of ``S`` are not counted and each maintenance command that ``S`` names raises the limit) and ``kept_cas_bound_a`` (a row kept for the queue of the other mode has its CAS within ``B``, counted in the same way and not while an oldest urgent entry waits).
 

@@ -695,15 +695,13 @@ module ydm_sched
     end
   end
 
-  // rows kept for the queue of the other mode, counted as for the oldest urgent entry and not
-  // while an oldest urgent entry waits
-  logic [NUM_BANKS-1:0] kept_other_now;
+  // rows opened for the queue of the other mode, from their ACT to their CAS, counted as for the
+  // oldest urgent entry and not while an oldest urgent entry waits
   logic [NUM_BANKS-1:0] kept_seen_q;
   logic [NUM_BANKS-1:0][15:0] kept_wait_q;
   logic [NUM_BANKS-1:0][19:0] kept_extra_q;
   logic kept_counted;
 
-  assign kept_other_now = write_mode ? kept_for_rd : kept_for_wr;
   assign kept_counted = traffic_counted && !oldest_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -714,11 +712,10 @@ module ydm_sched
     end else begin
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (slot_act_bank[b] || !fresh_q[b]) begin
-          kept_seen_q[b]  <= 1'b0;
+          kept_seen_q[b]  <= slot_act_bank[b] && act_other;
           kept_wait_q[b]  <= '0;
           kept_extra_q[b] <= repay_left_q;
-        end else if (kept_seen_q[b] || kept_other_now[b]) begin
-          kept_seen_q[b] <= 1'b1;
+        end else if (kept_seen_q[b]) begin
           if (kept_counted && (kept_wait_q[b] != '1)) begin
             kept_wait_q[b] <= kept_wait_q[b] + 1'b1;
           end
