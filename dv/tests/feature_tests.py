@@ -329,6 +329,9 @@ class SwitchStorm(YdmTest):
 
     max_cycles = 250_000
     switches = 24
+    # A held switch issues nothing, so a request that follows the previous switch within
+    # a few cycles can leave no handshake between them.
+    min_gap = 100
 
     async def body(self):
         env = self.env
@@ -356,12 +359,13 @@ class SwitchStorm(YdmTest):
                     current = point
         done = []
         for point in targets:
-            await env.clocks(self.rng.randint(1, 700))
+            gap = self.rng.randint(1, 700)
+            await env.clocks(gap)
             requested, finished = await switch(env, point)
             status = await env.apb.read_fields("STATUS")
             assert not status["switch_ignored"], f"switch to point {point} was ignored"
-            done.append({"point": point, "requested": requested, "finished": finished,
-                         "answered": env.scoreboard.handshakes})
+            done.append({"point": point, "gap": gap, "requested": requested,
+                         "finished": finished, "answered": env.scoreboard.handshakes})
         self.running = False
         await traffic
 
@@ -371,9 +375,11 @@ class SwitchStorm(YdmTest):
             points = [entry["point"] for entry in phy.freq_log]
             assert points == targets, \
                 f"channel {channel} saw frequency changes to {points}, requested {targets}"
-        # traffic ran between every pair of switches
-        progress = [b["answered"] - a["answered"] for a, b in zip(done, done[1:])]
-        assert min(progress) > 0, f"no AXI handshake between two switches: {progress}"
+        # traffic ran between every pair of switches with room for a read between them
+        progress = [(b["gap"], b["answered"] - a["answered"]) for a, b in zip(done, done[1:])]
+        stalled = [pair for pair in progress if pair[0] >= self.min_gap and pair[1] == 0]
+        self.logger.info(f"gap and handshakes between switches: {progress}")
+        assert not stalled, f"no AXI handshake between two switches (gap, handshakes): {progress}"
 
 
 
