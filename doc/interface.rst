@@ -1494,7 +1494,7 @@ Refresh is disabled after reset. Debt limits count per-bank refresh credits. No 
      - 15:0
      - FALLBACK_CYCLES
      - 4096
-     - Cycles at the postpone limit before the all-bank fallback. 0 disables the fallback.
+     - Cycles at the postpone limit before the all-bank fallback. 0 disables the fallback and the all-bank repayment after a hold.
    * - REF_TEMP
      - 23:0
      - TEMP_INTERVAL
@@ -1556,7 +1556,7 @@ The rules below use the following values of the active timing set, all in cycles
      - ``max(tRAS, tRTP, WL + P + tWR)``
      - longest wait to close a bank after its last ACT or CAS
    * - ``M``
-     - ``WL + P + tWTR_L + tMRD + 16``
+     - ``WL + P + tWTR_L + tMRD + tRTW + 24``
      - longest wait for one temperature read or calibration command
    * - ``D_ref``
      - ``A + max(tRP + tPBR2PBR, tRPab) + 2 * M + 8``
@@ -1567,7 +1567,7 @@ The rules below use the following values of the active timing set, all in cycles
 
 Per-bank refresh keeps up only while REFPBs can be issued clearly faster than credits accrue, so the engine refreshes per bank only while ``8 * tPBR2PBR <= 7 * R``. At equality the debt at the limit would never fall, and with the margin of one eighth every REFPB at the limit repays at least an eighth of a credit. When the constraint does not hold for the ``R`` in force, the engine refreshes all banks as with ``PER_BANK`` clear, and it returns to per-bank refresh once the derating falls. With the top point's test set (tPBR2PBR 44, T_REFI 1872) per-bank refresh holds up to a derating shift of 1 (``R`` = 58), and all-bank refresh serves a shift of 2 and above. Software that wants per-bank refresh at every temperature must program sets that meet the constraint at the highest derating in use. Refresh of any kind keeps up only while ``A + tRPab + 8 + tRFCab < 16 * R``, which the settings must also meet at that derating.
 
-While the debt is above the postpone limit, which happens only after a PHY hold or a power-down exit, the engine repays the excess at the highest rate that the timing set allows and then returns to its normal requests. It repays with all-bank refresh when ``tRFCab < 16 * tPBR2PBR``, which holds for every project set, and with per-bank refresh otherwise. Every refresh of the repayment is urgent.
+While the debt is above the postpone limit, which happens only after a PHY hold or a power-down exit, the engine repays the excess at the highest rate that the timing set allows and then returns to its normal requests. It repays with all-bank refresh when ``tRFCab < 16 * tPBR2PBR``, which holds for every project set, and the all-bank fallback is enabled (``FALLBACK_CYCLES`` not 0). Otherwise, and in particular with the fallback disabled, it repays with per-bank refresh. Every refresh of the repayment is urgent.
 
 .. list-table::
    :header-rows: 1
@@ -1594,7 +1594,7 @@ and the last refresh of the repayment has completed by ``h + C + K * T``. A temp
 
 With ``TEMP_ENABLE`` set, the engine requests an MRR of ``TEMP_MR_ADDR`` every ``TEMP_INTERVAL`` cycles. Read data returns in issue order. A temperature MRR issued in cycle ``s`` skips the data of every earlier MRR whose last data cycle is ``s - 1`` or later, whether a sequence or an earlier temperature read issued it, and takes the value from the first data cycle of its own MRR. An earlier temperature read skipped in this way sets no derating. The value is masked with ``TEMP_MASK``, shifted right by ``TEMP_SHIFT``, and its low three bits select ``DERATE[i]``, which shifts T_REFI right. The new tREFIpb applies from the third cycle after the last data cycle of that MRR, and the interval that is running is measured against it, so a credit falls due at once if the interval has already reached the new value. Clearing ``TEMP_ENABLE`` returns the shift to 0. At the ports this is seen as the spacing of refresh credits, and so of REFPB commands, after the data of the engine's own MRR.
 
-Temperature reads fall due every ``TEMP_INTERVAL`` cycles, counted from the cycle in which ``TEMP_ENABLE`` is set, and calibration commands every ``CAL_INTERVAL`` cycles in the same way. A late command does not move the next due cycle. A due temperature read or calibration command waits behind at most one refresh: once a refresh has been issued while one of them is due, or was in progress when it fell due, both go ahead of every refresh, the urgent ones included, and a refresh below the postpone limit that has not yet been granted gives way to them. A temperature read or calibration command that has been requested for eight cycles blocks every bank to traffic until it is issued, so the data bus drains for it. A due temperature read or calibration command is therefore issued within ``D_temp`` cycles of falling due, not counting the cycles in which a sequence runs, a PHY update or retraining request has been taken and its acknowledge has not yet fallen, or the channel is in self-refresh. One that falls due in power-down wakes the channel (Power-down and self-refresh), and the cycles of the exit sequence are not counted. Two consecutive temperature reads are thus at least ``TEMP_INTERVAL - D_temp`` and at most ``TEMP_INTERVAL + D_temp`` cycles apart, plus the cycles not counted between their due cycles. With the top point's test set ``D_temp`` is 253 cycles and ``D_ref`` is 160. A read due while the previous one is still waiting is merged with it.
+Temperature reads fall due every ``TEMP_INTERVAL`` cycles, counted from the cycle in which ``TEMP_ENABLE`` is set, and calibration commands every ``CAL_INTERVAL`` cycles in the same way. A late command does not move the next due cycle. A due temperature read or calibration command waits behind at most one refresh: once a refresh has been issued while one of them is due, or was in progress when it fell due, both go ahead of every refresh, the urgent ones included, and a refresh below the postpone limit that has not yet been granted gives way to them. A temperature read or calibration command that has been requested for eight cycles blocks every bank to traffic until it is issued, so the data bus drains for it. Each counts as a RD, so at an interval shorter than tRTW they would hold off every WR. After a run of eight of the engine's temperature reads and calibration commands, each after the first within tRTW cycles of the one before, the next one therefore waits until at least ``tRTW + 2`` cycles after the last, so that a WR can issue. A due temperature read or calibration command is therefore issued within ``D_temp`` cycles of falling due, not counting the cycles in which a sequence runs, a PHY update or retraining request has been taken and its acknowledge has not yet fallen, or the channel is in self-refresh. One that falls due in power-down wakes the channel (Power-down and self-refresh), and the cycles of the exit sequence are not counted. Two consecutive temperature reads are thus at least ``TEMP_INTERVAL - D_temp`` and at most ``TEMP_INTERVAL + D_temp`` cycles apart, plus the cycles not counted between their due cycles. With the top point's test set ``D_temp`` is 289 cycles and ``D_ref`` is 196. A read due while the previous one is still waiting is merged with it.
 
 A refresh due at the postpone limit is issued within ``D_ref`` cycles of the credit that brought the debt to the limit, not counting the cycles named above. The debt then falls below the limit, so a PHY hold waits at most ``D_ref`` for it.
 

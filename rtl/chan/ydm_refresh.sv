@@ -38,6 +38,9 @@ module ydm_refresh
   localparam logic signed [DEBT_W-1:0] REFAB_CREDIT = 10'sd16;
   localparam int unsigned MR_WAIT_W = 4;
   localparam logic [MR_WAIT_W-1:0] MR_BLOCK_AFTER = 4'd8;
+  localparam int unsigned MR_SPACE_W = 8;
+  localparam int unsigned MR_BURST_W = 3;
+  localparam logic [MR_BURST_W-1:0] MR_BURST_MAX = '1;
 
   typedef enum logic [1:0] {
     REQ_IDLE,
@@ -179,14 +182,33 @@ module ydm_refresh
   logic mr_due_q;
   logic refresh_granted;
 
-  assign mr_due = (temp_due_q || cal_due_q) && !due_only_i;
+  // Temperature reads and calibrations count as reads, so at an interval shorter than tRTW
+  // they would hold off every write for good. After eight of them within tRTW of each other,
+  // the next one waits until tRTW after the last, which lets a write through.
+  logic [MR_SPACE_W-1:0] mr_space_q;
+  logic [MR_BURST_W-1:0] mr_burst_q;
+
+  assign mr_due = (temp_due_q || cal_due_q) && !due_only_i
+      && !((mr_burst_q == MR_BURST_MAX) && (mr_space_q != '0));
   assign mr_fell_due = (temp_due_q || cal_due_q) && !mr_due_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mr_first_q <= 1'b0;
       mr_due_q <= 1'b0;
+      mr_space_q <= '0;
+      mr_burst_q <= '0;
     end else begin
+      if (temp_granted || cal_granted) begin
+        mr_space_q <= tset_i.t_rtw;
+        if (mr_space_q == '0) begin
+          mr_burst_q <= '0;
+        end else if (mr_burst_q != MR_BURST_MAX) begin
+          mr_burst_q <= mr_burst_q + 1'b1;
+        end
+      end else if (mr_space_q != '0) begin
+        mr_space_q <= mr_space_q - 1'b1;
+      end
       mr_due_q <= temp_due_q || cal_due_q;
       if (!temp_due_q && !cal_due_q) begin
         mr_first_q <= 1'b0;

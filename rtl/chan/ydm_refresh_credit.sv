@@ -85,7 +85,8 @@ module ydm_refresh_credit
   assign tick = accrue && (interval_q >= period_last_q);
 
   // Per-bank refresh keeps up only while 8 tPBR2PBR <= 7 tREFIpb, and after a hold the excess
-  // is repaid by all-bank refresh when that pays faster, 16 credits per tRFCab.
+  // is repaid by all-bank refresh when that pays faster, 16 credits per tRFCab, unless the
+  // all-bank fallback is disabled.
   logic [REFI_W-1:0] refi_q;
   logic [REFI_W+2:0] refpb_span;
   logic [REFI_W+2:0] refi_share;
@@ -101,7 +102,8 @@ module ydm_refresh_credit
     end else begin
       refi_q <= refi_pb;
       per_bank_keeps_up_q <= (refpb_span <= refi_share);
-      refab_repays_faster_q <= ((RFC_W + 4)'(tset_i.t_rfcab) < ((RFC_W + 4)'(tset_i.t_pbr2pbr) << 4));
+      refab_repays_faster_q <= ((RFC_W + 4)'(tset_i.t_rfcab) < ((RFC_W + 4)'(tset_i.t_pbr2pbr) << 4))
+          && (refresh_cfg_i.fallback_cycles != '0);
     end
   end
 

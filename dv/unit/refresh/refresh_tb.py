@@ -67,7 +67,8 @@ class Config:
         return 8 * self.t_pbr2pbr <= 7 * ((T_REFI >> 4) >> shift)
 
     def refab_repays_faster(self):
-        return self.t_rfcab < 16 * self.t_pbr2pbr
+        """All-bank repayment of an excess, when it pays faster and the fallback is enabled."""
+        return self.t_rfcab < 16 * self.t_pbr2pbr and self.fallback != 0
 
 
 class Model:
@@ -477,7 +478,10 @@ class Bench:
         self.drive_slots(slot)
         model.initialized = self.init_done
 
-        excused = self.seq_busy or self.stall or self.power != PWR_ACTIVE or self.refuse_per_bank
+        # While an excess is repaid the engine refreshes at full rate, in bank order rather
+        # than by age, so the banks served last are excused the time it takes.
+        excused = (self.seq_busy or self.stall or self.power != PWR_ACTIVE or self.refuse_per_bank
+                   or model.debt > cfg.postpone)
         model.step([(c, b) for c, b, _ in slot], self.power, excused)
         if self.pending_shift is not None:
             model.shift = self.pending_shift
@@ -490,7 +494,8 @@ class Bench:
                                           model.age[b] - model.excused[b] - cfg.deadline)
                 assert model.age[b] <= limit, \
                     f"cycle {now}: bank {b} unrefreshed for {model.age[b]} tREFIpb (bound {limit})" \
-                    f", ages {model.age}, debt {model.debt}, last {self.slot_log[-12:]}"
+                    f", ages {model.age}, rtl {[int(a) for a in dut.u_dut.u_credit.age_q.value]}" \
+                    f", debt {model.debt}, last {self.slot_log[-12:]}"
         self.stats["max_age"] = max(self.stats["max_age"], max(model.age))
 
         self.prev_allowed = allowed_now
@@ -954,9 +959,10 @@ async def refresh_switch_join(dut, per_bank, held):
 
 def maintenance_bound(cfg):
     """D_temp of the specification with the testbench's timing. Its PRE waits only for tRAS
-    and its MRR and MPC are never held by data-bus timing, so M is the latency alone."""
+    and its MRR and MPC are never held by data-bus timing, and its tRTW is 0, so M is the
+    latency and spacing alone."""
     close = T_RAS
-    wait_mr = 16
+    wait_mr = 24
     return close + max(T_RP + cfg.t_pbr2pbr, T_RPAB + cfg.t_rfcab) + 2 * wait_mr + 8
 
 
@@ -968,8 +974,9 @@ async def refresh_maintenance_behind_one_refresh(dut, mode):
     refresh at most and issues within D_temp, not counting the holds. The reads fall due
     every TEMP_INTERVAL cycles whatever their delay."""
     temp_interval, cal_interval = 230, 370
+    # the fallback time is far beyond the test, and enables the all-bank repayment
     timing = {"t_pbr2pbr": 3, "t_rfcab": 60} if mode == "per_bank_repay" else {}
-    cfg = Config(per_bank=int(mode != "all_bank"), postpone=1, pullin=1,
+    cfg = Config(per_bank=int(mode != "all_bank"), postpone=1, pullin=1, fallback=60000,
                  temp_interval=temp_interval, cal_interval=cal_interval, derate=[0] * 8,
                  **timing)
     bench = Bench(dut, cfg, 91 + len(mode))
@@ -1016,15 +1023,19 @@ async def refresh_maintenance_behind_one_refresh(dut, mode):
 
 
 @cocotb.test(timeout_time=1, timeout_unit="ms")
-@cocotb.parametrize(mode=["all_bank", "per_bank"])
+@cocotb.parametrize(mode=["all_bank", "per_bank", "fallback_off"])
 async def refresh_repay_after_hold(dut, mode):
     """After a hold the excess is repaid at the rate of the specification, REFABs one tRFCab
     apart when they pay faster and REFPBs otherwise, and the debt is back at the postpone
     limit by h + C + (K - 1) T, counting the credits that accrue meanwhile."""
     if mode == "all_bank":
-        cfg = Config(postpone=6, pullin=2, temp_enable=0, cal_enable=0)
+        cfg = Config(postpone=6, pullin=2, temp_enable=0, cal_enable=0, fallback=60000)
+    elif mode == "per_bank":
+        cfg = Config(postpone=6, pullin=2, temp_enable=0, cal_enable=0, fallback=60000,
+                     t_pbr2pbr=3, t_rfcab=60)
     else:
-        cfg = Config(postpone=6, pullin=2, temp_enable=0, cal_enable=0, t_pbr2pbr=3, t_rfcab=60)
+        # the fallback disabled, so all-bank refresh is not used even where it pays faster
+        cfg = Config(postpone=6, pullin=2, temp_enable=0, cal_enable=0, t_pbr2pbr=3)
     all_bank = cfg.refab_repays_faster()
     assert all_bank == (mode == "all_bank")
     period = T_REFI >> 4
