@@ -2,94 +2,187 @@
 
 The count starts when the first initialization sequence can have completed: the REFAB of
 that sequence pays nothing, and its tRFCab must pass before the sequence ends. A later
-initialization without a reset keeps the count. One credit is added for every tREFIpb of
-the device model's refresh clock (derated, and stopped in self-refresh), every REFPB pays
-one and every REFAB sixteen. The debt never falls below minus
-the pull-in limit, and a negative debt is set to zero at SRX. The specification does not say
-whether the tXSR after SRX counts as self-refresh. The count takes it as part of the exit and
-adds no credit in it, as the controller's REFRESH_DEBT does.
+initialization without a reset keeps the count. One credit is added every R cycles outside
+self-refresh, where R is floor(T_REFI / 16) of the active set shifted right by the derating.
+A derating reported by the device model takes effect from the third cycle after the last
+data cycle of the temperature MRR that returned it, unless a later temperature MRR skips that
+data. Every REFPB pays one credit and every REFAB sixteen. The debt never falls below minus
+the pull-in limit, and a negative debt is set to zero at SRX. Self-refresh lasts from SRE
+until tXSR after SRX, and the running interval is kept through it.
 
 The debt may exceed the postpone limit only by the credits that accrue while a PHY hold
 (update or retraining acknowledge, frequency handshake) stops the command bus, and at most by
-the hold headroom of the window. That excess must be paid after the hold: the debt must be
-back at the limit within as many intervals as the excess, plus one, and the allowance drops
-back once it is. Self-refresh stops that time too, because the debt is kept
-through it. One credit of slack is allowed throughout, for the refresh that a credit at the
-limit forces and for the few cycles by which the count may start ahead of the controller's
-own.
+the hold headroom of the window. After the hold the excess E is repaid as the specification
+states: from cycle h, the first in which the engine may issue a command again, K refreshes of
+step T follow a close C, and the debt must be back at the limit once the K-th is due, by
+h + C + (K - 1) * T plus M for every temperature read or calibration command in between.
+Until then the debt may rise by the credits of the close. Once a payment has brought the debt
+back to the limit the allowance drops back at once. One credit of slack is allowed
+throughout, for the refresh that a credit at the limit forces and for the few cycles by which
+the count may start ahead of the controller's own.
+
+The end of a sequence cannot be seen at the PHY, so after a frequency handshake h is taken
+``sequence_tail`` cycles after the first cycle in which commands are allowed again, which
+covers the instructions that follow the handshake in the test programs.
 """
 
-from math import floor
+from math import ceil
 
-from model.device import NUM_BANKS, REFAB, REFPB, SELF_REFRESH, SRX
+from model.device import MPC, MRR, NUM_BANKS, REFAB, REFPB, SRE, SRX
+
+
+def refresh_interval(timing, shift):
+    """The specification's R: tREFIpb in force, derated."""
+    return (timing.t_refi // NUM_BANKS) >> shift
+
+
+def close_wait(timing):
+    """The specification's A: longest wait to close a bank after its last ACT or CAS."""
+    return max(timing.t_ras, timing.t_rtp, timing.wl + timing.n + timing.t_wr)
+
+
+def maintenance_wait(timing):
+    """The specification's M: longest wait for one temperature read or calibration command."""
+    return timing.wl + timing.n + timing.t_wtr_l + timing.t_mrd + 8
+
+
+def refresh_due_wait(timing):
+    """The specification's D_ref: longest wait of a refresh due at the postpone limit."""
+    return (close_wait(timing) + max(timing.t_rp + timing.t_pbr2pbr, timing.t_rpab)
+            + 2 * maintenance_wait(timing) + 8)
+
+
+def temperature_wait(timing):
+    """The specification's D_temp: longest wait of a temperature read or calibration."""
+    return (close_wait(timing)
+            + max(timing.t_rp + timing.t_pbr2pbr, timing.t_rpab + timing.t_rfcab)
+            + 2 * maintenance_wait(timing) + 8)
+
+
+def per_bank_holds(timing, shift):
+    """The per-bank refresh constraint at a derating shift."""
+    return 8 * timing.t_pbr2pbr <= 7 * refresh_interval(timing, shift)
+
+
+def refresh_keeps_up(timing, shift):
+    """The constraint that refresh of any kind must meet at a derating shift."""
+    return (close_wait(timing) + timing.t_rpab + 8 + timing.t_rfcab
+            < NUM_BANKS * refresh_interval(timing, shift))
+
+
+def repayment(timing, shift, excess):
+    """Close C, step T, credits s and count K of the repayment of `excess` credits after a
+    hold, and the offset from h by which the K-th refresh is issued."""
+    interval = refresh_interval(timing, shift)
+    close = close_wait(timing)
+    if timing.t_rfcab < NUM_BANKS * timing.t_pbr2pbr:
+        close, step, credits = close + timing.t_rpab + 8, timing.t_rfcab, NUM_BANKS
+    else:
+        close = close + timing.t_rp + 8
+        step, credits = max(timing.t_pbr2pbr, close), 1
+    count = max(1, ceil(((excess + 1) * interval + close - step)
+                        / (credits * interval - step)))
+    return {"close": close, "step": step, "credits": credits, "count": count,
+            "interval": interval, "back_by": close + (count - 1) * step,
+            "end_by": close + count * step}
+
+
+def hold_fits(timing, shift, hold, postpone_limit, window):
+    """The specification's rule for the longest hold H at a derating shift."""
+    close = repayment(timing, shift, 0)["close"]
+    return ceil((hold + close) / refresh_interval(timing, shift)) \
+        <= window - NUM_BANKS - postpone_limit
 
 
 class RefreshDebt:
-    def __init__(self, device, postpone_limit, pullin_limit, hold_headroom=None):
+    def __init__(self, device, postpone_limit, pullin_limit, hold_headroom=None,
+                 sequence_tail=8):
         if hold_headroom is None:
             hold_headroom = device.refresh_window - NUM_BANKS - postpone_limit
         self.device = device
         self.postpone_limit = postpone_limit
         self.pullin_limit = pullin_limit
+        self.sequence_tail = sequence_tail
         self.base = postpone_limit + 1
         self.ceiling = postpone_limit + hold_headroom + 1
         self.history = []
+        self.repayments = []
         self.peak = None
         self.peak_excess = 0
+        self._shift = 0
         self._stop()
         device.watchers.append(self)
 
     def _stop(self):
         self.debt = None
         self._start = None
-        self._origin = None
-        self._credits = 0
         self._awaiting_refab = False
+        self._last = None
+        self._elapsed = 0
+        self._paused = False
+        self._sr_until = None
+        self._pending_shifts = []
         self.allowance = self.base
-        self._repay_by = None
         self._hold = False
-        self._exit = None
-        self._carry = None
+        self._hold_seen = None
+        self._h = None
+        self._open = []
 
     # device events
 
     def init_start(self, cycle):
         if self.debt is not None:
-            self._carry = self.device.intervals(cycle) - self._origin
+            self._paused = True
 
     def init_done(self, cycle):
-        if self._carry is not None:
+        if self.debt is not None and self._paused:
             # a later initialization keeps the debt, and its REFAB pays
-            self._origin = self.device.intervals(cycle) - self._carry
-            self._carry = None
+            self._paused = False
             return
         self._stop()
         self._awaiting_refab = True
 
     def reset(self, cycle):
         self._stop()
+        self._shift = 0
 
     def command(self, cycle, cmd):
         if cmd.cmd == REFAB and self._awaiting_refab:
             self._awaiting_refab = False
             self._start = cycle + self.device.t.t_rfcab
             return
+        if cmd.cmd == MRR and cmd.mr_addr == self.device.temp_mr_addr:
+            self._temperature_read(cycle)
         if self.debt is None:
             return
         if cmd.cmd == REFPB:
             self._pay(cycle, 1)
         elif cmd.cmd == REFAB:
             self._pay(cycle, NUM_BANKS)
+        elif cmd.cmd == SRE:
+            self._sr_until = -1
         elif cmd.cmd == SRX:
-            self._exit = (cycle + self.device.t.t_xsr, self.device.intervals(cycle))
+            self._sr_until = cycle + self.device.t.t_xsr
             if self.debt < 0:
                 self._set(cycle, 0)
+        elif cmd.cmd == MPC or (cmd.cmd == MRR and cmd.mr_addr == self.device.temp_mr_addr):
+            for entry in self._open:
+                entry["maintenance"] += 1
+
+    def _temperature_read(self, cycle):
+        # an MRR issued no later than the last data cycle of an earlier one, plus one, skips
+        # that earlier data, which then sets no derating
+        timing = self.device.t
+        self._pending_shifts = [(apply, shift, last) for apply, shift, last
+                                in self._pending_shifts if last < cycle - 1]
+        last = cycle + timing.rl + timing.n - 1
+        self._pending_shifts.append((last + 3, self.device._shift, last))
 
     def advance(self, cycle):
         device = self.device
         if self._start is not None and cycle >= self._start:
-            self._origin = device.intervals(self._start)
-            self._credits = 0
+            self._last = self._start
+            self._elapsed = 0
             self._set(self._start, 0)
             self._start = None
         if self.debt is None:
@@ -99,21 +192,47 @@ class RefreshDebt:
         self._check(cycle)
 
         hold = bool(device._grants) or device._freq is not None
-        if self._hold and not hold:
-            self._hold_ended(cycle)
-        self._hold = hold
-        if self._exit is not None:
-            until, at_exit = self._exit
-            if cycle < until:
-                return
-            self._origin += device.intervals(until) - at_exit
-            self._exit = None
-        credits = floor(device.intervals(cycle) - self._origin)
-        while self._credits < credits:
-            self._credits += 1
-            if hold:
-                self.allowance = min(self.allowance + 1, self.ceiling)
-            self._set(cycle, self.debt + 1)
+        if hold:
+            self._hold_seen = cycle
+            self._h = None
+            if not self._hold:
+                self._hold = True
+        elif self._hold and self._h is None:
+            fell = self._hold_seen in device._grant_fall.values()
+            self._h = self._hold_seen + (1 if fell else self.sequence_tail)
+        self._run_clock(cycle)
+        if self._h is not None and cycle >= self._h:
+            self._hold_ended(self._h)
+            self._h = None
+            self._hold = False
+
+    def _run_clock(self, cycle):
+        while self._last < cycle:
+            self._last += 1
+            now = self._last
+            while self._pending_shifts and self._pending_shifts[0][0] <= now:
+                _, shift, _ = self._pending_shifts.pop(0)
+                if shift != self._shift:
+                    self._shift = shift
+                    self._rate_changed(now)
+            if self._sr_until is not None:
+                if self._sr_until < 0 or now < self._sr_until:
+                    for entry in self._open:
+                        entry["paused"] += 1
+                    continue
+                self._sr_until = None
+            if self._paused:
+                continue
+            self._elapsed += 1
+            if self._elapsed >= self.interval:
+                self._elapsed = 0
+                if self._hold:
+                    self.allowance = min(self.allowance + 1, self.ceiling)
+                self._set(now, self.debt + 1)
+
+    @property
+    def interval(self):
+        return refresh_interval(self.device.t, self._shift)
 
     # bookkeeping
 
@@ -128,13 +247,42 @@ class RefreshDebt:
         self._set(cycle, debt)
         if not self._hold and debt <= self.postpone_limit:
             self.allowance = self.base
-            self._repay_by = None
+            for entry in self._open:
+                entry["back"] = cycle
+            self._open = []
 
-    def _hold_ended(self, cycle):
-        excess = self.allowance - self.base
-        if excess > 0:
-            self.peak_excess = max(self.peak_excess, excess)
-            self._repay_by = self.device.intervals(cycle) + excess + 1
+    def _hold_ended(self, h):
+        excess = self.debt - self.postpone_limit
+        if excess <= 0:
+            self.allowance = self.base
+            for entry in self._open:
+                entry["back"] = h
+            self._open = []
+            return
+        self.peak_excess = max(self.peak_excess, excess)
+        entry = {"h": h, "excess": excess, "shift": self._shift,
+                 **repayment(self.device.t, self._shift, excess),
+                 "maintenance": 0, "paused": 0, "back": None}
+        # the debt may rise by the credits of the close before the first refresh
+        rise = entry["close"] // entry["interval"]
+        self.allowance = min(self.debt + 1 + rise, self.ceiling)
+        self.repayments.append(entry)
+        self._open.append(entry)
+
+    def _rate_changed(self, cycle):
+        # a new rate in the middle of a repayment restarts it from here, if that is later
+        for entry in self._open:
+            excess = self.debt - self.postpone_limit
+            if excess > 0:
+                later = repayment(self.device.t, self._shift, excess)
+                if cycle + later["back_by"] > self.deadline(entry):
+                    entry.update(later, h=cycle, excess=excess, shift=self._shift,
+                                 maintenance=0, paused=0)
+
+    def deadline(self, entry):
+        """Cycle by which the K-th refresh of a repayment is issued."""
+        return (entry["h"] + entry["back_by"] + entry["paused"]
+                + entry["maintenance"] * maintenance_wait(self.device.t))
 
     def _check(self, cycle):
         device = self.device
@@ -144,14 +292,17 @@ class RefreshDebt:
                         f"debt {self.debt} counted from the commands is above the postpone "
                         f"limit {self.postpone_limit} plus the credits of PHY holds not yet "
                         f"repaid and one of slack")
-        if (self._repay_by is not None and device.power != SELF_REFRESH
-                and device.intervals(cycle) >= self._repay_by):
-            self._repay_by = None
-            if self.debt > self.base:
-                device.fail(cycle, "refresh debt",
-                            f"debt {self.debt} still above the postpone limit "
-                            f"{self.postpone_limit} {self.allowance - self.base} intervals "
-                            f"after a PHY hold, the excess must be paid after the hold")
+        for entry in list(self._open):
+            due = self.deadline(entry)
+            if cycle > due:
+                self._open.remove(entry)
+                if self.debt > self.base:
+                    device.fail(cycle, "refresh debt",
+                                f"debt {self.debt} still above the postpone limit "
+                                f"{self.postpone_limit} in cycle {due}, where the repayment of "
+                                f"{entry['excess']} credits from cycle {entry['h']} must have "
+                                f"issued its refresh {entry['count']}")
+                self.allowance = self.base
 
     # queries
 

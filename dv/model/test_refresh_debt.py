@@ -3,7 +3,8 @@ from math import floor
 import pytest
 
 from model.device import CMD_NAMES, Command, DeviceError, DeviceModel
-from model.refresh_debt import RefreshDebt
+from model.refresh_debt import (RefreshDebt, maintenance_wait, refresh_due_wait, repayment,
+                                temperature_wait)
 from model.timing import load_timing_sets
 
 SETS = load_timing_sets()
@@ -77,18 +78,37 @@ def test_debt_above_postpone_limit_fails():
         Controller(device, 34).run(START, START + 400 * REFI_PB)
 
 
+def hold(device, start, end):
+    device.update_grant(start, True)
+    device.advance(end - 1)
+    device.update_grant(end, False)
+
+
+def refab_repayment(device, debt, first, count, step=TOP.t_rfcab):
+    """REFABs from cycle `first`, `step` apart, with every bank closed."""
+    for k in range(count):
+        device.command(first + k * step, 0, command("REFAB"))
+
+
 def test_hold_excess_repaid_passes():
     device, debt = counted_device(postpone_limit=48)
     controller = Controller(device, 48)
     hold_start = START + 200 * REFI_PB
     hold_end = hold_start + 40 * REFI_PB
     controller.run(START, hold_start)
-    device.update_grant(hold_start, True)
-    device.advance(hold_end - 1)
-    device.update_grant(hold_end, False)
-    controller.run(hold_end + 1, hold_end + 200 * REFI_PB)
-    device.check_end(hold_end + 200 * REFI_PB)
+    hold(device, hold_start, hold_end)
+    h = hold_end + 1
+    device.advance(h)
+    entry = debt.repayments[-1]
+    assert entry["h"] == h and entry["excess"] >= 39
+    assert entry["count"] == 3 and entry["back_by"] == entry["close"] + 2 * TOP.t_rfcab
+    refab_repayment(device, debt, h + entry["close"], 3)
+    controller.paid -= 3 * 16
+    controller.last = None
+    controller.run(h + entry["close"] + 2 * TOP.t_rfcab + TOP.t_rfcab, h + 200 * REFI_PB)
+    device.check_end(h + 200 * REFI_PB)
     assert debt.peak >= 48 + 39 and debt.peak_excess >= 39
+    assert entry["back"] is not None and entry["back"] <= h + entry["back_by"]
 
 
 def test_hold_excess_kept_fails():
@@ -97,12 +117,98 @@ def test_hold_excess_kept_fails():
     hold_start = START + 200 * REFI_PB
     hold_end = hold_start + 40 * REFI_PB
     controller.run(START, hold_start)
-    device.update_grant(hold_start, True)
-    device.advance(hold_end - 1)
-    device.update_grant(hold_end, False)
+    hold(device, hold_start, hold_end)
     # the controller pays only down to 20 credits above its limit
     controller.run(hold_end + 1, hold_end + 200 * REFI_PB, target=48 + 20)
     assert any("still above the postpone limit" in error for error in device.errors)
+
+
+def test_excess_repaid_at_refpb_pace_fails():
+    # one REFPB every tPBR2PBR is slower than the REFABs that the timing set allows
+    device, debt = counted_device(postpone_limit=16, raise_errors=False)
+    controller = Controller(device, 16)
+    hold_start = START + 40 * REFI_PB
+    hold_end = hold_start + 22 * REFI_PB
+    controller.run(START, hold_start)
+    hold(device, hold_start, hold_end)
+    controller.run(hold_end + 1, hold_end + 100 * REFI_PB, target=17)
+    assert debt.peak_excess >= 21
+    assert any("still above the postpone limit" in error for error in device.errors)
+
+
+def test_repayment_late_first_refab_fails():
+    device, debt = counted_device(postpone_limit=32, raise_errors=False)
+    controller = Controller(device, 32)
+    hold_start = START + 60 * REFI_PB
+    hold_end = hold_start + 30 * REFI_PB
+    controller.run(START, hold_start)
+    hold(device, hold_start, hold_end)
+    h = hold_end + 1
+    device.advance(h)
+    entry = debt.repayments[-1]
+    # the repayment starts only after the cycle by which its last refresh is due
+    refab_repayment(device, debt, h + entry["back_by"] + 1, entry["count"])
+    assert any("still above the postpone limit" in error for error in device.errors)
+
+
+def test_repayment_delayed_by_maintenance_passes():
+    device, debt = counted_device(postpone_limit=32)
+    controller = Controller(device, 32)
+    hold_start = START + 60 * REFI_PB
+    hold_end = hold_start + 30 * REFI_PB
+    controller.run(START, hold_start)
+    hold(device, hold_start, hold_end)
+    h = hold_end + 1
+    device.advance(h)
+    entry = debt.repayments[-1]
+    wait = maintenance_wait(TOP)
+    device.command(h + entry["close"], 0, command("MPC"))
+    refab_repayment(device, debt, h + entry["close"] + wait, entry["count"])
+    device.advance(h + entry["close"] + wait + entry["count"] * TOP.t_rfcab)
+    assert device.errors == []
+
+
+def test_second_hold_during_repayment_fails():
+    device, debt = counted_device(postpone_limit=32, raise_errors=False)
+    controller = Controller(device, 32)
+    hold_start = START + 60 * REFI_PB
+    hold_end = hold_start + 30 * REFI_PB
+    controller.run(START, hold_start)
+    hold(device, hold_start, hold_end)
+    h = hold_end + 1
+    device.advance(h)
+    entry = debt.repayments[-1]
+    device.command(h + entry["close"], 0, command("REFAB"))
+    # a second hold before the repayment is complete
+    second = h + entry["close"] + TOP.t_rfcab
+    hold(device, second, second + 20 * REFI_PB)
+    assert any("still above the postpone limit" in error for error in device.errors)
+
+
+def test_repayment_figures_of_the_specification():
+    # the worked example: top set, derating shift 2, 64 credits above the limit
+    entry = repayment(TOP, 2, 64)
+    assert (entry["interval"], entry["close"], entry["count"]) == (29, 44, 6)
+    assert (entry["back_by"], entry["end_by"]) == (719, 854)
+    assert temperature_wait(TOP) == 237 and refresh_due_wait(TOP) == 144
+
+
+def test_derated_credit_from_the_third_cycle_after_the_data():
+    device, debt = counted_device(postpone_limit=32)
+    device.advance(START + 80)
+    device.set_temperature(0x10, 2)
+    mrr = START + 90
+    device.command(mrr, 0, Command(CMD_NAMES.index("MRR"), mr_addr=4))
+    applied = mrr + TOP.rl + TOP.n + 2
+    device.advance(applied - 1)
+    assert debt.interval == 117 and debt.debt == 0
+    # the running interval is measured against the new value, so a credit falls due at once
+    device.advance(applied)
+    assert debt.interval == 29 and debt.debt == 1
+    device.advance(applied + 28)
+    assert debt.debt == 1
+    device.advance(applied + 29 * 3)
+    assert debt.debt == 4
 
 
 def self_refresh_case(drop):
@@ -159,18 +265,3 @@ def test_later_initialization_keeps_debt():
     assert debt.debt == 4
     device.advance(START + 30 * REFI_PB + 20)
     assert debt.debt == 14
-
-
-def test_excess_repaid_at_device_pace_passes():
-    # after the hold one REFPB every tPBR2PBR, down to the limit, while credits still arrive
-    device, debt = counted_device(postpone_limit=16)
-    controller = Controller(device, 16)
-    hold_start = START + 40 * REFI_PB
-    hold_end = hold_start + 22 * REFI_PB
-    controller.run(START, hold_start)
-    device.update_grant(hold_start, True)
-    device.advance(hold_end - 1)
-    device.update_grant(hold_end, False)
-    controller.run(hold_end + 1, hold_end + 100 * REFI_PB, target=17)
-    device.check_end(hold_end + 100 * REFI_PB)
-    assert debt.peak_excess >= 21
