@@ -106,6 +106,7 @@ class RefreshDebt:
         self.base = postpone_limit + 1
         self.ceiling = postpone_limit + hold_headroom + 1
         self.history = []
+        self.shifts = []
         self.repayments = []
         self.peak = None
         self.peak_excess = 0
@@ -214,6 +215,7 @@ class RefreshDebt:
                 _, shift, _ = self._pending_shifts.pop(0)
                 if shift != self._shift:
                     self._shift = shift
+                    self.shifts.append((now, shift))
                     self._rate_changed(now)
             if self._sr_until is not None:
                 if self._sr_until < 0 or now < self._sr_until:

@@ -5,8 +5,10 @@ import pyuvm
 
 from env.base_test import YdmTest
 from env.config import Program
+from env.env import REFRESH_WINDOW
 from env.sequences import play, read_item, write_item
 from model.burst import Ax
+from model.refresh_debt import hold_fits
 from ops_tests import switch
 from progress_audit import (ProgressAudit, forced_refresh_cycles, oldest_urgent_bound,
                             stretch_events)
@@ -317,9 +319,11 @@ class HoldTest(ProgressTest):
 class DeratedHold(HoldTest):
     """A 2,000-cycle PHY update at 4x refresh derating, with all-bank refresh, while reads
     and writes are queued. The refresh debt rises into the headroom during the hold and is
-    repaid by REFABs after it. Every
-    bank must stay inside its derated refresh window, which the device model checks, and
-    every tracked write must issue within the bound that includes the hold and the
+    repaid by REFABs after it, and the debt must be back at the postpone limit by the cycle
+    that the specification states for the repayment. Every bank must stay inside its
+    derated refresh window, which the device model checks, every request must complete,
+    the oldest urgent entry is held to its bound by the controller's own assertion, and
+    every tracked write must issue within the audit's bound that includes the hold and the
     refreshes owed after it."""
 
     derate_shift = 2
@@ -328,8 +332,6 @@ class DeratedHold(HoldTest):
 
     def settings(self):
         settings = super().settings()
-        # per-bank refresh cannot keep up at this derating, because tPBR2PBR (44) is longer
-        # than the derated tREFIpb (29.25), so the channel refreshes all banks at once
         settings.fields["REF_CTRL"] = {"enable": 1, "per_bank": 0, "temp_enable": 1,
                                        "postpone_limit": 32, "pullin_limit": 8}
         settings.fields["REF_TEMP"] = {"temp_interval": 600}
@@ -339,13 +341,45 @@ class DeratedHold(HoldTest):
         return settings
 
     async def body(self):
-        for device in self.env.devices:
+        env = self.env
+        timing = self.cfg.timing[self.cfg.init_point]
+        assert hold_fits(timing, self.derate_shift, self.hold, self.cfg.postpone_limit,
+                         REFRESH_WINDOW), \
+            f"precondition: a hold of {self.hold} cycles does not fit the headroom at " \
+            f"derating shift {self.derate_shift}"
+        for device in env.devices:
             device.set_temperature(self.temperature, self.derate_shift)
-        result = await self.run_hold(f"test_progress_derated_hold_{self.kind}")
-        temp_reads = [c for c, _, cmd in self.env.commands[0]
-                      if cmd.name == "MRR" and cmd.mr_addr == 4 and c < result["pause"]["grant"]]
+        name = f"test_progress_derated_hold_{self.kind}"
+        result = await self.run_hold(name)
+        grant = result["pause"]["grant"]
+        temp_reads = [c for c, _, cmd in env.commands[0]
+                      if cmd.name == "MRR" and cmd.mr_addr == 4 and c < grant]
         assert temp_reads, "precondition: no temperature read before the hold"
         assert result["refreshes_after"] > 0, "no refresh after the hold"
+
+        # the repayment after the hold, against the specification's figure
+        debt = env.debts[0]
+        derated = [c for c, shift in debt.shifts if shift == self.derate_shift]
+        assert derated and derated[0] < grant, \
+            f"precondition: derating shift {self.derate_shift} not in force at the grant " \
+            f"in cycle {grant}, changes {debt.shifts}"
+        repaid = [entry for entry in debt.repayments if entry["h"] > grant]
+        assert repaid, "precondition: no debt above the postpone limit after the hold"
+        entry = repaid[0]
+        due = debt.deadline(entry)
+        refreshes = [c for c, _, cmd in env.commands[0]
+                     if cmd.name in ("REFPB", "REFAB") and entry["h"] <= c <= due]
+        figures = {"h": entry["h"], "excess": entry["excess"], "count": entry["count"],
+                   "close": entry["close"], "step": entry["step"],
+                   "interval": entry["interval"], "back_by": due, "back": entry["back"],
+                   "back_after": None if entry["back"] is None else entry["back"] - entry["h"],
+                   "stated_after": due - entry["h"], "refreshes": refreshes}
+        env.record(f"{name}_repayment", **figures)
+        self.logger.info(f"repayment after the hold: {figures}")
+        assert entry["excess"] >= 16, \
+            f"precondition: only {entry['excess']} credits above the limit after the hold"
+        assert entry["back"] is not None and entry["back"] <= due, \
+            f"debt back at the postpone limit in cycle {entry['back']}, stated by {due}"
 
 
 @pyuvm.test()

@@ -1,8 +1,12 @@
+import random
+
 import cocotb
 import pyuvm
 
 from env.base_test import YdmTest
 from env.sequences import play
+from model.refresh_debt import per_bank_holds, refresh_due_wait, refresh_interval
+
 from feature_tests import RefreshAudit, after_init, mixed_traffic
 
 UPDATE_AT = 3000
@@ -92,8 +96,10 @@ class RefreshPullIn(YdmTest):
 class RefreshFallback(YdmTest):
     """A PHY update holds the command bus until the refresh debt has been at the postpone
     limit for longer than FALLBACK_CYCLES. With the fallback enabled an all-bank refresh
-    must follow the end of the hold, and with it disabled no REFAB may follow
-    initialization. The device model checks every bank's window throughout."""
+    must follow the end of the hold. With it disabled the only REFABs after initialization
+    are those of the repayment after the hold, which the specification makes all-bank
+    refreshes for every project set, and per-bank refresh must resume after them. The
+    device model checks every bank's window throughout."""
 
     max_cycles = 60_000
     postpone = 16
@@ -147,5 +153,114 @@ class RefreshFallbackOff(RefreshFallback):
     fallback_intervals = 0
 
     def check(self, channel, end, all_bank):
-        assert not all_bank, f"channel {channel}: REFAB in cycles {all_bank[:4]} with the " \
-                             f"fallback disabled"
+        debt = self.env.debts[channel]
+        repaid = [entry for entry in debt.repayments if entry["h"] > end]
+        assert repaid, f"channel {channel}: no debt above the postpone limit after the hold " \
+                       f"that ended in cycle {end}"
+        entry = repaid[0]
+        finish = debt.deadline(entry) + entry["step"]
+        outside = [cycle for cycle in all_bank if not entry["h"] <= cycle <= finish]
+        assert not outside, f"channel {channel}: REFAB in cycles {outside[:4]} with the " \
+                            f"fallback disabled, outside the repayment from cycle " \
+                            f"{entry['h']} to {finish}"
+        assert len(all_bank) <= entry["count"], \
+            f"channel {channel}: {len(all_bank)} REFAB in the repayment of " \
+            f"{entry['excess']} credits, at most {entry['count']} are needed"
+        per_bank = [cycle for cycle, name in names_after_init(self.env.commands[channel])
+                    if name == "REFPB" and cycle > finish]
+        assert per_bank, f"channel {channel}: no REFPB after the repayment ended in cycle " \
+                         f"{finish}"
+
+
+@pyuvm.test()
+class RefreshPerBankConstraint(YdmTest):
+    """Per-bank refresh under random traffic while the temperature read first asks for a
+    derating shift of 2, at which tPBR2PBR breaks the per-bank constraint of the
+    specification (8 * tPBR2PBR <= 7 * R), and then for no derating, at which it holds.
+    While the constraint fails only REFAB may be issued, and once the derating has fallen
+    per-bank refresh must return. The device model checks every bank's derated window and
+    count throughout, and the debt counted from the commands must stay at the postpone
+    limit."""
+
+    max_cycles = 60_000
+    postpone = 16
+    # (temperature value, cycles), the table index is bits 5:3 of the value
+    schedule = [(0x10, 9000), (0x00, 6000)]
+    derate = {2: 2}
+
+    def settings(self):
+        settings = super().settings()
+        settings.fields["REF_CTRL"] = {"enable": 1, "per_bank": 1, "temp_enable": 1,
+                                       "postpone_limit": self.postpone, "pullin_limit": 4}
+        settings.fields["REF_TEMP"] = {"temp_interval": 600}
+        settings.fields["REF_TEMP_MR"] = {"temp_mr_addr": 4, "temp_mask": 0x38,
+                                          "temp_shift": 3}
+        settings.fields["REF_DERATE"] = {f"derate{i}": s for i, s in self.derate.items()}
+        return settings
+
+    async def body(self):
+        env = self.env
+        timing = self.cfg.timing[self.cfg.init_point]
+        shifts = [self.derate.get((value & 0x38) >> 3, 0) for value, _ in self.schedule]
+        assert not per_bank_holds(timing, shifts[0]) and per_bank_holds(timing, shifts[1]), \
+            f"precondition: the per-bank constraint must fail at shift {shifts[0]} and hold " \
+            f"at shift {shifts[1]}"
+        settle = refresh_due_wait(timing)
+        self.running = True
+        blocks = self.blocks(64)
+
+        def stream(rng):
+            traffic = mixed_traffic(rng, blocks)
+            while self.running:
+                yield traffic.item()
+        per_port = {p: stream(random.Random(self.rng.random()))
+                    for p in range(self.cfg.num_ports)}
+        for port in per_port:
+            env.agent(port).driver.limit = 8
+        traffic = cocotb.start_soon(play(env, per_port))
+        for (value, cycles), shift in zip(self.schedule, shifts):
+            for device in env.devices:
+                device.set_temperature(value, shift)
+            await env.clocks(cycles)
+        end = env.cycle
+        self.running = False
+        await traffic
+
+        figures = []
+        for channel, log in enumerate(env.commands):
+            changes = env.debts[channel].shifts
+            hot = next((c for c, shift in changes if shift == shifts[0]), None)
+            cool = next((c for c, shift in changes if shift == shifts[1] and hot is not None
+                         and c > hot), None)
+            assert hot is not None and cool is not None, \
+                f"channel {channel}: derating changes {changes}, expected shift {shifts[0]} " \
+                f"and then {shifts[1]}"
+            refreshes = [(c, cmd.name) for c, _, cmd in after_init(log)
+                         if cmd.name in ("REFPB", "REFAB")]
+            # a refresh decided before the new rate may still issue within D_ref of it
+            hot_refab = [c for c, name in refreshes if hot + settle <= c < cool
+                         and name == "REFAB"]
+            hot_refpb = [c for c, name in refreshes if hot + settle <= c < cool
+                         and name == "REFPB"]
+            cool_refpb = [c for c, name in refreshes if cool + settle <= c < end
+                          and name == "REFPB"]
+            cool_refab = [c for c, name in refreshes if cool + settle <= c < end
+                          and name == "REFAB"]
+            credits = (cool - hot - settle) / refresh_interval(timing, shifts[0])
+            figures.append({"channel": channel, "derated_from": hot, "cooled_from": cool,
+                            "refab_derated": len(hot_refab), "refpb_derated": len(hot_refpb),
+                            "credits_derated": round(credits, 1),
+                            "refpb_cooled": len(cool_refpb), "refab_cooled": len(cool_refab),
+                            "debt_peak": env.debts[channel].peak})
+            assert not hot_refpb, f"channel {channel}: REFPB in cycles {hot_refpb[:4]} while " \
+                                  f"the per-bank constraint fails from cycle {hot}"
+            assert 16 * len(hot_refab) >= credits - self.postpone - 16, \
+                f"channel {channel}: {len(hot_refab)} REFAB for {credits:.1f} credits while " \
+                f"the per-bank constraint fails"
+            assert cool_refpb and not cool_refab, \
+                f"channel {channel}: {len(cool_refpb)} REFPB and REFAB in cycles " \
+                f"{cool_refab[:4]} after the derating fell in cycle {cool}"
+        env.record("test_refresh_per_bank_constraint", build=self.build,
+                   postpone=self.postpone, d_ref=settle, t_pbr2pbr=timing.t_pbr2pbr,
+                   derated_interval=refresh_interval(timing, shifts[0]), channels=figures)
+        self.logger.info(f"per-bank constraint: {figures}")
