@@ -369,15 +369,20 @@ class DeratedHold(HoldTest):
         due = debt.deadline(entry)
         refreshes = [c for c, _, cmd in env.commands[0]
                      if cmd.name in ("REFPB", "REFAB") and entry["h"] <= c <= due]
+        waited = [p for p in self.audit.resolve() if p.kind == "aw" and p.tracked
+                  and p.burst.answered is not None and p.burst.answered < entry["h"]
+                  and p.cas is not None and p.cas > entry["h"] + entry["close"]]
         figures = {"h": entry["h"], "excess": entry["excess"], "count": entry["count"],
                    "close": entry["close"], "step": entry["step"],
                    "interval": entry["interval"], "back_by": due, "back": entry["back"],
                    "back_after": None if entry["back"] is None else entry["back"] - entry["h"],
-                   "stated_after": due - entry["h"], "refreshes": refreshes}
+                   "stated_after": due - entry["h"], "refreshes": refreshes,
+                   "writes_through_repayment": len(waited)}
         env.record(f"{name}_repayment", **figures)
         self.logger.info(f"repayment after the hold: {figures}")
         assert entry["excess"] >= 16, \
             f"precondition: only {entry['excess']} credits above the limit after the hold"
+        assert waited, "precondition: no tracked write waited through the repayment"
         assert entry["back"] is not None and entry["back"] <= due, \
             f"debt back at the postpone limit in cycle {entry['back']}, stated by {due}"
 
