@@ -87,6 +87,7 @@ module ydm_refresh
   // credit, debt and bank ages
   logic signed [DEBT_W-1:0] debt;
   logic at_limit;
+  logic limit;
   logic repay_all;
   logic refresh_ending;
   logic fallback;
@@ -111,6 +112,7 @@ module ydm_refresh
       .refab_count_i (refab_count),
       .debt_o        (debt),
       .at_limit_o    (at_limit),
+      .limit_o       (limit),
       .per_bank_o    (per_bank),
       .repay_all_o   (repay_all),
       .fallback_o    (fallback),
@@ -122,7 +124,7 @@ module ydm_refresh
   );
 
   assign debt_o = (debt < 0) ? 8'd0 : debt[7:0];
-  assign limit_o = at_limit && (debt > 0);
+  assign limit_o = limit;
 
   // periodic temperature read and calibration
   logic [TIMER_W-1:0] temp_timer_q;
@@ -168,21 +170,29 @@ module ydm_refresh
 
   assign maint_due_o = temp_due_q || cal_due_q;
 
-  // A due temperature read or calibration waits behind one refresh at most, so once a refresh
-  // has been issued or is running while it is due, it goes ahead of every refresh.
+  // A due temperature read or calibration waits behind one refresh at most. Once a refresh
+  // has been issued while it is due, or was running when it fell due, it goes ahead of every
+  // refresh. Refreshes are not starved by a short interval, because each due read lets one by.
   logic mr_due;
+  logic mr_fell_due;
   logic mr_first_q;
+  logic mr_due_q;
   logic refresh_granted;
 
   assign mr_due = (temp_due_q || cal_due_q) && !due_only_i;
+  assign mr_fell_due = (temp_due_q || cal_due_q) && !mr_due_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mr_first_q <= 1'b0;
-    end else if (!temp_due_q && !cal_due_q) begin
-      mr_first_q <= 1'b0;
-    end else if (refresh_granted || (in_refresh != '0)) begin
-      mr_first_q <= 1'b1;
+      mr_due_q <= 1'b0;
+    end else begin
+      mr_due_q <= temp_due_q || cal_due_q;
+      if (!temp_due_q && !cal_due_q) begin
+        mr_first_q <= 1'b0;
+      end else if (refresh_granted || (mr_fell_due && (in_refresh != '0))) begin
+        mr_first_q <= 1'b1;
+      end
     end
   end
 
@@ -504,7 +514,7 @@ module ydm_refresh
     end
   end
 
-  assign mr_block = (mr_wait_q == MR_BLOCK_AFTER);
+  assign mr_block = req_q && (mr_wait_q == MR_BLOCK_AFTER);
 
   always_comb begin
     bank_block_o = '0;
