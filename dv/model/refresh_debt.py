@@ -43,7 +43,7 @@ def close_wait(timing):
 
 def maintenance_wait(timing):
     """The specification's M: longest wait for one temperature read or calibration command."""
-    return timing.wl + timing.n + timing.t_wtr_l + timing.t_mrd + 8
+    return timing.wl + timing.n + timing.t_wtr_l + timing.t_mrd + 16
 
 
 def refresh_due_wait(timing):
