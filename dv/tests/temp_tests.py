@@ -162,6 +162,8 @@ class TempDerateSteps(YdmTest):
             calibrations = [c for c, _, cmd in commands if cmd.name == "MPC"]
             power_downs = [c for c, _, cmd in commands if cmd.name == "PDE"]
             refreshes = [c for c, _, cmd in commands if cmd.name in ("REFPB", "REFAB")]
+            debt = env.debts[channel]
+            all_bank = [(c, debt.at(c - 1)) for c, _, cmd in commands if cmd.name == "REFAB"]
             spans = uncounted_spans(log, timing)
             assert len(reads) >= 3, f"channel {channel}: {len(reads)} temperature reads"
             assert len(calibrations) >= 3, f"channel {channel}: {len(calibrations)} calibrations"
@@ -195,6 +197,7 @@ class TempDerateSteps(YdmTest):
                             "read_gaps": spacings(reads), "calibrations": len(calibrations),
                             "calibration_gaps": spacings(calibrations),
                             "power_downs": len(power_downs), "read_gaps_across_power_down": across,
+                            "refab_with_debt_before": all_bank,
                             "phases": rates})
         env.record("test_temp_derate_steps", build=self.build, d_temp=wait,
                    temp_interval=self.interval, cal_interval=self.calibration,
