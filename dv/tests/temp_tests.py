@@ -83,6 +83,18 @@ def periodic_wait_problems(cycles, interval, wait, spans, refreshes):
     return problems
 
 
+def credits_paid(debt, start, end):
+    """Credits that the refreshes in [start, end) paid off the counted debt. A REFAB pays
+    sixteen only as far as the pull-in limit allows."""
+    paid = 0
+    previous = None
+    for cycle, value in debt.history:
+        if previous is not None and start <= cycle < end and value < previous:
+            paid += previous - value
+        previous = value
+    return paid
+
+
 @pyuvm.test()
 class TempDerateSteps(YdmTest):
     """The temperature read by the periodic MRR falls back after each rise, so the derating
@@ -94,10 +106,10 @@ class TempDerateSteps(YdmTest):
     Temperature reads and calibration commands are held to the specification's spacing,
     TEMP_INTERVAL or CAL_INTERVAL plus or minus D_temp of the active set, with the cycles of
     the power-down entry and exit sequences added, power-downs included, and each waits
-    behind at most one refresh. From one interval after the first MRR of a phase, the phase
-    issues at least three quarters of its derated REFPB credits, and after a step down at
-    most its credits plus the postpone and pull-in limits, so a rate kept from the hotter
-    phase is caught. The device model checks every bank against the derated window, and no
+    behind at most one refresh. From one interval after the first MRR of a phase, the
+    refreshes of the phase pay at least three quarters of its derated credits, and after a
+    step down at most its credits plus the postpone and pull-in limits, so a rate kept from
+    the hotter phase is caught. The device model checks every bank against the derated window, and no
     channel runs ahead of its credits by more than the pull-in limit."""
 
     max_cycles = 60_000
@@ -181,22 +193,25 @@ class TempDerateSteps(YdmTest):
                 settled = first + self.interval
                 count = sum(1 for c, _, cmd in log
                             if cmd.name == "REFPB" and settled <= c < end)
+                paid = credits_paid(debt, settled, end)
                 span = max(end - settled, 0)
                 credits = span * (16 << shift) / timing.t_refi
                 step_down = previous_shift is not None and shift < previous_shift
                 rates.append({"value": value, "shift": shift, "cycles": span, "refpb": count,
-                              "credits": round(credits, 1), "step_down": step_down})
+                              "paid": paid, "credits": round(credits, 1),
+                              "step_down": step_down})
                 previous_shift = shift
-                if count < 0.75 * credits:
-                    problems.append(f"channel {channel}: {count} REFPB at shift {shift} over "
-                                    f"{span} cycles, credits {credits:.1f}")
-                if step_down and count > credits + self.postpone + self.pullin + 2:
-                    problems.append(f"channel {channel}: {count} REFPB after the shift stepped "
-                                    f"down to {shift}, credits {credits:.1f}")
+                if paid < 0.75 * credits:
+                    problems.append(f"channel {channel}: {paid} credits paid ({count} REFPB) at "
+                                    f"shift {shift} over {span} cycles, credits {credits:.1f}")
+                if step_down and paid > credits + self.postpone + self.pullin + 2:
+                    problems.append(f"channel {channel}: {paid} credits paid after the shift "
+                                    f"stepped down to {shift}, credits {credits:.1f}")
             figures.append({"channel": channel, "temp_reads": len(reads),
                             "read_gaps": spacings(reads), "calibrations": len(calibrations),
                             "calibration_gaps": spacings(calibrations),
-                            "power_downs": len(power_downs), "read_gaps_across_power_down": across,
+                            "power_downs": len(power_downs),
+                            "read_gaps_across_power_down": across,
                             "refab_with_debt_before": all_bank,
                             "phases": rates})
         env.record("test_temp_derate_steps", build=self.build, d_temp=wait,
