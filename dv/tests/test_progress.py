@@ -11,10 +11,6 @@ def test_progress_alternating_overwrites():
     run_top("AlternatingOverwrites", "small", "progress_tests")
 
 
-@pytest.mark.xfail(reason="K75: after a 2,000-cycle hold in all-bank mode the REFAB that first "
-                          "brings the debt under the limit leaves it too close to the limit for "
-                          "tRFCab, so it reaches 34 against 32 before the next REFAB can issue.",
-                   strict=False)
 @pytest.mark.parametrize("kind", ["update", "retrain"])
 def test_progress_derated_hold(kind):
     run_top("DeratedHold" if kind == "update" else "DeratedRetrain", "small", "progress_tests")
