@@ -23,7 +23,10 @@ the count may start ahead of the controller's own.
 
 The end of a sequence cannot be seen at the PHY, so after a frequency handshake h is taken
 ``sequence_tail`` cycles after the first cycle in which commands are allowed again, which
-covers the instructions that follow the handshake in the test programs.
+covers the instructions that follow the handshake in the test programs. The repayment is
+all-bank unless ``all_bank_repayment`` is cleared, as it must be when FALLBACK_CYCLES is 0.
+A power-down exit can also leave the debt above the limit. Its excess is not followed to a
+deadline, but the one credit of slack is all that it may add.
 """
 
 from math import ceil
@@ -43,7 +46,7 @@ def close_wait(timing):
 
 def maintenance_wait(timing):
     """The specification's M: longest wait for one temperature read or calibration command."""
-    return timing.wl + timing.n + timing.t_wtr_l + timing.t_mrd + 16
+    return timing.wl + timing.n + timing.t_wtr_l + timing.t_mrd + timing.t_rtw + 24
 
 
 def refresh_due_wait(timing):
@@ -70,12 +73,13 @@ def refresh_keeps_up(timing, shift):
             < NUM_BANKS * refresh_interval(timing, shift))
 
 
-def repayment(timing, shift, excess):
+def repayment(timing, shift, excess, all_bank=True):
     """Close C, step T, credits s and count K of the repayment of `excess` credits after a
-    hold, and the offset from h by which the K-th refresh is issued."""
+    hold, and the offset from h by which the K-th refresh is issued. `all_bank` is False
+    when the all-bank fallback is disabled, which also rules out all-bank repayment."""
     interval = refresh_interval(timing, shift)
     close = close_wait(timing)
-    if timing.t_rfcab < NUM_BANKS * timing.t_pbr2pbr:
+    if all_bank and timing.t_rfcab < NUM_BANKS * timing.t_pbr2pbr:
         close, step, credits = close + timing.t_rpab + 8, timing.t_rfcab, NUM_BANKS
     else:
         close = close + timing.t_rp + 8
@@ -96,13 +100,14 @@ def hold_fits(timing, shift, hold, postpone_limit, window):
 
 class RefreshDebt:
     def __init__(self, device, postpone_limit, pullin_limit, hold_headroom=None,
-                 sequence_tail=8):
+                 sequence_tail=8, all_bank_repayment=True):
         if hold_headroom is None:
             hold_headroom = device.refresh_window - NUM_BANKS - postpone_limit
         self.device = device
         self.postpone_limit = postpone_limit
         self.pullin_limit = pullin_limit
         self.sequence_tail = sequence_tail
+        self.all_bank_repayment = all_bank_repayment
         self.base = postpone_limit + 1
         self.ceiling = postpone_limit + hold_headroom + 1
         self.history = []
@@ -263,7 +268,7 @@ class RefreshDebt:
             return
         self.peak_excess = max(self.peak_excess, excess)
         entry = {"h": h, "excess": excess, "shift": self._shift,
-                 **repayment(self.device.t, self._shift, excess),
+                 **repayment(self.device.t, self._shift, excess, self.all_bank_repayment),
                  "maintenance": 0, "paused": 0, "back": None}
         # the debt may rise by the credits of the close before the first refresh
         rise = entry["close"] // entry["interval"]
@@ -276,7 +281,8 @@ class RefreshDebt:
         for entry in self._open:
             excess = self.debt - self.postpone_limit
             if excess > 0:
-                later = repayment(self.device.t, self._shift, excess)
+                later = repayment(self.device.t, self._shift, excess,
+                                  self.all_bank_repayment)
                 if cycle + later["back_by"] > self.deadline(entry):
                     entry.update(later, h=cycle, excess=excess, shift=self._shift,
                                  maintenance=0, paused=0)

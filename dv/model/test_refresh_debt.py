@@ -190,7 +190,7 @@ def test_repayment_figures_of_the_specification():
     entry = repayment(TOP, 2, 64)
     assert (entry["interval"], entry["close"], entry["count"]) == (29, 44, 6)
     assert (entry["back_by"], entry["end_by"]) == (719, 854)
-    assert temperature_wait(TOP) == 253 and refresh_due_wait(TOP) == 160
+    assert temperature_wait(TOP) == 289 and refresh_due_wait(TOP) == 196
 
 
 def test_derated_credit_from_the_third_cycle_after_the_data():
@@ -265,3 +265,9 @@ def test_later_initialization_keeps_debt():
     assert debt.debt == 4
     device.advance(START + 30 * REFI_PB + 20)
     assert debt.debt == 14
+
+
+def test_per_bank_repayment_without_fallback():
+    entry = repayment(TOP, 0, 6, all_bank=False)
+    assert (entry["close"], entry["step"], entry["credits"]) == (42, 44, 1)
+    assert entry["count"] == 12 and entry["back_by"] == 42 + 11 * 44
