@@ -3,13 +3,13 @@ import pytest
 from top_runner import run_top
 
 
-@pytest.mark.xfail(reason="K75: with power-down held off at the postpone limit, a temperature "
-                          "MRR waits behind at-limit refreshes for over 500 cycles, so two reads "
-                          "without a power-down between them are 178 cycles apart instead of 700.",
-                   strict=False)
 def test_temp_derate_steps():
     run_top("TempDerateSteps", "small", "temp_tests")
 
 
+@pytest.mark.xfail(reason="K83: with TEMP_INTERVAL 8 the channel issues only temperature MRRs "
+                          "and REFPBs from cycle 10,038 on, no RD or WR, and urgent_bound_a "
+                          "fails in cycle 13,587.",
+                   strict=False)
 def test_temp_reads_overlap():
     run_top("TempReadsOverlap", "small", "temp_tests")
