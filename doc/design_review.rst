@@ -147,3 +147,43 @@ The scheduler's urgency and mode rules were changed after simulation showed live
      - data corruption
      - Insertion stage 2 decides from registered state. A pin or merge blocks the same cycle's pick, and any other dependency on a same-cycle pick is cleared one cycle later.
      - the queue proof (``make formal``), ``test_dr1_window``, the scheduler-pipeline Murphi model
+
+Review of the refresh fixes
+---------------------------
+
+The top-level debt check found the refresh debt above the postpone limit in three cases: a drained channel that waited at the switch join with its refresh engine quiet, a row kept for a read through a write mode that a refilling write queue kept going, and the repayment after a derated PHY hold. The fixes (refresh at the join, a kept change of mode, maintenance behind at most one refresh at the limit, the repayment rate after a hold, the per-bank constraint at high derating) were reviewed in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 32 18
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR19
+     - The debt is at the limit and an update hold raises it 4 credits above. The PHY then asks for retraining, the longest hold, while the excess is repaid at about one credit per 70 cycles. The grant comes after one refresh, so the second hold starts 2 credits above the limit and ends 18 above, past the headroom and the device window. A held switch followed by an update requested mid-switch does the same.
+     - refresh window breach
+     - No update or retraining grant and no frequency handshake while the debt is above the postpone limit. The stated grant window adds the repayment of the previous hold, and the headroom is sized at the highest derating in use.
+     - ``test_dr19_update_retrain``, ``test_dr19_held_switch_update``, ``test_dr19_held_switch_short_window`` (K85), the assertions ``hold_below_limit_a`` and ``freq_req_below_limit_a``
+   * - DR20
+     - A read R0 is held behind write Wh. The change to write mode opens bank B for write W1. Wh issues, R0 becomes the oldest urgent entry and read mode returns, but R0's bank holds the row kept for W1, so R0 counts as not eligible and read mode ends at once, again and again, until W1 ages.
+     - starvation
+     - The oldest urgent entry always counts as eligible, and its rule takes precedence over the other forward-progress rules.
+     - scheduler case ``dr20_oldest_read_behind_row_kept_for_write``, ``urgent_bound_a`` in every test
+   * - DR21
+     - A switch just after a self-refresh exit, with the channel in the all-bank fallback and empty queues. At the join it pulls in refreshes back to back, and when the join releases a REFAB still runs for tRFCab, which holds the precharge-all and the handshake of all four channels past the 150-cycle budget.
+     - target miss (switch)
+     - A channel at the join pulls in no refresh and issues only refreshes that fall due. The stated switch time includes at most one refresh in progress at the release.
+     - ``test_dr21_switch_after_self_refresh``, ``test_switch_long_drain``, ``test_dr21_switch_after_self_refresh_release`` and ``test_dr21_switch_after_self_refresh_paydown`` (K84)
+   * - DR22
+     - All-bank mode at the highest derating, and a PHY hold fills the headroom of 4 rounds. Each REFAB repays a round while part of a round accrues, so the repayment takes about 6 REFABs (810 cycles) against the 540 cycles that the oldest urgent entry's bound allowed for it.
+     - starvation
+     - The bound's refresh term counts the credits that accrue during the repayment.
+     - ``test_progress_derated_hold``, ``urgent_bound_a`` with the repayment term in every test
+   * - DR23
+     - Read mode, the write high watermark is reached and an ACT opens a row for W1. The read queue still opens rows, the fast path too, and the batch of older row hits ends read mode before one such read's CAS. In write mode that row is kept for the other queue with no bound, and a refilling write queue keeps write mode going.
+     - performance, starvation
+     - Once an ACT has been issued for the next mode's queue, the current queue opens no more rows, and the mode ends once its own opened rows have had their CAS, at the latest after the minimum batch or tRC.
+     - scheduler case ``dr23_refilling_write_queue_keeps_the_change``, ``test_switch_full_queues_after_hold``, ``kept_cas_bound_a`` in every test

@@ -211,7 +211,7 @@ Refresh that can no longer wait goes ahead of an idle read. This is a per-bank r
    * - All-bank fallback
      - tRFCpb + tRPab + tRFCab
 
-Debt above the limit, which can build up during a PHY hold, and several banks at their own deadline are paid one per-bank refresh every tPBR2PBR, and each of these refreshes can add up to tPBR2PBR cycles.
+Several banks at their own deadline are refreshed one per-bank refresh every tPBR2PBR, and each of these refreshes can add up to tPBR2PBR cycles. Debt above the limit, which can build up during a PHY hold, is repaid as Registers, Refresh states, and the read waits for that repayment.
 
 APB4 register port
 ------------------
