@@ -32,15 +32,15 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K32
      - ``test_target_idle_latency``
      - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 29 of 30 samples, but 29 cycles in one, in which a REFPB of another bank below the postpone limit issues in the cycle of the AR handshake. That refresh was decided a cycle before the read could be seen, and the read's ACT then waits for tPBR2ACT. Refreshes that would issue after the handshake are held for the read. The target is RL + 14 = 26 cycles. With a REFPB in the handshake cycle the floor is tPBR2ACT + tRCD + RL + 2 = 27 cycles, above the target, so no scheduler change can meet it in that case.
-   * - K76
-     - ``test_qos_aging``
-     - A write waited 1,081 cycles in its queue against the test's bound of twice the age cap (1,024). That bound is the test's own and is not the specification's, which bounds the wait of the oldest urgent entry (Scheduler, "Forward progress bound") and lets a chain of older urgent entries add up. The test has not been rewritten to the specification's bound, so it is not known whether the wait breaks it.
    * - K77
      - ``test_sched_activate_share``
      - Scheduler unit case of uniform random traffic at an age cap of 512 cycles: 0.775 of the ACT opportunities are used against the case's 0.81. At that cap urgent entries of both queues alternate the modes. The top-level target test programs the recommended age cap of 2,048 and meets its target.
-   * - K75
-     - ``test_switch_full_queues``, ``test_temp_derate_steps``, ``test_progress_derated_hold``
-     - The refresh debt counted from the command log passes the postpone limit outside a PHY hold, against the specification's refresh rule. In ``test_switch_full_queues`` (large build) channel 2 waits about 1,050 cycles at the switch join for channel 0's drain, and its debt reaches 10 against a limit of 8. In channel 0 a row of bank 0 opened for a read is kept for its CAS through one long write mode, which the refilled write queue keeps above its low watermark, so the bank 0 writes drain last, one per row cycle. This follows the mode and kept-row rules, and a change of policy has not been made. In ``test_temp_derate_steps`` a temperature MRR is delayed by about 540 cycles behind refreshes at the limit, so two reads come 178 cycles apart against the test's 700 plus or minus 200. In ``test_progress_derated_hold`` the all-bank repayment after a 2,000-cycle hold at 4x derating, one PREA and REFAB every 167 cycles, leaves the debt two credits above the limit before tRFCab allows the next REFAB. Two earlier faults of the same kind are fixed: power-down entered while the debt was at the limit, and an urgent REFPB that waited for ever on a bank that a queue ACT opened in the cycle in which the refresh engine chose it (a channel deadlock, scheduler case ``urgent_refpb_on_row_opened_under_it``).
+   * - K84
+     - ``test_dr21_switch_after_self_refresh_release``, ``test_dr21_switch_after_self_refresh_paydown``
+     - Target missed in all-bank refresh. The switch takes 205 and 214 cycles beyond drain and PHY lock against 150, because a REFAB issued at the join is still running when the join releases, a REFAB falls due at the limit in the frequency step, or the drain step ends with a pay-down REFAB after the last WR. The specification counts each of these in the switch time, and one REFAB alone takes tRFCab (135 cycles at point 0). In per-bank refresh the same switches meet the target (``test_dr21_switch_after_self_refresh``, 72 cycles).
+   * - K85
+     - ``test_dr19_held_switch_short_window``
+     - With ``UPD_WINDOW`` of 128 cycles, shorter than tRFCab, the acknowledge after a repayment REFAB cannot come within the window that the specification starts when the debt falls below the limit, because the acknowledge also waits for the REFAB to complete. The assertion ``upd_window_a`` stops the test. The specification gives ``UPD_WINDOW`` no lower limit.
 
 Design weaknesses
 -----------------
@@ -73,21 +73,24 @@ Design weaknesses
    * - K18
      - The testbench checks that control outputs are low in reset only from the second reset cycle
      - The simulator models the asynchronous reset by its falling edge. Under a random initial state the internal reset net can start low and never fall, so flops are reset only at the first clock edge in reset.
-   * - K78
-     - Per-bank refresh cannot keep up at 4x derating with the project's test sets
-     - At 4x derating tREFIpb is about 29 cycles at the top point, shorter than tPBR2PBR (44 cycles), so per-bank refresh falls behind and the debt rises until the all-bank fallback after ``FALLBACK_CYCLES``. The tests of a long hold at 4x derating therefore use all-bank refresh. The specification does not yet state that per-bank refresh needs tPBR2PBR no longer than the derated tREFIpb.
-   * - K79
-     - A temperature read that falls due in power-down is not specified
-     - With ``TEMP_INTERVAL`` 700 and power-down after 64 idle cycles, temperature reads were seen up to 5,025 cycles apart across power-downs. ``test_temp_derate_steps`` checks the spacing only where no power-down lies between two reads.
-   * - K80
-     - The progress check of the top-level tests gives reads no deadline and approximates the refresh term
-     - A read's arrival in the queue cannot be seen at the ports, so only writes are held to the bound, from their B handshake. A refresh forced at a bank's own deadline below the postpone limit is counted only through the time since the previous refresh.
-   * - K81
-     - The reference model loses the tie between the bytes of one write when writes retire in an order it has not yet seen
-     - Each byte then keeps its own set of allowed values, so a read that mixes bytes of two such writes in one piece is accepted.
    * - K82
      - The device model does not return to point 0 on a controller reset
      - The reset tests move it to point 0 when the next initialization starts, as the specification's reset section states.
+   * - K86
+     - A row opened for a mode's own queue can wait for its CAS through a long next mode
+     - The kept-row rule bounds the CAS of a row opened for the queue of the other mode (``kept_cas_bound_a``). A row opened for the current queue that is left without its CAS, because an ordinary change of mode waits at most 15 cycles for it or because the oldest urgent entry changes the mode, waits through the next mode. A broader form of the assertion fired in ``test_progress_sweep`` runs (small build point 2 seed 5, large build point 0 seed 10). Two fixes were tried and each let an entry of the scheduler case ``random_mixed_traffic`` wait more than 650 cycles past the age cap, so neither was kept.
+   * - K87
+     - The aging bound is a limit on starvation, not a latency figure
+     - The bound of every read and write (Scheduler, "Aging bound") charges B for every older queue entry and every piece ahead, so it is 92,078 to 190,420 cycles at the project's settings. The largest waits seen are about 1,500 cycles, and a test's cycle watchdog usually stops a starved request before the bound does. The check catches a lost or starved request, not a slow one.
+   * - K88
+     - A refresh forced at a bank's own deadline below the postpone limit is not recognized by the top-level progress and aging checks
+     - The specification does not state that deadline, so the checks count a forced refresh only from the debt counted in the command log. A test that meets such a refresh could fail where the specification allows the wait.
+   * - K89
+     - A refresh due at the postpone limit can wait longer than one credit interval
+     - ``D_ref`` (196 cycles at point 0) is longer than R at every derating, so in the specification the debt can pass the limit by a few credits while that refresh waits, against its statement that the debt passes the limit only through a hold or a power-down exit. The debt checker allows one credit of slack, and no test has exceeded it.
+   * - K90
+     - The port arbiter's aged-order pick and the scheduler's kept-change rule have not been synthesized
+     - Both were changed after the last ``make synth-channel``. The new logic is registered or a few gates deep, but its slack is not measured.
 
 Model checking
 --------------
