@@ -547,7 +547,7 @@ The switch time runs from the request to the first command at the new point. Bey
 Power-down and self-refresh
 ---------------------------
 
-When enabled, a channel with no queued work enters power-down after ``POWER_CFG.PD_IDLE`` idle cycles and self-refresh after ``POWER_CFG.SR_IDLE`` idle cycles, through the sequences at their entry points. A request for the channel at a port, a refresh that falls due in power-down, a temperature read or calibration command that falls due in power-down, a pending PHY update or retraining, or a switch wakes the channel through the exit sequence. Power-down is not entered while the refresh debt is at or above the postpone limit, a refresh is in progress, or a temperature read or calibration command is due, so a channel woken for one of them issues it before it powers down again. Refresh debt owed at self-refresh entry is kept and repaid after exit. Power-down entry and exit, and the refreshes issued between them, do not restart the idle count, so an idle channel that wakes from power-down only to refresh still reaches self-refresh.
+When enabled, a channel with no queued work enters power-down after ``POWER_CFG.PD_IDLE`` idle cycles and self-refresh after ``POWER_CFG.SR_IDLE`` idle cycles, through the sequences at their entry points. A request for the channel at a port, a refresh that falls due in power-down, a temperature read or calibration command that falls due in power-down, a pending PHY update or retraining, or a switch wakes the channel through the exit sequence. Power-down is not entered while the refresh debt is at or above the postpone limit, a refresh is in progress, or a temperature read or calibration command is due, so a channel woken for one of them issues it before it powers down again. Once the idle count has reached ``POWER_CFG.PD_IDLE``, the refresh engine starts no refresh below the postpone limit and pulls in none, so that the refreshes in progress end and the channel can enter power-down. A channel woken for a refresh at the postpone limit therefore issues that refresh, waits for it to end and powers down again. Refresh debt owed at self-refresh entry is kept and repaid after exit. Power-down entry and exit, and the refreshes issued between them, do not restart the idle count, so an idle channel that wakes from power-down only to refresh still reaches self-refresh.
 
 Sequence table
 --------------
@@ -1607,7 +1607,7 @@ The debt of a channel is zero until its first initialization sequence has comple
 
 In per-bank mode a refresh is requested whenever the debt is above zero. While the channel is idle, further refreshes are pulled in, one after another as the timing set allows, until the debt reaches minus ``PULLIN_LIMIT``. The channel is idle while its read and write queues are empty and no piece is being inserted. Below the postpone limit a refresh goes to a bank not yet refreshed in the current round, and a closed bank without a pending row hit is preferred. An open bank without a pending row hit is closed by a PRE first. A pulled-in request that has not been granted when traffic arrives is withdrawn.
 
-In all-bank mode a REFAB is requested once the debt reaches 16. While the channel is idle it is also pulled in, as long as the debt after it is not below minus ``PULLIN_LIMIT``, and open banks are then closed by a PREA first. No refresh is pulled in during power-down or self-refresh.
+In all-bank mode a REFAB is requested once the debt reaches 16. While the channel is idle it is also pulled in, as long as the debt after it is not below minus ``PULLIN_LIMIT``, and open banks are then closed by a PREA first. During power-down, and while an idle channel waits to enter it, only the refreshes due at the postpone limit are requested (Power-down and self-refresh). No refresh is requested in self-refresh.
 
 The rules below use the following values of the active timing set, all in cycles:
 

@@ -165,6 +165,7 @@ module ydm_channel
   logic                      seq_bus_own;
   logic                      refresh_quiet;
   logic                      refresh_open;
+  logic                      pd_wait;
   logic                      refresh_limit;
   logic                      maint_due;
   logic                      upd_pending;
@@ -402,6 +403,7 @@ module ydm_channel
     .init_done_i   (status_o.init_done),
     .power_i       (power),
     .seq_busy_i    (refresh_quiet),
+    .pd_wait_i     (pd_wait),
     .due_only_i    (refresh_open),
     .mrr_valid_i   (mrr_valid),
     .mrr_data_i    (mrr_data),
@@ -441,6 +443,7 @@ module ydm_channel
     .refresh_limit_i (refresh_limit),
     .upd_pending_i   (upd_pending),
     .timing_idle_i   (timing_idle),
+    .pd_wait_o       (pd_wait),
     .cmd_req_o       (seq_cmd_req),
     .cmd_o           (seq_cmd),
     .cmd_gnt_i       (seq_cmd_gnt),

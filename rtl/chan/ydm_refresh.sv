@@ -16,6 +16,7 @@ module ydm_refresh
     input logic init_done_i,
     input power_e power_i,
     input logic seq_busy_i,
+    input logic pd_wait_i,
     input logic due_only_i,
     input logic mrr_valid_i,
     input logic [MR_DATA_W-1:0] mrr_data_i,
@@ -317,6 +318,7 @@ module ydm_refresh
   seq_instr_t cal_instr;
   logic allowed;
   logic in_pd;
+  logic defer_below_limit;
   logic urgent_all;
   logic urgent_bank;
   logic want_pb;
@@ -339,6 +341,7 @@ module ydm_refresh
   assign cal_instr = seq_instr_t'(seq_table_i[refresh_cfg_i.cal_seq_entry]);
   assign allowed = !seq_busy_i && (power_i != PWR_SR);
   assign in_pd = (power_i == PWR_PD);
+  assign defer_below_limit = in_pd || pd_wait_i;
   assign refresh_due = per_bank ? (debt > 0) : (debt >= REFAB_CREDIT);
   assign pull_in_ok = chan_idle_i && !due_only_i;
   assign urgent_all = enable && (fallback || (!per_bank && at_limit) || repay_all);
@@ -398,7 +401,7 @@ module ydm_refresh
     end else if (mr_due) begin
       new_req = 1'b1;
       new_cmd = mr_cmd;
-    end else if (!in_pd && want_pb) begin
+    end else if (!defer_below_limit && want_pb) begin
       if (closed_pick[BANK_W]) begin
         new_req = 1'b1;
         new_cmd = bank_cmd(CMD_REFPB, closed_pick[BANK_W-1:0]);
@@ -406,7 +409,7 @@ module ydm_refresh
         new_req = 1'b1;
         new_cmd = bank_cmd(CMD_PRE, open_pick[BANK_W-1:0]);
       end
-    end else if (!in_pd && want_ab) begin
+    end else if (!defer_below_limit && want_ab) begin
       if ((bank_open_i == '0) && (in_refresh == '0)) begin
         new_req = 1'b1;
         new_cmd = bank_cmd(CMD_REFAB, '0);

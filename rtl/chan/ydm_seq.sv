@@ -31,6 +31,7 @@ module ydm_seq
     input logic refresh_limit_i,
     input logic upd_pending_i,
     input logic timing_idle_i,
+    output logic pd_wait_o,
     output logic cmd_req_o,
     output phy_cmd_t cmd_o,
     input logic cmd_gnt_i,
@@ -171,6 +172,7 @@ module ydm_seq
   logic wake_sr;
   logic idle_now;
   logic power_step;
+  logic pd_wait;
   logic pd_fire;
   logic sr_fire;
   logic refresh_owed;
@@ -187,10 +189,11 @@ module ydm_seq
   assign refresh_owed = refresh_cfg_i.enable && (refresh_debt_i != '0)
       && (refresh_debt_i >= 8'(refresh_cfg_i.postpone_limit));
   // Power-down entry waits for a refresh in progress, which would hold the entry and keep the
-  // refresh engine off the bus while more debt accrues.
-  assign pd_fire = power_cfg_i.pd_enable && (power_q == PWR_ACTIVE) && !maint_req_i
-      && !maint_due_i && !refresh_owed && timing_idle_i
-      && (idle_q >= IDLE_W'(power_cfg_i.pd_idle));
+  // refresh engine off the bus while more debt accrues. Meanwhile the engine starts no refresh
+  // below the postpone limit, because an idle channel pulling in would never reach timing idle.
+  assign pd_wait = power_cfg_i.pd_enable && (power_q == PWR_ACTIVE) && !running
+      && !maint_due_i && !refresh_owed && (idle_q >= IDLE_W'(power_cfg_i.pd_idle));
+  assign pd_fire = pd_wait && !maint_req_i && timing_idle_i;
   assign sr_fire = power_cfg_i.sr_enable && (power_q != PWR_SR) && !maint_req_i
       && (idle_q >= power_cfg_i.sr_idle);
 
@@ -435,6 +438,7 @@ module ydm_seq
   assign tset_load_o = exec && (op == OP_LOAD);
   assign tset_point_o = point_q;
   assign power_o = power_q;
+  assign pd_wait_o = idle_now && pd_wait;
   assign phy_freq_req_o = freq_req_q;
   assign phy_freq_point_o = freq_point_q;
   assign phy_freq_ratio_o = freq_ratio_q;

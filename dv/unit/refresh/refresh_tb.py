@@ -232,7 +232,7 @@ class Bench:
         self.stats = {"refpb": 0, "refab": 0, "mrr": 0, "mpc": 0, "urgent": 0, "forced": 0,
                       "temp_skipped": 0, "seq_skipped": 0,
                       "pullin": 0, "max_age": 0, "max_debt": 0, "fallback": 0, "seq_refab": 0,
-                      "held": 0, "near_grants": 0, "repay_refab": 0}
+                      "held": 0, "near_grants": 0, "repay_refab": 0, "below_limit": 0}
         self.expect_refab = False
         self.max_age_excess = 0
         self.debt_relax = 0
@@ -283,6 +283,7 @@ class Bench:
         dut.init_done_i.value = int(self.init_done)
         dut.power_i.value = PWR_ACTIVE
         dut.seq_busy_i.value = 0
+        dut.pd_wait_i.value = 0
         dut.mrr_valid_i.value = 0
         dut.mrr_data_i.value = 0
         dut.maint_gnt_i.value = 0
@@ -449,6 +450,7 @@ class Bench:
                 if cmd in (CMD_PREA, CMD_REFAB):
                     busy_banks.update(range(NUM_BANKS))
                 if (not urgent and cmd in REFRESH_CMDS):
+                    self.stats["below_limit"] += 1
                     due = model.debt > 0 if cfg.per_bank else model.debt >= 16
                     if not due:
                         assert self.chan_idle or self.prev_chan_idle, \
@@ -873,6 +875,45 @@ async def refresh_pull_in_after_init(dut):
     assert bench.stats["refpb"] == bench.model.ticks + cfg.pullin, \
         f"{bench.stats['refpb']} refreshes for {bench.model.ticks} credits"
     assert bench.stats["pullin"] >= 2 * cfg.pullin, bench.stats
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def refresh_power_down_wait(dut):
+    """While power-down entry waits, an idle channel starts no refresh below the postpone
+    limit. The debt climbs from the pull-in limit and is held at or below the postpone limit
+    by urgent refreshes alone (at the limit or for a bank at its deadline), and once the wait
+    ends the channel pulls in again."""
+    cfg = Config(pullin=6, temp_enable=0, cal_enable=0)
+    period = T_REFI >> 4
+    bench = Bench(dut, cfg, 73)
+    await bench.start()
+    bench.grant_rate = 1.0
+    await bench.phase("idle", 12 * period)
+    assert bench.model.debt <= 0, f"idle channel left at debt {bench.model.debt}"
+
+    dut.pd_wait_i.value = 1
+    below_limit = bench.stats["below_limit"]
+    urgent = bench.stats["urgent"]
+    highest = bench.model.debt
+    for _ in range((cfg.pullin + cfg.postpone + 4) * period):
+        await bench.cycle()
+        highest = max(highest, bench.model.debt)
+    started = bench.stats["below_limit"] - below_limit
+    urgent = bench.stats["urgent"] - urgent
+    dut._log.info("waiting: %d urgent refreshes, %d below the limit, debt %d, highest %d",
+                  urgent, started, bench.model.debt, highest)
+    assert started == 0, f"{started} refreshes below the limit while power-down entry waited"
+    assert urgent >= 2, f"{urgent} refreshes at the postpone limit"
+    assert highest <= cfg.postpone, f"debt reached {highest}, postpone limit {cfg.postpone}"
+
+    dut.pd_wait_i.value = 0
+    await bench.phase("idle", (cfg.pullin + cfg.postpone + 4) * period)
+    for _ in range(8):
+        if bench.model.debt == -cfg.pullin:
+            break
+        await bench.cycle()
+    assert bench.model.debt == -cfg.pullin, \
+        f"idle channel left at debt {bench.model.debt}, pull-in limit {cfg.pullin}"
 
 
 @cocotb.test(timeout_time=1, timeout_unit="ms")

@@ -144,7 +144,7 @@ class Bench:
                 freq_ratio=self.field("phy_freq_ratio_o", c, 2),
                 init=self.field("phy_init_start_o", c), point=self.field("status_point_o", c, 2),
                 init_done=self.field("status_init_done_o", c),
-                ignored=self.field("status_ignored_o", c))
+                ignored=self.field("status_ignored_o", c), pd_wait=self.field("pd_wait_o", c))
 
             # scheduler grants the sequencer command after a random delay
             if row["cmd_req"]:
@@ -515,6 +515,22 @@ async def seq_power_down_and_self_refresh(dut):
     bench.check_sequence(0, SEQ_PDX, wake + 2, 0)
     bench.req_pending[0] = 0
     await bench.run(5)
+
+    # a refresh request below the limit holds power-down entry, which waits for it
+    resume = bench.now
+    bench.maint_req[0] = 1
+    await bench.run(pd_idle + 40)
+    assert all(r["power"] == PWR_ACTIVE and not r["busy"] for r in trace[resume:])
+    assert not any(r["pd_wait"] for r in trace[resume:resume + pd_idle - 10])
+    assert all(r["pd_wait"] for r in trace[resume + pd_idle + 5:])
+
+    # the idle time has long expired, so entry follows the drop at once
+    bench.maint_req[0] = 0
+    drop = bench.now
+    await bench.run_until(lambda: trace[-1]["power"] == PWR_PD and not trace[-1]["busy"], 400)
+    assert bench.busy_rise(0, drop) == drop + 1
+    bench.check_sequence(0, SEQ_PDE, drop + 2, 0)
+    assert not any(r["pd_wait"] for r in trace[drop + 1:])
 
     # power-down again, then a maintenance request wakes it
     resume = bench.now
