@@ -16,11 +16,11 @@ Yarker-DMC is a four-channel LPDDR5X-class memory controller for x16 devices, wr
 ## Features
 
 - Six AXI4 slave ports with 8-bit IDs. INCR, WRAP and FIXED bursts of every size, unaligned and narrow, are split into 64-byte pieces.
-- Programmable address map with XOR bank hashing. QoS arbitration with an aging bound.
+- Programmable address map with XOR bank hashing. QoS arbitration in which aged stream heads are granted in the order they aged, and a stated aging bound for every read and write burst.
 - Per-channel read and write queues (64 and 48 entries in the large build) with hazard tracking, forwarding from queued writes, full-overwrite merging and arrival sequence numbers.
 - First-ready, first-come scheduling with bank-group interleaving, read and write modes, an adaptive page policy and two commands per cycle.
-- Forward progress within a stated bound: the oldest urgent entry of a channel holds its mode and alone may close a row early, every row opened by a queue ACT is kept for its CAS, and ages stop while a sequence or PHY hold owns the command bus.
-- Per-bank refresh with postpone and pull-in, all-bank fallback, temperature derating and periodic calibration.
+- Forward progress within a stated bound: the oldest urgent entry of a channel holds its mode and alone may close a row early, every row opened by a queue ACT is kept for its CAS, a change of mode that has opened a row is kept, and ages stop while a sequence or PHY hold owns the command bus.
+- Per-bank refresh with postpone and pull-in, all-bank fallback, temperature derating and periodic calibration. Refresh goes on while a drained channel waits for a switch, no PHY hold starts above the postpone limit, and the excess of a hold is repaid by a stated cycle.
 - Microcoded initialization, operating-point switch, power-down and self-refresh.
 - Decoded command slots to the PHY with programmable RL, WL and 16, 8 or 4 beats per cycle.
 
@@ -76,8 +76,8 @@ Every target was measured on the large build, in the test named, from the device
 | target | requirement | measured | timing set | make target | test |
 |---|---|---|---|---|---|
 | sequential 64-byte reads, one port, one channel, refresh running, 20,000 cycles | at least 90% data-bus utilization | 100% | point 0: tCCD_S 2, RL 12, tREFI 1,872, tRFCpb 68 | `make test` | `test_target_sequential` |
-| six ports, uniform random 64-byte accesses, two reads per write | at least 65% per channel | 67.1% to 67.8%, with 83.8% to 84.7% of the ACT opportunities used, at the scheduler settings recommended for bandwidth | point 0: tRRD 2, tFAW 10, tRCD 9, tRP 9, tRAS 21 | `make test` | `test_target_random` |
-| operating-point switch with full queues, beyond drain and PHY lock | at most 150 cycles | 67 cycles, with the switch requested while a PHY update holds the bus and the debt is at the postpone limit (`test_switch_full_queues`, the same switch requested without the hold, fails on the refresh debt of a channel that waits at the join for a slow drain, K75) | point 0 to point 1, PHY lock 300 cycles | `make test` | `test_switch_full_queues_in_hold` |
+| six ports, uniform random 64-byte accesses, two reads per write | at least 65% per channel | 67.3% to 67.8%, with 84.1% to 84.7% of the ACT opportunities used, at the scheduler settings recommended for bandwidth | point 0: tRRD 2, tFAW 10, tRCD 9, tRP 9, tRAS 21 | `make test` | `test_target_random` |
+| operating-point switch with full queues, beyond drain and PHY lock | at most 150 cycles | 135 cycles, with the debt above the postpone limit at the request, and 135 cycles with the switch requested while a PHY update holds the bus (`test_switch_full_queues_in_hold`). In all-bank refresh a REFAB running at the join release can add tRFCab, 205 and 214 cycles in two cases (missed, K84) | point 0 to point 1, PHY lock 300 cycles | `make test` | `test_switch_full_queues` |
 | idle read to a closed bank, AR handshake to first R beat | at most RL + 14 = 26 cycles | 26 cycles in 29 of 30 samples, 29 in one where a REFPB of another bank issues in the cycle of the AR handshake (missed, K32) | point 0: RL 12, tRCD 9, tPBR2ACT 4 | `make test` | `test_target_idle_latency` |
 
 ### Timing at the slow corner
@@ -116,6 +116,7 @@ The channel of the current RTL meets 480 MHz at the slow corner after synthesis,
 | W staging | defaults | 14,571 | 5,050.1 | +531.4 / +1,128.7 ps | +50.7 / +38.9 ps | 0 | `make pnr-port_wstage` |
 | burst splitter | defaults | 1,304 | 359.3 | +43.6 / +695.5 ps | +82.6 / +37.2 ps | 0 | `make pnr-port_split` |
 | port arbiter | `NUM_PORTS` 6 | 3,631 | 1,474.1 | +219.0 / +783.4 ps | +71.0 / +38.4 ps | 0 | `make pnr-port_arb` |
+| timing engine | defaults | 14,062 | 5,016 | +367.7 / +836.8 ps | +42.0 / +34.8 ps | 0 | `make pnr-timing` |
 
 Every unit in the table has no unrouted net. The first three rows were checked before the DRC report's lines and the router's count were compared. Every unit was laid out whole at its default parameters, which are those of the large build. The scheduler and the queues are listed at reduced depths (16 read and 12 write entries, `sched_reduced` and `txq_reduced`), because at full depth each is past 40,000 cells, and neither has been laid out yet. The tag table, the R sequencer and the read return path were stopped in detailed routing, and the timing engine, the PHY interface, the write data path and the registers have not passed layout (`doc/verification.rst`, Synthesis and layout runs). The assembled large build is timed by `make synth` and is not laid out whole (K4).
 
