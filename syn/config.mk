@@ -108,6 +108,9 @@ ydm_utilization_regs := 15
 ydm_utilization_seq := 8
 ydm_utilization_wrdata := 20
 
+# 64-entry tag table, whose id compare and pick fan in across every row
+ydm_utilization_port_tags := 25
+
 export CORE_UTILIZATION ?= $(or $(ydm_utilization_$(YDM_UNIT)),40)
 
 # The macro placer puts macros against the core edge, so units with macros get a
