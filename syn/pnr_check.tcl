@@ -48,6 +48,31 @@ if {![regexp {"detailedroute__route__drc_errors"\s*:\s*(\d+)} $metrics -> router
 check "unparsed DRC report lines" $unparsed [expr {$unparsed == 0}]
 check "router violations" $violations [expr {$violations == 0 && $router_count == 0}]
 
+# port delays
+# Every data port must keep its own minimum and maximum delay through to the
+# final constraints, as written back by the timer.
+set sdc_name [file join $::env(OBJECTS_DIR) pnr_check.sdc]
+write_sdc -no_timestamp $sdc_name
+set sdc_file [open $sdc_name]
+set port_delays [dict create]
+foreach line [split [read $sdc_file] \n] {
+  if {[regexp {^set_(input|output)_delay \S+ -clock \[get_clocks \{\S+\}\] -(min|max) -add_delay \[get_ports \{(.+)\}\]$} \
+         $line -> direction min_max port]} {
+    dict lappend port_delays "$direction $port" $min_max
+  }
+}
+close $sdc_file
+set unconstrained 0
+foreach {direction ports} [list input [all_inputs -no_clocks] output [all_outputs]] {
+  foreach port $ports {
+    set key "$direction [get_full_name $port]"
+    if {![dict exists $port_delays $key] || [lsort [dict get $port_delays $key]] ne {max min}} {
+      incr unconstrained
+    }
+  }
+}
+check "ports without min and max" $unconstrained [expr {$unconstrained == 0}]
+
 # slack at both corners
 # A corner without a timed path reports an infinite slack, which fails.
 foreach corner $::env(CORNERS) {
