@@ -94,19 +94,30 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 ydm_macros := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(ydm_macros),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(ydm_macros),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan
 # Units with wide ports are sized by their pins, not their cells, so they get a
-# lower utilization to leave room on the edges for every pin.
+# lower utilization to leave room on the edges for every pin. The pin-bound
+# sizes below leave about 60% of the edge slots in use.
 ydm_utilization_port_arb := 30
-ydm_utilization_port_rseq := 6
-ydm_utilization_rdret := 20
 ydm_utilization_refresh := 15
-ydm_utilization_regs := 15
 ydm_utilization_seq := 8
-ydm_utilization_wrdata := 20
+
+# 4,550 pins, and at 6% they filled three quarters of the edge
+ydm_utilization_port_rseq := 4
+
+# 2,308 pins beside eight register file macros with their halos
+ydm_utilization_rdret := 12
+
+# 5,302 pins, mostly the sequence tables, configuration and counters
+ydm_utilization_regs := 7
+
+# 4,698 pins beside 22 register file macros with their halos
+ydm_utilization_wrdata := 10
+
+# 2,628 pins on the reduced queues
+ydm_utilization_txq_reduced := 25
 
 # 64-entry tag table, whose id compare and pick fan in across every row
 ydm_utilization_port_tags := 25
@@ -119,6 +130,13 @@ ydm_margin_rdret := 4
 ydm_margin_wrdata := 4
 
 export CORE_MARGIN ?= $(or $(ydm_margin_$(YDM_UNIT)),1)
+
+# The register file pins sit in one column on one side of the macro, so the
+# macros get a wide side halo for those pins to fan out to the cells.
+ydm_halo_rdret := 8 4
+ydm_halo_wrdata := 8 4
+
+export MACRO_PLACE_HALO = $(or $(ydm_halo_$(YDM_UNIT)),2 2)
 export PLACE_DENSITY_LB_ADDON ?= 0.2
 export TNS_END_PERCENT = 100
 
