@@ -104,8 +104,9 @@ ydm_utilization_port_arb := 30
 ydm_utilization_refresh := 15
 ydm_utilization_seq := 8
 
-# 4,550 pins, and at 6% they filled three quarters of the edge
-ydm_utilization_port_rseq := 4
+# 4,550 pins on nine tenths of the edge slots, because at 4% the clock tree
+# outgrew the minimum input delay and hold repair ran out of buffers
+ydm_utilization_port_rseq := 8
 
 # 2,308 pins beside eight register file macros with their halos
 ydm_utilization_rdret := 12
