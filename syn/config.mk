@@ -98,14 +98,13 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan
 # Units with wide ports are sized by their pins, not their cells, so they get a
-# lower utilization to leave room on the edges for every pin. The pin-bound
-# sizes below leave about 60% of the edge slots in use.
+# lower utilization to leave room on the edges for every pin. Below, a pin-bound
+# unit uses about 60% of its edge slots unless its line says otherwise.
 ydm_utilization_port_arb := 30
 ydm_utilization_refresh := 15
 ydm_utilization_seq := 8
 
-# 4,550 pins on nine tenths of the edge slots, because at 4% the clock tree
-# outgrew the minimum input delay and hold repair ran out of buffers
+# 4,550 pins on 85% of the edge slots, a die small enough for its clock tree to meet hold
 ydm_utilization_port_rseq := 8
 
 # 2,308 pins beside eight register file macros with their halos
