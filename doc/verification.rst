@@ -166,9 +166,17 @@ Top-level tests
    * - ``test_reset_mid_switch[build]``
      - A switch to point 1 under traffic with backpressure, and reset asserted once every channel has issued a mode-register write of the switch, before the frequency handshake. Bursts and an APB read of ``STATUS`` are presented from the first cycle after reset. The controller must be back in the configuration state at point 0, and it initializes again and carries traffic.
    * - ``test_switch_full_queues``
-     - Operating-point switch with full write queues and refresh debt at its limit
+     - Operating-point switch with full write queues and the refresh debt at its limit on the large build. The switch is requested as the first channel's PHY update ends, with the debt of every channel at or above the postpone limit (9 to 11 against 8). It reports the switch time beyond drain and PHY lock of every channel, with the drain taken to end at the last RD or WR
+   * - ``test_switch_full_queues_after_hold``
+     - As ``test_switch_full_queues`` with the switch requested later, once the update's excess has been repaid on most channels. This was the request time of the earlier test, in which a drained channel waited at the join with its refresh engine quiet
+   * - ``test_switch_long_drain``
+     - A switch on the large build in which channel 1 drains about 1,900 cycles after the others, because its write queue holds writes to one bank, each to its own row. The other channels wait at the join with the debt near the limit of 16. The test checks the debt while they wait, that no refresh is pulled in at the join, the refresh still running at the release, and the switch time
+   * - ``test_dr19_update_retrain``, ``test_dr19_held_switch_update``, ``test_dr19_held_switch_short_window``
+     - On the small build, an update that ends 8 credits above the limit followed at once by a retraining request and another update, and a held switch whose PHY lock alone takes the debt past the limit, with an update requested during the lock (``UPD_WINDOW`` 512 and 128). At every grant and frequency request the debt counted from the commands must be below the limit with no refresh running, the repayment must meet its stated cycle, and each grant must come within the stated window
+   * - ``test_dr21_switch_after_self_refresh``, ``test_dr21_switch_after_self_refresh_release``, ``test_dr21_switch_after_self_refresh_paydown``
+     - On the large build channel 0 leaves self-refresh for a switch with empty queues and waits about 4,000 cycles at the join while channel 1 drains, with the debt reaching the limit. The variants release the join while a REFAB issued there still runs, in all-bank refresh, and set ``PAYDOWN_THRESHOLD`` to 4. The switch time is held to 150 cycles beyond drain and PHY lock
    * - ``test_switch_full_queues_in_hold[build]``
-     - As ``test_switch_full_queues`` and with its traffic, on both builds, with the switch requested while the PHY update still holds the command bus, once the debt read from the counters of every channel has reached the postpone limit. No write or refresh can issue before the sequence starts, so both conditions hold in the cycle in which it starts. The refresh debt peak through the switch must stay within the postpone limit plus the credits of the hold. The drain step also pays the debt down to ``PAYDOWN_THRESHOLD``, so the drain is taken to end with its last CAS or refresh before the frequency request.
+     - As ``test_switch_full_queues`` and with its traffic, on both builds, with the switch requested while the PHY update still holds the command bus, once the debt read from the counters of every channel has reached the postpone limit. No write or refresh can issue before the sequence starts, so both conditions hold in the cycle in which it starts. The refresh debt peak through the switch must stay within the postpone limit plus the credits of the hold. The drain step also pays the debt down to ``PAYDOWN_THRESHOLD``. As the specification defines the switch time, the drain ends with the last RD or WR, and the time from the last refresh of the drain is reported beside it.
    * - ``test_reset_in_traffic[build]``, ``test_reset_in_power_down``, ``test_reset_in_self_refresh``, ``test_reset_in_switch[build]``
      - Reset asserted under random traffic with backpressure, with every channel in power-down, with every channel in self-refresh, and during the frequency handshake of a switch from point 1 to point 2. A write and a read of one piece wait at the ports from the first cycle after reset and are checked against the reference model. After reset the APB read started in reset completes at once, every register reads its reset value (``STATUS`` and ``CHAN_STATUS`` as the clock and reset section gives them), no AXI handshake or command comes before the next initialization, the PHY point and ratio outputs are 0 in reset, and that initialization presents point 0 with the ratio of set 0 at ``phy_init_start_o``. Every channel then reads ``INIT_DONE`` 1, ``POWER`` 0 and ``POINT`` 0, and the device model checks the traffic that follows against set 0.
    * - ``test_address_map_fields[build]``
@@ -223,6 +231,10 @@ Top-level tests
      - The same stimulus with the closed policy, where every row must close within 6 cycles of the first PRE that the timing set allows, and with the open policy, where no row may close for 2,000 idle cycles
    * - ``test_refresh_all_bank[build]``
      - ``REF_CTRL.PER_BANK`` clear under random traffic with backpressure. Only REFAB follows initialization, and sixteen credits per REFAB keep within the postpone and pull-in limits of the credits earned, one REFAB of slack each way.
+   * - ``test_refresh_timing_sets[point]``
+     - Checks for each project timing set that per-bank refresh meets the specification's constraint (``8 * tPBR2PBR <= 7 * R``) at the derating shifts that the per-bank tests use, that refresh of any kind keeps up through shift 2, and that the hold headroom covers the longest PHY hold
+   * - ``test_refresh_per_bank_constraint``
+     - Per-bank refresh at derating shift 2, where the top point's set breaks the per-bank constraint. Only REFABs may follow, the device model's window check must pass, and per-bank refresh must return once the derating falls back to shift 0
    * - ``test_refresh_pull_in``
      - Traffic and then three tREFI of idle time with a pull-in limit of 8. At least one REFPB must run ahead of its credit, and none by more than the limit.
    * - ``test_refresh_fallback[on]``, ``test_refresh_fallback[off]``
