@@ -27,6 +27,7 @@ chan/ydm_sched_mode.sv
 chan/ydm_sched_page.sv
 chan/ydm_sched_select.sv
 chan/ydm_sched_issue.sv
+chan/ydm_sched_progress.sv
 chan/ydm_sched.sv
 chan/ydm_timing_pkg.sv
 chan/ydm_timing_cnt.sv

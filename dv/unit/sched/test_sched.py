@@ -10,7 +10,7 @@ HERE = Path(__file__).resolve().parent
 SOURCES = [RTL / name for name in (
     "pkg/ydm_pkg.sv", "prim/ydm_rr_arb.sv", "chan/ydm_sched_pick.sv", "chan/ydm_sched_ready.sv",
     "chan/ydm_sched_mode.sv", "chan/ydm_sched_page.sv", "chan/ydm_sched_select.sv",
-    "chan/ydm_sched_issue.sv",
+    "chan/ydm_sched_issue.sv", "chan/ydm_sched_progress.sv",
     "chan/ydm_sched.sv",
     "chan/ydm_timing_pkg.sv", "chan/ydm_timing_cnt.sv", "chan/ydm_timing_bank.sv",
     "chan/ydm_timing.sv")] + [HERE / "ydm_sched_tb.sv"]
