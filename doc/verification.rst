@@ -706,7 +706,9 @@ The tightest paths at the slow corner are these.
 
 The units were laid out one at a time, two at once on the machine. ``syn/pnr_check.tcl`` fails a unit when the DRC report is missing or holds a line it does not parse, when the router's own violation count is missing or not zero, and when a corner has no timed path. The operating-point coordinator, the counters and the refresh engine were checked before the DRC report's lines and the router's count were compared. They were laid out from earlier revisions, the refresh engine before it was split into two files and the coordinator before its switch-ignored flag was moved to the request cycle. The sequencer was laid out before power-down was held off at the refresh postpone limit.
 
-The units below have not passed layout.
+The port arbiter, the refresh engine and the sequencer were laid out before the refresh and scheduler changes that followed, which changed their RTL (the aged-order pick of the arbiter, the repayment, join and maintenance rules of the refresh engine, and the power-down entry and frequency request of the sequencer). Their rows stand for those earlier revisions until they are laid out again.
+
+The units below have not passed layout. A floorplan setting in ``syn/config.mk`` is not a make dependency, so a unit's layout steps must be cleaned before a changed setting takes effect. The detailed router took 6.1 GB for the timing engine (14,062 cells), over 8.7 GB for the R sequencer and up to 12.8 GB for the tag table, so two routers of that size do not fit in 24 GB beside other work.
 
 .. list-table::
    :header-rows: 1
@@ -716,22 +718,19 @@ The units below have not passed layout.
      - State
    * - Tag table
      - ``make pnr-port_tags``
-     - 27,803 cells. Stopped in the first pass of detailed routing with 5,029 violations.
+     - 27,803 cells. At 40% utilization it was stopped in the first pass of detailed routing with 5,029 violations. At 25% utilization (14,900 µm² core) the router went from 10,945 to 1,709 and 1,278 violations in its first three passes and had not finished.
    * - R sequencer
      - ``make pnr-port_rseq``
-     - 6% utilization. Stopped in detailed routing when the machine ran out of memory, with the router at 10.5 GB.
+     - 9,770 cells and 4,550 pins. At 6% utilization the router ran out of memory at 10.5 GB. At 4% (182 µm die) hold repair in clock tree synthesis reached the buffer limit with -104.6 ps left on 1,156 input-to-flop paths, because the clock tree's delay on that die exceeds the 208 ps minimum input delay. At 8% (129 µm die, pins on about 85% of the edge slots) the clock tree met hold (+41.6 ps) and global routing had no overflow, and detailed routing was stopped to keep memory for the tag table.
    * - Read return path
      - ``make pnr-rdret``
-     - Stopped in detailed routing to keep memory for other runs, after the router's first pass had left 1,564 violations.
-   * - Timing engine, PHY interface
-     - ``make pnr-timing``, ``make pnr-phy_if``
-     - Still being laid out when the figures were taken.
-   * - Write data path, registers
-     - ``make pnr-wrdata``, ``make pnr-regs``
-     - Not laid out.
+     - 3,055 cells and 8 register-file macros. At 20% utilization the router's first pass left 1,564 violations. At 12% with an 8 x 4 µm macro halo the clock tree had no violation and global routing no overflow, and detailed routing was stopped for memory with 251 violations 40% into its first pass.
+   * - PHY interface, write data path, registers
+     - ``make pnr-phy_if``, ``make pnr-wrdata``, ``make pnr-regs``
+     - Synthesized for floorplan sizing only (9,359, 23,230 and 24,581 cells) and not laid out.
    * - Scheduler and queues at reduced depths
      - ``make pnr-sched_reduced``, ``make pnr-txq_reduced``
-     - Not laid out.
+     - Not laid out (the queues synthesized to 20,956 cells at reduced depth).
 
 Gate-level check
 ----------------

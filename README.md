@@ -118,7 +118,7 @@ The channel of the current RTL meets 480 MHz at the slow corner after synthesis,
 | port arbiter | `NUM_PORTS` 6 | 3,631 | 1,474.1 | +219.0 / +783.4 ps | +71.0 / +38.4 ps | 0 | `make pnr-port_arb` |
 | timing engine | defaults | 14,062 | 5,016 | +367.7 / +836.8 ps | +42.0 / +34.8 ps | 0 | `make pnr-timing` |
 
-Every unit in the table has no unrouted net. The first three rows were checked before the DRC report's lines and the router's count were compared. Every unit was laid out whole at its default parameters, which are those of the large build. The scheduler and the queues are listed at reduced depths (16 read and 12 write entries, `sched_reduced` and `txq_reduced`), because at full depth each is past 40,000 cells, and neither has been laid out yet. The tag table, the R sequencer and the read return path were stopped in detailed routing, and the timing engine, the PHY interface, the write data path and the registers have not passed layout (`doc/verification.rst`, Synthesis and layout runs). The assembled large build is timed by `make synth` and is not laid out whole (K4).
+Every unit in the table has no unrouted net. The first three rows were checked before the DRC report's lines and the router's count were compared. Every unit was laid out whole at its default parameters, which are those of the large build. The scheduler and the queues are listed at reduced depths (16 read and 12 write entries, `sched_reduced` and `txq_reduced`), because at full depth each is past 40,000 cells, and neither has been laid out yet. The refresh engine, the sequencer and the port arbiter were laid out before their RTL last changed. The tag table, the R sequencer and the read return path have not finished detailed routing, and the PHY interface, the write data path and the registers have not been laid out (`doc/verification.rst`, Synthesis and layout runs). The assembled large build is timed by `make synth` and is not laid out whole (K4).
 
 ### Gate-level check
 
