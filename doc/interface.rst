@@ -1013,6 +1013,10 @@ The interrupt output ``irq_o`` is the level OR of IRQ_STATUS and IRQ_ENABLE, bit
      - WRQ_EMPTY
      - RO
      - The write queue is empty.
+   * - 9
+     - REF_LIMIT_LOW
+     - RO
+     - ``REF_CTRL.POSTPONE_LIMIT`` is not above ``G`` for the channel's active set and derating, so the settings break the rule of Registers, Refresh and the debt can pass the postpone limit. It follows the refresh engine's registered threshold.
 
 Timing sets
 ~~~~~~~~~~~
@@ -1551,12 +1555,12 @@ Refresh is disabled after reset. Debt limits count per-bank refresh credits. No 
      - 13:8
      - POSTPONE_LIMIT
      - 32
-     - Largest debt outside a PHY hold. Refresh becomes urgent at a threshold below it (see below). Must be at least 1.
+     - Largest debt outside a PHY hold. Refresh becomes urgent at a threshold below it. Must be above ``G`` (see below).
    * - REF_CTRL
      - 19:16
      - PULLIN_LIMIT
      - 8
-     - Largest number of refreshes pulled in ahead of their credit.
+     - Largest number of refreshes pulled in ahead of their credit (a REFAB may take the debt to minus 15, see below).
    * - REF_CTRL
      - 29:24
      - PAYDOWN_THRESHOLD
@@ -1603,7 +1607,7 @@ Refresh is disabled after reset. Debt limits count per-bank refresh credits. No 
      - 0
      - Sequence table index of the calibration instruction.
 
-The debt of a channel is zero until its first initialization sequence has completed, so the REFAB of that sequence pays nothing. From then on, one credit is added every derated tREFIpb outside self-refresh (which here lasts from SRE until tXSR after SRX), every REFPB pays one credit and every REFAB pays 16, whichever sequence or engine issues it. The debt never falls below minus ``PULLIN_LIMIT``, and a payment beyond that floor is dropped. A negative debt is set to zero at a self-refresh exit.
+The debt of a channel is zero until its first initialization sequence has completed, so the REFAB of that sequence pays nothing. From then on, one credit is added every derated tREFIpb outside self-refresh (which here lasts from SRE until tXSR after SRX), every REFPB pays one credit and every REFAB pays 16, whichever sequence or engine issues it. A REFPB never takes the debt below minus ``PULLIN_LIMIT``, and a REFAB never below minus ``max(PULLIN_LIMIT, 15)``. A payment beyond the floor is dropped. A REFAB refreshes every bank at once and may be issued at a debt as low as 1 (an urgent or falling-due REFAB, the fallback, or a sequence's REFAB), so with the floor at minus ``PULLIN_LIMIT`` alone a small pull-in limit would drop most of its payment, the credits that accrue during its tRFCab would bring the debt straight back to the urgent threshold and REFABs would follow one another with no traffic between them. A negative debt is set to zero at a self-refresh exit.
 
 In per-bank mode a refresh is requested whenever the debt is above zero. While the channel is idle, further refreshes are pulled in, one after another as the timing set allows, until the debt reaches minus ``PULLIN_LIMIT``. The channel is idle while its read and write queues are empty and no piece is being inserted. A refresh that is not urgent goes to a bank not yet refreshed in the current round, and a closed bank without a pending row hit is preferred. An open bank without a pending row hit is closed by a PRE first. A pulled-in request that has not been granted when traffic arrives is withdrawn.
 
@@ -1643,7 +1647,7 @@ A refresh is urgent while the debt is at or above the urgent threshold
 
 ``U = max(POSTPONE_LIMIT - G, 1)`` with ``G = min(ceil(D_ref / R_hot), 63)``
 
-``G`` is the number of credits that can accrue during ``D_ref`` at the highest derating in use. ``R_hot`` is ``floor(T_REFI / 16) >> S`` of the active set, where ``S`` is the largest ``DERATE[i]`` while ``TEMP_ENABLE`` is set and 0 while it is clear. If the table is rewritten below the shift in force, ``S`` is that shift until a temperature read sets a new one. The engine takes up to 20 cycles to follow a change of the active set, of the table or of ``TEMP_ENABLE``. With the top point's test set ``G`` is 3 at a shift of 0, 5 at 1, 10 at 2 and 21 at 3, so with the reset ``POSTPONE_LIMIT`` of 32 a refresh becomes urgent at a debt of 29 when every table entry is 0, and at 11 when the table holds a shift of 3.
+``G`` is the number of credits that can accrue during ``D_ref`` at the highest derating in use. The settings must meet ``POSTPONE_LIMIT > G``. While they do not, ``CHAN_STATUS.REF_LIMIT_LOW`` is high, a refresh is urgent from a debt of 1, and outside the two cases below the debt stays at or below ``G + 1``, above the limit. ``R_hot`` is ``floor(T_REFI / 16) >> S`` of the active set, where ``S`` is the largest ``DERATE[i]`` while ``TEMP_ENABLE`` is set and 0 while it is clear. If the table is rewritten below the shift in force, ``S`` is that shift until a temperature read sets a new one. The engine takes up to 20 cycles to follow a change of the active set, of the table or of ``TEMP_ENABLE``. With the top point's test set ``G`` is 3 at a shift of 0, 5 at 1, 10 at 2 and 21 at 3, so with the reset ``POSTPONE_LIMIT`` of 32 a refresh becomes urgent at a debt of 29 when every table entry is 0, and at 11 when the table holds a shift of 3.
 
 An urgent refresh goes ahead of traffic and is not held for an idle read. In per-bank mode its bank is blocked to new ACTs and CAS commands and closed by a PRE if it is open. In all-bank mode every bank is blocked and closed by a PREA, and the REFAB follows even when the debt is below 16. The first urgent refresh is issued within ``D_ref`` cycles of the credit that brought the debt to ``U``. While the debt stays at or above ``U``, every further one is issued within ``T`` cycles of the one before, with ``T`` as in the repayment table below (tRFCab in all-bank mode), and a temperature read or calibration command issued between them adds at most ``M``. Not counted are the cycles in which a sequence runs, a PHY update or retraining request has been taken and its acknowledge has not yet fallen, or the channel is in self-refresh.
 

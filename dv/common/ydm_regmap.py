@@ -153,7 +153,7 @@ class RegMap:
             self._add(f"CHAN_STATUS{c}", 0x0020 + 4 * c, [
                 ("init_done", 0, 1, RO), ("seq_busy", 1, 1, RO), ("power", 2, 2, RO),
                 ("point", 4, 2, RO), ("switch_ignored", 6, 1, RO), ("rdq_empty", 7, 1, RO),
-                ("wrq_empty", 8, 1, RO)])
+                ("wrq_empty", 8, 1, RO), ("ref_limit_low", 9, 1, RO)])
 
         # timing sets
         for p in range(NUM_POINTS):

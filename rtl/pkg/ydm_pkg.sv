@@ -384,6 +384,7 @@ package ydm_pkg;
     logic               switch_ignored;
     logic               rdq_empty;
     logic               wrq_empty;
+    logic               ref_limit_low;
   } chan_status_t;
 
   // only the bank fields of the address are read

@@ -319,7 +319,7 @@ package ydm_regs_pkg;
   // read-only words
   function automatic logic [WORD_W-1:0] chan_status_get(chan_status_t s);
     return {
-      23'd0, s.wrq_empty, s.rdq_empty, s.switch_ignored, s.point, s.power, s.seq_busy, s.init_done
+      22'd0, s.ref_limit_low, s.wrq_empty, s.rdq_empty, s.switch_ignored, s.point, s.power, s.seq_busy, s.init_done
     };
   endfunction
 

@@ -48,6 +48,7 @@
 #define YDM_CHAN_STATUS_SWITCH_IGNORED (1u << 6)
 #define YDM_CHAN_STATUS_RDQ_EMPTY     (1u << 7)
 #define YDM_CHAN_STATUS_WRQ_EMPTY     (1u << 8)
+#define YDM_CHAN_STATUS_REF_LIMIT_LOW (1u << 9)
 
 #define YDM_POWER_ACTIVE              0u
 #define YDM_POWER_PD                  1u

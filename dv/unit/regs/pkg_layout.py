@@ -101,7 +101,7 @@ CHAN_COUNTERS = Struct(
 
 CHAN_STATUS = Struct(
     ("point", 2), ("power", 2), ("seq_busy", 1), ("init_done", 1), ("switch_ignored", 1),
-    ("rdq_empty", 1), ("wrq_empty", 1),
+    ("rdq_empty", 1), ("wrq_empty", 1), ("ref_limit_low", 1),
 )
 
 PHY_CMD = Struct(
