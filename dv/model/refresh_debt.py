@@ -6,8 +6,9 @@ initialization without a reset keeps the count. One credit is added every R cycl
 self-refresh, where R is floor(T_REFI / 16) of the active set shifted right by the derating.
 A derating reported by the device model takes effect from the third cycle after the last
 data cycle of the temperature MRR that returned it, unless a later temperature MRR skips that
-data. Every REFPB pays one credit and every REFAB sixteen. The debt never falls below minus
-the pull-in limit, and a negative debt is set to zero at SRX. Self-refresh lasts from SRE
+data. Every REFPB pays one credit and every REFAB sixteen. A REFPB never takes the debt below
+minus the pull-in limit and a REFAB never below minus the larger of the pull-in limit and 15.
+A negative debt is set to zero at SRX. Self-refresh lasts from SRE
 until tXSR after SRX, and the running interval is kept through it.
 
 The debt may exceed the postpone limit only in the two cases that the specification names.
@@ -229,9 +230,9 @@ class RefreshDebt:
         if self.debt is None:
             return
         if cmd.cmd == REFPB:
-            self._pay(cycle, 1)
+            self._pay(cycle, 1, self.pullin_limit)
         elif cmd.cmd == REFAB:
-            self._pay(cycle, NUM_BANKS)
+            self._pay(cycle, NUM_BANKS, max(self.pullin_limit, NUM_BANKS - 1))
         elif cmd.cmd == PDE:
             self._power_down = True
             self._pd_h = None
@@ -333,8 +334,8 @@ class RefreshDebt:
         if self.peak is None or debt > self.peak:
             self.peak = debt
 
-    def _pay(self, cycle, amount):
-        debt = max(self.debt - amount, -self.pullin_limit)
+    def _pay(self, cycle, amount, floor):
+        debt = max(self.debt - amount, -floor)
         self._set(cycle, debt)
         if not self._hold and not self._power_down and debt <= self.postpone_limit:
             self.allowance = self.base
