@@ -524,7 +524,7 @@ The controller raises ``phy_freq_req_o`` with ``phy_freq_point_o`` and ``phy_fre
 Update and retraining
 ~~~~~~~~~~~~~~~~~~~~~
 
-The PHY raises ``phy_upd_req_i`` (or ``phy_retrain_req_i``) and holds it until its work is done. The controller raises the matching acknowledge once every issued command has completed, refreshes included, and all data has been transferred. For retraining every bank is also closed. The acknowledge stays high until the request drops and falls in the next cycle. No command is issued while an acknowledge is high or in the cycle after it falls. The acknowledge is raised within ``PHY_CFG.UPD_WINDOW`` cycles of the request, except when the request arrives during a sequence (initialization, operating-point switch or power-state change), in self-refresh, or while the refresh debt is at or above the postpone limit. Then the window starts when the sequence or the self-refresh exit ends, or in the cycle after the debt falls below the limit, whichever comes last. A pending request is a reason to leave self-refresh. The debt falls below the limit within ``D_ref`` cycles (Registers, Refresh), or, after an earlier hold, within that hold's repayment time, so a request that follows a hold at once is acknowledged within ``UPD_WINDOW`` plus the repayment time of that hold. The acknowledge may also come before the sequence ends, for example during the drain of a switch, whenever the conditions above hold.
+The PHY raises ``phy_upd_req_i`` (or ``phy_retrain_req_i``) and holds it until its work is done. The controller raises the matching acknowledge once every issued command has completed, refreshes included, and all data has been transferred. For retraining every bank is also closed. The acknowledge stays high until the request drops and falls in the next cycle. No command is issued while an acknowledge is high or in the cycle after it falls. The acknowledge is raised within ``PHY_CFG.UPD_WINDOW`` cycles of the request, except when the request arrives during a sequence (initialization, operating-point switch or power-state change), in self-refresh, or while the refresh debt is at or above the postpone limit. Then the window starts when the sequence or the self-refresh exit ends, or in the cycle after the debt falls below the limit, whichever comes last. A pending request is a reason to leave self-refresh. The debt falls below the limit within ``D_ref`` cycles (Registers, Refresh), or, after an earlier hold, within that hold's repayment time, so a request that follows a hold at once is acknowledged within ``UPD_WINDOW`` plus the repayment time of that hold. The acknowledge may also come before the sequence ends, for example during the drain of a switch, whenever the conditions above hold. While a request has been taken and its acknowledge has not yet fallen, the channel arbiter grants no piece, so no piece arrives in the channel during the drain and the hold.
 
 Initialization
 ~~~~~~~~~~~~~~
@@ -1382,7 +1382,7 @@ Read and write modes
 
 Each channel issues RD commands only in read mode and WR commands only in write mode. Read mode changes to write mode when the write queue holds ``WR_HIGH_WM`` entries, or when writes are eligible and no read is. Write mode lasts until ``MIN_BATCH`` WRs have issued and then ends at ``WR_LOW_WM``, and it ends at once when no write is eligible. An entry counts as eligible for these decisions only if its dependencies have issued and its bank holds no row that was opened for the other queue and has not yet had a CAS. The oldest urgent entry (see below) always counts as eligible.
 
-An entry is urgent once it has been queued for ``AGE_CAP`` cycles. Cycles in which a sequence owns the command bus (a switch, initialization, power-down or self-refresh entry and exit) or a PHY update or retraining is acknowledged do not count. A read that waits for a write because the write lacks some of its bytes makes that write urgent once the read itself is urgent, and until then the write goes ahead of other writes in write mode. Urgency passes from a write to the reads queued ahead of it to the same address and to the write it is chained behind.
+An entry is urgent once it has been queued for ``AGE_CAP`` cycles. Cycles in which a sequence owns the command bus (a switch, initialization, power-down or self-refresh entry and exit), or a PHY update or retraining request has been taken and its acknowledge has not yet fallen, do not count. A read that waits for a write because the write lacks some of its bytes makes that write urgent once the read itself is urgent, and until then the write goes ahead of other writes in write mode. Urgency passes from a write to the reads queued ahead of it to the same address and to the write it is chained behind.
 
 The oldest urgent entry of a channel is the urgent entry that arrived first, over both queues. It is the only entry that urgency serves at any cost:
 
@@ -1408,7 +1408,7 @@ From the cycle in which an entry becomes the oldest urgent entry of its channel,
 
 ``P`` is the number of cycles a piece occupies the data bus (2, 4 or 8 at ratio 16, 8 or 4). ``S`` is the sum of the following, counted in the same interval:
 
-* every cycle in which a sequence owns the command bus, a switch holds the queues, or a PHY update or retraining is acknowledged;
+* every cycle in which a sequence owns the command bus, a switch holds the queues, or a PHY update or retraining request has been taken and its acknowledge has not yet fallen;
 * for every PHY hold (update or retraining acknowledge, or frequency handshake) or power-down exit that leaves the refresh debt ``E`` > 0 credits above the postpone limit in its cycle ``h``, the repayment ``C + K * T``, with ``C``, ``K``, ``T`` and ``h`` as given in Registers, Refresh, counted from ``h``;
 * for every other urgent refresh (issued at or above the urgent threshold of Registers, Refresh), every refresh at a bank's own deadline, the all-bank fallback, and every temperature read or calibration command, tRPab + tRFCab;
 * every cycle outside a repayment in which such a refresh is requested and not yet issued.

@@ -225,6 +225,7 @@ module ydm_channel
   assign chan_idle = (rd_count == '0) && (wr_count == '0) && !ins_valid;
   assign empty_o = chan_idle && phy_idle;
 
+  // A phy hold can outlast the span of the sequence numbers, so no piece arrives during one.
   ydm_port_arb #(
     .NUM_PORTS(NUM_PORTS),
     .CHANNEL_INDEX(CHANNEL_INDEX)
@@ -238,7 +239,7 @@ module ydm_channel
     .wr_req_valid_i (wr_req_valid_i),
     .wr_req_i       (wr_req_i),
     .wr_gnt_o       (wr_gnt_o),
-    .intake_block_i (intake_block),
+    .intake_block_i (intake_block || upd_hold),
     .rdq_ok_i       (rdq_ok),
     .wrq_ok_i       (wrq_ok),
     .rb_line_ok_i   (rb_line_ok),
