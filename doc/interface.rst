@@ -524,7 +524,7 @@ The controller raises ``phy_freq_req_o`` with ``phy_freq_point_o`` and ``phy_fre
 Update and retraining
 ~~~~~~~~~~~~~~~~~~~~~
 
-The PHY raises ``phy_upd_req_i`` (or ``phy_retrain_req_i``) and holds it until its work is done. The controller raises the matching acknowledge once every issued command has completed, refreshes included, and all data has been transferred. For retraining every bank is also closed. The acknowledge stays high until the request drops and falls in the next cycle. No command is issued while an acknowledge is high or in the cycle after it falls. The acknowledge is raised within ``PHY_CFG.UPD_WINDOW`` cycles of the request, except when the request arrives during a sequence (initialization, operating-point switch or power-state change), in self-refresh, or while the refresh debt is at or above the postpone limit. Then the window starts when the sequence or the self-refresh exit ends, or in the cycle after the debt falls below the limit, whichever comes last. A pending request is a reason to leave self-refresh. The debt falls below the limit within ``D_ref`` cycles (Registers, Refresh), or, after an earlier hold, within that hold's repayment time, so a request that follows a hold at once is acknowledged within ``UPD_WINDOW`` plus the repayment time of that hold. The acknowledge may also come before the sequence ends, for example during the drain of a switch, whenever the conditions above hold. While a request has been taken and its acknowledge has not yet fallen, the channel arbiter grants no piece, so no piece arrives in the channel during the drain and the hold.
+The PHY raises ``phy_upd_req_i`` (or ``phy_retrain_req_i``) and holds it until its work is done. The controller raises the matching acknowledge once every issued command has completed, refreshes included, and all data has been transferred. For retraining every bank is also closed. The acknowledge stays high until the request drops and falls in the next cycle. No command is issued while an acknowledge is high or in the cycle after it falls. The acknowledge is raised within ``PHY_CFG.UPD_WINDOW`` cycles of the request, except when the request arrives during a sequence (initialization, operating-point switch or power-state change), in self-refresh, or while the refresh debt is at or above the postpone limit. Then the window starts when the sequence or the self-refresh exit ends, or in the cycle after the debt falls below the limit, whichever comes last. A pending request is a reason to leave self-refresh. The debt falls below the limit within ``D_ref`` cycles (Registers, Refresh), or, after an earlier hold, within that hold's repayment time, so a request that follows a hold at once is acknowledged within ``UPD_WINDOW`` plus the repayment time of that hold. The acknowledge may also come before the sequence ends, for example during the drain of a switch, whenever the conditions above hold.
 
 Initialization
 ~~~~~~~~~~~~~~
@@ -1384,7 +1384,7 @@ Each channel issues RD commands only in read mode and WR commands only in write 
 
 An entry is urgent once it has been queued for ``AGE_CAP`` cycles. Cycles in which a sequence owns the command bus (a switch, initialization, power-down or self-refresh entry and exit), or a PHY update or retraining request has been taken and its acknowledge has not yet fallen, do not count. A read that waits for a write because the write lacks some of its bytes makes that write urgent once the read itself is urgent, and until then the write goes ahead of other writes in write mode. Urgency passes from a write to the reads queued ahead of it to the same address and to the write it is chained behind.
 
-The oldest urgent entry of a channel is the urgent entry that arrived first, over both queues. It is the only entry that urgency serves at any cost:
+The oldest urgent entry of a channel is the urgent entry that arrived first, over both queues. Arrival order is kept by 14-bit sequence numbers, which order the queued entries only while they span fewer than 8,192 arrivals. The channel arbiter therefore grants no piece while a queued entry is 8,128 or more arrivals older than the next piece. This can happen only when a long PHY hold stops every issue while reads are forwarded from queued writes and writes are merged into them, and it ends when that entry issues. The oldest urgent entry is the only entry that urgency serves at any cost:
 
 * The mode of its queue is kept until its CAS issues.
 * The other mode is ended for it once that mode has issued one CAS, or after tRC cycles, or at once when the mode has no eligible entry. When the other mode was itself entered for an oldest urgent entry, it first issues up to ``MIN_BATCH`` CASes while its own queue holds urgent entries and each follows the previous one within tRC.

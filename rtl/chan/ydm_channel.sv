@@ -225,7 +225,34 @@ module ydm_channel
   assign chan_idle = (rd_count == '0) && (wr_count == '0) && !ins_valid;
   assign empty_o = chan_idle && phy_idle;
 
-  // A phy hold can outlast the span of the sequence numbers, so no piece arrives during one.
+  // Sequence numbers order the queued entries only while they span less than half their range.
+  // A long phy hold stops every issue while forwards and merges still arrive, so arrivals wait
+  // while a queued entry is within 64 arrivals of that limit.
+  localparam logic [SEQ_W-1:0] SPAN_STOP = SEQ_W'(2 ** (SEQ_W - 1) - 64);
+
+  logic [SEQ_W-1:0] arrivals_q;
+  logic [RDQ_DEPTH-1:0] rd_far;
+  logic [WRQ_DEPTH-1:0] wr_far;
+  logic span_stop_q;
+
+  for (genvar read = 0; read < RDQ_DEPTH; read++) begin : g_rd_far
+    assign rd_far[read] = rd_valid[read] && ((arrivals_q - rd_seq[read]) >= SPAN_STOP);
+  end
+
+  for (genvar write = 0; write < WRQ_DEPTH; write++) begin : g_wr_far
+    assign wr_far[write] = wr_valid[write] && ((arrivals_q - wr_seq[write]) >= SPAN_STOP);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrivals_q  <= '0;
+      span_stop_q <= 1'b0;
+    end else begin
+      arrivals_q  <= arrivals_q + SEQ_W'(ins_valid);
+      span_stop_q <= (|rd_far) || (|wr_far);
+    end
+  end
+
   ydm_port_arb #(
     .NUM_PORTS(NUM_PORTS),
     .CHANNEL_INDEX(CHANNEL_INDEX)
@@ -239,7 +266,7 @@ module ydm_channel
     .wr_req_valid_i (wr_req_valid_i),
     .wr_req_i       (wr_req_i),
     .wr_gnt_o       (wr_gnt_o),
-    .intake_block_i (intake_block || upd_hold),
+    .intake_block_i (intake_block || span_stop_q),
     .rdq_ok_i       (rdq_ok),
     .wrq_ok_i       (wrq_ok),
     .rb_line_ok_i   (rb_line_ok),
