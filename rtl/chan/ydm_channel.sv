@@ -167,6 +167,8 @@ module ydm_channel
   logic                      refresh_open;
   logic                      pd_wait;
   logic                      refresh_limit;
+  logic                      refresh_limit_low;
+  chan_status_t              seq_status;
   logic                      maint_due;
   logic                      upd_pending;
   logic                      upd_prea;
@@ -414,6 +416,7 @@ module ydm_channel
     .bank_block_o  (bank_block),
     .debt_o        (refresh_debt),
     .limit_o       (refresh_limit),
+    .limit_low_o   (refresh_limit_low),
     .maint_due_o   (maint_due)
   );
 
@@ -459,8 +462,13 @@ module ydm_channel
     .phy_freq_ack_i  (phy_freq_ack_i),
     .phy_init_start_o(phy_init_start_o),
     .phy_init_done_i (phy_init_done_i),
-    .status_o        (status_o)
+    .status_o        (seq_status)
   );
+
+  always_comb begin
+    status_o = seq_status;
+    status_o.ref_limit_low = refresh_limit_low;
+  end
 
   ydm_phy_if u_phy_if (
     .clk_i             (clk_i),

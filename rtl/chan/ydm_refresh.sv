@@ -27,6 +27,7 @@ module ydm_refresh
     output logic [NUM_BANKS-1:0] bank_block_o,
     output logic [7:0] debt_o,
     output logic limit_o,
+    output logic limit_low_o,
     output logic maint_due_o
 );
 
@@ -116,6 +117,7 @@ module ydm_refresh
       .refab_count_i (refab_count),
       .debt_o        (debt),
       .urgent_o      (urgent_debt),
+      .limit_low_o   (limit_low_o),
       .limit_o       (limit),
       .per_bank_o    (per_bank),
       .repay_all_o   (repay_all),

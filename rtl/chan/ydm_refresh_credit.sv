@@ -17,6 +17,7 @@ module ydm_refresh_credit
     input logic [1:0] refab_count_i,
     output logic signed [DEBT_W-1:0] debt_o,
     output logic urgent_o,
+    output logic limit_low_o,
     output logic limit_o,
     output logic per_bank_o,
     output logic repay_all_o,
@@ -38,6 +39,8 @@ module ydm_refresh_credit
   localparam logic [LEAD_W-1:0] LEAD_MAX = '1;
   localparam logic signed [DEBT_W-1:0] DEBT_MAX = DEBT_W'(255);
   localparam logic signed [DEBT_W-1:0] DEBT_ONE = DEBT_W'(1);
+  // PULLIN_LIMIT is at most 15, so a REFAB may always pay down to minus 15
+  localparam logic signed [DEBT_W-1:0] REFAB_FLOOR = -DEBT_W'(15);
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
   localparam logic [AGE_W-1:0] ROUND_TICKS = AGE_W'(NUM_BANKS);
   // an all-bank refresh may be requested this many cycles before the one in progress ends
@@ -132,16 +135,22 @@ module ydm_refresh_credit
   // debt
   logic signed [DEBT_W-1:0] debt_q;
   logic signed [DEBT_W-1:0] debt_d;
+  logic signed [DEBT_W-1:0] debt_accrued;
   logic signed [DEBT_W-1:0] debt_sum;
   logic signed [DEBT_W-1:0] payment;
+  logic signed [DEBT_W-1:0] payment_floor;
 
-  assign payment  = DEBT_W'(refpb_count_i) + (DEBT_W'(refab_count_i) <<< 4);
-  assign debt_sum = debt_q + DEBT_W'(tick) - payment;
+  assign payment = DEBT_W'(refpb_count_i) + (DEBT_W'(refab_count_i) <<< 4);
+  assign payment_floor = refab_seen ? REFAB_FLOOR : pullin_floor;
+  assign debt_accrued = debt_q + DEBT_W'(tick);
+  assign debt_sum = debt_accrued - payment;
 
+  // A payment is cut at its floor and never raises the debt. Credits accrue from below the
+  // pull-in floor after a REFAB without being clamped.
   always_comb begin
     debt_d = debt_sum;
-    if (debt_d < pullin_floor) begin
-      debt_d = pullin_floor;
+    if ((payment != '0) && (debt_d < payment_floor)) begin
+      debt_d = (debt_accrued < payment_floor) ? debt_accrued : payment_floor;
     end
     if (debt_d > DEBT_MAX) begin
       debt_d = DEBT_MAX;
@@ -291,15 +300,21 @@ module ydm_refresh_credit
 
   assign urgent_from_d = postpone_limit - $signed(DEBT_W'(lead_q));
 
+  // the limit is too low when the lead reaches it
+  logic limit_low_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       urgent_from_q <= DEBT_ONE;
+      limit_low_q   <= 1'b0;
     end else begin
       urgent_from_q <= (urgent_from_d < DEBT_ONE) ? DEBT_ONE : urgent_from_d;
+      limit_low_q   <= (urgent_from_d < DEBT_ONE);
     end
   end
 
   assign urgent_o = enable && (debt_q >= urgent_from_q);
+  assign limit_low_o = limit_low_q;
   logic over_limit;
 
   assign over_limit = enable && (debt_q > postpone_limit);
@@ -420,7 +435,9 @@ module ydm_refresh_credit
   assign unused_inputs = ^{tset_i, refresh_cfg_i};
 
   // debt stays within its limits
-  `YDM_ASSERT(debt_above_floor_a, debt_q >= pullin_floor)
+  `YDM_ASSERT(debt_above_floor_a, debt_q >= REFAB_FLOOR)
+  `YDM_ASSERT(below_pullin_after_refab_a,
+              ((debt_d < pullin_floor) && (debt_d < debt_q)) |-> refab_seen)
   `YDM_ASSERT(debt_below_max_a, debt_q <= DEBT_MAX)
   `YDM_ASSERT(limit_matches_debt_a,
               $stable(refresh_cfg_i) |-> (limit_q == (at_limit && (debt_q > 0))))
@@ -428,6 +445,7 @@ module ydm_refresh_credit
   `YDM_ASSERT(urgent_by_limit_a, ($stable(refresh_cfg_i.postpone_limit)
                                  && at_limit && (debt_q > 0)) |-> urgent_o)
   `YDM_ASSERT(urgent_from_positive_a, urgent_from_q > 0)
+  `YDM_ASSERT(limit_low_at_lowest_threshold_a, limit_low_q |-> (urgent_from_q == DEBT_ONE))
   `YDM_ASSERT(debt_zero_disabled_a, (!enable || !init_done_i) |=> (debt_q == '0))
 
 endmodule

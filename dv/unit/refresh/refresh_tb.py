@@ -11,7 +11,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge, Timer
 
-from model.refresh_debt import refresh_due_wait, refresh_interval
+from model.refresh_debt import refresh_due_wait, refresh_interval, urgent_lead
 from model.timing import load_timing_sets
 
 NUM_BANKS = 16
@@ -152,8 +152,13 @@ class Model:
         elif fallback_due or sr_exit:
             self.fallback = True
 
-        debt = self.debt + int(tick) - len(refpb) - 16 * refab
-        debt = max(debt, -cfg.pullin)
+        # A REFPB pays down to minus the pull-in limit and a REFAB down to minus 15 (the
+        # pull-in limit is at most 15). A payment beyond its floor is dropped.
+        accrued = self.debt + int(tick)
+        debt = accrued - len(refpb) - 16 * refab
+        floor = -max(cfg.pullin, 15) if refab else -cfg.pullin
+        if (refpb or refab) and debt < floor:
+            debt = min(accrued, floor)
         debt = min(debt, 255)
         if sr_exit and debt < 0:
             debt = 0
@@ -290,6 +295,7 @@ class Bench:
         self.last_tick = 0
         self.prev_urgent_zone = False
         self.late_stats = {"held": 0, "longest": 0}
+        self.deadline_slack = [None] * NUM_BANKS
 
     # ---- setup ----
     def configure(self):
@@ -383,6 +389,8 @@ class Bench:
         # debt seen at the port is the model debt held during this cycle
         assert debt_o == max(model.debt, 0), \
             f"cycle {now}: debt_o {debt_o}, model {model.debt}"
+        debt_rtl = dut.u_dut.u_credit.debt_q.value.to_signed()
+        assert debt_rtl == model.debt, f"cycle {now}: debt {debt_rtl}, model {model.debt}"
         at_limit = bool(cfg.enable and model.debt >= cfg.postpone and model.debt > 0)
         assert limit_o == int(at_limit), f"cycle {now}: limit_o {limit_o}, debt {model.debt}"
         if due_o and not self.prev_due:
@@ -579,8 +587,18 @@ class Bench:
             model.shift = self.pending_shift
             self.pending_shift = None
 
+        # Banks that reach their deadline together are refreshed one every T, so a bank
+        # met by n of them at its deadline may wait ceil(n * T / R) credit intervals. Ages
+        # run together after a REFAB that took the debt below minus the pull-in limit.
+        late = [b for b in range(NUM_BANKS) if model.age[b] >= cfg.deadline]
         for b in range(NUM_BANKS):
-            limit = cfg.deadline + 1 + model.excused[b]
+            if model.age[b] < cfg.deadline:
+                self.deadline_slack[b] = None
+            elif self.deadline_slack[b] is None:
+                self.deadline_slack[b] = max(
+                    1, -(-len(late) * cfg.refresh_step() // max(model.refi_pb(), 1)))
+        for b in range(NUM_BANKS):
+            limit = cfg.deadline + (self.deadline_slack[b] or 1) + model.excused[b]
             if cfg.per_bank and cfg.enable:
                 self.max_age_excess = max(self.max_age_excess,
                                           model.age[b] - model.excused[b] - cfg.deadline)
@@ -1139,8 +1157,11 @@ async def refresh_maintenance_behind_one_refresh(dut, mode):
     bench = Bench(dut, cfg, 91 + len(mode))
     await bench.start()
     bench.grant_rate = 1.0
-    for kind, length in (("stream", 2000), ("stall", 700), ("mixed", 1500), ("stall", 1100),
-                         ("stream", 1500), ("stall", 900), ("mixed", 1500)):
+    # A REFAB takes the debt to minus 15, far below the pull-in limit of 1, so the limit is
+    # reached less often than the phases suggest, and they are run twice.
+    phases = (("stream", 2000), ("stall", 700), ("mixed", 1500), ("stall", 1100),
+              ("stream", 1500), ("stall", 900), ("mixed", 1500))
+    for kind, length in phases * 2:
         await bench.phase(kind, length)
 
     first = bench.due_log[0]
@@ -1331,3 +1352,93 @@ async def refresh_urgent_threshold_of_project_sets(dut):
                         f"{seen}, expected {expected} (lead {lead})"
                     checked += 1
     dut._log.info("%d thresholds checked", checked)
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def refresh_refab_floor(dut):
+    """All-bank refresh with the urgent threshold at 1 and a pull-in limit of 8. An urgent
+    REFAB at a debt of 1 pays down to minus 15, not to minus the pull-in limit, and credits
+    accrue from there. While the channel is idle a REFAB is pulled in only as far as minus
+    the pull-in limit."""
+    cfg = Config(per_bank=0, postpone=4, pullin=8, temp_enable=0, cal_enable=0)
+    assert cfg.urgent_from(0) == 1
+    bench = Bench(dut, cfg, 151)
+    await bench.start()
+    bench.grant_rate = 1.0
+    bench.traffic = "stream"
+    bench.chan_idle = False
+    payments = []
+    for _ in range(4000):
+        before = bench.model.debt
+        await bench.cycle()
+        # the model has stepped to the next cycle, and the design's debt is checked against it
+        after = bench.model.debt
+        if after < before - 1:
+            payments.append((bench.now, before, after))
+    dut._log.info("REFAB payments under traffic (cycle, debt before, after): %s", payments[:8])
+    from_one = [(cycle, after) for cycle, before, after in payments if before == 1]
+    assert from_one, f"no REFAB at a debt of 1: {payments[:8]}"
+    assert all(after == -15 for _, after in from_one), \
+        f"REFAB at a debt of 1 left the debt at {from_one[:4]}, expected -15"
+
+    # a higher limit, so that the idle channel pulls in before a refresh is urgent
+    while bench.model.debt >= 0:
+        await bench.cycle()
+    cfg.postpone = 30
+    dut.postpone_limit_i.value = cfg.postpone
+    idle_from = bench.now
+    await bench.phase("idle", 60 * (T_REFI >> 4))
+    pulled = [e for e in bench.slot_log if e[1] == CMD_REFAB and e[0] > idle_from]
+    dut._log.info("idle REFABs (cycle, command, bank, debt): %s", pulled[:8])
+    assert len(pulled) >= 2, "no REFAB pulled in while idle"
+    assert all(debt - 16 >= -cfg.pullin for _, _, _, debt in pulled), \
+        f"idle pull-in below minus the pull-in limit: {pulled[:4]}"
+    assert bench.model.debt >= -cfg.pullin
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def refresh_limit_low_status(dut):
+    """limit_low_o is high exactly while POSTPONE_LIMIT is not above G, checked at G and
+    G + 1 for every project timing set and derating table maximum, 20 cycles after each
+    change of the limit or of the derating table. G is computed by the project's refresh
+    debt model from the specification's formulas."""
+    cfg = Config(temp_enable=0, cal_enable=0, enable=0)
+    bench = Bench(dut, cfg, 161)
+    await bench.start()
+    dut.temp_enable_i.value = 1
+    checked = 0
+    by_derating = 0
+    previous = None
+    for point, timing in enumerate(load_timing_sets()):
+        for name in ("t_refi", "t_rfcpb", "t_rfcab", "t_pbr2pbr", "t_ras", "t_rp", "t_rpab",
+                     "t_wr", "wl", "t_rtp", "t_wtr_l", "t_mrd", "t_rtw"):
+            getattr(dut, f"{name}_i").value = getattr(timing, name)
+        dut.ratio_i.value = timing.ratio_code
+        for hot in range(8):
+            lead = urgent_lead(timing, hot)
+            # the derating changes first under the limit of the previous step
+            limits = [limit for limit in (lead, lead + 1) if 1 <= limit <= 63]
+            for index, limit in enumerate(limits):
+                if index == 0 and previous is not None:
+                    dut.derate_i.value = (hot << 15)
+                    for _ in range(20):
+                        await RisingEdge(dut.clk_i)
+                    await Timer(100, unit="ps")
+                    expected = int(previous <= lead)
+                    seen = int(dut.limit_low_o.value)
+                    assert seen == expected, \
+                        f"point {point}: derating {hot}, limit {previous}, G {lead}: " \
+                        f"limit_low_o {seen} 20 cycles after the derating change"
+                    by_derating += 1
+                dut.derate_i.value = (hot << 15)
+                dut.postpone_limit_i.value = limit
+                for _ in range(20):
+                    await RisingEdge(dut.clk_i)
+                await Timer(100, unit="ps")
+                seen = int(dut.limit_low_o.value)
+                assert seen == int(limit <= lead), \
+                    f"point {point}: derating {hot}, limit {limit}, G {lead}: limit_low_o {seen}"
+                previous = limit
+                checked += 1
+    dut._log.info("%d limits checked, %d after a derating change", checked, by_derating)
+    assert by_derating > 0

@@ -59,6 +59,7 @@ module tb_refresh
     output logic [   NUM_BANKS-1:0] bank_block_o,
     output logic [             7:0] debt_o,
     output logic                    limit_o,
+    output logic                    limit_low_o,
     output logic                    maint_due_o
 );
 
@@ -144,6 +145,7 @@ module tb_refresh
       .bank_block_o  (bank_block_o),
       .debt_o        (debt_o),
       .limit_o       (limit_o),
+      .limit_low_o   (limit_low_o),
       .maint_due_o   (maint_due_o)
   );
 
