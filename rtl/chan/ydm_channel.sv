@@ -150,6 +150,7 @@ module ydm_channel
   logic                      maint_urgent;
   logic                      maint_gnt;
   logic [NUM_BANKS-1:0]      bank_block;
+  logic                      refresh_act_block;
   logic [7:0]                refresh_debt;
   logic                      mrr_valid;
   logic [MR_DATA_W-1:0]      mrr_data;
@@ -333,7 +334,7 @@ module ydm_channel
     .wr_count_i     (wr_count),
     .fast_valid_i   (fast_valid),
     .fast_addr_i    (fast_addr),
-    .act_rdy_i      (act_rdy),
+    .act_rdy_i      (act_rdy & {NUM_BANKS{!refresh_act_block}}),
     .rd_rdy_i       (rd_rdy),
     .wr_rdy_i       (wr_rdy),
     .pre_rdy_i      (pre_rdy),
@@ -414,6 +415,7 @@ module ydm_channel
     .maint_urgent_o(maint_urgent),
     .maint_gnt_i   (maint_gnt),
     .bank_block_o  (bank_block),
+    .act_block_o   (refresh_act_block),
     .debt_o        (refresh_debt),
     .limit_o       (refresh_limit),
     .limit_low_o   (refresh_limit_low),

@@ -25,6 +25,7 @@ module ydm_refresh
     output logic maint_urgent_o,
     input logic maint_gnt_i,
     output logic [NUM_BANKS-1:0] bank_block_o,
+    output logic act_block_o,
     output logic [7:0] debt_o,
     output logic limit_o,
     output logic limit_low_o,
@@ -528,6 +529,26 @@ module ydm_refresh
       end
     end
   end
+
+  // REFPB spacing
+  logic [7:0] pbr_left_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pbr_left_q <= '0;
+    end else if (refpb_count != '0) begin
+      pbr_left_q <= (tset_i.t_pbr2pbr == '0) ? '0 : tset_i.t_pbr2pbr - 1'b1;
+    end else if (pbr_left_q != '0) begin
+      pbr_left_q <= pbr_left_q - 1'b1;
+    end
+  end
+
+  // An ACT counts toward tRRD and tFAW of the next REFPB, so one issued just before an urgent
+  // REFPB falls due would push it past its step. Every ACT is therefore held back from
+  // tFAW + 2 cycles before the REFPB spacing ends, allowing for the two-cycle lookahead of
+  // the ready vectors, until the REFPB issues. A bank still to be closed has its own margin.
+  assign act_block_o = hold_valid_q && !bank_open_i[hold_bank_q]
+      && ({1'b0, pbr_left_q} <= ({1'b0, tset_i.t_faw} + 9'd2));
 
   // A temperature read or calibration that has waited a few cycles blocks every bank, so the
   // data bus drains for it under traffic. The delay lets an idle read's fast activate go first.

@@ -29,6 +29,9 @@ T_RP = 4
 T_RPAB = 6
 T_RAS = 4
 T_PBR2PBR = 6
+# ACT and REFPB spacing, tFAW for four of them
+T_RRD = 2
+T_FAW = 10
 PIECE_CYCLES = 2
 # cycles after reset until the urgent lead has been computed
 LEAD_SETTLE = 24
@@ -195,6 +198,15 @@ class Banks:
         self.act_ok_at = [0] * NUM_BANKS
         self.rfc_end = [-1] * NUM_BANKS
         self.last_refpb = -100
+        self.activates = [-100] * 4
+        self.activate_spacing = False
+
+    def activate_ok(self, now):
+        """tRRD and tFAW, which the timing engine applies to ACT and REFPB alike, where a
+        test asks for them."""
+        if not self.activate_spacing:
+            return True
+        return now - self.activates[-1] >= T_RRD and now - self.activates[0] >= T_FAW
 
     def in_refresh(self, bank, now):
         # a refresh issued in cycle a allows the next command to its bank from a + tRFC
@@ -203,7 +215,7 @@ class Banks:
     def legal(self, cmd, bank, now):
         if cmd == CMD_REFPB:
             return (not self.open[bank] and now >= self.act_ok_at[bank]
-                    and not self.in_refresh(bank, now)
+                    and not self.in_refresh(bank, now) and self.activate_ok(now)
                     and now - self.last_refpb >= self.cfg.t_pbr2pbr)
         if cmd == CMD_PRE:
             # a precharge of a closed bank is allowed and has no effect
@@ -215,11 +227,13 @@ class Banks:
                     and not any(self.in_refresh(b, now) for b in range(NUM_BANKS)))
         if cmd == CMD_ACT:
             return (not self.open[bank] and now >= self.act_ok_at[bank]
-                    and not self.in_refresh(bank, now))
+                    and not self.in_refresh(bank, now) and self.activate_ok(now))
         return True
 
     def apply(self, cmd, bank, now):
         assert self.legal(cmd, bank, now), f"cycle {now}: illegal command {cmd} to bank {bank}"
+        if cmd in (CMD_ACT, CMD_REFPB):
+            self.activates = self.activates[1:] + [now]
         if cmd == CMD_ACT:
             self.open[bank] = True
             self.act_at[bank] = now
@@ -296,6 +310,8 @@ class Bench:
         self.prev_urgent_zone = False
         self.late_stats = {"held": 0, "longest": 0}
         self.deadline_slack = [None] * NUM_BANKS
+        self.act_block = 0
+        self.act_rate = None
 
     # ---- setup ----
     def configure(self):
@@ -332,6 +348,8 @@ class Bench:
         dut.wl_i.value = cfg.wl
         for name in ("t_rtp_i", "t_wtr_l_i", "t_mrd_i", "t_rtw_i", "ratio_i"):
             getattr(dut, name).value = 0
+        dut.t_rrd_i.value = T_RRD
+        dut.t_faw_i.value = T_FAW
         dut.due_only_i.value = 0
         self.drive_slots([])
         dut.hit_pending_i.value = 0
@@ -382,6 +400,7 @@ class Bench:
         bank = int(dut.maint_bank_o.value)
         urgent = int(dut.maint_urgent_o.value)
         block = int(dut.bank_block_o.value)
+        self.act_block = int(dut.act_block_o.value)
         debt_o = int(dut.debt_o.value)
         limit_o = int(dut.limit_o.value)
         due_o = int(dut.maint_due_o.value)
@@ -675,8 +694,10 @@ class Bench:
                 if b not in busy_banks and banks.legal(CMD_PRE, b, now + 1):
                     self.pending.append((CMD_PRE, b, "traffic"))
             return
-        act_rate = 0.3 if mode == "mixed" else 0.6
-        if rng.random() < act_rate:
+        act_rate = self.act_rate or (0.3 if mode == "mixed" else 0.6)
+        # a refresh never shares a cycle with an ACT, and the engine can hold every ACT back
+        refreshing = any(cmd == CMD_REFPB for cmd, _, _ in self.pending)
+        if rng.random() < act_rate and not self.act_block and not refreshing:
             closed = [b for b in range(NUM_BANKS) if not (block >> b) & 1 and b not in busy_banks
                       and banks.legal(CMD_ACT, b, now + 1)]
             if closed:
@@ -1442,3 +1463,44 @@ async def refresh_limit_low_status(dut):
                 checked += 1
     dut._log.info("%d limits checked, %d after a derating change", checked, by_derating)
     assert by_derating > 0
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def refresh_urgent_step_with_activates(dut):
+    """Per-bank refresh with the urgent threshold at 1 and tPBR2PBR above the close, so that
+    T is tPBR2PBR, under traffic that issues an ACT whenever it may. Holds raise the debt,
+    and while it stays at or above the threshold every urgent REFPB must follow the one
+    before within T, although ACTs count toward tRRD and tFAW of the next REFPB."""
+    cfg = Config(postpone=4, pullin=2, t_pbr2pbr=20, temp_enable=0, cal_enable=0, fallback=0)
+    threshold = cfg.urgent_from(0)
+    step = cfg.refresh_step()
+    assert threshold == 1 and cfg.per_bank_keeps_up(0) and step == cfg.t_pbr2pbr
+    bench = Bench(dut, cfg, 171)
+    bench.banks.activate_spacing = True
+    await bench.start()
+    bench.grant_rate = 1.0
+    bench.traffic = "mixed"
+    bench.chan_idle = False
+    bench.act_rate = 1.0
+    gaps = []
+    held = 0
+    for _ in range(12):
+        await bench.phase("stall", 8 * (T_REFI >> 4))
+        seen = len(bench.slot_log)
+        last = None
+        for _ in range(800):
+            await bench.cycle()
+            for cycle, cmd, _, _ in bench.slot_log[seen:]:
+                if cmd == CMD_REFPB:
+                    if last is not None:
+                        gaps.append((last, cycle - last))
+                    last = cycle
+            seen = len(bench.slot_log)
+            if bench.model.debt < threshold:
+                last = None
+            held += bench.act_block
+    slow = [(cycle, gap) for cycle, gap in gaps if gap > step]
+    dut._log.info("%d urgent REFPB steps, longest %d of T %d, ACTs held in %d cycles",
+                  len(gaps), max((gap for _, gap in gaps), default=0), step, held)
+    assert len(gaps) >= 50, f"precondition: only {len(gaps)} urgent REFPBs in a row"
+    assert not slow, f"urgent REFPBs more than T {step} apart (previous cycle, gap): {slow[:6]}"

@@ -33,6 +33,8 @@ module tb_refresh
     input  logic [             7:0] t_wtr_l_i,
     input  logic [             7:0] t_mrd_i,
     input  logic [             7:0] t_rtw_i,
+    input  logic [             7:0] t_rrd_i,
+    input  logic [             7:0] t_faw_i,
     input  logic [             1:0] ratio_i,
     // issued commands
     input  logic [             1:0] slot_valid_i,
@@ -57,6 +59,7 @@ module tb_refresh
     output logic                    maint_urgent_o,
     input  logic                    maint_gnt_i,
     output logic [   NUM_BANKS-1:0] bank_block_o,
+    output logic                    act_block_o,
     output logic [             7:0] debt_o,
     output logic                    limit_o,
     output logic                    limit_low_o,
@@ -109,6 +112,8 @@ module tb_refresh
     tset.t_wtr_l = t_wtr_l_i;
     tset.t_mrd = t_mrd_i;
     tset.t_rtw = t_rtw_i;
+    tset.t_rrd = t_rrd_i;
+    tset.t_faw = t_faw_i;
     tset.ratio = ratio_e'(ratio_i);
 
     slot = '0;
@@ -143,6 +148,7 @@ module tb_refresh
       .maint_urgent_o(maint_urgent_o),
       .maint_gnt_i   (maint_gnt_i),
       .bank_block_o  (bank_block_o),
+      .act_block_o   (act_block_o),
       .debt_o        (debt_o),
       .limit_o       (limit_o),
       .limit_low_o   (limit_low_o),
