@@ -149,9 +149,11 @@ Four assertions check the rules in every simulation: ``kept_row_a`` (no PRE of t
 Refresh and maintenance
 -----------------------
 
-The refresh engine earns one credit every derated tREFIpb once initialization has completed, and its debt moves between minus the pull-in limit and the postpone limit. Below the urgent threshold it offers a refresh to a closed bank without pending row hits when credit is owed, and pulls refreshes in only while the channel is idle. From the threshold on, or when a bank reaches its own deadline, the target bank is blocked for traffic, closed and refreshed, and the request goes ahead of every row command.
+The refresh engine earns one credit every derated tREFIpb once initialization has completed, and its debt moves between minus the pull-in limit and the postpone limit. A REFAB is the exception, as it may pay down to minus 15. Its payment is floored there rather than at the pull-in limit, because an urgent REFAB at a debt of 1 would otherwise pay only a few credits while more accrue during its tRFCab, and REFABs would follow one another with no traffic between them. Below the urgent threshold it offers a refresh to a closed bank without pending row hits when credit is owed, and pulls refreshes in only while the channel is idle. From the threshold on, or when a bank reaches its own deadline, the target bank is blocked for traffic, closed and refreshed, and the request goes ahead of every row command.
 
-The threshold lies ``G`` credits below the postpone limit, where ``G`` is the number of credits that accrue during the longest wait of an urgent refresh (``D_ref``) at the hottest entry of the derating table. An urgent refresh can wait that long for a bank with a recent write, a REFAB in progress and the temperature read and calibration that go ahead of it, and ``D_ref`` is longer than a credit interval at every derating. A refresh made urgent only at the limit would let the debt pass it by several credits. ``ydm_refresh_credit`` registers ``D_ref`` from the active set in two adder stages and finds ``G = ceil(D_ref / R_hot)`` by a restoring division that takes one quotient bit a cycle and starts again as soon as it ends. The result changes only with the set or the table, so a seven-cycle division is enough, and the request logic compares the debt with a registered threshold, as it compared it with the limit before.
+The timing engine counts a REFPB toward tRRD and tFAW like an ACT, so an ACT issued a cycle before the REFPB's tPBR2PBR ends pushes the REFPB back by a cycle, and four ACTs inside tFAW push it back further. Urgent REFPBs at tPBR2PBR spacing would then miss their step. Once the bank of an urgent REFPB is closed, ``ydm_refresh`` therefore raises ``act_block_o`` from tFAW + 2 cycles before the spacing ends, which covers the two-cycle lookahead of the ready vectors, until the REFPB issues. The channel clears the ACT-ready vector with it, so the scheduler and the fast path issue no ACT in that time. Traffic keeps its CAS commands.
+
+The threshold lies ``G`` credits below the postpone limit, where ``G`` is the number of credits that accrue during the longest wait of an urgent refresh (``D_ref``) at the hottest entry of the derating table. An urgent refresh can wait that long for a bank with a recent write, a REFAB in progress and the temperature read and calibration that go ahead of it, and ``D_ref`` is longer than a credit interval at every derating. A refresh made urgent only at the limit would let the debt pass it by several credits. ``ydm_refresh_credit`` registers ``D_ref`` from the active set in two adder stages and finds ``G = ceil(D_ref / R_hot)`` by a restoring division that takes one quotient bit a cycle and starts again as soon as it ends. The result changes only with the set or the table, so a seven-cycle division is enough, and the request logic compares the debt with a registered threshold, as it compared it with the limit before. ``CHAN_STATUS.REF_LIMIT_LOW`` is registered beside the threshold from the same difference of the limit and ``G``, and the channel puts it into the sequencer's status word.
 
 The credit interval, the debt, the fallback timer and the per-bank rounds, ages and refresh-busy counters are kept in ``ydm_refresh_credit``, which sees only the commands on the slots, the power state and the derating shift. ``ydm_refresh`` chooses the bank, raises and withdraws the request, blocks banks and runs the temperature and calibration timers. The MRR data carries no tag, so the engine counts the MRRs in flight when its temperature read is granted and takes the value from the data that follows them.
 
