@@ -11,7 +11,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge, Timer
 
-from model.refresh_debt import refresh_due_wait, refresh_interval
+from model.refresh_debt import refresh_due_wait, refresh_interval, urgent_lead
 from model.timing import load_timing_sets
 
 NUM_BANKS = 16
@@ -29,6 +29,9 @@ T_RP = 4
 T_RPAB = 6
 T_RAS = 4
 T_PBR2PBR = 6
+# ACT and REFPB spacing, tFAW for four of them
+T_RRD = 2
+T_FAW = 10
 PIECE_CYCLES = 2
 # cycles after reset until the urgent lead has been computed
 LEAD_SETTLE = 24
@@ -152,8 +155,13 @@ class Model:
         elif fallback_due or sr_exit:
             self.fallback = True
 
-        debt = self.debt + int(tick) - len(refpb) - 16 * refab
-        debt = max(debt, -cfg.pullin)
+        # A REFPB pays down to minus the pull-in limit and a REFAB down to minus 15 (the
+        # pull-in limit is at most 15). A payment beyond its floor is dropped.
+        accrued = self.debt + int(tick)
+        debt = accrued - len(refpb) - 16 * refab
+        floor = -max(cfg.pullin, 15) if refab else -cfg.pullin
+        if (refpb or refab) and debt < floor:
+            debt = min(accrued, floor)
         debt = min(debt, 255)
         if sr_exit and debt < 0:
             debt = 0
@@ -190,6 +198,15 @@ class Banks:
         self.act_ok_at = [0] * NUM_BANKS
         self.rfc_end = [-1] * NUM_BANKS
         self.last_refpb = -100
+        self.activates = [-100] * 4
+        self.activate_spacing = False
+
+    def activate_ok(self, now):
+        """tRRD and tFAW, which the timing engine applies to ACT and REFPB alike, where a
+        test asks for them."""
+        if not self.activate_spacing:
+            return True
+        return now - self.activates[-1] >= T_RRD and now - self.activates[0] >= T_FAW
 
     def in_refresh(self, bank, now):
         # a refresh issued in cycle a allows the next command to its bank from a + tRFC
@@ -198,7 +215,7 @@ class Banks:
     def legal(self, cmd, bank, now):
         if cmd == CMD_REFPB:
             return (not self.open[bank] and now >= self.act_ok_at[bank]
-                    and not self.in_refresh(bank, now)
+                    and not self.in_refresh(bank, now) and self.activate_ok(now)
                     and now - self.last_refpb >= self.cfg.t_pbr2pbr)
         if cmd == CMD_PRE:
             # a precharge of a closed bank is allowed and has no effect
@@ -210,11 +227,13 @@ class Banks:
                     and not any(self.in_refresh(b, now) for b in range(NUM_BANKS)))
         if cmd == CMD_ACT:
             return (not self.open[bank] and now >= self.act_ok_at[bank]
-                    and not self.in_refresh(bank, now))
+                    and not self.in_refresh(bank, now) and self.activate_ok(now))
         return True
 
     def apply(self, cmd, bank, now):
         assert self.legal(cmd, bank, now), f"cycle {now}: illegal command {cmd} to bank {bank}"
+        if cmd in (CMD_ACT, CMD_REFPB):
+            self.activates = self.activates[1:] + [now]
         if cmd == CMD_ACT:
             self.open[bank] = True
             self.act_at[bank] = now
@@ -290,6 +309,9 @@ class Bench:
         self.last_tick = 0
         self.prev_urgent_zone = False
         self.late_stats = {"held": 0, "longest": 0}
+        self.deadline_slack = [None] * NUM_BANKS
+        self.act_block = 0
+        self.act_rate = None
 
     # ---- setup ----
     def configure(self):
@@ -326,6 +348,8 @@ class Bench:
         dut.wl_i.value = cfg.wl
         for name in ("t_rtp_i", "t_wtr_l_i", "t_mrd_i", "t_rtw_i", "ratio_i"):
             getattr(dut, name).value = 0
+        dut.t_rrd_i.value = T_RRD
+        dut.t_faw_i.value = T_FAW
         dut.due_only_i.value = 0
         self.drive_slots([])
         dut.hit_pending_i.value = 0
@@ -376,6 +400,7 @@ class Bench:
         bank = int(dut.maint_bank_o.value)
         urgent = int(dut.maint_urgent_o.value)
         block = int(dut.bank_block_o.value)
+        self.act_block = int(dut.act_block_o.value)
         debt_o = int(dut.debt_o.value)
         limit_o = int(dut.limit_o.value)
         due_o = int(dut.maint_due_o.value)
@@ -383,6 +408,8 @@ class Bench:
         # debt seen at the port is the model debt held during this cycle
         assert debt_o == max(model.debt, 0), \
             f"cycle {now}: debt_o {debt_o}, model {model.debt}"
+        debt_rtl = dut.u_dut.u_credit.debt_q.value.to_signed()
+        assert debt_rtl == model.debt, f"cycle {now}: debt {debt_rtl}, model {model.debt}"
         at_limit = bool(cfg.enable and model.debt >= cfg.postpone and model.debt > 0)
         assert limit_o == int(at_limit), f"cycle {now}: limit_o {limit_o}, debt {model.debt}"
         if due_o and not self.prev_due:
@@ -579,8 +606,18 @@ class Bench:
             model.shift = self.pending_shift
             self.pending_shift = None
 
+        # Banks that reach their deadline together are refreshed one every T, so a bank
+        # met by n of them at its deadline may wait ceil(n * T / R) credit intervals. Ages
+        # run together after a REFAB that took the debt below minus the pull-in limit.
+        late = [b for b in range(NUM_BANKS) if model.age[b] >= cfg.deadline]
         for b in range(NUM_BANKS):
-            limit = cfg.deadline + 1 + model.excused[b]
+            if model.age[b] < cfg.deadline:
+                self.deadline_slack[b] = None
+            elif self.deadline_slack[b] is None:
+                self.deadline_slack[b] = max(
+                    1, -(-len(late) * cfg.refresh_step() // max(model.refi_pb(), 1)))
+        for b in range(NUM_BANKS):
+            limit = cfg.deadline + (self.deadline_slack[b] or 1) + model.excused[b]
             if cfg.per_bank and cfg.enable:
                 self.max_age_excess = max(self.max_age_excess,
                                           model.age[b] - model.excused[b] - cfg.deadline)
@@ -657,8 +694,10 @@ class Bench:
                 if b not in busy_banks and banks.legal(CMD_PRE, b, now + 1):
                     self.pending.append((CMD_PRE, b, "traffic"))
             return
-        act_rate = 0.3 if mode == "mixed" else 0.6
-        if rng.random() < act_rate:
+        act_rate = self.act_rate or (0.3 if mode == "mixed" else 0.6)
+        # a refresh never shares a cycle with an ACT, and the engine can hold every ACT back
+        refreshing = any(cmd == CMD_REFPB for cmd, _, _ in self.pending)
+        if rng.random() < act_rate and not self.act_block and not refreshing:
             closed = [b for b in range(NUM_BANKS) if not (block >> b) & 1 and b not in busy_banks
                       and banks.legal(CMD_ACT, b, now + 1)]
             if closed:
@@ -1139,8 +1178,11 @@ async def refresh_maintenance_behind_one_refresh(dut, mode):
     bench = Bench(dut, cfg, 91 + len(mode))
     await bench.start()
     bench.grant_rate = 1.0
-    for kind, length in (("stream", 2000), ("stall", 700), ("mixed", 1500), ("stall", 1100),
-                         ("stream", 1500), ("stall", 900), ("mixed", 1500)):
+    # A REFAB takes the debt to minus 15, far below the pull-in limit of 1, so the limit is
+    # reached less often than the phases suggest, and they are run twice.
+    phases = (("stream", 2000), ("stall", 700), ("mixed", 1500), ("stall", 1100),
+              ("stream", 1500), ("stall", 900), ("mixed", 1500))
+    for kind, length in phases * 2:
         await bench.phase(kind, length)
 
     first = bench.due_log[0]
@@ -1331,3 +1373,134 @@ async def refresh_urgent_threshold_of_project_sets(dut):
                         f"{seen}, expected {expected} (lead {lead})"
                     checked += 1
     dut._log.info("%d thresholds checked", checked)
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def refresh_refab_floor(dut):
+    """All-bank refresh with the urgent threshold at 1 and a pull-in limit of 8. An urgent
+    REFAB at a debt of 1 pays down to minus 15, not to minus the pull-in limit, and credits
+    accrue from there. While the channel is idle a REFAB is pulled in only as far as minus
+    the pull-in limit."""
+    cfg = Config(per_bank=0, postpone=4, pullin=8, temp_enable=0, cal_enable=0)
+    assert cfg.urgent_from(0) == 1
+    bench = Bench(dut, cfg, 151)
+    await bench.start()
+    bench.grant_rate = 1.0
+    bench.traffic = "stream"
+    bench.chan_idle = False
+    payments = []
+    for _ in range(4000):
+        before = bench.model.debt
+        await bench.cycle()
+        # the model has stepped to the next cycle, and the design's debt is checked against it
+        after = bench.model.debt
+        if after < before - 1:
+            payments.append((bench.now, before, after))
+    dut._log.info("REFAB payments under traffic (cycle, debt before, after): %s", payments[:8])
+    from_one = [(cycle, after) for cycle, before, after in payments if before == 1]
+    assert from_one, f"no REFAB at a debt of 1: {payments[:8]}"
+    assert all(after == -15 for _, after in from_one), \
+        f"REFAB at a debt of 1 left the debt at {from_one[:4]}, expected -15"
+
+    # a higher limit, so that the idle channel pulls in before a refresh is urgent
+    while bench.model.debt >= 0:
+        await bench.cycle()
+    cfg.postpone = 30
+    dut.postpone_limit_i.value = cfg.postpone
+    idle_from = bench.now
+    await bench.phase("idle", 60 * (T_REFI >> 4))
+    pulled = [e for e in bench.slot_log if e[1] == CMD_REFAB and e[0] > idle_from]
+    dut._log.info("idle REFABs (cycle, command, bank, debt): %s", pulled[:8])
+    assert len(pulled) >= 2, "no REFAB pulled in while idle"
+    assert all(debt - 16 >= -cfg.pullin for _, _, _, debt in pulled), \
+        f"idle pull-in below minus the pull-in limit: {pulled[:4]}"
+    assert bench.model.debt >= -cfg.pullin
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def refresh_limit_low_status(dut):
+    """limit_low_o is high exactly while POSTPONE_LIMIT is not above G, checked at G and
+    G + 1 for every project timing set and derating table maximum, 20 cycles after each
+    change of the limit or of the derating table. G is computed by the project's refresh
+    debt model from the specification's formulas."""
+    cfg = Config(temp_enable=0, cal_enable=0, enable=0)
+    bench = Bench(dut, cfg, 161)
+    await bench.start()
+    dut.temp_enable_i.value = 1
+    checked = 0
+    by_derating = 0
+    previous = None
+    for point, timing in enumerate(load_timing_sets()):
+        for name in ("t_refi", "t_rfcpb", "t_rfcab", "t_pbr2pbr", "t_ras", "t_rp", "t_rpab",
+                     "t_wr", "wl", "t_rtp", "t_wtr_l", "t_mrd", "t_rtw"):
+            getattr(dut, f"{name}_i").value = getattr(timing, name)
+        dut.ratio_i.value = timing.ratio_code
+        for hot in range(8):
+            lead = urgent_lead(timing, hot)
+            # the derating changes first under the limit of the previous step
+            limits = [limit for limit in (lead, lead + 1) if 1 <= limit <= 63]
+            for index, limit in enumerate(limits):
+                if index == 0 and previous is not None:
+                    dut.derate_i.value = (hot << 15)
+                    for _ in range(20):
+                        await RisingEdge(dut.clk_i)
+                    await Timer(100, unit="ps")
+                    expected = int(previous <= lead)
+                    seen = int(dut.limit_low_o.value)
+                    assert seen == expected, \
+                        f"point {point}: derating {hot}, limit {previous}, G {lead}: " \
+                        f"limit_low_o {seen} 20 cycles after the derating change"
+                    by_derating += 1
+                dut.derate_i.value = (hot << 15)
+                dut.postpone_limit_i.value = limit
+                for _ in range(20):
+                    await RisingEdge(dut.clk_i)
+                await Timer(100, unit="ps")
+                seen = int(dut.limit_low_o.value)
+                assert seen == int(limit <= lead), \
+                    f"point {point}: derating {hot}, limit {limit}, G {lead}: limit_low_o {seen}"
+                previous = limit
+                checked += 1
+    dut._log.info("%d limits checked, %d after a derating change", checked, by_derating)
+    assert by_derating > 0
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def refresh_urgent_step_with_activates(dut):
+    """Per-bank refresh with the urgent threshold at 1 and tPBR2PBR above the close, so that
+    T is tPBR2PBR, under traffic that issues an ACT whenever it may. Holds raise the debt,
+    and while it stays at or above the threshold every urgent REFPB must follow the one
+    before within T, although ACTs count toward tRRD and tFAW of the next REFPB."""
+    cfg = Config(postpone=4, pullin=2, t_pbr2pbr=20, temp_enable=0, cal_enable=0, fallback=0)
+    threshold = cfg.urgent_from(0)
+    step = cfg.refresh_step()
+    assert threshold == 1 and cfg.per_bank_keeps_up(0) and step == cfg.t_pbr2pbr
+    bench = Bench(dut, cfg, 171)
+    bench.banks.activate_spacing = True
+    await bench.start()
+    bench.grant_rate = 1.0
+    bench.traffic = "mixed"
+    bench.chan_idle = False
+    bench.act_rate = 1.0
+    gaps = []
+    held = 0
+    for _ in range(12):
+        await bench.phase("stall", 8 * (T_REFI >> 4))
+        seen = len(bench.slot_log)
+        last = None
+        for _ in range(800):
+            await bench.cycle()
+            for cycle, cmd, _, _ in bench.slot_log[seen:]:
+                if cmd == CMD_REFPB:
+                    if last is not None:
+                        gaps.append((last, cycle - last))
+                    last = cycle
+            seen = len(bench.slot_log)
+            if bench.model.debt < threshold:
+                last = None
+            held += bench.act_block
+    slow = [(cycle, gap) for cycle, gap in gaps if gap > step]
+    dut._log.info("%d urgent REFPB steps, longest %d of T %d, ACTs held in %d cycles",
+                  len(gaps), max((gap for _, gap in gaps), default=0), step, held)
+    assert len(gaps) >= 50, f"precondition: only {len(gaps)} urgent REFPBs in a row"
+    assert not slow, f"urgent REFPBs more than T {step} apart (previous cycle, gap): {slow[:6]}"
