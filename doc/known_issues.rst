@@ -104,8 +104,8 @@ Weaknesses
      - A refresh forced at a bank's own deadline below the urgent threshold is not recognized by the top-level progress and aging checks
      - The specification does not state that deadline, so the checks count a forced refresh only from the debt counted in the command log. A test that meets such a refresh could fail where the specification allows the wait.
    * - K89
-     - The refresh debt bound is stated only for a postpone limit above ``G`` and temperature read and calibration intervals of at least ``D_ref``
-     - For a lower postpone limit a refresh is urgent from a debt of 1, and the top-level debt checker holds the debt to the bound that the wait of the first urgent refresh and the spacing of the rest give (``U + G``). With a shorter interval the specification states no bound, and the checker allows one credit of slack above the limit. Everywhere else it allows none.
+     - A postpone limit at or below ``G`` is outside the rule of the refresh settings
+     - The specification requires ``POSTPONE_LIMIT > G`` and flags a lower limit in ``CHAN_STATUS.REF_LIMIT_LOW``. A refresh is then urgent from a debt of 1 and the debt may pass the limit, up to ``G + 1``, which the top-level debt checker applies as its bound. With a temperature read or calibration interval shorter than ``D_ref`` the specification states no bound, and the checker allows one credit of slack above its bound. Everywhere else it allows none. Outside the ``test_refresh_limit_*`` tests the checker takes ``G`` of the four timing sets together, which at derating shift 3 is up to 3 credits above that of the top point's set.
 
 Weaknesses of the protocol models
 ---------------------------------

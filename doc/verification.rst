@@ -42,7 +42,7 @@ Every test has a fixed seed and a cycle watchdog. The device model fails a test 
 
 The reference model checks each read piece at its RLAST. The bytes it shows must come from one arrival order in which each write piece that arrived is seen whole. A write is known to have arrived when its B came before the AR, when an earlier read of the same port or a read answered before the AR saw it, or when a known write of the same port follows it. A byte that only one write can give means that write arrived after every other arrived write of that byte, so the model adds that order, and it fails the read when the orders added for its bytes form a cycle, because then the read mixes bytes of two writes. A byte that no arrived write can explain rules its writes out, so none of their bytes may show. Bytes that several writes can give, because the writes hold equal values there, are then tried one write at a time, with each choice followed through the other bytes. The search stops after 20,000 states for one piece, and a read still undecided then fails. In a run of every top-level test no piece needed more than 2 states. The orders that every explanation of a read shares are kept for later reads. When writes retire, each byte whose last writers agree takes their value, and the last writers of a byte whose order is still open stay pending with that byte alone, so a later read must still see each of them whole.
 
-The device model checks every bank against the device's refresh window, 144 tREFIpb of the timing set and derating in force, restarted at SRX. The controller's own debt is counted from the command log by the rule of the specification's refresh registers section and must stay at or below the postpone limit, except for the credits that accrue while an update or retraining acknowledge or a frequency handshake holds the command bus, and one credit from a PDE until the end of the exit that follows it. A credit is counted every R cycles (``floor(T_REFI / 16)`` shifted right by the derating), and a new derating counts from the third cycle after the data of the temperature read that set it. After a hold the checker takes h, E, C, T, s and K as the specification's refresh registers section gives them, and the debt must be back at the limit by h + C + (K - 1) * T, plus M for every temperature read or calibration command issued in between. Before the first refresh of the repayment the debt may rise only by the credits of the close, and a second hold before the repayment ends fails. The excess of a power-down is held to the same deadline, with h taken tXP and 8 cycles after the PDX. A frequency request must be raised with the debt below the limit. The cycle in which an update or retraining request is taken cannot be seen at the ports, so for those only the acknowledge is followed. No credit of slack is allowed where the specification states the bound, which needs a postpone limit above G and temperature read and calibration intervals of at least D_ref. For a lower limit the debt is held to U + G, which follows from the wait of the first urgent refresh and the spacing of the rest, and with a shorter interval one credit of slack is allowed (K89). The refresh unit test holds the debt to the limit without slack. The count starts when the REFAB of initialization has had its tRFCab, and the sequence ends a few instructions later. The specification also leaves open whether the cycle in which initialization completes counts toward the first credit interval. Every credit is therefore held against the allowance only 5 cycles after it is counted (``COUNT_LEAD``). A refresh that issues in those cycles is not taken for a breach, and a debt that stays above the allowance for longer is. The ``test_refresh_limit_*`` tests measure the lead from the first cycle in which ARREADY is high, which the specification places in the cycle after initialization completes, and fail unless it is between 0 and 4 cycles. It is 4 in every channel of every run so far. ``dv/model/test_refresh_debt.py`` checks the checker against the specification's worked example, and shows that it fails a debt one credit above the limit, a refresh 6 cycles after the credit that brought the debt past the limit, and a power-down that leaves the debt two credits above it. The specification does not say whether the tXSR after SRX counts as self-refresh, and the count adds no credit in it. The check runs in every top-level test with refresh enabled, and ``test_review_sr_debt`` also compares the count with ``REFRESH_DEBT`` at its end.
+The device model checks every bank against the device's refresh window, 144 tREFIpb of the timing set and derating in force, restarted at SRX. The controller's own debt is counted from the command log by the rule of the specification's refresh registers section and must stay at or below the postpone limit, except for the credits that accrue while an update or retraining acknowledge or a frequency handshake holds the command bus, and one credit from a PDE until the end of the exit that follows it. A credit is counted every R cycles (``floor(T_REFI / 16)`` shifted right by the derating), and a new derating counts from the third cycle after the data of the temperature read that set it. After a hold the checker takes h, E, C, T, s and K as the specification's refresh registers section gives them, and the debt must be back at the limit by h + C + (K - 1) * T, plus M for every temperature read or calibration command issued in between. Before the first refresh of the repayment the debt may rise only by the credits of the close, and a second hold before the repayment ends fails. The excess of a power-down is held to the same deadline, with h taken tXP and 8 cycles after the PDX. A frequency request must be raised with the debt below the limit. The cycle in which an update or retraining request is taken cannot be seen at the ports, so for those only the acknowledge is followed. No credit of slack is allowed where the specification states the bound. With a postpone limit above G and temperature read and calibration intervals of at least D_ref the bound is the limit. A lower limit breaks the specification's rule, and the debt is then held to G + 1, as the specification states. With a shorter interval one credit of slack is allowed (K89). G is taken at the largest derating table entry, for the timing set in use in the ``test_refresh_limit_*`` tests and for the largest of the four sets elsewhere. A REFPB pays down to minus the pull-in limit and a REFAB to minus the larger of the pull-in limit and 15, and a payment that would pass its floor is recorded. The refresh unit test holds the debt to the limit without slack. The count starts when the REFAB of initialization has had its tRFCab, and the sequence ends a few instructions later. The specification also leaves open whether the cycle in which initialization completes counts toward the first credit interval. Every credit is therefore held against the allowance only 5 cycles after it is counted (``COUNT_LEAD``). A refresh that issues in those cycles is not taken for a breach, and a debt that stays above the allowance for longer is. The ``test_refresh_limit_*`` tests measure the lead from the first cycle in which ARREADY is high, which the specification places in the cycle after initialization completes, and fail unless it is between 0 and 4 cycles. It is 4 in every channel of every run so far. ``dv/model/test_refresh_debt.py`` checks the checker against the specification's worked example, and shows that it fails a debt one credit above the limit, a refresh 6 cycles after the credit that brought the debt past the limit, and a power-down that leaves the debt two credits above it. The specification does not say whether the tXSR after SRX counts as self-refresh, and the count adds no credit in it. The check runs in every top-level test with refresh enabled, and ``test_review_sr_debt`` also compares the count with ``REFRESH_DEBT`` at its end.
 
 Test timing sets
 ----------------
@@ -240,13 +240,19 @@ Top-level tests
    * - ``test_refresh_fallback[on]``, ``test_refresh_fallback[off]``
      - A PHY update holds the command bus until the debt has been at the postpone limit (16) for six tREFIpb. With ``FALLBACK_CYCLES`` of two tREFIpb a REFAB must follow within four tREFIpb of the end of the hold, and with the fallback disabled no REFAB may follow initialization.
    * - ``test_refresh_limit_per_bank[build]``, ``test_refresh_limit_per_bank_high``, ``test_refresh_limit_per_bank_lowest``, ``test_refresh_limit_fallback``
-     - Per-bank refresh at point 0 with the temperature read returning derating shift 1 (R of 58 cycles), the highest at which the per-bank constraint holds. Every port streams single-piece reads and writes (three in ten) to one row of every bank of every channel, with a share of misses to other rows, so a refresh at the limit meets tWR, tRAS and turnarounds of its bank. Temperature reads and calibration commands both fall due every 397 cycles, whose phase to the credits moves by 49 cycles each time. The postpone limit is 6, one above G (5 at that derating), 63 with nearly all pieces on six banks of the channel so that the debt climbs there, and 1 with no pull-in, where the checker holds the debt to U + G, once with the traffic of a run in which a temperature read and a calibration command met a refresh at the limit and once with the all-bank fallback after 16 cycles at the limit (``test_refresh_limit_fallback``). The debt counted from the command log must never pass the limit. The first urgent refresh must issue within D_ref of the credit that brought the debt to the urgent threshold U, every further one while the debt stays at or above U within T of the one before, plus M for each temperature read or calibration command between, and at least 20 credits must bring the debt to U or above. The number of refreshes due at the limit and their longest wait are recorded. The device model checks every bank's window throughout.
+     - Per-bank refresh at point 0 with the temperature read returning derating shift 1 (R of 58 cycles), the highest at which the per-bank constraint holds. Every port streams single-piece reads and writes (three in ten) to one row of every bank of every channel, with a share of misses to other rows, so a refresh at the limit meets tWR, tRAS and turnarounds of its bank. Temperature reads and calibration commands both fall due every 397 cycles, whose phase to the credits moves by 49 cycles each time. The postpone limit is 6, one above G (5 at that derating), 63 with nearly all pieces on six banks of the channel so that the debt climbs there, and 1 with no pull-in, where the checker holds the debt to U + G, once with the traffic of a run in which a temperature read and a calibration command met a refresh at the limit and once with the all-bank fallback after 16 cycles at the limit (``test_refresh_limit_fallback``). The debt counted from the command log must never pass the limit. The first urgent refresh must issue within D_ref of the credit that brought the debt to the urgent threshold U, every further one while the debt stays at or above U within T of the one before, plus M for each temperature read or calibration command between, and at least 20 credits must bring the debt to U or above. Between two REFABs T is tRFCab. A gap between a REFPB and a REFAB, for which the specification gives no T, is counted but not checked, and waits that overlap an update or retraining hold or the repayment after it are left to the repayment check. No refresh may take the counted debt below its floor (minus the pull-in limit for a REFPB, minus the larger of the pull-in limit and 15 for a REFAB), and every REFAB must meet a debt of at least 16 or U, or leave it within the pull-in limit. ``CHAN_STATUS.REF_LIMIT_LOW`` of every channel is read once the derating of the test is in force and again at the end of traffic, and must be 1 exactly when the postpone limit is at or below G of the top point's set at the largest derating table entry. The number of refreshes due at the limit and their longest wait are recorded. The device model checks every bank's window throughout.
    * - ``test_refresh_limit_all_bank[build]``, ``test_refresh_limit_all_bank_high``, ``test_refresh_limit_all_bank_low``
      - As ``test_refresh_limit_per_bank`` with ``PER_BANK`` clear and derating shift 3 (R of 14 cycles), the highest at which refresh keeps up with the top point's set, at postpone limits of 22 (one above G of 21), 63 and 4
    * - ``test_refresh_limit_constraint``
      - As ``test_refresh_limit_per_bank`` with ``PER_BANK`` set at derating shift 2, where the per-bank constraint fails and the engine refreshes all banks, at a postpone limit of 24
    * - ``test_refresh_limit_power_down``
      - As ``test_refresh_limit_per_bank`` in 20 bursts of 300 to 900 cycles with idle gaps of 400 to 1,500 cycles, and power-down after 16 idle cycles. The channel must enter power-down at least once a gap and leave it at least three times for a refresh. Across a power-down entry and its exit the debt may pass the limit by one credit, repaid by the deadline of the repayment.
+   * - ``test_refresh_limit_all_bank_no_pull_in``, ``test_refresh_limit_all_bank_pull_in``
+     - As ``test_refresh_limit_all_bank`` at a postpone limit of 22 (G + 1, so U is 1), in 16 bursts of 300 to 900 cycles with idle gaps of 400 to 1,500 cycles, with a pull-in limit of 0 and of 15. A REFAB can then pay down to minus 15, which is the pull-in limit in the second test, and none may be pulled in past it in the gaps.
+   * - ``test_refresh_limit_fallback_repayment``
+     - As ``test_refresh_limit_per_bank`` at a postpone limit of 6 (G + 1) with no pull-in, ``FALLBACK_CYCLES`` of 16 and the same bursts and gaps. Four PHY updates hold the command bus for 460 cycles each (about 8 credits), so the debt passes the limit and the excess is repaid with REFABs. Every update must be granted, and at least two repayments and two REFABs must follow.
+   * - ``test_refresh_limit_low_run_time``
+     - Per-bank refresh under the same traffic with a postpone limit of 8, while G moves across it. The temperature reads return table index 1, whose entry is 0, and index 5 raises G without changing the refresh rate. ``TEMP_ENABLE`` is cleared and set again, entry 5 is lowered, raised to 3 and lowered, and entry 1 is raised to 2. After each write ``CHAN_STATUS.REF_LIMIT_LOW`` is read back to back, and every read that ends more than 23 cycles after the write (20 cycles and the APB access) must give the value from G of the new settings. Entry 1 is then rewritten to 0 while its shift of 2 is in force, and the bit must stay 1 until the next temperature read ends that shift and give 0 from 23 cycles after it. The debt is held to G + 1 at the largest shift of the run (22), and no refresh may pass its floor.
    * - ``test_shadow_timing_sets``
      - Timing sets with longer core timings and read and write latencies are written for points 0 and 1 under traffic at point 0. Point 0 keeps its loaded set until a switch returns to it, and point 1 runs with the new set from the switch to it. The device and PHY models use the set that a switch loaded, so a set applied at the wrong time shows as a timing violation or as read data at the wrong cycle.
    * - ``test_write_watermarks``

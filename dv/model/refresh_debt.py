@@ -24,12 +24,18 @@ followed to the same deadline. Once a payment has brought the debt back to the l
 allowance drops back at once. Outside these cases the debt must never pass the limit.
 
 The specification states that bound for a postpone limit above G, the credits of D_ref at
-the highest derating, with TEMP_INTERVAL and CAL_INTERVAL of at least D_ref. For a lower
-limit a refresh is urgent from a debt of 1, and its wait and the spacing of the urgent
-refreshes after it hold the debt to U + G, which ``debt_bound`` gives as the checker's
-``bound``. With a shorter interval the specification states no bound, and ``debt_bound``
-then asks for one credit of slack, the rule that held before refresh became urgent below
-the limit.
+the highest derating, with TEMP_INTERVAL and CAL_INTERVAL of at least D_ref. A lower limit
+breaks its rule and sets CHAN_STATUS.REF_LIMIT_LOW. A refresh is then urgent from a debt of 1,
+and the debt stays at or below G + 1, which ``debt_bound`` gives as the checker's ``bound``.
+G depends on the timing set, so ``debt_bound`` takes the largest over the four sets unless a
+test names the set in use, and ``set_bound`` puts that in force. With a shorter interval the
+specification states no bound, and ``debt_bound`` then asks for one credit of slack, the rule
+that held before refresh became urgent below the limit.
+
+Every payment is kept in ``payments`` as (cycle, command, debt before, debt after). One that
+would take the debt below its floor is also kept in ``overpaid``. Only a sequence's REFAB may
+be issued there, because the engine pulls in a refresh only while the debt after it stays
+within the pull-in limit, and requests one only at a positive debt.
 
 ``slack`` credits may be added to every allowance, and is 0 unless a test is probing the
 checker. ``lead`` is the number of cycles by which the count may run ahead of the
@@ -106,20 +112,32 @@ def urgent_threshold(settings):
     return max(settings.postpone_limit - lead, 1)
 
 
-def debt_bound(settings):
-    """The largest debt outside a PHY hold and a power-down, U + G over every timing set, and
-    the slack that goes with it: 0 where the specification states the bound, 1 where a
-    temperature read or calibration interval shorter than D_ref leaves it unstated."""
+def limit_low(timing, shift, postpone_limit):
+    """The specification's CHAN_STATUS.REF_LIMIT_LOW: the postpone limit is not above G."""
+    return postpone_limit <= urgent_lead(timing, shift)
+
+
+def bound_for_set(timing, shift, postpone_limit):
+    """The largest debt outside a PHY hold and a power-down for one timing set: the postpone
+    limit when it is above G, and G + 1 otherwise."""
+    lead = urgent_lead(timing, shift)
+    return max(max(postpone_limit - lead, 1) + lead, postpone_limit)
+
+
+def debt_bound(settings, point=None):
+    """The largest debt outside a PHY hold and a power-down, over every timing set unless
+    `point` names the one in use, and the slack that goes with it: 0 where the specification
+    states the bound, 1 where a temperature read or calibration interval shorter than D_ref
+    leaves it unstated."""
     shift = max(settings.field_value("REF_DERATE", f"derate{i}") for i in range(8))
-    lead = max(urgent_lead(timing, shift) for timing in settings.timing)
-    limit = settings.postpone_limit
-    bound = max(limit - lead, 1) + lead
+    sets = settings.timing if point is None else [settings.timing[point]]
+    bound = max(bound_for_set(timing, shift, settings.postpone_limit) for timing in sets)
     wait = max(refresh_due_wait(timing) for timing in settings.timing)
     short = [name for name, enable, interval in (
         ("TEMP_INTERVAL", "temp_enable", ("REF_TEMP", "temp_interval")),
         ("CAL_INTERVAL", "cal_enable", ("REF_CAL", "cal_interval")))
         if settings.field_value("REF_CTRL", enable) and settings.field_value(*interval) < wait]
-    return max(bound, limit), 1 if short else 0
+    return bound, 1 if short else 0
 
 
 def per_bank_holds(timing, shift):
@@ -175,6 +193,8 @@ class RefreshDebt:
         self.base = self.bound + slack
         self.ceiling = postpone_limit + hold_headroom + slack
         self.breaches = []
+        self.overpaid = []
+        self.payments = []
         self.history = []
         self.shifts = []
         self.repayments = []
@@ -183,6 +203,12 @@ class RefreshDebt:
         self._shift = 0
         self._stop()
         device.watchers.append(self)
+
+    def set_bound(self, bound):
+        """Replace the bound outside holds and power-down, before the count starts."""
+        self.bound = bound
+        self.base = bound + self.slack
+        self.allowance = self.base
 
     def _stop(self):
         self.debt = None
@@ -335,7 +361,11 @@ class RefreshDebt:
             self.peak = debt
 
     def _pay(self, cycle, amount, floor):
+        name = "REFAB" if amount == NUM_BANKS else "REFPB"
+        if self.debt - amount < -floor:
+            self.overpaid.append((cycle, name, self.debt, -floor))
         debt = max(self.debt - amount, -floor)
+        self.payments.append((cycle, name, self.debt, debt))
         self._set(cycle, debt)
         if not self._hold and not self._power_down and debt <= self.postpone_limit:
             self.allowance = self.base

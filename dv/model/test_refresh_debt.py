@@ -3,8 +3,8 @@ from math import floor
 import pytest
 
 from model.device import CMD_NAMES, Command, DeviceError, DeviceModel
-from model.refresh_debt import (COUNT_LEAD, RefreshDebt, maintenance_wait, refresh_due_wait,
-                                repayment, temperature_wait)
+from model.refresh_debt import (COUNT_LEAD, RefreshDebt, bound_for_set, limit_low,
+                                maintenance_wait, refresh_due_wait, repayment, temperature_wait)
 from model.timing import load_timing_sets
 
 SETS = load_timing_sets()
@@ -342,3 +342,63 @@ def test_frequency_request_below_the_limit_passes():
 def test_frequency_request_at_the_limit_fails():
     device = frequency_case(16, 17)
     assert any("frequency request" in error for error in device.errors)
+
+
+def test_refab_floor_at_minus_15_below_the_pull_in_limit():
+    device, debt = counted_device(postpone_limit=32, pullin_limit=0)
+    first = START + 3 * REFI_PB + 1
+    device.advance(first)
+    assert debt.debt == 3
+    device.command(first, 0, command("REFAB"))
+    assert debt.debt == -13
+    assert debt.overpaid == []
+    second = first + TOP.t_rfcab
+    device.advance(second)
+    before = debt.debt
+    assert before == -12
+    device.command(second, 0, command("REFAB"))
+    assert debt.debt == -15
+    assert debt.overpaid == [(second, "REFAB", -12, -15)]
+
+
+def test_refab_floor_is_a_larger_pull_in_limit():
+    device, debt = counted_device(postpone_limit=32, pullin_limit=15)
+    first = START + REFI_PB + 1
+    device.advance(first)
+    device.command(first, 0, command("REFAB"))
+    assert debt.debt == -15
+    assert debt.overpaid == []
+    second = START + 3 * REFI_PB + 1
+    device.advance(second)
+    assert debt.debt == -13
+    device.command(second, 0, command("REFAB"))
+    assert debt.debt == -15
+    assert debt.overpaid == [(second, "REFAB", -13, -15)]
+
+
+def test_refpb_floor_stays_at_the_pull_in_limit():
+    device, debt = counted_device(postpone_limit=32, pullin_limit=2)
+    device.advance(START)
+    for k in range(3):
+        device.command(START + 1 + k * TOP.t_pbr2pbr, 0, command("REFPB", k))
+    assert debt.debt == -2
+    assert [entry[1:] for entry in debt.overpaid] == [("REFPB", -2, -2)]
+    assert [entry[1:] for entry in debt.payments] == [("REFPB", 0, -1), ("REFPB", -1, -2),
+                                                       ("REFPB", -2, -2)]
+
+
+def test_bound_of_a_limit_not_above_g():
+    # G is 21 at derating shift 3 with the top point's set
+    assert bound_for_set(TOP, 3, 22) == 22
+    assert bound_for_set(TOP, 3, 21) == 22
+    assert bound_for_set(TOP, 3, 4) == 22
+    assert bound_for_set(TOP, 1, 6) == 6
+    assert limit_low(TOP, 3, 21) and not limit_low(TOP, 3, 22)
+    assert limit_low(TOP, 0, 3) and not limit_low(TOP, 0, 4)
+
+
+def test_bound_set_for_the_point_in_use_fails_one_above():
+    device, debt = counted_device(postpone_limit=6, pullin_limit=0)
+    debt.set_bound(bound_for_set(TOP, 1, 6))
+    with pytest.raises(DeviceError, match="refresh debt: debt 7"):
+        Controller(device, 8).run(START, START + 400 * REFI_PB)

@@ -39,3 +39,19 @@ def test_refresh_limit_constraint():
 
 def test_refresh_limit_power_down():
     run_top("DebtAcrossPowerDown", "small", "limit_tests")
+
+
+def test_refresh_limit_all_bank_no_pull_in():
+    run_top("DebtAtLimitAllBankNoPullIn", "small", "limit_tests")
+
+
+def test_refresh_limit_all_bank_pull_in():
+    run_top("DebtAtLimitAllBankPullIn", "small", "limit_tests")
+
+
+def test_refresh_limit_fallback_repayment():
+    run_top("DebtAtLimitFallbackRepayment", "small", "limit_tests")
+
+
+def test_refresh_limit_low_run_time():
+    run_top("LimitLowAtRunTime", "small", "limit_tests")
