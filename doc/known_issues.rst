@@ -59,6 +59,12 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K89
      - ``test_refresh_limit_power_down``
      - Per-bank refresh at derating shift 1 with a postpone limit of 6, so the urgent threshold is 1, and power-down between traffic bursts. After a power-down exit in cycle 11268, with traffic resumed and the debt at the threshold, the urgent REFPB of cycle 11378 follows the one of cycle 11333 after 45 cycles, one more than T (44), with no temperature read or calibration command between.
+   * - K89
+     - ``test_refresh_limit_all_bank_no_pull_in``
+     - All-bank refresh at derating shift 3 with a postpone limit of 22 (``G + 1``) and no pull-in, so the urgent threshold is 1. Each REFAB pays the debt down only to zero, where the specification lets it reach minus 15, so the credits of its tRFCab bring the debt straight back to the threshold. REFABs follow back to back from cycle 573 of the command log, and the watchdog stops the test in cycle 5563.
+   * - K89
+     - ``test_refresh_limit_low_run_time``
+     - ``CHAN_STATUS.REF_LIMIT_LOW`` reads 0 in every step, also where G is 10 or 21 against a postpone limit of 8, and with derating shift 2 in force REFABs are pulled in at a debt of minus 4 and minus 5 counted from the command log (cycles 1851 and 2145), past the floor of minus 15 that a pull-in limit of 8 gives.
 
 Weaknesses
 ----------

@@ -240,7 +240,7 @@ Top-level tests
    * - ``test_refresh_fallback[on]``, ``test_refresh_fallback[off]``
      - A PHY update holds the command bus until the debt has been at the postpone limit (16) for six tREFIpb. With ``FALLBACK_CYCLES`` of two tREFIpb a REFAB must follow within four tREFIpb of the end of the hold, and with the fallback disabled no REFAB may follow initialization.
    * - ``test_refresh_limit_per_bank[build]``, ``test_refresh_limit_per_bank_high``, ``test_refresh_limit_per_bank_lowest``, ``test_refresh_limit_fallback``
-     - Per-bank refresh at point 0 with the temperature read returning derating shift 1 (R of 58 cycles), the highest at which the per-bank constraint holds. Every port streams single-piece reads and writes (three in ten) to one row of every bank of every channel, with a share of misses to other rows, so a refresh at the limit meets tWR, tRAS and turnarounds of its bank. Temperature reads and calibration commands both fall due every 397 cycles, whose phase to the credits moves by 49 cycles each time. The postpone limit is 6, one above G (5 at that derating), 63 with nearly all pieces on six banks of the channel so that the debt climbs there, and 1 with no pull-in, where the checker holds the debt to U + G, once with the traffic of a run in which a temperature read and a calibration command met a refresh at the limit and once with the all-bank fallback after 16 cycles at the limit (``test_refresh_limit_fallback``). The debt counted from the command log must never pass the limit. The first urgent refresh must issue within D_ref of the credit that brought the debt to the urgent threshold U, every further one while the debt stays at or above U within T of the one before, plus M for each temperature read or calibration command between, and at least 20 credits must bring the debt to U or above. Between two REFABs T is tRFCab. A gap between a REFPB and a REFAB, for which the specification gives no T, is counted but not checked, and waits that overlap an update or retraining hold or the repayment after it are left to the repayment check. No refresh may take the counted debt below its floor (minus the pull-in limit for a REFPB, minus the larger of the pull-in limit and 15 for a REFAB), and every REFAB must meet a debt of at least 16 or U, or leave it within the pull-in limit. ``CHAN_STATUS.REF_LIMIT_LOW`` of every channel is read once the derating of the test is in force and again at the end of traffic, and must be 1 exactly when the postpone limit is at or below G of the top point's set at the largest derating table entry. The number of refreshes due at the limit and their longest wait are recorded. The device model checks every bank's window throughout.
+     - Per-bank refresh at point 0 with the temperature read returning derating shift 1 (R of 58 cycles), the highest at which the per-bank constraint holds. Every port streams single-piece reads and writes (three in ten) to one row of every bank of every channel, with a share of misses to other rows, so a refresh at the limit meets tWR, tRAS and turnarounds of its bank. Temperature reads and calibration commands both fall due every 397 cycles, whose phase to the credits moves by 49 cycles each time. The postpone limit is 6, one above G (5 at that derating), 63 with nearly all pieces on six banks of the channel so that the debt climbs there, and 1 with no pull-in, where the checker holds the debt to U + G, once with the traffic of a run in which a temperature read and a calibration command met a refresh at the limit and once with the all-bank fallback after 16 cycles at the limit (``test_refresh_limit_fallback``). The debt counted from the command log must never pass the limit. The first urgent refresh must issue within D_ref of the credit that brought the debt to the urgent threshold U, every further one while the debt stays at or above U within T of the one before, plus M for each temperature read or calibration command between, and at least 20 credits must bring the debt to U or above. Between two REFABs T is tRFCab. A gap between a REFPB and a REFAB, for which the specification gives no T, is counted but not checked, and waits that overlap an update or retraining hold or the repayment after it are left to the repayment check. No REFAB may take the counted debt below its floor (minus the larger of the pull-in limit and 15), and every REFAB must meet a debt of at least 16 or U, or leave it within the pull-in limit. ``CHAN_STATUS.REF_LIMIT_LOW`` of every channel is read once the derating of the test is in force and again at the end of traffic, and must be 1 exactly when the postpone limit is at or below G of the top point's set at the largest derating table entry. The number of refreshes due at the limit and their longest wait are recorded, and so is every REFPB below its floor, because a REFPB at a bank's own deadline may come at any debt. The device model checks every bank's window throughout.
    * - ``test_refresh_limit_all_bank[build]``, ``test_refresh_limit_all_bank_high``, ``test_refresh_limit_all_bank_low``
      - As ``test_refresh_limit_per_bank`` with ``PER_BANK`` clear and derating shift 3 (R of 14 cycles), the highest at which refresh keeps up with the top point's set, at postpone limits of 22 (one above G of 21), 63 and 4
    * - ``test_refresh_limit_constraint``
@@ -252,7 +252,7 @@ Top-level tests
    * - ``test_refresh_limit_fallback_repayment``
      - As ``test_refresh_limit_per_bank`` at a postpone limit of 6 (G + 1) with no pull-in, ``FALLBACK_CYCLES`` of 16 and the same bursts and gaps. Four PHY updates hold the command bus for 460 cycles each (about 8 credits), so the debt passes the limit and the excess is repaid with REFABs. Every update must be granted, and at least two repayments and two REFABs must follow.
    * - ``test_refresh_limit_low_run_time``
-     - Per-bank refresh under the same traffic with a postpone limit of 8, while G moves across it. The temperature reads return table index 1, whose entry is 0, and index 5 raises G without changing the refresh rate. ``TEMP_ENABLE`` is cleared and set again, entry 5 is lowered, raised to 3 and lowered, and entry 1 is raised to 2. After each write ``CHAN_STATUS.REF_LIMIT_LOW`` is read back to back, and every read that ends more than 23 cycles after the write (20 cycles and the APB access) must give the value from G of the new settings. Entry 1 is then rewritten to 0 while its shift of 2 is in force, and the bit must stay 1 until the next temperature read ends that shift and give 0 from 23 cycles after it. The debt is held to G + 1 at the largest shift of the run (22), and no refresh may pass its floor.
+     - Per-bank refresh under the same traffic with a postpone limit of 8, while G moves across it. The temperature reads return table index 1, whose entry is 0, and index 5 raises G without changing the refresh rate. ``TEMP_ENABLE`` is cleared and set again, entry 5 is lowered, raised to 3 and lowered, and entry 1 is raised to 2. After each write ``CHAN_STATUS.REF_LIMIT_LOW`` is read back to back, and every read that ends more than 23 cycles after the write (20 cycles and the APB access) must give the value from G of the new settings. Entry 1 is then rewritten to 0 while its shift of 2 is in force, and the bit must stay 1 until the next temperature read ends that shift and give 0 from 23 cycles after it. The debt is held to G + 1 at the largest shift of the run (22), and no REFAB may pass its floor.
    * - ``test_shadow_timing_sets``
      - Timing sets with longer core timings and read and write latencies are written for points 0 and 1 under traffic at point 0. Point 0 keeps its loaded set until a switch returns to it, and point 1 runs with the new set from the switch to it. The device and PHY models use the set that a switch loaded, so a set applied at the wrong time shows as a timing violation or as read data at the wrong cycle.
    * - ``test_write_watermarks``

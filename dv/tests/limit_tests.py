@@ -216,7 +216,10 @@ class DebtAtLimit(YdmTest):
                                            for _, w, n, _ in gaps), default=None),
                 "urgent_gaps_across_mode_change": changes,
                 "hold_windows": len(held), "repayments": len(debt.repayments),
-                "overpaid": debt.overpaid[:5],
+                "overpaid": [entry for entry in debt.overpaid if entry[1] == "REFAB"][:5],
+                # a REFPB at a bank's own deadline may come at any debt
+                "refpb_below_floor": [entry for entry in debt.overpaid
+                                      if entry[1] == "REFPB"][:5],
                 "early_refabs": early_refabs(debt.payments, near, self.pullin)[:5],
                 "limit_low": (limit_low_early[channel], limit_low_late[channel]),
                 "refpb": stats["REFPB"], "refab": stats["REFAB"], "writes": stats["WR"],
@@ -239,9 +242,9 @@ class DebtAtLimit(YdmTest):
             f"which it rose above, largest debt, first (cycle, debt)): {breaches}"
         overpaid = [(f["channel"], f["overpaid"]) for f in figures if f["overpaid"]]
         assert not overpaid, \
-            f"refreshes that would take the debt below its floor (pull-in limit " \
-            f"{self.pullin}, minus 15 for a REFAB at most) (channel, first (cycle, command, " \
-            f"debt before, floor)): {overpaid}"
+            f"REFABs that would take the debt below its floor, minus the larger of the " \
+            f"pull-in limit {self.pullin} and 15 (channel, first (cycle, command, debt before, " \
+            f"floor)): {overpaid}"
         early = [(f["channel"], f["early_refabs"]) for f in figures if f["early_refabs"]]
         assert not early, \
             f"REFABs neither due (debt at least {min(16, near)}) nor within the pull-in limit " \
@@ -730,15 +733,16 @@ class LimitLowAtRunTime(DebtAtLimit):
         await traffic
 
         debt = env.debts[0]
+        overpaid = [entry for entry in debt.overpaid if entry[1] == "REFAB"]
         env.record(self.record_name(), build=self.build, postpone=self.postpone,
                    results=self.results, peak=debt.peak, bound=debt.bound,
                    shifts=debt.shifts, overpaid=debt.overpaid[:5])
         assert not debt.breaches, \
             f"refresh debt above {debt.bound} (postpone limit {self.postpone}) in " \
             f"{len(debt.breaches)} cycles, first (cycle, debt) {debt.breaches[:5]}"
-        assert not debt.overpaid, \
-            f"refreshes that would take the debt below its floor (first (cycle, command, " \
-            f"debt before, floor)): {debt.overpaid[:5]}"
+        assert not overpaid, \
+            f"REFABs that would take the debt below its floor (first (cycle, command, " \
+            f"debt before, floor)): {overpaid[:5]}"
         wrong = [(name, changed, before, after, reads)
                  for name, changed, before, after, reads, _ in self.results if reads]
         assert not wrong, \
