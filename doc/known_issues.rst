@@ -59,6 +59,12 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K89
      - ``test_refresh_limit_power_down``
      - Per-bank refresh at derating shift 1 with a postpone limit of 6, so the urgent threshold is 1, and power-down between traffic bursts. After a power-down exit in cycle 11268, with traffic resumed and the debt at the threshold, the urgent REFPB of cycle 11378 follows the one of cycle 11333 after 45 cycles, one more than T (44), with no temperature read or calibration command between.
+   * - K89
+     - ``test_refresh_limit_all_bank_no_pull_in``
+     - All-bank refresh at derating shift 3 with a postpone limit of 22 (``G + 1``) and no pull-in, so the urgent threshold is 1. Each REFAB pays the debt down only to zero, where the specification lets it reach minus 15, so the credits of its tRFCab bring the debt straight back to the threshold. REFABs follow back to back from cycle 573 of the command log, and the watchdog stops the test in cycle 5563.
+   * - K89
+     - ``test_refresh_limit_low_run_time``
+     - ``CHAN_STATUS.REF_LIMIT_LOW`` reads 0 in every step, also where G is 10 or 21 against a postpone limit of 8, and with derating shift 2 in force REFABs are pulled in at a debt of minus 4 and minus 5 counted from the command log (cycles 1851 and 2145), past the floor of minus 15 that a pull-in limit of 8 gives.
 
 Weaknesses
 ----------
@@ -104,8 +110,8 @@ Weaknesses
      - A refresh forced at a bank's own deadline below the urgent threshold is not recognized by the top-level progress and aging checks
      - The specification does not state that deadline, so the checks count a forced refresh only from the debt counted in the command log. A test that meets such a refresh could fail where the specification allows the wait.
    * - K89
-     - The refresh debt bound is stated only for a postpone limit above ``G`` and temperature read and calibration intervals of at least ``D_ref``
-     - For a lower postpone limit a refresh is urgent from a debt of 1, and the top-level debt checker holds the debt to the bound that the wait of the first urgent refresh and the spacing of the rest give (``U + G``). With a shorter interval the specification states no bound, and the checker allows one credit of slack above the limit. Everywhere else it allows none.
+     - A postpone limit at or below ``G`` is outside the rule of the refresh settings
+     - The specification requires ``POSTPONE_LIMIT > G`` and flags a lower limit in ``CHAN_STATUS.REF_LIMIT_LOW``. A refresh is then urgent from a debt of 1 and the debt may pass the limit, up to ``G + 1``, which the top-level debt checker applies as its bound. With a temperature read or calibration interval shorter than ``D_ref`` the specification states no bound, and the checker allows one credit of slack above its bound. Everywhere else it allows none. Outside the ``test_refresh_limit_*`` tests the checker takes ``G`` of the four timing sets together, which at derating shift 3 is up to 3 credits above that of the top point's set.
 
 Weaknesses of the protocol models
 ---------------------------------
