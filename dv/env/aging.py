@@ -6,7 +6,11 @@ cycles of the later of its AW handshake and its last W beat. The terms come from
 settings written over APB, the timing sets the device models have run, the port handshakes
 and the PHY command logs. Where a term cannot be seen exactly it is taken at its largest:
 a setting at the largest value it held during the wait, a timing value at the largest of
-the sets in use, and S as the sum over every channel."""
+the sets in use, S as the sum over every channel, and a PHY update or retraining hold from
+the rise of its request to the fall of its acknowledge. The specification counts a hold
+from the cycle in which the request is taken, which the ports do not show, so the cycles
+of the drain before the acknowledge, and any wait before the request is taken, are
+counted too."""
 
 from bisect import bisect_left, bisect_right
 from dataclasses import dataclass, field
@@ -128,7 +132,6 @@ class AgingCheck:
         self.apb = [dut.apb_psel, dut.apb_penable, dut.apb_pready]
         self.apb_fields = (dut.apb_pwrite, dut.apb_paddr, dut.apb_pwdata, dut.apb_pstrb,
                            dut.apb_prdata, dut.apb_pslverr)
-        self.acks = (dut.phy_upd_ack_o, dut.phy_retrain_ack_o)
         self.registers = RegisterLog(settings.regmap)
         self.switch_offset = settings.regmap["CTRL"].offset
         self.status_offset = settings.regmap["STATUS"].offset
@@ -156,13 +159,15 @@ class AgingCheck:
             elif not pwrite and offset == self.status_offset:
                 self.status_reads.append((cycle, prdata))
 
-        acks = read_int(self.acks[0]) | read_int(self.acks[1])
-        for channel, held in enumerate(self._held):
-            high = (acks >> channel) & 1
-            if high and held is None:
-                self._held[channel] = cycle
-            elif not high and held is not None:
-                self.holds[channel].append((held, cycle))
+        # a PHY model keeps a request from the cycle it rises to the cycle its acknowledge
+        # is seen low, and it may or may not have stepped this cycle yet
+        for channel, phy in enumerate(self.env.phys):
+            held = self._held[channel]
+            if phy._requests and held is None:
+                self._held[channel] = min(state["request"] for state in phy._requests.values())
+            elif not phy._requests and held is not None:
+                fall = [entry["fall"] for entry in phy.grant_log if entry["request"] >= held]
+                self.holds[channel].append((held, max(fall, default=phy.cycle)))
                 self._held[channel] = None
 
         for device in self.env.devices:
@@ -216,9 +221,10 @@ class AgingCheck:
         return tail
 
     def _channel_terms(self, channel, end_of_test):
-        """The S terms of one channel: the cycles in which a sequence or a PHY hold owns the
-        command bus, the forced refreshes with temperature reads and calibration commands,
-        and the cycles in which the counted refresh debt is at the postpone limit."""
+        """The S terms of one channel: the cycles in which a sequence owns the command bus or
+        a PHY update or retraining request is pending or acknowledged, the forced refreshes
+        with temperature reads and calibration commands, and the cycles in which the counted
+        refresh debt is at the postpone limit."""
         env = self.env
         t = _largest_timing(self.timing_sets)
         log = env.commands[channel]
