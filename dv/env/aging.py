@@ -121,6 +121,37 @@ class RegisterLog:
         return [(cycle, register.unpack(value)[field_name]) for cycle, value in history]
 
 
+class PhyHolds:
+    """Update and retraining holds of every channel, each from the rise of its request to the
+    fall of its acknowledge, as the channel's PHY model keeps them. A request is kept from
+    the cycle it rises to the cycle in which its acknowledge is seen low, and both cycles
+    come from the model's own records, so it does not matter whether the model has stepped
+    in the cycle of a sample. Requests that overlap make one hold."""
+
+    def __init__(self, phys):
+        self.phys = phys
+        self.spans = [[] for _ in phys]
+        self._open = [None] * len(phys)
+
+    def sample(self):
+        for channel, phy in enumerate(self.phys):
+            start = self._open[channel]
+            if phy._requests and start is None:
+                self._open[channel] = min(state["request"] for state in phy._requests.values())
+            elif not phy._requests and start is not None:
+                # a request cleared by a controller reset has no fall
+                falls = [entry["fall"] for entry in phy.grant_log if entry["request"] >= start]
+                self.spans[channel].append((start, max(falls, default=phy.cycle)))
+                self._open[channel] = None
+
+    def of(self, channel, end):
+        """Holds of `channel` as [start, end) ranges, one still open running to `end`."""
+        spans = list(self.spans[channel])
+        if self._open[channel] is not None:
+            spans.append((self._open[channel], end))
+        return spans
+
+
 class AgingCheck:
     """Samples what the bound needs each cycle, and checks every request at the end."""
 
@@ -137,9 +168,7 @@ class AgingCheck:
         self.status_offset = settings.regmap["STATUS"].offset
         self.switch_writes = []
         self.status_reads = []
-        channels = settings.num_channels
-        self.holds = [[] for _ in range(channels)]
-        self._held = [None] * channels
+        self.holds = PhyHolds(env.phys)
         self.timing_sets = []
         self.figures = {}
         self._terms = None
@@ -159,16 +188,7 @@ class AgingCheck:
             elif not pwrite and offset == self.status_offset:
                 self.status_reads.append((cycle, prdata))
 
-        # a PHY model keeps a request from the cycle it rises to the cycle its acknowledge
-        # is seen low, and it may or may not have stepped this cycle yet
-        for channel, phy in enumerate(self.env.phys):
-            held = self._held[channel]
-            if phy._requests and held is None:
-                self._held[channel] = min(state["request"] for state in phy._requests.values())
-            elif not phy._requests and held is not None:
-                fall = [entry["fall"] for entry in phy.grant_log if entry["request"] >= held]
-                self.holds[channel].append((held, max(fall, default=phy.cycle)))
-                self._held[channel] = None
+        self.holds.sample()
 
         for device in self.env.devices:
             if not any(device.t is seen for seen in self.timing_sets):
@@ -228,9 +248,7 @@ class AgingCheck:
         env = self.env
         t = _largest_timing(self.timing_sets)
         log = env.commands[channel]
-        paused = [(start, end) for start, end in self.holds[channel]]
-        if self._held[channel] is not None:
-            paused.append((self._held[channel], end_of_test + 1))
+        paused = self.holds.of(channel, end_of_test + 1)
 
         # power-down and self-refresh from entry to the end of the exit
         entry = None
