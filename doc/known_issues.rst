@@ -75,7 +75,7 @@ Weaknesses
      - The write data of a WR is fetched from the write data buffer in the cycle after the WR. The specification states the limit (Timing sets, WL), and the register block does not check it.
    * - K11
      - Arrival order from sequence numbers is exact only while the queued entries span fewer than 8,192 arrivals
-     - Sequence numbers are 14 bits and wrap. The design uses them only to choose the older of the oldest urgent read and the oldest urgent write, so a wrap would change the order of forward progress, not data. The assertion ``seq_span_a`` in ``ydm_txq`` checks in every simulation that no queued entry is 8,192 or more arrivals older than the newest piece. That the age cap keeps the span below the limit is checked only there and is not proved. It does not hold through a PHY update or retraining hold longer than about 8,192 cycles, which the hold headroom allows at small postpone limits (about 14,000 cycles at a limit of 8): ages stop during the hold, while forwards and merges of new pieces still take sequence numbers. This case was found by reading the design and has not been run.
+     - Sequence numbers are 14 bits and wrap. The design uses them only to choose the older of the oldest urgent read and the oldest urgent write, so a wrap would change the order of forward progress, not data. No piece arrives while a PHY update or retraining request has been taken and its acknowledge has not yet fallen, so the span grows only outside holds, by at most one arrival a cycle, and it stays below 8,192 while ``AGE_CAP`` + B + S without the cycles of holds does. With the top point's test set, ``AGE_CAP`` + B is 914 cycles at the reset settings (``AGE_CAP`` 512, ``MIN_BATCH`` 8) and 6,147 cycles at the largest ``AGE_CAP`` (4,095) and ``MIN_BATCH`` (63), which leaves 2,045 cycles for S. The repayment after a hold that fills the headroom is part of that S. It takes up to 1,259 cycles at derating shift 0 and up to 2,204 cycles at shift 3 with a postpone limit of 22, so at the largest settings and shift 3 the bound reaches 8,351 cycles and no longer keeps the span below the limit. This case was found by reasoning and has not been run. The assertion ``seq_span_a`` in ``ydm_txq`` checks the span in every simulation, and ``test_hold_span`` runs it through holds of 12,000 and 8,400 cycles, but the bound is not proved.
    * - K12
      - Refreshes forced at a bank's own deadline are served one bank at a time
      - Several banks falling due in one interval take about tRP + tPBR2PBR + 3 cycles each, which the specification's idle read latency section allows for.

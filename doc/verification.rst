@@ -267,6 +267,8 @@ Top-level tests
      - Queues kept full across a 1,500-cycle PHY update, and across a switch to point 1 that holds the queues with a 1,500-cycle PHY lock, both longer than ``AGE_CAP`` (256). The data-bus utilization, the turnarounds and the largest age at issue of the pieces issued in the 3,000 cycles after the resume are reported, and the progress audit checks every tracked write.
    * - ``test_progress_partial_write_reads``
      - Random one-piece traffic on both ports of the small build, measured over 6,000 cycles without and then with 8-byte writes each followed by a read of its block while the write is queued. Utilization and turnarounds of both windows are reported, and the progress audit checks every tracked write.
+   * - ``test_hold_span[update]``, ``test_hold_span[retrain]``, ``test_hold_span_large``
+     - A PHY update held for 12,000 cycles and a retraining held for 8,400 cycles on channel 0 of the small build, and the update on channel 0 of the large build. Each is longer than 8,192 cycles, the span of arrivals that sequence numbers can order. The postpone limit is 8, so the hold headroom covers up to 13,996 cycles with the top point's set at derating shift 0, and the test fails before the hold if the rule of the specification's refresh section does not allow it. When the request rises, six writes per port (four on the large build) are queued on their own banks behind reads that conflict in bank 0. Throughout the hold every port offers reads of the blocks that were written in full and full writes to its own such blocks, which would be forwarded and merged, and four partial writes to its other blocks, with up to 64 bursts outstanding per direction. No piece arrives from the request being taken to the fall of the acknowledge, so a read whose AR handshake came after the acknowledge rose must send no R beat, and a write whose AW and last W beat came after it must get no B, before the acknowledge falls. At least one AR and one AW must be accepted during the hold, and at least half of the queued blocks must have their first WR after it. The reference model checks every read, the device model and the debt checker run throughout, and every request is held to the aging bound. On the RTL of ``9f7a478``, the revision before the arbiter stopped granting during a hold, both small-build tests fail this check, with 49 and 51 requests answered during the hold
    * - ``test_progress_sweep[build-pointN-seedS]``
      - Random mixed traffic with backpressure for 10,000 cycles on the small build and 5,000 on the large build at one operating point, after a switch to it, with scheduler settings drawn from the seed: ``AGE_CAP`` of 64 or 4,095 or a log-uniform draw between them (by the seed modulo 3), both watermarks, ``MIN_BATCH``, ``PAGE_POLICY``, ``FAST_ACT_EN`` and the page timeouts. Six runs on the small build cover points 0 to 3, and three on the large build cover ratios 16, 8 and 4. Each is checked by the reference model, the progress audit and the cycle watchdog.
    * - ``test_target_*``
@@ -277,7 +279,7 @@ Progress audit
 
 The ``test_progress_*`` tests check the forward-progress bound of the specification (B + S, "Forward progress bound") from the port handshakes and the command log. A piece is tracked when no other piece of the test uses its 64-byte block, so its RD or WR is the only one to that block. A write has arrived by its B handshake, so it is urgent by that cycle plus ``AGE_CAP`` and the pauses of the command bus since then. It is the oldest urgent entry by the later of that cycle and the last departure of every piece whose address handshake came before its B, and its WR must follow within B + S. A write with such a piece whose departure cannot be seen is not checked this way. Every tracked write is also held to the weaker deadline of one B per entry that may be queued ahead of it, which needs no departures. S counts the cycles of PHY holds and held switches, tRPab + tRFCab for every temperature read and calibration command, and for every refresh issued with the debt from the command log at or above the urgent threshold less one, tRPab + tRFCab and the cycles since the debt reached that level, in which its request can have waited. The threshold is taken at its lowest over the timing sets and the derating table of the test. A refresh forced at a bank's own deadline with less debt is not recognized, because the specification does not state that deadline, so a test that meets one can fail where the specification allows the wait. The arrival of a read cannot be seen at the ports, so reads are held to the aging bound below, from their AR handshake.
 
-Every top-level test holds every read and write to the aging bound of the specification (Scheduler, "Aging bound"), in ``dv/env/aging.py`` at the end of the test. A read must send its first R beat within (n + 1) * R + S + X cycles of its AR handshake, and a write must send B within 4 * (``AGE_LIMIT`` + 2 * ``NUM_PORTS`` + D + 8) + 4 + S + X cycles of the later of its AW handshake and its last W beat. The settings are followed from the APB writes, each at the largest value it held during the wait, and the timing values are the largest of the sets that the device models ran. S is summed over every channel. It holds the cycles of PHY update and retraining acknowledges, the cycles from PDE to tXP after PDX and from the PREA before SRE to tXSR after SRX, tRPab + tRFCab for every temperature read, calibration command, all-bank fallback and refresh counted as forced as above, and the cycles in which the counted debt was at the urgent threshold less one. X counts the cycles of the port's own R or B valid and, when L is not 0, of R held back on any port. A switch counts in X from the APB write of ``CTRL.SWITCH`` to the first ``STATUS`` read that shows ``SWITCH_BUSY`` clear, or to 8 cycles after the switch program's instructions that follow the frequency handshake, whichever comes first. A port with ``AGE_LIMIT`` 0 during a wait has no bound, and requests dropped by a reset are not checked. The bound charges B for every queue entry, so with the test settings it is tens of thousands of cycles and more, far above the waits that the tests see, and a test's cycle watchdog stops a starved request first in most tests. The check is therefore a limit on starvation, as the specification says, and the largest wait and the smallest margin of every test are written to its log.
+Every top-level test holds every read and write to the aging bound of the specification (Scheduler, "Aging bound"), in ``dv/env/aging.py`` at the end of the test. A read must send its first R beat within (n + 1) * R + S + X cycles of its AR handshake, and a write must send B within 4 * (``AGE_LIMIT`` + 2 * ``NUM_PORTS`` + D + 8) + 4 + S + X cycles of the later of its AW handshake and its last W beat. The settings are followed from the APB writes, each at the largest value it held during the wait, and the timing values are the largest of the sets that the device models ran. S is summed over every channel. It holds the cycles from the rise of every PHY update or retraining request to the fall of its acknowledge, the cycles from PDE to tXP after PDX and from the PREA before SRE to tXSR after SRX, tRPab + tRFCab for every temperature read, calibration command, all-bank fallback and refresh counted as forced as above, and the cycles in which the counted debt was at the urgent threshold less one. X counts the cycles of the port's own R or B valid and, when L is not 0, of R held back on any port. A switch counts in X from the APB write of ``CTRL.SWITCH`` to the first ``STATUS`` read that shows ``SWITCH_BUSY`` clear, or to 8 cycles after the switch program's instructions that follow the frequency handshake, whichever comes first. The specification counts a hold from the cycle in which the request is taken, which cannot be seen at the ports, so the drain before the acknowledge and any wait before the request is taken are counted as well. ``test_aging_hold_span`` checks these spans on scripted request records. A port with ``AGE_LIMIT`` 0 during a wait has no bound, and requests dropped by a reset are not checked. The bound charges B for every queue entry, so with the test settings it is tens of thousands of cycles and more, far above the waits that the tests see, and a test's cycle watchdog stops a starved request first in most tests. The check is therefore a limit on starvation, as the specification says, and the largest wait and the smallest margin of every test are written to its log.
 
 Results
 -------
@@ -347,6 +349,11 @@ Figures measured by the tests below on the stated build, with the seeds of the s
      - Data-bus utilization and turnarounds over 6,000 cycles, without and with a read held on a queued 8-byte write (155 pairs)
      - none, reported
      - 62.0% and 59 without, 59.3% and 59 with
+   * - ``test_hold_span[update]``, ``test_hold_span[retrain]``
+     - small
+     - Requests accepted at the ports while the acknowledge was high (12,001 and 8,401 cycles), and those of them answered before it fell
+     - none answered
+     - 12 AR and 16 AW handshakes in each hold, none answered
 
 ``test_target_random`` measured the following per channel over its 20,116-cycle window, with ``AGE_CAP`` 2,048, ``WR_HIGH_WM`` 46, ``WR_LOW_WM`` 30, ``MIN_BATCH`` 8, the adaptive page policy and the fast path on, in the clean-clone CI run on six cores of the current RTL. No ACT was closed again before a CAS.
 
@@ -620,7 +627,7 @@ Yosys reads only single-expression assertions, so the harness restates the prope
    * - Progress
      - ``oldest_free_a`` (``ydm_txq``), ``oldest_unchained_a`` (``ydm_txq_wr``)
    * - Sequence number span (K11)
-     - ``seq_span_a`` (``ydm_txq``)
+     - ``seq_span_a`` (``ydm_txq``), run through PHY holds longer than the span by ``test_hold_span``
 
 The bounds of ``drain_a`` and ``wait_a`` need the fair environment, so they are checked only in the proof. Simulation checks the lemma that they rest on, that the oldest entry of both queues can always go unless it is a write with pending forward copies.
 

@@ -25,6 +25,9 @@ class HoldSpan(YdmTest):
     postpone_limit = 8
     age_cap = 2048
     queued_writes = 6
+    full_blocks = 4
+    partial_writes = 4
+    outstanding = 64
     conflict_reads = 10
     offered_per_port = 20_000
     max_cycles = 60_000
@@ -79,7 +82,10 @@ class HoldSpan(YdmTest):
         await env.clocks(60)
 
         # queued writes on several banks, below the watermark and far from the age cap
-        owned = {port: [self.fresh(rng, list(range(1 + 4 * port, 5 + 4 * port)))
+        if self.build == "large":
+            # the large build's high watermark is 36 writes
+            self.queued_writes, self.full_blocks = 4, 3
+        owned = {port: [self.fresh(rng, [1 + (4 * port + bank) % 15 for bank in range(4)])
                         for _ in range(self.queued_writes)] for port in range(ports)}
         writes = []
         for port, blocks in owned.items():
@@ -98,9 +104,13 @@ class HoldSpan(YdmTest):
         while not phy._requests.get(self.kind, {}).get("grant"):
             await env.clocks(1)
 
-        # both ports offer reads of every queued block and full and partial writes to their
-        # own blocks, each with up to 64 bursts outstanding a direction
-        targets = [address for blocks in owned.values() for address in blocks]
+        # Both ports offer reads of the fully written blocks and full writes to their own,
+        # which before the change were forwarded and merged without taking queue entries.
+        # Partial writes go to separate blocks and stop after a few, because each one takes
+        # a write queue entry and a full write queue stops the port's whole write stream.
+        full = {port: blocks[:self.full_blocks] for port, blocks in owned.items()}
+        partial = {port: blocks[self.full_blocks:] for port, blocks in owned.items()}
+        targets = [address for blocks in full.values() for address in blocks]
         offered = [0] * ports
         self.holding = True
 
@@ -108,6 +118,7 @@ class HoldSpan(YdmTest):
             local = random.Random(seed)
             agent = env.agent(port)
             outstanding = {True: 0, False: 0}
+            partial_left = self.partial_writes
 
             async def run(request, write):
                 await request
@@ -116,19 +127,21 @@ class HoldSpan(YdmTest):
             index = 0
             while self.holding and offered[port] < self.offered_per_port:
                 write = index % 2 == 0
-                if outstanding[write] >= 64:
+                if outstanding[write] >= self.outstanding:
                     await env.clocks(1)
                     continue
-                if write:
-                    address = local.choice(owned[port])
-                    item = write_item(local, Ax(id=4 + index % 4, addr=address, len=1, size=5))
-                    beats = item.beats
-                    if index % 4 == 2:
-                        beats = [(data, UPPER) for data, _ in beats]
-                    request = agent.write(item.ax, beats)
+                if write and partial_left and index % 8 == 2:
+                    partial_left -= 1
+                    item = write_item(local, Ax(id=4 + index % 4, addr=local.choice(
+                        partial[port]), len=1, size=5))
+                    request = agent.write(item.ax, [(data, UPPER) for data, _ in item.beats])
+                elif write:
+                    item = write_item(local, Ax(id=4 + index % 4, addr=local.choice(
+                        full[port]), len=1, size=5))
+                    request = agent.write(item.ax, item.beats)
                 else:
-                    address = local.choice(targets)
-                    request = agent.read(Ax(id=index % 4, addr=address, len=1, size=5))
+                    request = agent.read(Ax(id=index % 4, addr=local.choice(targets), len=1,
+                                            size=5))
                 outstanding[write] += 1
                 cocotb.start_soon(run(request, write))
                 offered[port] += 1

@@ -9,6 +9,10 @@ def test_hold_span(kind):
     run_top(f"HoldSpan{kind.capitalize()}", "small", "span_tests")
 
 
+def test_hold_span_large():
+    run_top("HoldSpanUpdate", "large", "span_tests")
+
+
 class ScriptedPhy:
     """The request records of a PHY model, driven from a list of (kind, request, fall)
     holds, with a fall of None for a request that a reset clears in cycle `reset`."""
