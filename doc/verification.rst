@@ -354,6 +354,11 @@ Figures measured by the tests below on the stated build, with the seeds of the s
      - Requests accepted at the ports while the acknowledge was high (12,001 and 8,401 cycles), and those of them answered before it fell
      - none answered
      - 12 AR and 16 AW handshakes in each hold, none answered
+   * - ``test_hold_span_large``
+     - large
+     - As above on channel 0, acknowledge high for 12,001 cycles
+     - none answered
+     - 36 AR and 48 AW handshakes, none answered
 
 ``test_target_random`` measured the following per channel over its 20,116-cycle window, with ``AGE_CAP`` 2,048, ``WR_HIGH_WM`` 46, ``WR_LOW_WM`` 30, ``MIN_BATCH`` 8, the adaptive page policy and the fast path on, in the clean-clone CI run on six cores of the current RTL. No ACT was closed again before a CAS.
 
