@@ -6,7 +6,11 @@ cycles of the later of its AW handshake and its last W beat. The terms come from
 settings written over APB, the timing sets the device models have run, the port handshakes
 and the PHY command logs. Where a term cannot be seen exactly it is taken at its largest:
 a setting at the largest value it held during the wait, a timing value at the largest of
-the sets in use, and S as the sum over every channel."""
+the sets in use, S as the sum over every channel, and a PHY update or retraining hold from
+the rise of its request to the fall of its acknowledge. The specification counts a hold
+from the cycle in which the request is taken, which the ports do not show, so the cycles
+of the drain before the acknowledge, and any wait before the request is taken, are
+counted too."""
 
 from bisect import bisect_left, bisect_right
 from dataclasses import dataclass, field
@@ -117,6 +121,37 @@ class RegisterLog:
         return [(cycle, register.unpack(value)[field_name]) for cycle, value in history]
 
 
+class PhyHolds:
+    """Update and retraining holds of every channel, each from the rise of its request to the
+    fall of its acknowledge, as the channel's PHY model keeps them. A request is kept from
+    the cycle it rises to the cycle in which its acknowledge is seen low, and both cycles
+    come from the model's own records, so it does not matter whether the model has stepped
+    in the cycle of a sample. Requests that overlap make one hold."""
+
+    def __init__(self, phys):
+        self.phys = phys
+        self.spans = [[] for _ in phys]
+        self._open = [None] * len(phys)
+
+    def sample(self):
+        for channel, phy in enumerate(self.phys):
+            start = self._open[channel]
+            if phy._requests and start is None:
+                self._open[channel] = min(state["request"] for state in phy._requests.values())
+            elif not phy._requests and start is not None:
+                # a request cleared by a controller reset has no fall
+                falls = [entry["fall"] for entry in phy.grant_log if entry["request"] >= start]
+                self.spans[channel].append((start, max(falls, default=phy.cycle)))
+                self._open[channel] = None
+
+    def of(self, channel, end):
+        """Holds of `channel` as [start, end) ranges, one still open running to `end`."""
+        spans = list(self.spans[channel])
+        if self._open[channel] is not None:
+            spans.append((self._open[channel], end))
+        return spans
+
+
 class AgingCheck:
     """Samples what the bound needs each cycle, and checks every request at the end."""
 
@@ -128,15 +163,12 @@ class AgingCheck:
         self.apb = [dut.apb_psel, dut.apb_penable, dut.apb_pready]
         self.apb_fields = (dut.apb_pwrite, dut.apb_paddr, dut.apb_pwdata, dut.apb_pstrb,
                            dut.apb_prdata, dut.apb_pslverr)
-        self.acks = (dut.phy_upd_ack_o, dut.phy_retrain_ack_o)
         self.registers = RegisterLog(settings.regmap)
         self.switch_offset = settings.regmap["CTRL"].offset
         self.status_offset = settings.regmap["STATUS"].offset
         self.switch_writes = []
         self.status_reads = []
-        channels = settings.num_channels
-        self.holds = [[] for _ in range(channels)]
-        self._held = [None] * channels
+        self.holds = PhyHolds(env.phys)
         self.timing_sets = []
         self.figures = {}
         self._terms = None
@@ -156,14 +188,7 @@ class AgingCheck:
             elif not pwrite and offset == self.status_offset:
                 self.status_reads.append((cycle, prdata))
 
-        acks = read_int(self.acks[0]) | read_int(self.acks[1])
-        for channel, held in enumerate(self._held):
-            high = (acks >> channel) & 1
-            if high and held is None:
-                self._held[channel] = cycle
-            elif not high and held is not None:
-                self.holds[channel].append((held, cycle))
-                self._held[channel] = None
+        self.holds.sample()
 
         for device in self.env.devices:
             if not any(device.t is seen for seen in self.timing_sets):
@@ -216,15 +241,14 @@ class AgingCheck:
         return tail
 
     def _channel_terms(self, channel, end_of_test):
-        """The S terms of one channel: the cycles in which a sequence or a PHY hold owns the
-        command bus, the forced refreshes with temperature reads and calibration commands,
-        and the cycles in which the counted refresh debt is at the postpone limit."""
+        """The S terms of one channel: the cycles in which a sequence owns the command bus or
+        a PHY update or retraining request is pending or acknowledged, the forced refreshes
+        with temperature reads and calibration commands, and the cycles in which the counted
+        refresh debt is at the postpone limit."""
         env = self.env
         t = _largest_timing(self.timing_sets)
         log = env.commands[channel]
-        paused = [(start, end) for start, end in self.holds[channel]]
-        if self._held[channel] is not None:
-            paused.append((self._held[channel], end_of_test + 1))
+        paused = self.holds.of(channel, end_of_test + 1)
 
         # power-down and self-refresh from entry to the end of the exit
         entry = None
