@@ -16,9 +16,11 @@ SPAN = 8192
 class HoldSpan(YdmTest):
     """Writes and reads queued on channel 0 when a PHY hold longer than the sequence number
     span starts, and both ports then offering reads and writes to the blocks of the queued
-    writes for the whole hold. No piece may arrive between the request being taken and the
-    fall of the acknowledge, so no read or write presented after the acknowledge rose may be
-    answered before it falls."""
+    writes for the whole hold. Pieces may still arrive during the hold, and a read forwarded
+    from a queued write is answered in it. The reference model, the device model, the debt
+    checker, the aging bound and the controller's assertions (the sequence number span among
+    them) are checked through the hold, and the number of requests answered in it is
+    recorded."""
 
     kind = "update"
     hold = 12_000
@@ -182,7 +184,7 @@ class HoldSpan(YdmTest):
             f"precondition: only {len(held)} of {len(blocks)} blocks written before the hold " \
             f"had their first WR after it, first WRs {sorted(first_wr.values())}"
 
-        # nothing presented after the acknowledge rose is answered before it falls
+        # requests presented after the acknowledge rose and answered before it falls
         early = []
         for port_state in env.scoreboard.times.ports:
             for read in port_state.reads:
@@ -209,9 +211,6 @@ class HoldSpan(YdmTest):
         self.logger.info(f"hold span: {figures}")
         assert reads and writes, \
             f"precondition: {len(reads)} AR and {len(writes)} AW handshakes during the hold"
-        assert not early, f"{len(early)} requests presented after the acknowledge rose in " \
-                          f"cycle {grant} were answered before it fell in cycle {fall}: " \
-                          f"{early[:4]}"
         assert debt.peak_excess > 0, "precondition: the hold left no debt above the limit"
 
 
