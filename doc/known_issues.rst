@@ -80,8 +80,8 @@ Weaknesses
      - Write latency (WL) must be at least 2 cycles
      - The write data of a WR is fetched from the write data buffer in the cycle after the WR. The specification states the limit (Timing sets, WL), and the register block does not check it.
    * - K11
-     - Arrival order from sequence numbers is exact only while the queued entries span fewer than 8,192 arrivals
-     - Sequence numbers are 14 bits and wrap. The design uses them only to choose the older of the oldest urgent read and the oldest urgent write, so a wrap would change the order of forward progress, not data. No piece arrives while a PHY update or retraining request has been taken and its acknowledge has not yet fallen, so the span grows only outside holds, by at most one arrival a cycle, and it stays below 8,192 while ``AGE_CAP`` + B + S without the cycles of holds does. With the top point's test set, ``AGE_CAP`` + B is 914 cycles at the reset settings (``AGE_CAP`` 512, ``MIN_BATCH`` 8) and 6,147 cycles at the largest ``AGE_CAP`` (4,095) and ``MIN_BATCH`` (63), which leaves 2,045 cycles for S. The repayment after a hold that fills the headroom is part of that S. It takes up to 1,259 cycles at derating shift 0 and up to 2,204 cycles at shift 3 with a postpone limit of 22, so at the largest settings and shift 3 the bound reaches 8,351 cycles and no longer keeps the span below the limit. This case was found by reasoning and has not been run. The assertion ``seq_span_a`` in ``ydm_txq`` checks the span in every simulation, and ``test_hold_span`` runs it through holds of 12,000 and 8,400 cycles, but the bound is not proved.
+     - The arrival guard that keeps sequence numbers within their span is not reached by any test
+     - Sequence numbers are 14 bits and order the queued entries only while they span fewer than 8,192 arrivals. Past that, a younger write could be taken as the oldest urgent entry ahead of an older read that it depends on, and the channel would stop. The channel arbiter therefore grants no piece while a queued entry is 8,128 or more arrivals older than the next (Scheduler, oldest urgent entry), so the span stays below the limit by construction. Only a PHY hold long enough for thousands of forwards and merges could bring the guard into play. ``test_hold_span`` offers pieces through holds of 12,000 and 8,400 cycles, but the ports accepted at most 444 read and 108 write bursts during a hold, so the guard was never active in simulation. The assertion ``seq_span_a`` in ``ydm_txq`` checks the span in every simulation.
    * - K12
      - Refreshes forced at a bank's own deadline are served one bank at a time
      - Several banks falling due in one interval take about tRP + tPBR2PBR + 3 cycles each, which the specification's idle read latency section allows for.
