@@ -42,29 +42,8 @@ Each test below fails and stays in the suite as an expected failure of ``make te
      - ``test_dr19_held_switch_short_window``
      - Weakness of the specification. With ``UPD_WINDOW`` of 128 cycles, shorter than tRFCab, the acknowledge after a repayment REFAB cannot come within the window that the specification starts when the debt falls below the limit, because the acknowledge also waits for the REFAB to complete. The assertion ``upd_window_a`` stops the test. The specification gives ``UPD_WINDOW`` no lower limit.
    * - K89
-     - ``test_refresh_limit_all_bank[small]``
-     - All-bank refresh at derating shift 3 (R of 14 cycles), a postpone limit of 22, one above ``G``, and a pull-in limit of 8, so the urgent threshold is 1. From the first urgent REFAB in cycle 577 the engine issues REFABs back to back. Each pays the debt down only to minus the pull-in limit, while about 9.6 credits accrue in its tRFCab of 135 cycles, so the debt is at the threshold again when it ends. No AXI handshake comes for 5,000 cycles and the test stops on its watchdog in cycle 5563. The settings meet every rule that the specification gives for its debt bound.
-   * - K89
-     - ``test_refresh_limit_all_bank[large]``
-     - As ``test_refresh_limit_all_bank[small]`` on the large build, with REFABs back to back on every channel and the watchdog in cycle 5602.
-   * - K89
-     - ``test_refresh_limit_all_bank_low``
-     - As ``test_refresh_limit_all_bank[small]`` with a postpone limit of 4, below ``G``. REFABs follow back to back from cycle 577, and the watchdog stops the test in cycle 5564.
-   * - K89
-     - ``test_refresh_limit_per_bank_lowest``
-     - Per-bank refresh at derating shift 1 with a postpone limit of 1 and no pull-in, below ``G`` (5), so the urgent threshold is the limit. A temperature read and a calibration command go ahead of the urgent REFPB, and the debt reaches 2 in cycle 6931. The engine then repays with REFABs, each of which pays the debt only down to zero while two credits accrue in its tRFCab, so REFABs follow back to back, no AXI handshake comes for 5,000 cycles and the watchdog stops the test in cycle 11895. The debt stays within ``U + G``.
-   * - K89
-     - ``test_refresh_limit_fallback``
-     - As ``test_refresh_limit_per_bank_lowest`` with ``FALLBACK_CYCLES`` of 16. The fallback REFAB in cycle 1057 pays the debt only down to zero and runs for tRFCab, the debt reaches 2 in cycle 1131, and the repayment issues REFABs back to back from then on, so the watchdog stops the test in cycle 6043. With no pull-in, the debt passes a postpone limit of 1 whenever a REFAB runs at derating shift 1, whatever the engine does.
-   * - K89
      - ``test_refresh_limit_power_down``
      - Per-bank refresh at derating shift 1 with a postpone limit of 6, so the urgent threshold is 1, and power-down between traffic bursts. After a power-down exit in cycle 11268, with traffic resumed and the debt at the threshold, the urgent REFPB of cycle 11378 follows the one of cycle 11333 after 45 cycles, one more than T (44), with no temperature read or calibration command between.
-   * - K89
-     - ``test_refresh_limit_all_bank_no_pull_in``
-     - All-bank refresh at derating shift 3 with a postpone limit of 22 (``G + 1``) and no pull-in, so the urgent threshold is 1. Each REFAB pays the debt down only to zero, where the specification lets it reach minus 15, so the credits of its tRFCab bring the debt straight back to the threshold. REFABs follow back to back from cycle 573 of the command log, and the watchdog stops the test in cycle 5563.
-   * - K89
-     - ``test_refresh_limit_low_run_time``
-     - ``CHAN_STATUS.REF_LIMIT_LOW`` reads 0 in every step, also where G is 10 or 21 against a postpone limit of 8, and with derating shift 2 in force REFABs are pulled in at a debt of minus 4 and minus 5 counted from the command log (cycles 1851 and 2145), past the floor of minus 15 that a pull-in limit of 8 gives.
 
 Weaknesses
 ----------

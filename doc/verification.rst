@@ -240,7 +240,7 @@ Top-level tests
    * - ``test_refresh_fallback[on]``, ``test_refresh_fallback[off]``
      - A PHY update holds the command bus until the debt has been at the postpone limit (16) for six tREFIpb. With ``FALLBACK_CYCLES`` of two tREFIpb a REFAB must follow within four tREFIpb of the end of the hold, and with the fallback disabled no REFAB may follow initialization.
    * - ``test_refresh_limit_per_bank[build]``, ``test_refresh_limit_per_bank_high``, ``test_refresh_limit_per_bank_lowest``, ``test_refresh_limit_fallback``
-     - Per-bank refresh at point 0 with the temperature read returning derating shift 1 (R of 58 cycles), the highest at which the per-bank constraint holds. Every port streams single-piece reads and writes (three in ten) to one row of every bank of every channel, with a share of misses to other rows, so a refresh at the limit meets tWR, tRAS and turnarounds of its bank. Temperature reads and calibration commands both fall due every 397 cycles, whose phase to the credits moves by 49 cycles each time. The postpone limit is 6, one above G (5 at that derating), 63 with nearly all pieces on six banks of the channel so that the debt climbs there, and 1 with no pull-in, where the checker holds the debt to U + G, once with the traffic of a run in which a temperature read and a calibration command met a refresh at the limit and once with the all-bank fallback after 16 cycles at the limit (``test_refresh_limit_fallback``). The debt counted from the command log must never pass the limit. The first urgent refresh must issue within D_ref of the credit that brought the debt to the urgent threshold U, every further one while the debt stays at or above U within T of the one before, plus M for each temperature read or calibration command between, and at least 20 credits must bring the debt to U or above. Between two REFABs T is tRFCab. A gap between a REFPB and a REFAB, for which the specification gives no T, is counted but not checked, and waits that overlap an update or retraining hold or the repayment after it are left to the repayment check. No REFAB may take the counted debt below its floor (minus the larger of the pull-in limit and 15), and every REFAB must meet a debt of at least 16 or U, or leave it within the pull-in limit. ``CHAN_STATUS.REF_LIMIT_LOW`` of every channel is read once the derating of the test is in force and again at the end of traffic, and must be 1 exactly when the postpone limit is at or below G of the top point's set at the largest derating table entry. The number of refreshes due at the limit and their longest wait are recorded, and so is every REFPB below its floor, because a REFPB at a bank's own deadline may come at any debt. The device model checks every bank's window throughout.
+     - Per-bank refresh at point 0 with the temperature read returning derating shift 1 (R of 58 cycles), the highest at which the per-bank constraint holds. Every port streams single-piece reads and writes (three in ten) to one row of every bank of every channel, with a share of misses to other rows, so a refresh at the limit meets tWR, tRAS and turnarounds of its bank. Temperature reads and calibration commands both fall due every 397 cycles, whose phase to the credits moves by 49 cycles each time. The postpone limit is 6, one above G (5 at that derating), 63 with nearly all pieces on six banks of the channel so that the debt climbs there, and 1 with no pull-in, where the checker holds the debt to U + G, once with the traffic of a run in which a temperature read and a calibration command met a refresh at the limit and once with the all-bank fallback after 16 cycles at the limit (``test_refresh_limit_fallback``). The debt counted from the command log must never pass the limit. The first urgent refresh must issue within D_ref of the credit that brought the debt to the urgent threshold U, every further one while the debt stays at or above U within T of the one before, plus M for each temperature read or calibration command between, and at least 20 credits must bring the debt to U or above. Between two REFABs T is tRFCab. A gap between a REFPB and a REFAB, for which the specification gives no T, is counted but not checked, and waits that overlap an update or retraining hold or the repayment after it are left to the repayment check. No REFAB may take the counted debt below its floor (minus the larger of the pull-in limit and 15), and every REFAB must meet a debt of at least 16 or U, or leave it within the pull-in limit. ``CHAN_STATUS.REF_LIMIT_LOW`` of every channel is read once the derating of the test is in force and again at the end of traffic, and must be 1 exactly when the postpone limit is at or below G of the top point's set at the largest derating table entry. The number of refreshes due at the limit and their longest wait are recorded, and so is every REFPB below its floor, because a REFPB at a bank's own deadline may come at any debt. The device model checks every bank's window throughout. Each of the floor, early-REFAB and status checks was run once on an uncommitted copy with one change in the testbench and failed: a REFAB floor of minus 14 in the checker, the early-REFAB check with U + 1, and ``REF_LIMIT_LOW`` expected with G + 1, in ``test_refresh_limit_all_bank_no_pull_in``, and a follow time of 0 cycles in ``test_refresh_limit_low_run_time``.
    * - ``test_refresh_limit_all_bank[build]``, ``test_refresh_limit_all_bank_high``, ``test_refresh_limit_all_bank_low``
      - As ``test_refresh_limit_per_bank`` with ``PER_BANK`` clear and derating shift 3 (R of 14 cycles), the highest at which refresh keeps up with the top point's set, at postpone limits of 22 (one above G of 21), 63 and 4
    * - ``test_refresh_limit_constraint``
