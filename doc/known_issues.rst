@@ -90,7 +90,7 @@ Weaknesses
      - The specification does not state that deadline, so the checks count a forced refresh only from the debt counted in the command log. A test that meets such a refresh could fail where the specification allows the wait.
    * - K89
      - A postpone limit at or below ``G`` is outside the rule of the refresh settings
-     - The specification requires ``POSTPONE_LIMIT > G`` and flags a lower limit in ``CHAN_STATUS.REF_LIMIT_LOW``. A refresh is then urgent from a debt of 1 and the debt may pass the limit, up to ``G + 1``, which the top-level debt checker applies as its bound. With a temperature read or calibration interval shorter than ``D_ref`` the specification states no bound, and the checker allows one credit of slack above its bound. Everywhere else it allows none. Outside the ``test_refresh_limit_*`` tests the checker takes ``G`` of the four timing sets together, which at derating shift 3 is up to 3 credits above that of the top point's set.
+     - The specification requires ``POSTPONE_LIMIT > G`` and flags a lower limit in ``CHAN_STATUS.REF_LIMIT_LOW``. A refresh is then urgent from a debt of 1 and the debt may pass the limit, up to ``G + 1``, which the top-level debt checker applies as its bound. With a temperature read or calibration interval shorter than ``D_ref`` the specification states no bound, and the checker allows one credit of slack above its bound. Everywhere else it allows none. Outside the ``test_refresh_limit_*`` tests the checker takes ``G`` of the four timing sets together, which at derating shift 3 is up to 3 credits above that of the top point's set. A REFPB that would take the debt below minus ``PULLIN_LIMIT`` is recorded but does not fail a test, because a REFPB at a bank's own deadline may come at any debt and the specification does not state that deadline.
 
 Weaknesses of the protocol models
 ---------------------------------
