@@ -42,8 +42,8 @@ Each test below fails and stays in the suite as an expected failure of ``make te
      - ``test_dr19_held_switch_short_window``
      - Weakness of the specification. With ``UPD_WINDOW`` of 128 cycles, shorter than tRFCab, the acknowledge after a repayment REFAB cannot come within the window that the specification starts when the debt falls below the limit, because the acknowledge also waits for the REFAB to complete. The assertion ``upd_window_a`` stops the test. The specification gives ``UPD_WINDOW`` no lower limit.
    * - K89
-     - ``test_refresh_limit_power_down``
-     - Per-bank refresh at derating shift 1 with a postpone limit of 6, so the urgent threshold is 1, and power-down between traffic bursts. After a power-down exit in cycle 11268, with traffic resumed and the debt at the threshold, the urgent REFPB of cycle 11378 follows the one of cycle 11333 after 45 cycles, one more than T (44), with no temperature read or calibration command between.
+     - ``test_refresh_limit_low_after_reset``
+     - ``CHAN_STATUS.REF_LIMIT_LOW`` reads 0 in an APB read that starts at the first clock edge after reset, and 1 from 21 cycles later until initialization. The specification says that it reads 1 until the first load step, because the all-zero active set gives a ``G`` of 63.
 
 Weaknesses
 ----------

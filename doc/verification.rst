@@ -251,8 +251,10 @@ Top-level tests
      - As ``test_refresh_limit_all_bank`` at a postpone limit of 22 (G + 1, so U is 1), in 16 bursts of 300 to 900 cycles with idle gaps of 400 to 1,500 cycles, with a pull-in limit of 0 and of 15. A REFAB can then pay down to minus 15, which is the pull-in limit in the second test, and none may be pulled in past it in the gaps.
    * - ``test_refresh_limit_fallback_repayment``
      - As ``test_refresh_limit_per_bank`` at a postpone limit of 6 (G + 1) with no pull-in, ``FALLBACK_CYCLES`` of 16 and the same bursts and gaps. Four PHY updates hold the command bus for 460 cycles each (about 8 credits), so the debt passes the limit and the excess is repaid with REFABs. Every update must be granted, and at least two repayments and two REFABs must follow.
+   * - ``test_refresh_limit_low_after_reset``
+     - ``CHAN_STATUS.REF_LIMIT_LOW`` is read at the first clock edge after reset and 21 cycles later, and must read 1 both times, because the active set is all zero until the first load step. After initialization with the default settings (postpone limit 32, G of 3) it must read 0.
    * - ``test_refresh_limit_low_run_time``
-     - Per-bank refresh under the same traffic with a postpone limit of 8, while G moves across it. The temperature reads return table index 1, whose entry is 0, and index 5 raises G without changing the refresh rate. ``TEMP_ENABLE`` is cleared and set again, entry 5 is lowered, raised to 3 and lowered, and entry 1 is raised to 2. After each write ``CHAN_STATUS.REF_LIMIT_LOW`` is read back to back, and every read that ends more than 23 cycles after the write (20 cycles and the APB access) must give the value from G of the new settings. Entry 1 is then rewritten to 0 while its shift of 2 is in force, and the bit must stay 1 until the next temperature read ends that shift and give 0 from 23 cycles after it. The debt is held to G + 1 at the largest shift of the run (22), and no REFAB may pass its floor.
+     - ``CHAN_STATUS.REF_LIMIT_LOW`` must read 1 from 21 cycles after reset until the first initialization has loaded a timing set. Per-bank refresh then runs under the same traffic with a postpone limit of 8, while G moves across it. The temperature reads return table index 1, whose entry is 0, and index 5 raises G without changing the refresh rate. ``TEMP_ENABLE`` is cleared and set again, entry 5 is lowered, raised to 3 and lowered, and entry 1 is raised to 2. After each write ``CHAN_STATUS.REF_LIMIT_LOW`` is read back to back, and every read that ends more than 23 cycles after the write (20 cycles and the APB access) must give the value from G of the new settings. Entry 1 is then rewritten to 0 while its shift of 2 is in force, and the bit must stay 1 until the next temperature read ends that shift and give 0 from 23 cycles after it. The debt is held to G + 1 at the largest shift of the run (22), and no REFAB may pass its floor.
    * - ``test_shadow_timing_sets``
      - Timing sets with longer core timings and read and write latencies are written for points 0 and 1 under traffic at point 0. Point 0 keeps its loaded set until a switch returns to it, and point 1 runs with the new set from the switch to it. The device and PHY models use the set that a switch loaded, so a set applied at the wrong time shows as a timing violation or as read data at the wrong cycle.
    * - ``test_write_watermarks``

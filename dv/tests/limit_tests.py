@@ -618,6 +618,12 @@ class LimitLowAtRunTime(DebtAtLimit):
         timing = self.cfg.timing[self.cfg.init_point]
         return bound_for_set(timing, self.highest, self.postpone)
 
+    async def bring_up(self):
+        # the active set is all zero until the first load step, so G is 63
+        await self.env.clocks(FOLLOW_CYCLES + 1)
+        self.before_init = await self.read_limit_low()
+        await super().bring_up()
+
     def expected(self, shift):
         return int(limit_low(self.cfg.timing[self.cfg.init_point], shift, self.postpone))
 
@@ -735,11 +741,15 @@ class LimitLowAtRunTime(DebtAtLimit):
         debt = env.debts[0]
         overpaid = [entry for entry in debt.overpaid if entry[1] == "REFAB"]
         env.record(self.record_name(), build=self.build, postpone=self.postpone,
-                   results=self.results, peak=debt.peak, bound=debt.bound,
+                   before_init=self.before_init, results=self.results, peak=debt.peak,
+                   bound=debt.bound,
                    shifts=debt.shifts, overpaid=debt.overpaid[:5])
         assert not debt.breaches, \
             f"refresh debt above {debt.bound} (postpone limit {self.postpone}) in " \
             f"{len(debt.breaches)} cycles, first (cycle, debt) {debt.breaches[:5]}"
+        assert self.before_init == [1], \
+            f"CHAN_STATUS.REF_LIMIT_LOW reads {self.before_init} before initialization, where " \
+            f"G is 63"
         assert not overpaid, \
             f"REFABs that would take the debt below its floor (first (cycle, command, " \
             f"debt before, floor)): {overpaid[:5]}"
@@ -756,3 +766,44 @@ class LimitLowAtRunTime(DebtAtLimit):
                if count < self.least_reads]
         assert not few, f"precondition: steps with fewer than {self.least_reads} reads " \
                         f"after the follow time: {few}"
+
+
+@pyuvm.test()
+class LimitLowAfterReset(YdmTest):
+    """CHAN_STATUS.REF_LIMIT_LOW read from the first cycle after reset, before the first
+    initialization has loaded a timing set, where G is 63, and again once initialization
+    has loaded the set of its point."""
+
+    async def read_limit_low(self):
+        return [(await self.env.apb.read_fields(f"CHAN_STATUS{channel}"))["ref_limit_low"]
+                for channel in range(self.cfg.num_channels)]
+
+    async def bring_up(self):
+        # the read starts at the first rising edge with reset released
+        start = self.env.cycle
+        self.first = await self.read_limit_low()
+        self.read_length = self.env.cycle - start
+        await self.env.clocks(FOLLOW_CYCLES + 1)
+        self.settled = await self.read_limit_low()
+        await super().bring_up()
+
+    async def body(self):
+        await self.env.clocks(FOLLOW_CYCLES + 1)
+        after = await self.read_limit_low()
+        cfg = self.cfg
+        shift = 0
+        if cfg.field_value("REF_CTRL", "temp_enable"):
+            shift = max(cfg.field_value("REF_DERATE", f"derate{i}") for i in range(8))
+        expected = int(limit_low(cfg.timing[cfg.init_point], shift, cfg.postpone_limit))
+        self.logger.info(f"REF_LIMIT_LOW after reset {self.first} (a read of "
+                         f"{self.read_length} cycles from the first edge after reset), "
+                         f"{FOLLOW_CYCLES + 1} cycles "
+                         f"later {self.settled}, after initialization {after}")
+        ones = [1] * cfg.num_channels
+        assert self.first == ones and self.settled == ones, \
+            f"CHAN_STATUS.REF_LIMIT_LOW reads {self.first} in the first cycles after reset " \
+            f"and {self.settled} {FOLLOW_CYCLES + 1} cycles later, where G of the all-zero " \
+            f"active set is 63"
+        assert after == [expected] * cfg.num_channels, \
+            f"CHAN_STATUS.REF_LIMIT_LOW reads {after} after initialization, expected " \
+            f"{expected} with a postpone limit of {cfg.postpone_limit} and derating shift {shift}"

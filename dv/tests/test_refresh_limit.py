@@ -55,3 +55,7 @@ def test_refresh_limit_fallback_repayment():
 
 def test_refresh_limit_low_run_time():
     run_top("LimitLowAtRunTime", "small", "limit_tests")
+
+
+def test_refresh_limit_low_after_reset():
+    run_top("LimitLowAfterReset", "small", "limit_tests")
