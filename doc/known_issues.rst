@@ -41,9 +41,6 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K85
      - ``test_dr19_held_switch_short_window``
      - Weakness of the specification. With ``UPD_WINDOW`` of 128 cycles, shorter than tRFCab, the acknowledge after a repayment REFAB cannot come within the window that the specification starts when the debt falls below the limit, because the acknowledge also waits for the REFAB to complete. The assertion ``upd_window_a`` stops the test. The specification gives ``UPD_WINDOW`` no lower limit.
-   * - K89
-     - ``test_refresh_limit_low_after_reset``
-     - ``CHAN_STATUS.REF_LIMIT_LOW`` reads 0 in an APB read that starts at the first clock edge after reset, and 1 from 21 cycles later until initialization. The specification says that it reads 1 until the first load step, because the all-zero active set gives a ``G`` of 63.
 
 Weaknesses
 ----------
@@ -91,6 +88,12 @@ Weaknesses
    * - K89
      - A postpone limit at or below ``G`` is outside the rule of the refresh settings
      - The specification requires ``POSTPONE_LIMIT > G`` and flags a lower limit in ``CHAN_STATUS.REF_LIMIT_LOW``. A refresh is then urgent from a debt of 1 and the debt may pass the limit, up to ``G + 1``, which the top-level debt checker applies as its bound. With a temperature read or calibration interval shorter than ``D_ref`` the specification states no bound, and the checker allows one credit of slack above its bound. Everywhere else it allows none. Outside the ``test_refresh_limit_*`` tests the checker takes ``G`` of the four timing sets together, which at derating shift 3 is up to 3 credits above that of the top point's set. A REFPB that would take the debt below minus ``PULLIN_LIMIT`` is recorded but does not fail a test, because a REFPB at a bank's own deadline may come at any debt and the specification does not state that deadline.
+   * - K91
+     - A rise of the derating during an urgent per-bank refresh can leave its bank blocked until the next REFAB
+     - When a temperature read raises the derating so far that per-bank refresh no longer keeps up (``8 * tPBR2PBR > 7 * R``) after an urgent refresh has closed its bank and before its REFPB is requested, the engine turns to all-bank refresh but keeps that bank blocked to traffic until the next REFAB, up to about 16 credit intervals later. A REFPB can also still issue a few cycles after the new tREFIpb takes effect (in a unit case, MRR data in cycle 2261 and a REFPB in cycle 2265 at a tREFIpb of 20), and the specification does not say how soon all-bank refresh must follow. Found by reading the refresh engine and not run at the top level. A change that dropped the pending REFPB when per-bank refresh stops did not remove the second case and was not kept.
+   * - K92
+     - With a pull-in limit of 0, a REFPB can issue at a debt of 0 or below after an all-bank repayment
+     - In ``test_refresh_limit_fallback_repayment`` a REFPB issues in the idle gap after each repayment REFAB (cycles 4826, 10800, 16832 and 22806), and ``test_refresh_limit_fallback`` shows more, with no bank near its window. The specification allows a REFPB at a bank's own deadline at any debt but does not state that deadline, so the checker records these and does not fail on them. The extra refreshes cost bandwidth, not correctness.
 
 Weaknesses of the protocol models
 ---------------------------------

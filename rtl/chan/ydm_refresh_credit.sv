@@ -306,7 +306,7 @@ module ydm_refresh_credit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       urgent_from_q <= DEBT_ONE;
-      limit_low_q   <= 1'b0;
+      limit_low_q   <= 1'b1;
     end else begin
       urgent_from_q <= (urgent_from_d < DEBT_ONE) ? DEBT_ONE : urgent_from_d;
       limit_low_q   <= (urgent_from_d < DEBT_ONE);
