@@ -697,11 +697,11 @@ Synthesis and layout runs
 
 The large build is not synthesized in one run, because the slang frontend gives every instance a module of its own and a whole run did not reach technology mapping in 90 minutes. ``make synth`` synthesizes one channel and one port at large parameters and the top-level glue (registers, coordinator, AR address maps, reset synchronizer, with the channels and ports as black boxes). It links the three netlists into the full large build and times it with the same SDC. Every channel and port copy uses the netlist synthesized with index 0. The copies differ only in the constant that a piece's channel or port field is compared with, so the assembly is used for timing and is never simulated.
 
-``make synth`` was run at ``10cf268`` and at ``1a7a221``, with the change to the return buffer's quota flags described below. A third run at ``9070052``, which merges the refresh engine's urgent threshold, rebuilt the channel, port and glue netlists and timed the assembly with +55.2 ps of worst setup slack and no failing endpoint (1,504,905 cells, 66 minutes, 8.9 GB). ``make synth-channel`` was not run again at ``9070052``, so the channel figures below are of ``1a7a221``, which differs from it only in the refresh engine. Each step synthesizes on one core, and the timing uses ``NUM_CORES=2``. The first run took 54 minutes beside other work: 22 minutes for the channel netlist, 11 for the port, 2 for the glue and 14 for the timing of the assembly, which peaked at 8.8 GB resident. The synthesis steps stay below 0.9 GB. ``make synth-channel`` reuses the channel netlist and took 9 to 12 minutes at 1.9 GB.
+``make synth`` was run at ``10cf268`` and at ``1a7a221``, with the change to the return buffer's quota flags described below. A third run at ``9070052``, which merges the refresh engine's urgent threshold, rebuilt the channel, port and glue netlists and timed the assembly with +55.2 ps of worst setup slack and no failing endpoint (1,504,905 cells, 66 minutes, 8.9 GB). ``make synth-channel`` was run at ``9f7a478``, whose RTL differs from ``9070052`` only in a status field of the package. Because the sources were newer than the netlist, it synthesized the channel again (30 minutes on one core) before its report (10 minutes), in 40 minutes at 1.9 GB. The channel has +134.0 ps of worst setup slack and no failing endpoint. Its five tightest paths start at the refresh engine's request flop, and the lead division and the urgent threshold of the refresh credit are on none of them. Each step synthesizes on one core, and the timing uses ``NUM_CORES=2``. The first run took 54 minutes beside other work: 22 minutes for the channel netlist, 11 for the port, 2 for the glue and 14 for the timing of the assembly, which peaked at 8.8 GB resident. The synthesis steps stay below 0.9 GB. With an up-to-date channel netlist, ``make synth-channel`` reuses it and took 9 to 12 minutes at 1.9 GB.
 
 At ``10cf268`` the channel failed by 36.7 ps at 3 endpoints and the assembly by 37.9 ps at 12, the same three quota flags of the return buffer in each channel. The path starts at the valid flag of insertion stage 2, which with the piece's write bit forms the write enable of the write data buffer. That net is not buffered before placement, drives the buffer's register-file macros and takes 307 ps, and it also sets the write queue's room flag. The port arbiter then forms eligibility, the QoS rank, the aged-order pick and the round robin (16 cells, 792 ps) and sends the allocating port to the return buffer, which updated that port's line count and compared it with the quota (555 ps). The return buffer now forms each port's count and quota flag with and without the allocation beside the arbitration, so the grant only selects between them. The function is unchanged, and ``test_datapath``, which checks every quota flag in every cycle against its model, passes. At ``1a7a221`` the path has +174.0 ps in the assembly.
 
-The port arbiter's aged-order pick and the scheduler's kept change of mode are timed from and to their own registers in the unit report (``synth_groups.rpt``), because a passing path does not show in the failing table. The combinational aged-order pick lies on the path above, between the rank and the round robin. At ``1a7a221`` the groups have these slacks in ``make synth-channel``.
+The port arbiter's aged-order pick and the scheduler's kept change of mode are timed from and to their own registers in the unit report (``synth_groups.rpt``), because a passing path does not show in the failing table. The combinational aged-order pick lies on the path above, between the rank and the round robin. At ``9f7a478`` the groups have these slacks in ``make synth-channel``. Only the path into the aged order differs from ``1a7a221`` (+491.0 ps then).
 
 .. list-table::
    :header-rows: 1
@@ -713,7 +713,7 @@ The port arbiter's aged-order pick and the scheduler's kept change of mode are t
    * - Aged order of the port arbiter (``aged_before_q``)
      - 144
      - +1,052.9 ps
-     - +491.0 ps
+     - +507.4 ps
    * - Kept change of mode (``committed_q``)
      - 1
      - +1,666.1 ps
@@ -746,6 +746,12 @@ The tightest paths at the slow corner are these.
    * - Channel, ``1a7a221``, ``make synth-channel``
      - A port's read request through the refresh engine's hold for an idle read into the scheduler's issue stage (``rd_req_valid_i`` to ``prev_bank_act_q``)
      - +141.0 ps
+   * - Channel, ``9f7a478``, ``make synth-channel``
+     - From the refresh engine's request flop through its hold for an idle read and its maintenance request (5 cells, 381 ps) into the write CAS pick and the scheduler's issue stage (``req_q`` to ``prev_bank_act_q``, worst path)
+     - +134.0 ps
+   * - Channel, ``9f7a478``, ``make synth-channel``
+     - A port's read request into the same flops (``rd_req_valid_i`` to ``prev_bank_act_q``)
+     - +137.5 ps
    * - Channel, ``1a7a221``, ``make synth-channel``
      - The AR handshake of any port (``read_any_i``)
      - +183.8 ps

@@ -151,9 +151,10 @@ if {$assembled} {
   }
 
   # register groups searched on their own
-  # A passing group never shows in the failing table, so the port arbiter's aged order
-  # and the scheduler's kept change of mode are timed here from and to their registers.
-  # The flops of a module's outputs take the output's name.
+  # A passing group never shows in the failing table, so the port arbiter's aged order,
+  # the scheduler's kept change of mode and the refresh engine's lead division and urgent
+  # threshold are timed here from and to their registers. The flops of a module's outputs
+  # take the output's name.
   set groups {
     aged_before_q *aged_before_q*
     committed_q *committed_q*
@@ -161,6 +162,9 @@ if {$assembled} {
     commit_run_q *commit_run_q*
     act_write_q *act_write_o$*
     write_mode_q *write_mode_o$*
+    lead_q *u_credit?lead_*
+    urgent_from_q *urgent_from_q*
+    urgent_q *u_refresh?urgent_q$*
   }
   set registers [all_registers -cells]
   set group_report [file join $::env(REPORTS_DIR) synth_groups.rpt]

@@ -92,6 +92,7 @@ Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libr
 | channel, with the quota flags selected by the grant | `1a7a221` | `make synth-channel` | 280,513 (30 macros) | 41,120.4 | +141.0 ps | 0 |
 | large build, assembled | `1a7a221` | `make synth` | 1,500,917 (120 macros) | 215,806.8 | +58.7 ps | 0 |
 | large build, assembled, with the urgent refresh threshold | `9070052` | `make synth` | 1,504,905 (120 macros) | 216,314.7 | +55.2 ps | 0 |
+| channel, with the urgent refresh threshold | `9f7a478` | `make synth-channel` | 281,511 (30 macros) | 41,247.5 | +134.0 ps | 0 |
 | top-level glue | `9070052` | `make synth` | 31,955 | 3,868.5 | no failing endpoint in the assembly | 0 |
 | port | `9070052` | `make synth` | 57,820 | 7,909.4 | no failing endpoint in the assembly | 0 |
 | port arbiter | `1a7a221` | `make synth-port_arb` | 4,520 | 574.9 | +377.2 ps | 0 |
