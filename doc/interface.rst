@@ -1016,7 +1016,7 @@ The interrupt output ``irq_o`` is the level OR of IRQ_STATUS and IRQ_ENABLE, bit
    * - 9
      - REF_LIMIT_LOW
      - RO
-     - ``REF_CTRL.POSTPONE_LIMIT`` is not above ``G`` for the channel's active set and derating, so the settings break the rule of Registers, Refresh and the debt can pass the postpone limit. It follows the refresh engine's registered threshold.
+     - ``REF_CTRL.POSTPONE_LIMIT`` is not above ``G`` for the channel's active set and derating, so the settings break the rule of Registers, Refresh and the debt can pass the postpone limit. It follows the refresh engine's registered threshold. Until the load step of the first initialization the active set is all zero, so ``G`` is 63 and the bit reads 1.
 
 Timing sets
 ~~~~~~~~~~~
@@ -1382,9 +1382,9 @@ Read and write modes
 
 Each channel issues RD commands only in read mode and WR commands only in write mode. Read mode changes to write mode when the write queue holds ``WR_HIGH_WM`` entries, or when writes are eligible and no read is. Write mode lasts until ``MIN_BATCH`` WRs have issued and then ends at ``WR_LOW_WM``, and it ends at once when no write is eligible. An entry counts as eligible for these decisions only if its dependencies have issued and its bank holds no row that was opened for the other queue and has not yet had a CAS. The oldest urgent entry (see below) always counts as eligible.
 
-An entry is urgent once it has been queued for ``AGE_CAP`` cycles. Cycles in which a sequence owns the command bus (a switch, initialization, power-down or self-refresh entry and exit) or a PHY update or retraining is acknowledged do not count. A read that waits for a write because the write lacks some of its bytes makes that write urgent once the read itself is urgent, and until then the write goes ahead of other writes in write mode. Urgency passes from a write to the reads queued ahead of it to the same address and to the write it is chained behind.
+An entry is urgent once it has been queued for ``AGE_CAP`` cycles. Cycles in which a sequence owns the command bus (a switch, initialization, power-down or self-refresh entry and exit), or a PHY update or retraining request has been taken and its acknowledge has not yet fallen, do not count. A read that waits for a write because the write lacks some of its bytes makes that write urgent once the read itself is urgent, and until then the write goes ahead of other writes in write mode. Urgency passes from a write to the reads queued ahead of it to the same address and to the write it is chained behind.
 
-The oldest urgent entry of a channel is the urgent entry that arrived first, over both queues. It is the only entry that urgency serves at any cost:
+The oldest urgent entry of a channel is the urgent entry that arrived first, over both queues. Arrival order is kept by 14-bit sequence numbers, which order the queued entries only while they span fewer than 8,192 arrivals. The channel arbiter therefore grants no piece while a queued entry is 8,128 or more arrivals older than the next piece. This can happen only when a long PHY hold stops every issue while reads are forwarded from queued writes and writes are merged into them, and it ends when that entry issues. The oldest urgent entry is the only entry that urgency serves at any cost:
 
 * The mode of its queue is kept until its CAS issues.
 * The other mode is ended for it once that mode has issued one CAS, or after tRC cycles, or at once when the mode has no eligible entry. When the other mode was itself entered for an oldest urgent entry, it first issues up to ``MIN_BATCH`` CASes while its own queue holds urgent entries and each follows the previous one within tRC.
@@ -1408,7 +1408,7 @@ From the cycle in which an entry becomes the oldest urgent entry of its channel,
 
 ``P`` is the number of cycles a piece occupies the data bus (2, 4 or 8 at ratio 16, 8 or 4). ``S`` is the sum of the following, counted in the same interval:
 
-* every cycle in which a sequence owns the command bus, a switch holds the queues, or a PHY update or retraining is acknowledged;
+* every cycle in which a sequence owns the command bus, a switch holds the queues, or a PHY update or retraining request has been taken and its acknowledge has not yet fallen;
 * for every PHY hold (update or retraining acknowledge, or frequency handshake) or power-down exit that leaves the refresh debt ``E`` > 0 credits above the postpone limit in its cycle ``h``, the repayment ``C + K * T``, with ``C``, ``K``, ``T`` and ``h`` as given in Registers, Refresh, counted from ``h``;
 * for every other urgent refresh (issued at or above the urgent threshold of Registers, Refresh), every refresh at a bank's own deadline, the all-bank fallback, and every temperature read or calibration command, tRPab + tRFCab;
 * every cycle outside a repayment in which such a refresh is requested and not yet issued.
@@ -1649,7 +1649,7 @@ A refresh is urgent while the debt is at or above the urgent threshold
 
 ``G`` is the number of credits that can accrue during ``D_ref`` at the highest derating in use. The settings must meet ``POSTPONE_LIMIT > G``. While they do not, ``CHAN_STATUS.REF_LIMIT_LOW`` is high, a refresh is urgent from a debt of 1, and outside the two cases below the debt stays at or below ``G + 1``, above the limit. ``R_hot`` is ``floor(T_REFI / 16) >> S`` of the active set, where ``S`` is the largest ``DERATE[i]`` while ``TEMP_ENABLE`` is set and 0 while it is clear. If the table is rewritten below the shift in force, ``S`` is that shift until a temperature read sets a new one. The engine takes up to 20 cycles to follow a change of the active set, of the table or of ``TEMP_ENABLE``. With the top point's test set ``G`` is 3 at a shift of 0, 5 at 1, 10 at 2 and 21 at 3, so with the reset ``POSTPONE_LIMIT`` of 32 a refresh becomes urgent at a debt of 29 when every table entry is 0, and at 11 when the table holds a shift of 3.
 
-An urgent refresh goes ahead of traffic and is not held for an idle read. In per-bank mode its bank is blocked to new ACTs and CAS commands and closed by a PRE if it is open. In all-bank mode every bank is blocked and closed by a PREA, and the REFAB follows even when the debt is below 16. The first urgent refresh is issued within ``D_ref`` cycles of the credit that brought the debt to ``U``. While the debt stays at or above ``U``, every further one is issued within ``T`` cycles of the one before, with ``T`` as in the repayment table below (tRFCab in all-bank mode), and a temperature read or calibration command issued between them adds at most ``M``. Not counted are the cycles in which a sequence runs, a PHY update or retraining request has been taken and its acknowledge has not yet fallen, or the channel is in self-refresh.
+An urgent refresh goes ahead of traffic and is not held for an idle read. In per-bank mode its bank is blocked to new ACTs and CAS commands and closed by a PRE if it is open. Once that bank is closed, ACTs to the other banks are held back from tFAW cycles before tPBR2PBR allows the REFPB until it is issued, so that tRRD and tFAW do not delay it. In all-bank mode every bank is blocked and closed by a PREA, and the REFAB follows even when the debt is below 16. The first urgent refresh is issued within ``D_ref`` cycles of the credit that brought the debt to ``U``. While the debt stays at or above ``U``, every further one is issued within ``T`` cycles of the one before, with ``T`` as in the repayment table below (tRFCab in all-bank mode), and a temperature read or calibration command issued between them adds at most ``M``. Not counted are the cycles in which a sequence runs, a PHY update or retraining request has been taken and its acknowledge has not yet fallen, or the channel is in self-refresh.
 
 For per-bank refresh the settings must also meet ``A + tRP + 8 <= R`` at the highest derating in use, so that ``T`` is at most ``R``, as tRFCab is below ``16 * R`` for all-bank refresh. Every project set meets it (42 to 49 cycles against an ``R`` of 58 at a shift of 1). With these settings, a ``POSTPONE_LIMIT`` above ``G``, and ``TEMP_INTERVAL`` and ``CAL_INTERVAL`` of at least ``D_ref`` each, the debt is never above ``POSTPONE_LIMIT`` apart from the two cases given in Refresh (PHY interface): after a PHY hold that began below the limit, and by one credit after a power-down entry and exit, each until the debt is next below the limit. The first urgent refresh comes before the credit that would pass the limit, because ``G * R_hot >= D_ref``, and every further one pays a credit at least as fast as one accrues. A hold requested at the limit therefore waits at most ``D_ref`` cycles for the debt to fall below it.
 

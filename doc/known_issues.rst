@@ -59,6 +59,12 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K89
      - ``test_refresh_limit_power_down``
      - Per-bank refresh at derating shift 1 with a postpone limit of 6, so the urgent threshold is 1, and power-down between traffic bursts. After a power-down exit in cycle 11268, with traffic resumed and the debt at the threshold, the urgent REFPB of cycle 11378 follows the one of cycle 11333 after 45 cycles, one more than T (44), with no temperature read or calibration command between.
+   * - K89
+     - ``test_refresh_limit_all_bank_no_pull_in``
+     - All-bank refresh at derating shift 3 with a postpone limit of 22 (``G + 1``) and no pull-in, so the urgent threshold is 1. Each REFAB pays the debt down only to zero, where the specification lets it reach minus 15, so the credits of its tRFCab bring the debt straight back to the threshold. REFABs follow back to back from cycle 573 of the command log, and the watchdog stops the test in cycle 5563.
+   * - K89
+     - ``test_refresh_limit_low_run_time``
+     - ``CHAN_STATUS.REF_LIMIT_LOW`` reads 0 in every step, also where G is 10 or 21 against a postpone limit of 8, and with derating shift 2 in force REFABs are pulled in at a debt of minus 4 and minus 5 counted from the command log (cycles 1851 and 2145), past the floor of minus 15 that a pull-in limit of 8 gives.
 
 Weaknesses
 ----------
@@ -75,7 +81,7 @@ Weaknesses
      - The write data of a WR is fetched from the write data buffer in the cycle after the WR. The specification states the limit (Timing sets, WL), and the register block does not check it.
    * - K11
      - Arrival order from sequence numbers is exact only while the queued entries span fewer than 8,192 arrivals
-     - Sequence numbers are 14 bits and wrap. The design uses them only to choose the older of the oldest urgent read and the oldest urgent write, so a wrap would change the order of forward progress, not data. The assertion ``seq_span_a`` in ``ydm_txq`` checks in every simulation that no queued entry is 8,192 or more arrivals older than the newest piece. That the age cap keeps the span below the limit is checked only there and is not proved. It does not hold through a PHY update or retraining hold longer than about 8,192 cycles, which the hold headroom allows at small postpone limits (about 14,000 cycles at a limit of 8): ages stop during the hold, while forwards and merges of new pieces still take sequence numbers. This case was found by reading the design and has not been run.
+     - Sequence numbers are 14 bits and wrap. The design uses them only to choose the older of the oldest urgent read and the oldest urgent write, so a wrap would change the order of forward progress, not data. No piece arrives while a PHY update or retraining request has been taken and its acknowledge has not yet fallen, so the span grows only outside holds, by at most one arrival a cycle, and it stays below 8,192 while ``AGE_CAP`` + B + S without the cycles of holds does. With the top point's test set, ``AGE_CAP`` + B is 914 cycles at the reset settings (``AGE_CAP`` 512, ``MIN_BATCH`` 8) and 6,147 cycles at the largest ``AGE_CAP`` (4,095) and ``MIN_BATCH`` (63), which leaves 2,045 cycles for S. The repayment after a hold that fills the headroom is part of that S. It takes up to 1,259 cycles at derating shift 0 and up to 2,204 cycles at shift 3 with a postpone limit of 22, so at the largest settings and shift 3 the bound reaches 8,351 cycles and no longer keeps the span below the limit. This case was found by reasoning and has not been run. The assertion ``seq_span_a`` in ``ydm_txq`` checks the span in every simulation, and ``test_hold_span`` runs it through holds of 12,000 and 8,400 cycles, but the bound is not proved.
    * - K12
      - Refreshes forced at a bank's own deadline are served one bank at a time
      - Several banks falling due in one interval take about tRP + tPBR2PBR + 3 cycles each, which the specification's idle read latency section allows for.
@@ -104,8 +110,8 @@ Weaknesses
      - A refresh forced at a bank's own deadline below the urgent threshold is not recognized by the top-level progress and aging checks
      - The specification does not state that deadline, so the checks count a forced refresh only from the debt counted in the command log. A test that meets such a refresh could fail where the specification allows the wait.
    * - K89
-     - The refresh debt bound is stated only for a postpone limit above ``G`` and temperature read and calibration intervals of at least ``D_ref``
-     - For a lower postpone limit a refresh is urgent from a debt of 1, and the top-level debt checker holds the debt to the bound that the wait of the first urgent refresh and the spacing of the rest give (``U + G``). With a shorter interval the specification states no bound, and the checker allows one credit of slack above the limit. Everywhere else it allows none.
+     - A postpone limit at or below ``G`` is outside the rule of the refresh settings
+     - The specification requires ``POSTPONE_LIMIT > G`` and flags a lower limit in ``CHAN_STATUS.REF_LIMIT_LOW``. A refresh is then urgent from a debt of 1 and the debt may pass the limit, up to ``G + 1``, which the top-level debt checker applies as its bound. With a temperature read or calibration interval shorter than ``D_ref`` the specification states no bound, and the checker allows one credit of slack above its bound. Everywhere else it allows none. Outside the ``test_refresh_limit_*`` tests the checker takes ``G`` of the four timing sets together, which at derating shift 3 is up to 3 credits above that of the top point's set.
 
 Weaknesses of the protocol models
 ---------------------------------

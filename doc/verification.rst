@@ -42,7 +42,7 @@ Every test has a fixed seed and a cycle watchdog. The device model fails a test 
 
 The reference model checks each read piece at its RLAST. The bytes it shows must come from one arrival order in which each write piece that arrived is seen whole. A write is known to have arrived when its B came before the AR, when an earlier read of the same port or a read answered before the AR saw it, or when a known write of the same port follows it. A byte that only one write can give means that write arrived after every other arrived write of that byte, so the model adds that order, and it fails the read when the orders added for its bytes form a cycle, because then the read mixes bytes of two writes. A byte that no arrived write can explain rules its writes out, so none of their bytes may show. Bytes that several writes can give, because the writes hold equal values there, are then tried one write at a time, with each choice followed through the other bytes. The search stops after 20,000 states for one piece, and a read still undecided then fails. In a run of every top-level test no piece needed more than 2 states. The orders that every explanation of a read shares are kept for later reads. When writes retire, each byte whose last writers agree takes their value, and the last writers of a byte whose order is still open stay pending with that byte alone, so a later read must still see each of them whole.
 
-The device model checks every bank against the device's refresh window, 144 tREFIpb of the timing set and derating in force, restarted at SRX. The controller's own debt is counted from the command log by the rule of the specification's refresh registers section and must stay at or below the postpone limit, except for the credits that accrue while an update or retraining acknowledge or a frequency handshake holds the command bus, and one credit from a PDE until the end of the exit that follows it. A credit is counted every R cycles (``floor(T_REFI / 16)`` shifted right by the derating), and a new derating counts from the third cycle after the data of the temperature read that set it. After a hold the checker takes h, E, C, T, s and K as the specification's refresh registers section gives them, and the debt must be back at the limit by h + C + (K - 1) * T, plus M for every temperature read or calibration command issued in between. Before the first refresh of the repayment the debt may rise only by the credits of the close, and a second hold before the repayment ends fails. The excess of a power-down is held to the same deadline, with h taken tXP and 8 cycles after the PDX. A frequency request must be raised with the debt below the limit. The cycle in which an update or retraining request is taken cannot be seen at the ports, so for those only the acknowledge is followed. No credit of slack is allowed where the specification states the bound, which needs a postpone limit above G and temperature read and calibration intervals of at least D_ref. For a lower limit the debt is held to U + G, which follows from the wait of the first urgent refresh and the spacing of the rest, and with a shorter interval one credit of slack is allowed (K89). The refresh unit test holds the debt to the limit without slack. The count starts when the REFAB of initialization has had its tRFCab, and the sequence ends a few instructions later. The specification also leaves open whether the cycle in which initialization completes counts toward the first credit interval. Every credit is therefore held against the allowance only 5 cycles after it is counted (``COUNT_LEAD``). A refresh that issues in those cycles is not taken for a breach, and a debt that stays above the allowance for longer is. The ``test_refresh_limit_*`` tests measure the lead from the first cycle in which ARREADY is high, which the specification places in the cycle after initialization completes, and fail unless it is between 0 and 4 cycles. It is 4 in every channel of every run so far. ``dv/model/test_refresh_debt.py`` checks the checker against the specification's worked example, and shows that it fails a debt one credit above the limit, a refresh 6 cycles after the credit that brought the debt past the limit, and a power-down that leaves the debt two credits above it. The specification does not say whether the tXSR after SRX counts as self-refresh, and the count adds no credit in it. The check runs in every top-level test with refresh enabled, and ``test_review_sr_debt`` also compares the count with ``REFRESH_DEBT`` at its end.
+The device model checks every bank against the device's refresh window, 144 tREFIpb of the timing set and derating in force, restarted at SRX. The controller's own debt is counted from the command log by the rule of the specification's refresh registers section and must stay at or below the postpone limit, except for the credits that accrue while an update or retraining acknowledge or a frequency handshake holds the command bus, and one credit from a PDE until the end of the exit that follows it. A credit is counted every R cycles (``floor(T_REFI / 16)`` shifted right by the derating), and a new derating counts from the third cycle after the data of the temperature read that set it. After a hold the checker takes h, E, C, T, s and K as the specification's refresh registers section gives them, and the debt must be back at the limit by h + C + (K - 1) * T, plus M for every temperature read or calibration command issued in between. Before the first refresh of the repayment the debt may rise only by the credits of the close, and a second hold before the repayment ends fails. The excess of a power-down is held to the same deadline, with h taken tXP and 8 cycles after the PDX. A frequency request must be raised with the debt below the limit. The cycle in which an update or retraining request is taken cannot be seen at the ports, so for those only the acknowledge is followed. No credit of slack is allowed where the specification states the bound. With a postpone limit above G and temperature read and calibration intervals of at least D_ref the bound is the limit. A lower limit breaks the specification's rule, and the debt is then held to G + 1, as the specification states. With a shorter interval one credit of slack is allowed (K89). G is taken at the largest derating table entry, for the timing set in use in the ``test_refresh_limit_*`` tests and for the largest of the four sets elsewhere. A REFPB pays down to minus the pull-in limit and a REFAB to minus the larger of the pull-in limit and 15, and a payment that would pass its floor is recorded. The refresh unit test holds the debt to the limit without slack. The count starts when the REFAB of initialization has had its tRFCab, and the sequence ends a few instructions later. The specification also leaves open whether the cycle in which initialization completes counts toward the first credit interval. Every credit is therefore held against the allowance only 5 cycles after it is counted (``COUNT_LEAD``). A refresh that issues in those cycles is not taken for a breach, and a debt that stays above the allowance for longer is. The ``test_refresh_limit_*`` tests measure the lead from the first cycle in which ARREADY is high, which the specification places in the cycle after initialization completes, and fail unless it is between 0 and 4 cycles. It is 4 in every channel of every run so far. ``dv/model/test_refresh_debt.py`` checks the checker against the specification's worked example, and shows that it fails a debt one credit above the limit, a refresh 6 cycles after the credit that brought the debt past the limit, and a power-down that leaves the debt two credits above it. The specification does not say whether the tXSR after SRX counts as self-refresh, and the count adds no credit in it. The check runs in every top-level test with refresh enabled, and ``test_review_sr_debt`` also compares the count with ``REFRESH_DEBT`` at its end.
 
 Test timing sets
 ----------------
@@ -240,13 +240,19 @@ Top-level tests
    * - ``test_refresh_fallback[on]``, ``test_refresh_fallback[off]``
      - A PHY update holds the command bus until the debt has been at the postpone limit (16) for six tREFIpb. With ``FALLBACK_CYCLES`` of two tREFIpb a REFAB must follow within four tREFIpb of the end of the hold, and with the fallback disabled no REFAB may follow initialization.
    * - ``test_refresh_limit_per_bank[build]``, ``test_refresh_limit_per_bank_high``, ``test_refresh_limit_per_bank_lowest``, ``test_refresh_limit_fallback``
-     - Per-bank refresh at point 0 with the temperature read returning derating shift 1 (R of 58 cycles), the highest at which the per-bank constraint holds. Every port streams single-piece reads and writes (three in ten) to one row of every bank of every channel, with a share of misses to other rows, so a refresh at the limit meets tWR, tRAS and turnarounds of its bank. Temperature reads and calibration commands both fall due every 397 cycles, whose phase to the credits moves by 49 cycles each time. The postpone limit is 6, one above G (5 at that derating), 63 with nearly all pieces on six banks of the channel so that the debt climbs there, and 1 with no pull-in, where the checker holds the debt to U + G, once with the traffic of a run in which a temperature read and a calibration command met a refresh at the limit and once with the all-bank fallback after 16 cycles at the limit (``test_refresh_limit_fallback``). The debt counted from the command log must never pass the limit. The first urgent refresh must issue within D_ref of the credit that brought the debt to the urgent threshold U, every further one while the debt stays at or above U within T of the one before, plus M for each temperature read or calibration command between, and at least 20 credits must bring the debt to U or above. The number of refreshes due at the limit and their longest wait are recorded. The device model checks every bank's window throughout.
+     - Per-bank refresh at point 0 with the temperature read returning derating shift 1 (R of 58 cycles), the highest at which the per-bank constraint holds. Every port streams single-piece reads and writes (three in ten) to one row of every bank of every channel, with a share of misses to other rows, so a refresh at the limit meets tWR, tRAS and turnarounds of its bank. Temperature reads and calibration commands both fall due every 397 cycles, whose phase to the credits moves by 49 cycles each time. The postpone limit is 6, one above G (5 at that derating), 63 with nearly all pieces on six banks of the channel so that the debt climbs there, and 1 with no pull-in, where the checker holds the debt to U + G, once with the traffic of a run in which a temperature read and a calibration command met a refresh at the limit and once with the all-bank fallback after 16 cycles at the limit (``test_refresh_limit_fallback``). The debt counted from the command log must never pass the limit. The first urgent refresh must issue within D_ref of the credit that brought the debt to the urgent threshold U, every further one while the debt stays at or above U within T of the one before, plus M for each temperature read or calibration command between, and at least 20 credits must bring the debt to U or above. Between two REFABs T is tRFCab. A gap between a REFPB and a REFAB, for which the specification gives no T, is counted but not checked, and waits that overlap an update or retraining hold or the repayment after it are left to the repayment check. No REFAB may take the counted debt below its floor (minus the larger of the pull-in limit and 15), and every REFAB must meet a debt of at least 16 or U, or leave it within the pull-in limit. ``CHAN_STATUS.REF_LIMIT_LOW`` of every channel is read once the derating of the test is in force and again at the end of traffic, and must be 1 exactly when the postpone limit is at or below G of the top point's set at the largest derating table entry. The number of refreshes due at the limit and their longest wait are recorded, and so is every REFPB below its floor, because a REFPB at a bank's own deadline may come at any debt. The device model checks every bank's window throughout.
    * - ``test_refresh_limit_all_bank[build]``, ``test_refresh_limit_all_bank_high``, ``test_refresh_limit_all_bank_low``
      - As ``test_refresh_limit_per_bank`` with ``PER_BANK`` clear and derating shift 3 (R of 14 cycles), the highest at which refresh keeps up with the top point's set, at postpone limits of 22 (one above G of 21), 63 and 4
    * - ``test_refresh_limit_constraint``
      - As ``test_refresh_limit_per_bank`` with ``PER_BANK`` set at derating shift 2, where the per-bank constraint fails and the engine refreshes all banks, at a postpone limit of 24
    * - ``test_refresh_limit_power_down``
      - As ``test_refresh_limit_per_bank`` in 20 bursts of 300 to 900 cycles with idle gaps of 400 to 1,500 cycles, and power-down after 16 idle cycles. The channel must enter power-down at least once a gap and leave it at least three times for a refresh. Across a power-down entry and its exit the debt may pass the limit by one credit, repaid by the deadline of the repayment.
+   * - ``test_refresh_limit_all_bank_no_pull_in``, ``test_refresh_limit_all_bank_pull_in``
+     - As ``test_refresh_limit_all_bank`` at a postpone limit of 22 (G + 1, so U is 1), in 16 bursts of 300 to 900 cycles with idle gaps of 400 to 1,500 cycles, with a pull-in limit of 0 and of 15. A REFAB can then pay down to minus 15, which is the pull-in limit in the second test, and none may be pulled in past it in the gaps.
+   * - ``test_refresh_limit_fallback_repayment``
+     - As ``test_refresh_limit_per_bank`` at a postpone limit of 6 (G + 1) with no pull-in, ``FALLBACK_CYCLES`` of 16 and the same bursts and gaps. Four PHY updates hold the command bus for 460 cycles each (about 8 credits), so the debt passes the limit and the excess is repaid with REFABs. Every update must be granted, and at least two repayments and two REFABs must follow.
+   * - ``test_refresh_limit_low_run_time``
+     - Per-bank refresh under the same traffic with a postpone limit of 8, while G moves across it. The temperature reads return table index 1, whose entry is 0, and index 5 raises G without changing the refresh rate. ``TEMP_ENABLE`` is cleared and set again, entry 5 is lowered, raised to 3 and lowered, and entry 1 is raised to 2. After each write ``CHAN_STATUS.REF_LIMIT_LOW`` is read back to back, and every read that ends more than 23 cycles after the write (20 cycles and the APB access) must give the value from G of the new settings. Entry 1 is then rewritten to 0 while its shift of 2 is in force, and the bit must stay 1 until the next temperature read ends that shift and give 0 from 23 cycles after it. The debt is held to G + 1 at the largest shift of the run (22), and no REFAB may pass its floor.
    * - ``test_shadow_timing_sets``
      - Timing sets with longer core timings and read and write latencies are written for points 0 and 1 under traffic at point 0. Point 0 keeps its loaded set until a switch returns to it, and point 1 runs with the new set from the switch to it. The device and PHY models use the set that a switch loaded, so a set applied at the wrong time shows as a timing violation or as read data at the wrong cycle.
    * - ``test_write_watermarks``
@@ -267,6 +273,8 @@ Top-level tests
      - Queues kept full across a 1,500-cycle PHY update, and across a switch to point 1 that holds the queues with a 1,500-cycle PHY lock, both longer than ``AGE_CAP`` (256). The data-bus utilization, the turnarounds and the largest age at issue of the pieces issued in the 3,000 cycles after the resume are reported, and the progress audit checks every tracked write.
    * - ``test_progress_partial_write_reads``
      - Random one-piece traffic on both ports of the small build, measured over 6,000 cycles without and then with 8-byte writes each followed by a read of its block while the write is queued. Utilization and turnarounds of both windows are reported, and the progress audit checks every tracked write.
+   * - ``test_hold_span[update]``, ``test_hold_span[retrain]``, ``test_hold_span_large``
+     - A PHY update held for 12,000 cycles and a retraining held for 8,400 cycles on channel 0 of the small build, and the update on channel 0 of the large build. Each is longer than 8,192 cycles, the span of arrivals that sequence numbers can order. The postpone limit is 8, so the hold headroom covers up to 13,996 cycles with the top point's set at derating shift 0, and the test fails before the hold if the rule of the specification's refresh section does not allow it. When the request rises, six writes per port (four on the large build) are queued on their own banks behind reads that conflict in bank 0. Throughout the hold every port offers reads of the blocks that were written in full and full writes to its own such blocks, which would be forwarded and merged, and four partial writes to its other blocks, with up to 64 bursts outstanding per direction and up to 20,000 bursts per port if the ports accept them. No piece arrives from the request being taken to the fall of the acknowledge, so a read whose AR handshake came after the acknowledge rose must send no R beat, and a write whose AW and last W beat came after it must get no B, before the acknowledge falls. At least one AR and one AW must be accepted during the hold, and at least half of the queued blocks must have their first WR after it. The reference model checks every read, the device model and the debt checker run throughout, and every request is held to the aging bound. On the RTL of ``9f7a478``, the revision before the arbiter stopped granting during a hold, both small-build tests fail this check, with 49 and 51 requests answered during the hold
    * - ``test_progress_sweep[build-pointN-seedS]``
      - Random mixed traffic with backpressure for 10,000 cycles on the small build and 5,000 on the large build at one operating point, after a switch to it, with scheduler settings drawn from the seed: ``AGE_CAP`` of 64 or 4,095 or a log-uniform draw between them (by the seed modulo 3), both watermarks, ``MIN_BATCH``, ``PAGE_POLICY``, ``FAST_ACT_EN`` and the page timeouts. Six runs on the small build cover points 0 to 3, and three on the large build cover ratios 16, 8 and 4. Each is checked by the reference model, the progress audit and the cycle watchdog.
    * - ``test_target_*``
@@ -277,7 +285,7 @@ Progress audit
 
 The ``test_progress_*`` tests check the forward-progress bound of the specification (B + S, "Forward progress bound") from the port handshakes and the command log. A piece is tracked when no other piece of the test uses its 64-byte block, so its RD or WR is the only one to that block. A write has arrived by its B handshake, so it is urgent by that cycle plus ``AGE_CAP`` and the pauses of the command bus since then. It is the oldest urgent entry by the later of that cycle and the last departure of every piece whose address handshake came before its B, and its WR must follow within B + S. A write with such a piece whose departure cannot be seen is not checked this way. Every tracked write is also held to the weaker deadline of one B per entry that may be queued ahead of it, which needs no departures. S counts the cycles of PHY holds and held switches, tRPab + tRFCab for every temperature read and calibration command, and for every refresh issued with the debt from the command log at or above the urgent threshold less one, tRPab + tRFCab and the cycles since the debt reached that level, in which its request can have waited. The threshold is taken at its lowest over the timing sets and the derating table of the test. A refresh forced at a bank's own deadline with less debt is not recognized, because the specification does not state that deadline, so a test that meets one can fail where the specification allows the wait. The arrival of a read cannot be seen at the ports, so reads are held to the aging bound below, from their AR handshake.
 
-Every top-level test holds every read and write to the aging bound of the specification (Scheduler, "Aging bound"), in ``dv/env/aging.py`` at the end of the test. A read must send its first R beat within (n + 1) * R + S + X cycles of its AR handshake, and a write must send B within 4 * (``AGE_LIMIT`` + 2 * ``NUM_PORTS`` + D + 8) + 4 + S + X cycles of the later of its AW handshake and its last W beat. The settings are followed from the APB writes, each at the largest value it held during the wait, and the timing values are the largest of the sets that the device models ran. S is summed over every channel. It holds the cycles of PHY update and retraining acknowledges, the cycles from PDE to tXP after PDX and from the PREA before SRE to tXSR after SRX, tRPab + tRFCab for every temperature read, calibration command, all-bank fallback and refresh counted as forced as above, and the cycles in which the counted debt was at the urgent threshold less one. X counts the cycles of the port's own R or B valid and, when L is not 0, of R held back on any port. A switch counts in X from the APB write of ``CTRL.SWITCH`` to the first ``STATUS`` read that shows ``SWITCH_BUSY`` clear, or to 8 cycles after the switch program's instructions that follow the frequency handshake, whichever comes first. A port with ``AGE_LIMIT`` 0 during a wait has no bound, and requests dropped by a reset are not checked. The bound charges B for every queue entry, so with the test settings it is tens of thousands of cycles and more, far above the waits that the tests see, and a test's cycle watchdog stops a starved request first in most tests. The check is therefore a limit on starvation, as the specification says, and the largest wait and the smallest margin of every test are written to its log.
+Every top-level test holds every read and write to the aging bound of the specification (Scheduler, "Aging bound"), in ``dv/env/aging.py`` at the end of the test. A read must send its first R beat within (n + 1) * R + S + X cycles of its AR handshake, and a write must send B within 4 * (``AGE_LIMIT`` + 2 * ``NUM_PORTS`` + D + 8) + 4 + S + X cycles of the later of its AW handshake and its last W beat. The settings are followed from the APB writes, each at the largest value it held during the wait, and the timing values are the largest of the sets that the device models ran. S is summed over every channel. It holds the cycles from the rise of every PHY update or retraining request to the fall of its acknowledge, the cycles from PDE to tXP after PDX and from the PREA before SRE to tXSR after SRX, tRPab + tRFCab for every temperature read, calibration command, all-bank fallback and refresh counted as forced as above, and the cycles in which the counted debt was at the urgent threshold less one. X counts the cycles of the port's own R or B valid and, when L is not 0, of R held back on any port. A switch counts in X from the APB write of ``CTRL.SWITCH`` to the first ``STATUS`` read that shows ``SWITCH_BUSY`` clear, or to 8 cycles after the switch program's instructions that follow the frequency handshake, whichever comes first. The specification counts a hold from the cycle in which the request is taken, which cannot be seen at the ports, so the drain before the acknowledge and any wait before the request is taken are counted as well. ``test_aging_hold_span`` checks these spans on scripted request records. A port with ``AGE_LIMIT`` 0 during a wait has no bound, and requests dropped by a reset are not checked. The bound charges B for every queue entry, so with the test settings it is tens of thousands of cycles and more, far above the waits that the tests see, and a test's cycle watchdog stops a starved request first in most tests. The check is therefore a limit on starvation, as the specification says, and the largest wait and the smallest margin of every test are written to its log.
 
 Results
 -------
@@ -347,6 +355,16 @@ Figures measured by the tests below on the stated build, with the seeds of the s
      - Data-bus utilization and turnarounds over 6,000 cycles, without and with a read held on a queued 8-byte write (155 pairs)
      - none, reported
      - 62.0% and 59 without, 59.3% and 59 with
+   * - ``test_hold_span[update]``, ``test_hold_span[retrain]``
+     - small
+     - Requests accepted at the ports while the acknowledge was high (12,001 and 8,401 cycles), and those of them answered before it fell
+     - none answered
+     - 12 AR and 16 AW handshakes in each hold, none answered
+   * - ``test_hold_span_large``
+     - large
+     - As above on channel 0, acknowledge high for 12,001 cycles
+     - none answered
+     - 36 AR and 48 AW handshakes, none answered
 
 ``test_target_random`` measured the following per channel over its 20,116-cycle window, with ``AGE_CAP`` 2,048, ``WR_HIGH_WM`` 46, ``WR_LOW_WM`` 30, ``MIN_BATCH`` 8, the adaptive page policy and the fast path on, in the clean-clone CI run on six cores of the current RTL. No ACT was closed again before a CAS.
 
@@ -620,7 +638,7 @@ Yosys reads only single-expression assertions, so the harness restates the prope
    * - Progress
      - ``oldest_free_a`` (``ydm_txq``), ``oldest_unchained_a`` (``ydm_txq_wr``)
    * - Sequence number span (K11)
-     - ``seq_span_a`` (``ydm_txq``)
+     - ``seq_span_a`` (``ydm_txq``), run through PHY holds longer than the span by ``test_hold_span``
 
 The bounds of ``drain_a`` and ``wait_a`` need the fair environment, so they are checked only in the proof. Simulation checks the lemma that they rest on, that the oldest entry of both queues can always go unless it is a write with pending forward copies.
 

@@ -150,6 +150,7 @@ module ydm_channel
   logic                      maint_urgent;
   logic                      maint_gnt;
   logic [NUM_BANKS-1:0]      bank_block;
+  logic                      refresh_act_block;
   logic [7:0]                refresh_debt;
   logic                      mrr_valid;
   logic [MR_DATA_W-1:0]      mrr_data;
@@ -167,6 +168,8 @@ module ydm_channel
   logic                      refresh_open;
   logic                      pd_wait;
   logic                      refresh_limit;
+  logic                      refresh_limit_low;
+  chan_status_t              seq_status;
   logic                      maint_due;
   logic                      upd_pending;
   logic                      upd_prea;
@@ -225,6 +228,34 @@ module ydm_channel
   assign chan_idle = (rd_count == '0) && (wr_count == '0) && !ins_valid;
   assign empty_o = chan_idle && phy_idle;
 
+  // Sequence numbers order the queued entries only while they span less than half their range.
+  // A long phy hold stops every issue while forwards and merges still arrive, so arrivals wait
+  // while a queued entry is within 64 arrivals of that limit.
+  localparam logic [SEQ_W-1:0] SPAN_STOP = SEQ_W'(2 ** (SEQ_W - 1) - 64);
+
+  logic [SEQ_W-1:0] arrivals_q;
+  logic [RDQ_DEPTH-1:0] rd_far;
+  logic [WRQ_DEPTH-1:0] wr_far;
+  logic span_stop_q;
+
+  for (genvar read = 0; read < RDQ_DEPTH; read++) begin : g_rd_far
+    assign rd_far[read] = rd_valid[read] && ((arrivals_q - rd_seq[read]) >= SPAN_STOP);
+  end
+
+  for (genvar write = 0; write < WRQ_DEPTH; write++) begin : g_wr_far
+    assign wr_far[write] = wr_valid[write] && ((arrivals_q - wr_seq[write]) >= SPAN_STOP);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrivals_q  <= '0;
+      span_stop_q <= 1'b0;
+    end else begin
+      arrivals_q  <= arrivals_q + SEQ_W'(ins_valid);
+      span_stop_q <= (|rd_far) || (|wr_far);
+    end
+  end
+
   ydm_port_arb #(
     .NUM_PORTS(NUM_PORTS),
     .CHANNEL_INDEX(CHANNEL_INDEX)
@@ -238,7 +269,7 @@ module ydm_channel
     .wr_req_valid_i (wr_req_valid_i),
     .wr_req_i       (wr_req_i),
     .wr_gnt_o       (wr_gnt_o),
-    .intake_block_i (intake_block),
+    .intake_block_i (intake_block || span_stop_q),
     .rdq_ok_i       (rdq_ok),
     .wrq_ok_i       (wrq_ok),
     .rb_line_ok_i   (rb_line_ok),
@@ -331,7 +362,7 @@ module ydm_channel
     .wr_count_i     (wr_count),
     .fast_valid_i   (fast_valid),
     .fast_addr_i    (fast_addr),
-    .act_rdy_i      (act_rdy),
+    .act_rdy_i      (act_rdy & {NUM_BANKS{!refresh_act_block}}),
     .rd_rdy_i       (rd_rdy),
     .wr_rdy_i       (wr_rdy),
     .pre_rdy_i      (pre_rdy),
@@ -412,8 +443,10 @@ module ydm_channel
     .maint_urgent_o(maint_urgent),
     .maint_gnt_i   (maint_gnt),
     .bank_block_o  (bank_block),
+    .act_block_o   (refresh_act_block),
     .debt_o        (refresh_debt),
     .limit_o       (refresh_limit),
+    .limit_low_o   (refresh_limit_low),
     .maint_due_o   (maint_due)
   );
 
@@ -459,8 +492,13 @@ module ydm_channel
     .phy_freq_ack_i  (phy_freq_ack_i),
     .phy_init_start_o(phy_init_start_o),
     .phy_init_done_i (phy_init_done_i),
-    .status_o        (status_o)
+    .status_o        (seq_status)
   );
+
+  always_comb begin
+    status_o = seq_status;
+    status_o.ref_limit_low = refresh_limit_low;
+  end
 
   ydm_phy_if u_phy_if (
     .clk_i             (clk_i),
