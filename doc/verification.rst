@@ -825,7 +825,7 @@ Gate-level check
 
 Icarus does not pass a netlist port's value to an array of packed structs, so both checks use harnesses of plain vectors. The test's harness (``syn/gls/ydm_gls_tb.sv``) keeps the signal names of ``dv/tb/ydm_tb.sv`` for the small build. The port monitors read the B and R payloads of all ports as one vector, and the response flops of a port that has not yet answered stay at X. The harness therefore shows the monitors each port's payload only while its valid is asserted. A payload whose valid is asserted reaches them unchanged, so an unknown bit in a response still fails the test.
 
-``make gls`` was run at ``10cf268`` and at ``9070052``, each time beside a run of ``make synth``, and both runs passed. The table gives the run at ``9070052``, which took 51 minutes and peaked at 3.6 GB resident. The run at ``10cf268`` took 43 minutes, with 31 minutes of synthesis, and its test also passed in 726 cycles. The Verilator row is an earlier run of the same test, in which Verilator ran out of memory. It was not tried again with other options, because the test completes on Icarus in minutes.
+``make gls`` was run at ``10cf268``, at ``9070052`` and at ``6c1ca13``, each time beside a run of ``make synth``, and all three runs passed. The table gives the run at ``6c1ca13``, which took 46 minutes with ``NUM_CORES=2`` and peaked at 3.7 GB resident. The runs at ``10cf268`` and ``9070052`` took 43 and 51 minutes, and their tests also passed in 726 cycles. At ``9070052`` the small build had 285,101 cells. The Verilator row is an earlier run of the same test, in which Verilator ran out of memory. It was not tried again with other options, because the test completes on Icarus in minutes.
 
 .. list-table::
    :header-rows: 1
@@ -834,14 +834,14 @@ Icarus does not pass a netlist port's value to an array of packed structs, so bo
      - Result
      - Time
    * - Synthesis of the small build
-     - Netlist written, 285,101 cells
-     - 40 min on one core, beside other runs
+     - Netlist written, 292,054 cells (34 register-file macros), 42,277.1 µm²
+     - 36 min on one core, beside other runs
    * - Start from X on Icarus
      - Passed, 400 cycles
-     - 4.0 min for compile and simulation
+     - 3.5 min for compile and simulation
    * - ``NetlistInitTraffic`` on Icarus
      - Passed in 726 cycles, every one of the 24 reads matching the reference model
-     - 1.7 min compile and 3.9 min simulation
+     - 1.5 min compile and 3.8 min simulation
    * - ``NetlistInitTraffic`` on Verilator 5.052
      - Not completed, because Verilator was killed when the machine ran out of memory, 50 min into its front end with 7.1 GB resident and before any C++ was written
      - 50 min

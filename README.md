@@ -124,10 +124,10 @@ Every unit in the table has no unrouted net. The PHY interface, the read return 
 
 ### Gate-level check
 
-`make gls` synthesizes the small build with the same config and runs `syn/gls/run.py` on the netlist in Icarus Verilog 13, with every flop starting at X. The figures below are of `9070052`.
+`make gls` synthesizes the small build with the same config and runs `syn/gls/run.py` on the netlist in Icarus Verilog 13, with every flop starting at X. The cells are simulated with the flow's ASAP7 RVT models and the register-file macros with the project's own models in `rtl/prim/asap7`. The figures below are of `6c1ca13`, and the run took 46 minutes.
 
 | check | result | make target | test |
 |---|---|---|---|
-| synthesis of the small build | 285,101 cells, 41,572.0 µm², 34 register-file macros | `make gls` | synthesis only |
+| synthesis of the small build | 292,054 cells, 42,277.1 µm², 34 register-file macros | `make gls` | synthesis only |
 | start from X | passed, every control output known in each of 400 cycles after reset is released | `make gls` | `syn/gls/ydm_gls_x.sv` |
 | initialization, then eight 64-byte writes and twelve 64-byte reads on each of the two ports | passed in 726 cycles, every one of the 24 reads matching the reference model | `make gls` | `NetlistInitTraffic` (`syn/gls/gls_tests.py`) |
