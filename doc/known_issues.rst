@@ -87,7 +87,7 @@ Weaknesses
      - Several banks falling due in one interval take about tRP + tPBR2PBR + 3 cycles each, which the specification's idle read latency section allows for.
    * - K13
      - The port arbiter is about 34 gate levels deep before synthesis
-     - Mapped alone (``make synth-port_arb`` at ``1a7a221``) it is 20 cells and 873 ps from its inputs to its outputs, with 377 ps of slack under the port budgets, the aged-order pick included. In the channel it takes 16 cells and 792 ps of the path from insertion stage 2 to the return buffer's quota flags, which failed by 37 ps at ``10cf268`` and passes since the quota flags are formed on both sides of the grant (Verification plan, "Synthesis and layout runs").
+     - Mapped alone (``make synth-port_arb`` at ``1a7a221``) it is 20 cells and 873 ps from its inputs to its outputs, with 377 ps of slack under the port budgets, the aged-order pick included. In the channel it takes 16 cells and 792 ps of the path from insertion stage 2 to the return buffer's quota flags, which failed by 37 ps at ``10cf268`` and passes since the quota flags are formed on both sides of the grant. At ``6c1ca13`` the worst path into its aged order has +478.2 ps (``make synth-channel``), and the path from insertion stage 2 to a line count of the return buffer has +161.3 ps in the assembled large build (``make synth``). The arbiter was not synthesized alone at that revision (Verification plan, "Synthesis and layout runs").
    * - K14
      - Each channel has a 32 x 576 in-flight write RAM in addition to the two RAMs of the architecture's RAM table
      - It holds write data between the buffer read and the serializer for write latencies up to 63 cycles.

@@ -715,11 +715,80 @@ Synthesis and layout runs
 
 The large build is not synthesized in one run, because the slang frontend gives every instance a module of its own and a whole run did not reach technology mapping in 90 minutes. ``make synth`` synthesizes one channel and one port at large parameters and the top-level glue (registers, coordinator, AR address maps, reset synchronizer, with the channels and ports as black boxes). It links the three netlists into the full large build and times it with the same SDC. Every channel and port copy uses the netlist synthesized with index 0. The copies differ only in the constant that a piece's channel or port field is compared with, so the assembly is used for timing and is never simulated.
 
-``make synth`` was run at ``10cf268`` and at ``1a7a221``, with the change to the return buffer's quota flags described below. A third run at ``9070052``, which merges the refresh engine's urgent threshold, rebuilt the channel, port and glue netlists and timed the assembly with +55.2 ps of worst setup slack and no failing endpoint (1,504,905 cells, 66 minutes, 8.9 GB). ``make synth-channel`` was run at ``9f7a478``, whose RTL differs from ``9070052`` only in a status field of the package. Because the sources were newer than the netlist, it synthesized the channel again (30 minutes on one core) before its report (10 minutes), in 40 minutes at 1.9 GB. The channel has +134.0 ps of worst setup slack and no failing endpoint. Its five tightest paths start at the refresh engine's request flop, and the lead division and the urgent threshold of the refresh credit are on none of them. Each step synthesizes on one core, and the timing uses ``NUM_CORES=2``. The first run took 54 minutes beside other work: 22 minutes for the channel netlist, 11 for the port, 2 for the glue and 14 for the timing of the assembly, which peaked at 8.8 GB resident. The synthesis steps stay below 0.9 GB. With an up-to-date channel netlist, ``make synth-channel`` reuses it and took 9 to 12 minutes at 1.9 GB.
+The table lists the recorded runs of ``make synth`` and ``make synth-channel``. Cells and area of the assembly and the channel are counted by ``syn/synth_report.tcl`` on the timed design, macros included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Revision
+     - Make target
+     - Design
+     - Cells
+     - Area (µm²)
+     - Worst setup slack (WC)
+     - Failing endpoints
+   * - ``10cf268``
+     - ``make synth-channel``
+     - Channel
+     - 280,151
+     - 41,078.7
+     - -36.7 ps
+     - 3
+   * - ``10cf268``
+     - ``make synth``
+     - Large build, assembled
+     - 1,499,469
+     - 215,640.0
+     - -37.9 ps
+     - 12
+   * - ``1a7a221``
+     - ``make synth-channel``
+     - Channel, with the quota flags selected by the grant
+     - 280,513
+     - 41,120.4
+     - +141.0 ps
+     - 0
+   * - ``1a7a221``
+     - ``make synth``
+     - Large build, assembled
+     - 1,500,917
+     - 215,806.8
+     - +58.7 ps
+     - 0
+   * - ``9070052``
+     - ``make synth``
+     - Large build, assembled, with the urgent refresh threshold
+     - 1,504,905
+     - 216,314.7
+     - +55.2 ps
+     - 0
+   * - ``9f7a478``
+     - ``make synth-channel``
+     - Channel, with the urgent refresh threshold
+     - 281,511
+     - 41,247.5
+     - +134.0 ps
+     - 0
+   * - ``6c1ca13``
+     - ``make synth``
+     - Large build, assembled
+     - 1,547,666
+     - 220,859.0
+     - +80.2 ps
+     - 0
+   * - ``6c1ca13``
+     - ``make synth-channel``
+     - Channel
+     - 292,216
+     - 42,384.6
+     - +101.3 ps
+     - 0
+
+``6c1ca13`` adds the refresh engine's REFAB floor, its ACT hold before an urgent REFPB and ``CHAN_STATUS.REF_LIMIT_LOW``, and the channel's arrival hold near the end of the sequence number span. Its ``make synth`` run started from cleaned netlists and took 61 minutes beside ``make gls`` and layout runs: 31 minutes for the channel netlist, 10 for the port, 2 for the glue, 2 to link the assembly and 16 for the timing of the assembly, which peaked at 9.1 GB resident. Each synthesis step runs on one core and peaks at about 1 GB (the channel), and the timing uses ``NUM_CORES=2``. ``make synth-channel`` then reused the channel netlist and took 9 minutes at 1.9 GB. The run at ``9070052`` took 66 minutes and the first run at ``10cf268`` 54 minutes. At ``9f7a478``, whose RTL differs from ``9070052`` only in a status field of the package, the sources were newer than the netlist, so ``make synth-channel`` synthesized the channel again before its report and took 40 minutes.
 
 At ``10cf268`` the channel failed by 36.7 ps at 3 endpoints and the assembly by 37.9 ps at 12, the same three quota flags of the return buffer in each channel. The path starts at the valid flag of insertion stage 2, which with the piece's write bit forms the write enable of the write data buffer. That net is not buffered before placement, drives the buffer's register-file macros and takes 307 ps, and it also sets the write queue's room flag. The port arbiter then forms eligibility, the QoS rank, the aged-order pick and the round robin (16 cells, 792 ps) and sends the allocating port to the return buffer, which updated that port's line count and compared it with the quota (555 ps). The return buffer now forms each port's count and quota flag with and without the allocation beside the arbitration, so the grant only selects between them. The function is unchanged, and ``test_datapath``, which checks every quota flag in every cycle against its model, passes. At ``1a7a221`` the path has +174.0 ps in the assembly.
 
-The port arbiter's aged-order pick and the scheduler's kept change of mode are timed from and to their own registers in the unit report (``synth_groups.rpt``), because a passing path does not show in the failing table. The combinational aged-order pick lies on the path above, between the rank and the round robin. At ``9f7a478`` the groups have these slacks in ``make synth-channel``. Only the path into the aged order differs from ``1a7a221`` (+491.0 ps then).
+The port arbiter's aged-order pick and the scheduler's kept change of mode are timed from and to their own registers in the unit report (``synth_groups.rpt``), because a passing path does not show in the failing table. The combinational aged-order pick lies on the path above, between the rank and the round robin. The refresh engine's lead division (``lead_*`` in ``u_credit``) and urgent threshold (``urgent_from_q``, and ``urgent_q``, where a request takes its urgency) are timed in the same way. At ``6c1ca13`` the groups have these slacks in ``make synth-channel``.
 
 .. list-table::
    :header-rows: 1
@@ -730,28 +799,40 @@ The port arbiter's aged-order pick and the scheduler's kept change of mode are t
      - Worst path to (WC)
    * - Aged order of the port arbiter (``aged_before_q``)
      - 144
-     - +1,052.9 ps
-     - +507.4 ps
+     - +987.6 ps
+     - +478.2 ps
    * - Kept change of mode (``committed_q``)
      - 1
-     - +1,666.1 ps
-     - +1,170.2 ps
+     - +1,677.1 ps
+     - +1,094.1 ps
    * - CAS count of a kept change (``commit_cas_q``)
      - 6
-     - +1,443.6 ps
-     - +1,145.3 ps
+     - +1,460.6 ps
+     - +1,094.1 ps
    * - Cycle count of a kept change (``commit_run_q``)
      - 8
-     - +1,368.9 ps
-     - +1,153.6 ps
+     - +1,389.9 ps
+     - +1,094.1 ps
    * - ACT mode (``act_write_q``)
      - 1
-     - +612.8 ps
-     - +1,190.5 ps
+     - +590.4 ps
+     - +1,184.2 ps
    * - Mode (``write_mode_q``)
      - 1
-     - +535.9 ps
-     - +1,148.4 ps
+     - +543.5 ps
+     - +1,088.2 ps
+   * - Lead division of the refresh credit (``lead_*``)
+     - 44
+     - +1,287.6 ps
+     - +1,287.6 ps
+   * - Urgent threshold of the refresh credit (``urgent_from_q``)
+     - 7
+     - +1,190.7 ps
+     - +1,304.3 ps
+   * - Urgency of the refresh request (``urgent_q``)
+     - 1
+     - +569.4 ps
+     - +391.5 ps
 
 The tightest paths at the slow corner are these.
 
@@ -761,27 +842,45 @@ The tightest paths at the slow corner are these.
    * - Design
      - Path
      - Setup slack (WC)
-   * - Channel, ``1a7a221``, ``make synth-channel``
-     - A port's read request through the refresh engine's hold for an idle read into the scheduler's issue stage (``rd_req_valid_i`` to ``prev_bank_act_q``)
-     - +141.0 ps
+   * - Channel, ``6c1ca13``, ``make synth-channel``
+     - A port's read request through the refresh engine's hold for an idle read (4 cells, 145 ps) into the scheduler's issue stage (``rd_req_valid_i`` to ``prev_bank_cas_q``, worst path)
+     - +101.3 ps
+   * - Channel, ``6c1ca13``, ``make synth-channel``
+     - The AR handshake of any port (``read_any_i``) into the same flops
+     - +198.6 ps
+   * - Large build, ``6c1ca13``, ``make synth``
+     - From ``s_axi_arvalid_i`` through the glue into the same flops of every channel (worst path)
+     - +80.2 ps
+   * - Large build, ``6c1ca13``, ``make synth``
+     - A channel's read order pointer into a port's R sequencer
+     - +100.9 ps
+   * - Large build, ``6c1ca13``, ``make synth``
+     - Inside a channel, from insertion stage 2 valid to a line count of the return buffer (``s2_valid_q`` to ``count_q``)
+     - +161.3 ps
+   * - Large build, ``6c1ca13``, ``make synth``
+     - From a port's W staging pointer to a line count of a channel's return buffer, the worst path from a port flop
+     - +263.3 ps
    * - Channel, ``9f7a478``, ``make synth-channel``
      - From the refresh engine's request flop through its hold for an idle read and its maintenance request (5 cells, 381 ps) into the write CAS pick and the scheduler's issue stage (``req_q`` to ``prev_bank_act_q``, worst path)
      - +134.0 ps
    * - Channel, ``9f7a478``, ``make synth-channel``
      - A port's read request into the same flops (``rd_req_valid_i`` to ``prev_bank_act_q``)
      - +137.5 ps
-   * - Channel, ``1a7a221``, ``make synth-channel``
-     - The AR handshake of any port (``read_any_i``)
-     - +183.8 ps
-   * - Large build, ``1a7a221``, ``make synth``
-     - The same path from the AXI inputs, starting at ``s_axi_arvalid_i`` (worst path)
-     - +58.7 ps
    * - Large build, ``9070052``, ``make synth``
-     - The same path from the AXI inputs, starting at ``s_axi_arvalid_i`` (worst path)
+     - From ``s_axi_arvalid_i`` into the scheduler's issue stage (``prev_bank_act_q``, worst path)
      - +55.2 ps
    * - Large build, ``9070052``, ``make synth``
      - From the refresh engine's request into the write queue's dependency flags (``req_q`` to ``waw_o``), the tightest path inside a channel
      - +189.5 ps
+   * - Channel, ``1a7a221``, ``make synth-channel``
+     - A port's read request through the refresh engine's hold for an idle read into the scheduler's issue stage (``rd_req_valid_i`` to ``prev_bank_act_q``)
+     - +141.0 ps
+   * - Channel, ``1a7a221``, ``make synth-channel``
+     - The AR handshake of any port (``read_any_i``)
+     - +183.8 ps
+   * - Large build, ``1a7a221``, ``make synth``
+     - From ``s_axi_arvalid_i`` along the channel's path above (worst path)
+     - +58.7 ps
    * - Large build, ``1a7a221``, ``make synth``
      - A channel's read order pointer into a port's R sequencer
      - +97.3 ps
