@@ -699,16 +699,16 @@ CI runs
      - 1,513 s
      - 5,596 s
    * - 8
-     - 190 s
-     - 1,182 s
-     - 1,857 s
-     - 26 s
-     - 209 s
-     - 335 s
-     - 2,427 s
-     - 9,451 s
+     - 176 s
+     - 1,008 s
+     - 1,811 s
+     - 30 s
+     - 247 s
+     - 533 s
+     - 2,621 s
+     - 10,044 s
 
-The eight-core run, not pinned, was made on the revision with the urgent refresh threshold, the refresh limit tests and the return buffer's quota flag change, beside layout and synthesis runs that kept the machine's load near 15. Every step passed, with 383 tests passing and 11 expected failures, coverage at 97.0% of lines and 98.3% of branches with all 73 cover properties hit, and 30 of 32 mutants killed and 2 waived. The two-core time of the current suite is not measured. By the CPU time of this run it is expected near 80 minutes.
+The eight-core run, not pinned, was made at ``09db124``, the revision with the REFAB floor, ``CHAN_STATUS.REF_LIMIT_LOW``, the ACT hold before an urgent REFPB and the arrival guard of the sequence numbers, beside synthesis, layout and test runs that kept the machine's load between 11 and 15. Every step passed, with 404 tests passing and 5 expected failures, coverage at 97.0% of lines and 98.2% of branches with all 73 cover properties hit, and 30 of 32 mutants killed and 2 waived. The two-core time of the current suite is not measured. By the CPU time of this run it is expected near 85 minutes.
 
 The earlier runs took 25 minutes on six cores and 43 minutes on two. Lint and elaboration run beside the tests, so the whole run is about the sum of the test, coverage, formal and mutant steps.
 
