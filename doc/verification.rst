@@ -767,7 +767,7 @@ The tightest paths at the slow corner are these.
 
 The units were laid out one at a time, two at once on the machine. ``syn/pnr_check.tcl`` fails a unit when the DRC report is missing or holds a line it does not parse, when the router's own violation count is missing or not zero, and when a corner has no timed path. The operating-point coordinator and the counters were checked before the DRC report's lines and the router's count were compared. They were laid out from earlier revisions, the coordinator before its switch-ignored flag was moved to the request cycle.
 
-The port arbiter, the refresh engine and the sequencer were laid out again on the current RTL, after the aged-order pick of the arbiter, the repayment, join and maintenance rules of the refresh engine and the power-down entry and frequency request of the sequencer had changed. The refresh engine was laid out once more after the urgent threshold was added (7,250 cells, router peak 4.4 GB on two threads). The read return path was laid out on the revision before its count and quota flags were formed with and without the allocation, a change of the same function that was made for the channel's timing and has not been laid out.
+The port arbiter, the refresh engine and the sequencer were laid out again on the current RTL, after the aged-order pick of the arbiter, the repayment, join and maintenance rules of the refresh engine and the power-down entry and frequency request of the sequencer had changed. The refresh engine was laid out again at ``a5e38ef``, after the REFAB floor, ``CHAN_STATUS.REF_LIMIT_LOW`` and the ACT hold before an urgent REFPB were added (7,527 cells, 26 minutes of detailed routing on three threads, router peak 4.6 GB). Its run after the urgent threshold, at 7,250 cells, had peaked at 4.4 GB on two threads. The read return path was laid out on the revision before its count and quota flags were formed with and without the allocation, a change of the same function that was made for the channel's timing and has not been laid out.
 
 Units with wide ports (``ydm_pin_bound`` in ``syn/config.mk``) place a pin on every routing track of M4 and M6 on the left and right edges and of M5 and M7 on the top and bottom, where the placer's default is every second track of M4 and M5. Their dies are then sized by their cells at 30% to 40% utilization. Sized by their pins at the default spacing, the R sequencer and the read return path needed 4% to 12%, and the clock tree and the router's memory grew with the die. The R sequencer passed at 35% with its 4,550 pins on all four edges and a router peak of 4.8 GB, where at 6% the router ran out of memory at 10.5 GB and at 4% the clock tree was too long for hold on the inputs. The PHY interface passed at 40% with its 1,332 pins on all four edges, 827 of them on the bottom edge. The read return path passed at 25% with a 6 x 3 µm halo on its eight register-file macros, after an 8 x 4 µm halo at 30% left the macro placer no room for the cells. Its router peaked at 5.7 GB.
 

@@ -103,23 +103,23 @@ At `10cf268` the channel and the large build missed the clock by 37 ps on one pa
 
 `make pnr-<unit>` runs the stock flow to the end on one unit of `PNR_UNITS` (`syn/Makefile.inc`) with the same config and SDC, and `syn/pnr_check.tcl` then checks the routed design with wire parasitics and propagated clocks. A unit passes with every net routed, no router DRC violation and no negative setup or hold slack at the slow (WC) and fast (BC) corners. `make pnr` runs every unit of the list.
 
-| unit | parameters | cells after synthesis | core area (µm²) | setup slack WC / BC | hold slack WC / BC | router violations | make target |
-|---|---|---|---|---|---|---|---|
-| operating-point coordinator | `NUM_CHANNELS` 4, `NUM_PORTS` 6 | 97 | not recorded | +1,143.1 / +1,197.4 ps | +82.8 / +37.5 ps | 0 | `make pnr-opctl` |
-| counters | `RDQ_DEPTH` 64, `WRQ_DEPTH` 48 | 4,358 | not recorded | +1,277.1 / +1,503.6 ps | +48.8 / +37.0 ps | 0 | `make pnr-counters` |
-| refresh engine | none | 7,250 | 5,525.1 | +348.2 / +1,071.4 ps | +68.0 / +36.7 ps | 0 | `make pnr-refresh` |
-| address map | `NUM_CHANNELS` 4 | 1,207 | 284.7 | +690.7 / +997.2 ps | +277.7 / +241.3 ps | 0 | `make pnr-addr_map` |
-| B response FIFO | `DEPTH` 4 | 284 | 96.6 | +1,210.7 / +1,460.4 ps | +89.8 / +40.8 ps | 0 | `make pnr-port_bresp` |
-| sequencer | `CHANNEL_INDEX` 0 | 5,703 | 6,404.5 | +865.1 / +1,075.5 ps | +90.9 / +40.9 ps | 0 | `make pnr-seq` |
-| W staging | defaults | 14,571 | 5,050.1 | +531.4 / +1,128.7 ps | +50.7 / +38.9 ps | 0 | `make pnr-port_wstage` |
-| burst splitter | defaults | 1,304 | 359.3 | +43.6 / +695.5 ps | +82.6 / +37.2 ps | 0 | `make pnr-port_split` |
-| port arbiter | `NUM_PORTS` 6 | 4,520 | 1,901.4 | +147.2 / +727.1 ps | +85.8 / +43.1 ps | 0 | `make pnr-port_arb` |
-| timing engine | defaults | 14,062 | 5,016 | +367.7 / +836.8 ps | +42.0 / +34.8 ps | 0 | `make pnr-timing` |
-| PHY interface | none | 9,367 | 3,075.6 | +540.1 / +944.3 ps | +55.9 / +31.5 ps | 0 | `make pnr-phy_if` |
-| read return path | defaults, eight `fakeregfile_64x64` macros | 3,055 | 8,742.4 | +550.3 / +909.6 ps | +62.1 / +43.9 ps | 0 | `make pnr-rdret` |
-| R sequencer | `NUM_CHANNELS` 4 | 9,770 | 3,693.8 | +552.9 / +1,071.2 ps | +49.0 / +37.7 ps | 0 | `make pnr-port_rseq` |
+| unit | parameters | cells after synthesis | core area (µm²) | setup slack WC / BC | hold slack WC / BC | router violations | make target | revision |
+|---|---|---|---|---|---|---|---|---|
+| operating-point coordinator | `NUM_CHANNELS` 4, `NUM_PORTS` 6 | 97 | not recorded | +1,143.1 / +1,197.4 ps | +82.8 / +37.5 ps | 0 | `make pnr-opctl` | `9c405f0` |
+| counters | `RDQ_DEPTH` 64, `WRQ_DEPTH` 48 | 4,358 | not recorded | +1,277.1 / +1,503.6 ps | +48.8 / +37.0 ps | 0 | `make pnr-counters` | `9c405f0` |
+| refresh engine | none | 7,527 | 5,772.6 | +292.1 / +1,025.8 ps | +78.8 / +36.1 ps | 0 | `make pnr-refresh` | `a5e38ef` |
+| address map | `NUM_CHANNELS` 4 | 1,207 | 284.7 | +690.7 / +997.2 ps | +277.7 / +241.3 ps | 0 | `make pnr-addr_map` | `9c405f0` |
+| B response FIFO | `DEPTH` 4 | 284 | 96.6 | +1,210.7 / +1,460.4 ps | +89.8 / +40.8 ps | 0 | `make pnr-port_bresp` | `9c405f0` |
+| sequencer | `CHANNEL_INDEX` 0 | 5,703 | 6,404.5 | +865.1 / +1,075.5 ps | +90.9 / +40.9 ps | 0 | `make pnr-seq` | `90a40bd` |
+| W staging | defaults | 14,571 | 5,050.1 | +531.4 / +1,128.7 ps | +50.7 / +38.9 ps | 0 | `make pnr-port_wstage` | `20c5357` |
+| burst splitter | defaults | 1,304 | 359.3 | +43.6 / +695.5 ps | +82.6 / +37.2 ps | 0 | `make pnr-port_split` | `95ad5f7` |
+| port arbiter | `NUM_PORTS` 6 | 4,520 | 1,901.4 | +147.2 / +727.1 ps | +85.8 / +43.1 ps | 0 | `make pnr-port_arb` | `30afddc` |
+| timing engine | defaults | 14,062 | 5,016 | +367.7 / +836.8 ps | +42.0 / +34.8 ps | 0 | `make pnr-timing` | `48bbc81` |
+| PHY interface | none | 9,367 | 3,075.6 | +540.1 / +944.3 ps | +55.9 / +31.5 ps | 0 | `make pnr-phy_if` | `bf51faf` |
+| read return path | defaults, eight `fakeregfile_64x64` macros | 3,055 | 8,742.4 | +550.3 / +909.6 ps | +62.1 / +43.9 ps | 0 | `make pnr-rdret` | `e7a4d9f` |
+| R sequencer | `NUM_CHANNELS` 4 | 9,770 | 3,693.8 | +552.9 / +1,071.2 ps | +49.0 / +37.7 ps | 0 | `make pnr-port_rseq` | `88f1295` |
 
-Every unit in the table has no unrouted net. The PHY interface, the read return path and the R sequencer place a pin on every track of four layers, so their dies are sized by their cells rather than by their pins. The first two rows were checked before the DRC report's lines and the router's count were compared. Every unit was laid out whole at its default parameters, which are those of the large build. The scheduler and the queues are listed at reduced depths (16 read and 12 write entries, `sched_reduced` and `txq_reduced`), because at full depth each is past 40,000 cells. Neither has passed at the reduced depths, the queues having been stopped in global routing and the scheduler not having been laid out. The tag table has not finished detailed routing in three floorplans, and the write data path and the registers have not been laid out (`doc/verification.rst`, Synthesis and layout runs). The assembled large build is timed by `make synth` and is not laid out whole (K4).
+Every unit in the table has no unrouted net. The PHY interface, the read return path and the R sequencer place a pin on every track of four layers, so their dies are sized by their cells rather than by their pins. The first two rows were checked before the DRC report's lines and the router's count were compared. A revision in the last column is the one laid out, or for runs made before revisions were noted, the commit that recorded the run. Every unit was laid out whole at its default parameters, which are those of the large build. The scheduler and the queues are listed at reduced depths (16 read and 12 write entries, `sched_reduced` and `txq_reduced`), because at full depth each is past 40,000 cells. Neither has passed at the reduced depths, the queues having been stopped in global routing and the scheduler not having been laid out. The tag table has not finished detailed routing in three floorplans, and the write data path and the registers have not been laid out (`doc/verification.rst`, Synthesis and layout runs). The assembled large build is timed by `make synth` and is not laid out whole (K4).
 
 ### Gate-level check
 
