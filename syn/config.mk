@@ -129,6 +129,10 @@ ydm_utilization_wrdata := 25
 # 2,628 pins on the reduced queues
 ydm_utilization_txq_reduced := 35
 
+# At 40% global routing left M2 and M3 of the reduced scheduler 49% and 47%
+# used, where the port arbiter passed with 42% and 36%.
+ydm_utilization_sched_reduced := 35
+
 # 64-entry tag table, whose id compare and pick fan in across every row
 ydm_utilization_port_tags := 35
 
