@@ -767,11 +767,11 @@ The tightest paths at the slow corner are these.
 
 The units were laid out one at a time, two at once on the machine. ``syn/pnr_check.tcl`` fails a unit when the DRC report is missing or holds a line it does not parse, when the router's own violation count is missing or not zero, and when a corner has no timed path. The operating-point coordinator and the counters were checked before the DRC report's lines and the router's count were compared. They were laid out from earlier revisions, the coordinator before its switch-ignored flag was moved to the request cycle.
 
-The port arbiter, the refresh engine and the sequencer were laid out again on the current RTL, after the aged-order pick of the arbiter, the repayment, join and maintenance rules of the refresh engine and the power-down entry and frequency request of the sequencer had changed. The refresh engine was laid out again at ``a5e38ef``, after the REFAB floor, ``CHAN_STATUS.REF_LIMIT_LOW`` and the ACT hold before an urgent REFPB were added (7,527 cells, 26 minutes of detailed routing on three threads, router peak 4.6 GB). Its run after the urgent threshold, at 7,250 cells, had peaked at 4.4 GB on two threads. The read return path was laid out on the revision before its count and quota flags were formed with and without the allocation, a change of the same function that was made for the channel's timing and has not been laid out.
+The port arbiter, the refresh engine and the sequencer were laid out again on the current RTL, after the aged-order pick of the arbiter, the repayment, join and maintenance rules of the refresh engine and the power-down entry and frequency request of the sequencer had changed. The refresh engine was laid out once more at ``a5e38ef``, after the REFAB floor, ``CHAN_STATUS.REF_LIMIT_LOW`` and the ACT hold before an urgent REFPB were added (7,527 cells, 26 minutes of detailed routing on three threads, router peak 4.6 GB). Its run after the urgent threshold, at 7,250 cells, had peaked at 4.4 GB on two threads. The read return path was laid out on the revision before its count and quota flags were formed with and without the allocation, a change of the same function that was made for the channel's timing and has not been laid out.
 
 Units with wide ports (``ydm_pin_bound`` in ``syn/config.mk``) place a pin on every routing track of M4 and M6 on the left and right edges and of M5 and M7 on the top and bottom, where the placer's default is every second track of M4 and M5. Their dies are then sized by their cells at 30% to 40% utilization. Sized by their pins at the default spacing, the R sequencer and the read return path needed 4% to 12%, and the clock tree and the router's memory grew with the die. The R sequencer passed at 35% with its 4,550 pins on all four edges and a router peak of 4.8 GB, where at 6% the router ran out of memory at 10.5 GB and at 4% the clock tree was too long for hold on the inputs. The PHY interface passed at 40% with its 1,332 pins on all four edges, 827 of them on the bottom edge. The read return path passed at 25% with a 6 x 3 µm halo on its eight register-file macros, after an 8 x 4 µm halo at 30% left the macro placer no room for the cells. Its router peaked at 5.7 GB.
 
-The units below have not passed layout. A floorplan setting in ``syn/config.mk`` is not a make dependency, so a unit's layout steps must be cleaned before a changed setting takes effect. The detailed router took 6.1 GB for the timing engine (14,062 cells) and up to 12.8 GB for the tag table at 25% utilization, so two routers of that size do not fit in 24 GB beside other work.
+The units below have not passed layout. A floorplan setting in ``syn/config.mk`` is not a make dependency, so a unit's layout steps must be cleaned before a changed setting takes effect. The detailed router took 6.1 GB for the timing engine (14,062 cells) and up to 12.8 GB for the tag table at 25% utilization, so two routers of that size do not fit in 24 GB beside other work. The runs at ``9f7a478`` of the reduced queues, the reduced scheduler, the registers and the write data path were stopped in the first pass of detailed routing, when the machine's memory was needed for other runs. The memory given below for these runs is the router's own figure at its last progress line. None of them had finished that pass, so their violation counts are not final.
 
 .. list-table::
    :header-rows: 1
@@ -784,13 +784,16 @@ The units below have not passed layout. A floorplan setting in ``syn/config.mk``
      - 27,803 cells. At 40% utilization it was stopped in the first pass of detailed routing with 5,029 violations. At 25% utilization (14,900 µm² core) the router went from 10,945 to 1,709 and 1,278 violations in its first three passes and had not finished. At 35% (10,643 µm² core) with every cell padded by two sites in global placement and one in detailed placement, global routing had no overflow, and the run was stopped unfinished 30% into the first detailed routing pass with 2,243 violations and 7.9 GB resident. After global routing its worst setup slack at WC was -0.01 ps, on the combinational path from ``rb_fill_i[7]`` to ``ct_walk_o[28]``, which has 1,250 ps of the period between the input and output budgets.
    * - Queues at reduced depths
      - ``make pnr-txq_reduced``
-     - 20,956 cells and 2,628 pins at 35% utilization (8,788 µm² core), with pins on all four edges. Clock tree synthesis found no setup violation and met hold with 22 buffers. The run was stopped unfinished in global routing.
+     - 20,956 cells and 2,628 pins at 35% utilization (8,788 µm² core), with pins on all four edges. Clock tree synthesis found no setup violation and met hold with 22 buffers. The first run was stopped in global routing. The second, at ``9f7a478``, finished global routing with no overflow and no setup or hold violation after repair. Its router was 20% into the first pass with no violation after 27 minutes of that pass, at 5.4 GB, when it was stopped.
    * - Scheduler at reduced depths
      - ``make pnr-sched_reduced``
-     - Not laid out (2,823 pins).
-   * - Write data path, registers
-     - ``make pnr-wrdata``, ``make pnr-regs``
-     - Synthesized for floorplan sizing only (23,230 and 24,581 cells) and not laid out. The write data path's 25% utilization and 6 x 3 µm macro halo follow the area count of the read return path and have not been run.
+     - 20,529 cells and 2,823 pins. At 40% utilization (5,884 µm² core) clock tree synthesis met hold with 16 buffers. Global routing needed three extra iterations to clear its overflow and left M2 and M3 49% and 47% used, where the port arbiter passed with 42% and 36%. The router was stopped 70% into its first pass with 5,526 violations, at 5.5 GB. ``syn/config.mk`` now gives the unit 35% (6,711 µm² core). A run at 35% was taken to global routing only. Clock tree synthesis met hold with 37 buffers, and global routing left M2 and M3 45% and 43% used and no setup or hold violation after repair. It needed six extra iterations to clear its overflow, and the overflow left after the fifth was one gcell at the right edge of the die, among the wires of the input pins (``rd_addr_i``, ``wr_addr_i``, ``wr_older_i``), so the pins crowd that edge.
+   * - Registers
+     - ``make pnr-regs``
+     - 24,666 cells and 5,306 pins at 35% utilization (9,048 µm² core). Clock tree synthesis met hold with 8 buffers, and global routing had no overflow and no setup or hold violation after repair. The router was stopped 80% into its first pass with 5,035 violations, at 8.4 GB.
+   * - Write data path
+     - ``make pnr-wrdata``
+     - 23,230 cells, 4,698 pins and 22 register-file macros (nine ``fakeregfile_64x64`` for the buffer, thirteen ``fakeregfile_32x46`` for the in-flight queue) at 25% utilization. The core is 25,051 µm² (166 µm die), of which the macros with their 6 x 3 µm halos take 11,589 µm² and the standard cells 2,892 µm². Clock tree synthesis found 1,114 endpoints with hold violations, the worst at the macros' write data pins, and met hold with 6,645 buffers, which added 7% to the cell area. Global routing needed three extra iterations to clear its overflow, and its repair added 365 hold buffers. The router was 20% into its first pass with no violation when it reached 9.6 GB and was stopped. The core is more than eight times the area of the standard cells, and the clock tree and the router's memory grow with the core, so a smaller core is the next floorplan to try.
 
 Gate-level check
 ----------------
