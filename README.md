@@ -116,7 +116,7 @@ At `6c1ca13` the channel and the assembled large build meet 480 MHz at the slow 
 | read return path | defaults, eight `fakeregfile_64x64` macros | 3,055 | 8,742.4 | +550.3 / +909.6 ps | +62.1 / +43.9 ps | 0 | `make pnr-rdret` | `e7a4d9f` |
 | R sequencer | `NUM_CHANNELS` 4 | 9,770 | 3,693.8 | +552.9 / +1,071.2 ps | +49.0 / +37.7 ps | 0 | `make pnr-port_rseq` | `88f1295` |
 
-Every unit in the table has no unrouted net. The PHY interface, the read return path and the R sequencer place a pin on every track of four layers, so their dies are sized by their cells rather than by their pins. The first two rows were checked before the DRC report's lines and the router's count were compared. A revision in the last column is the one laid out, or for runs made before revisions were noted, the commit that recorded the run. Every unit was laid out whole at its default parameters, which are those of the large build. The scheduler and the queues are listed at reduced depths (16 read and 12 write entries, `sched_reduced` and `txq_reduced`), because at full depth each is past 40,000 cells. Neither has passed at the reduced depths. The queues, the scheduler, the registers and the write data path were each stopped unfinished in the first pass of detailed routing, when the memory of the machine was needed for other runs, and the tag table has not finished detailed routing in three floorplans (`doc/verification.rst`, Synthesis and layout runs). The assembled large build is timed by `make synth` and is not laid out whole (K4).
+Every unit in the table has no unrouted net. The PHY interface, the read return path and the R sequencer place a pin on every track of four layers, so their dies are sized by their cells rather than by their pins. The first two rows were checked before the DRC report's lines and the router's count were compared. A revision in the last column is the one laid out, or for runs made before revisions were noted, the commit that recorded the run. The refresh engine's RTL changed after `a5e38ef` only in the reset value of one status flop. Every unit was laid out whole at its default parameters, which are those of the large build. The scheduler and the queues are listed at reduced depths (16 read and 12 write entries, `sched_reduced` and `txq_reduced`), because at full depth each is past 40,000 cells. Neither has passed at the reduced depths. The queues, the scheduler, the registers and the write data path were each stopped unfinished in the first pass of detailed routing, when the memory of the machine was needed for other runs, and the tag table has not finished detailed routing in three floorplans (`doc/verification.rst`, Synthesis and layout runs). The assembled large build is timed by `make synth` and is not laid out whole (K4).
 
 ### Gate-level check
 
