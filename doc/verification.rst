@@ -912,10 +912,10 @@ The units below have not passed layout. A floorplan setting in ``syn/config.mk``
      - 20,956 cells and 2,628 pins at 35% utilization (8,788 µm² core), with pins on all four edges. Clock tree synthesis found no setup violation and met hold with 22 buffers. The first run was stopped in global routing. The second, at ``9f7a478``, finished global routing with no overflow and no setup or hold violation after repair. Its router was 20% into the first pass with no violation after 27 minutes of that pass, at 5.4 GB, when it was stopped.
    * - Scheduler at reduced depths
      - ``make pnr-sched_reduced``
-     - 20,529 cells and 2,823 pins. At 40% utilization (5,884 µm² core) clock tree synthesis met hold with 16 buffers. Global routing needed three extra iterations to clear its overflow and left M2 and M3 49% and 47% used, where the port arbiter passed with 42% and 36%. The router was stopped 70% into its first pass with 5,526 violations, at 5.5 GB. ``syn/config.mk`` now gives the unit 35% (6,711 µm² core). A run at 35% was taken to global routing only. Clock tree synthesis met hold with 37 buffers, and global routing left M2 and M3 45% and 43% used and no setup or hold violation after repair. It needed six extra iterations to clear its overflow, and the overflow left after the fifth was one gcell at the right edge of the die, among the wires of the input pins (``rd_addr_i``, ``wr_addr_i``, ``wr_older_i``), so the pins crowd that edge.
+     - 20,529 cells and 2,823 pins. At 40% utilization (5,884 µm² core) clock tree synthesis met hold with 16 buffers. Global routing needed three extra iterations to clear its overflow and left M2 and M3 49% and 47% used, where the port arbiter passed with 42% and 36%. The router was stopped 70% into its first pass with 5,526 violations, at 5.5 GB. ``syn/config.mk`` now gives the unit 35% (6,711 µm² core). A run at 35% was taken to global routing only. Clock tree synthesis met hold with 37 buffers, and global routing left M2 and M3 45% and 43% used and no setup or hold violation after repair. It needed six extra iterations to clear its overflow, and the overflow left after the fifth was one gcell at the right edge of the die, among the wires of the input pins (``rd_addr_i``, ``wr_addr_i``, ``wr_older_i``), so the pins crowd that edge. Detailed routing of that run with four threads, stopped at the end of the session, left 12,730 violations after the first pass, 3,455 after the second and 3,445 at 70% of the third, at up to 8.3 GB.
    * - Registers
      - ``make pnr-regs``
-     - 24,666 cells and 5,306 pins at 35% utilization (9,048 µm² core). Clock tree synthesis met hold with 8 buffers, and global routing had no overflow and no setup or hold violation after repair. The router was stopped 80% into its first pass with 5,035 violations, at 8.4 GB.
+     - 24,666 cells and 5,306 pins at 35% utilization (9,048 µm² core). Clock tree synthesis met hold with 8 buffers, and global routing had no overflow and no setup or hold violation after repair. The router was stopped 80% into its first pass with 5,035 violations, at 8.4 GB. A second run from global routing with four threads, stopped at the end of the session, left 8,499 violations after the first pass, 1,312 after the second and 1,046 at 60% of the third, at up to 10.3 GB.
    * - Write data path
      - ``make pnr-wrdata``
      - 23,230 cells, 4,698 pins and 22 register-file macros (nine ``fakeregfile_64x64`` for the buffer, thirteen ``fakeregfile_32x46`` for the in-flight queue) at 25% utilization. The core is 25,051 µm² (166 µm die), of which the macros with their 6 x 3 µm halos take 11,589 µm² and the standard cells 2,892 µm². Clock tree synthesis found 1,114 endpoints with hold violations, the worst at the macros' write data pins, and met hold with 6,645 buffers, which added 7% to the cell area. Global routing needed three extra iterations to clear its overflow, and its repair added 365 hold buffers. The router was 20% into its first pass with no violation when it reached 9.6 GB and was stopped. The core is more than eight times the area of the standard cells, and the clock tree and the router's memory grow with the core, so a smaller core is the next floorplan to try.
