@@ -81,7 +81,7 @@ Weaknesses
      - The kept-row rule bounds the CAS of a row opened for the queue of the other mode (``kept_cas_bound_a``). A row opened for the current queue that is left without its CAS, because an ordinary change of mode waits at most 15 cycles for it or because the oldest urgent entry changes the mode, waits through the next mode. A broader form of the assertion fired in ``test_progress_sweep`` runs (small build point 2 seed 5, large build point 0 seed 10). Two fixes were tried and each let an entry of the scheduler case ``random_mixed_traffic`` wait more than 650 cycles past the age cap, so neither was kept.
    * - K87
      - The aging bound is a limit on starvation, not a latency figure
-     - The bound of every read and write (Scheduler, "Aging bound") charges B for every older queue entry and every piece ahead, so it is 92,078 to 190,420 cycles at the project's settings. The largest waits seen are about 1,500 cycles, and a test's cycle watchdog usually stops a starved request before the bound does. The check catches a lost or starved request, not a slow one.
+     - The bound of every read and write (Scheduler, "Aging bound") charges B for every older queue entry and every piece ahead, so it is 92,078 to 190,420 cycles on the large build and 46,594 to 99,444 cycles on the small build at the project's settings. The largest waits seen are about 1,500 cycles, and a test's cycle watchdog usually stops a starved request before the bound does. The check catches a lost or starved request, not a slow one.
    * - K88
      - A refresh forced at a bank's own deadline below the urgent threshold is not recognized by the top-level progress and aging checks
      - The specification does not state that deadline, so the checks count a forced refresh only from the debt counted in the command log. A test that meets such a refresh could fail where the specification allows the wait.

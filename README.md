@@ -13,6 +13,8 @@ Yarker-DMC is a four-channel LPDDR5X-class memory controller for x16 devices, wr
  APB4 -> registers (timing sets, map, sequence table, counters)
 ```
 
+This is release 1.0 of Yarker-DMC, described in the [release notes](doc/release_notes.rst).
+
 ## Features
 
 - Six AXI4 slave ports with 8-bit IDs. INCR, WRAP and FIXED bursts of every size, unaligned and narrow, are split into 64-byte pieces.
@@ -66,6 +68,7 @@ These targets are not run in CI:
 - `doc/design_review.rst`: design review findings and their tests
 - `doc/protocol_models.rst`: the Murphi models, their sizes, counterexamples and the rules they gave the RTL
 - `doc/known_issues.rst`: layout misses, failing tests, missed targets and weaknesses
+- `doc/release_notes.rst`: contents, measured figures, layout state and known issues of release 1.0
 - `sw/include/ydm_regs.h`: register header for software
 
 The known-issues list is `doc/known_issues.rst`. Its ids (K4, K32 and so on) are cited below, and every failing test of `make test` is an expected failure that names its line there.
