@@ -786,7 +786,7 @@ The table lists the recorded runs of ``make synth`` and ``make synth-channel``. 
      - +101.3 ps
      - 0
 
-``6c1ca13`` adds the refresh engine's REFAB floor, its ACT hold before an urgent REFPB and ``CHAN_STATUS.REF_LIMIT_LOW``, and the channel's arrival hold near the end of the sequence number span. Its ``make synth`` run started from cleaned netlists and took 61 minutes beside ``make gls`` and layout runs: 31 minutes for the channel netlist, 10 for the port, 2 for the glue, 2 to link the assembly and 16 for the timing of the assembly, which peaked at 9.1 GB resident. Each synthesis step runs on one core and peaks at about 1 GB (the channel), and the timing uses ``NUM_CORES=2``. ``make synth-channel`` then reused the channel netlist and took 9 minutes at 1.9 GB. The run at ``9070052`` took 66 minutes and the first run at ``10cf268`` 54 minutes. At ``9f7a478``, whose RTL differs from ``9070052`` only in a status field of the package, the sources were newer than the netlist, so ``make synth-channel`` synthesized the channel again before its report and took 40 minutes. ``09db124``, which followed ``6c1ca13`` and changes only the reset value of the flop behind ``CHAN_STATUS.REF_LIMIT_LOW`` in the refresh credit, has not been synthesized or checked at gate level.
+``6c1ca13`` adds the refresh engine's REFAB floor, its ACT hold before an urgent REFPB and ``CHAN_STATUS.REF_LIMIT_LOW``, and the channel's arrival hold near the end of the sequence number span. Its ``make synth`` run started from cleaned netlists and took 61 minutes beside ``make gls`` and layout runs: 31 minutes for the channel netlist, 10 for the port, 2 for the glue, 2 to link the assembly and 16 for the timing of the assembly, which peaked at 9.1 GB resident. Each synthesis step runs on one core and peaks at about 1 GB (the channel), and the timing uses ``NUM_CORES=2``. ``make synth-channel`` then reused the channel netlist and took 9 minutes at 1.9 GB. The run at ``9070052`` took 66 minutes and the first run at ``10cf268`` 54 minutes. At ``9f7a478``, whose RTL differs from ``9070052`` only in a status field of the package, the sources were newer than the netlist, so ``make synth-channel`` synthesized the channel again before its report and took 40 minutes. ``09db124``, which followed ``6c1ca13`` and changes only the reset value of the flop behind ``CHAN_STATUS.REF_LIMIT_LOW`` in the refresh credit, was not run through ``make synth``. Its RTL was synthesized for ``make gls`` at ``919a65c``, which passed.
 
 At ``10cf268`` the channel failed by 36.7 ps at 3 endpoints and the assembly by 37.9 ps at 12, the same three quota flags of the return buffer in each channel. The path starts at the valid flag of insertion stage 2, which with the piece's write bit forms the write enable of the write data buffer. That net is not buffered before placement, drives the buffer's register-file macros and takes 307 ps, and it also sets the write queue's room flag. The port arbiter then forms eligibility, the QoS rank, the aged-order pick and the round robin (16 cells, 792 ps) and sends the allocating port to the return buffer, which updated that port's line count and compared it with the quota (555 ps). The return buffer now forms each port's count and quota flag with and without the allocation beside the arbitration, so the grant only selects between them. The function is unchanged, and ``test_datapath``, which checks every quota flag in every cycle against its model, passes. At ``1a7a221`` the path has +174.0 ps in the assembly.
 
@@ -929,7 +929,7 @@ Gate-level check
 
 Icarus does not pass a netlist port's value to an array of packed structs, so both checks use harnesses of plain vectors. The test's harness (``syn/gls/ydm_gls_tb.sv``) keeps the signal names of ``dv/tb/ydm_tb.sv`` for the small build. The port monitors read the B and R payloads of all ports as one vector, and the response flops of a port that has not yet answered stay at X. The harness therefore shows the monitors each port's payload only while its valid is asserted. A payload whose valid is asserted reaches them unchanged, so an unknown bit in a response still fails the test.
 
-``make gls`` was run at ``10cf268``, at ``9070052`` and at ``6c1ca13``, each time beside a run of ``make synth``, and all three runs passed. The table gives the run at ``6c1ca13``, which took 46 minutes with ``NUM_CORES=2`` and peaked at 3.7 GB resident. The runs at ``10cf268`` and ``9070052`` took 43 and 51 minutes, and their tests also passed in 726 cycles. At ``9070052`` the small build had 285,101 cells. The Verilator row is an earlier run of the same test, in which Verilator ran out of memory. It was not tried again with other options, because the test completes on Icarus in minutes.
+``make gls`` was run at ``10cf268``, at ``9070052``, at ``6c1ca13`` and at ``919a65c``, and all four runs passed. The table gives the run at ``919a65c``, the RTL of release 1.0, which took 25 minutes with ``NUM_CORES=2`` beside two layout runs: 17 minutes of synthesis at 1.6 GB peak, 3 minutes for the start from X and 5 minutes for the test. Its netlist has the same 292,054 cells as at ``6c1ca13``. The run at ``6c1ca13`` took 46 minutes and peaked at 3.7 GB resident, and the runs at ``10cf268`` and ``9070052`` took 43 and 51 minutes. Every run's test passed in 726 cycles. At ``9070052`` the small build had 285,101 cells. The Verilator row is an earlier run of the same test, in which Verilator ran out of memory. It was not tried again with other options, because the test completes on Icarus in minutes.
 
 .. list-table::
    :header-rows: 1

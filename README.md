@@ -123,7 +123,7 @@ Every unit in the table has no unrouted net. The PHY interface, the read return 
 
 ### Gate-level check
 
-`make gls` synthesizes the small build with the same config and runs `syn/gls/run.py` on the netlist in Icarus Verilog 13, with every flop starting at X. The cells are simulated with the flow's ASAP7 RVT models and the register-file macros with the project's own models in `rtl/prim/asap7`. The figures below are of `6c1ca13`, and the run took 46 minutes.
+`make gls` synthesizes the small build with the same config and runs `syn/gls/run.py` on the netlist in Icarus Verilog 13, with every flop starting at X. The cells are simulated with the flow's ASAP7 RVT models and the register-file macros with the project's own models in `rtl/prim/asap7`. The figures below are of `919a65c`, the RTL of release 1.0, and the run took 25 minutes (17 of them in synthesis).
 
 | check | result | make target | test |
 |---|---|---|---|
