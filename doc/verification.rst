@@ -785,8 +785,22 @@ The table lists the recorded runs of ``make synth`` and ``make synth-channel``. 
      - 42,384.6
      - +101.3 ps
      - 0
+   * - ``919a65c``
+     - ``make synth``
+     - Large build, assembled
+     - 1,547,666
+     - 220,859.0
+     - +80.2 ps
+     - 0
+   * - ``919a65c``
+     - ``make synth-channel``
+     - Channel
+     - 292,216
+     - 42,384.6
+     - +101.3 ps
+     - 0
 
-``6c1ca13`` adds the refresh engine's REFAB floor, its ACT hold before an urgent REFPB and ``CHAN_STATUS.REF_LIMIT_LOW``, and the channel's arrival hold near the end of the sequence number span. Its ``make synth`` run started from cleaned netlists and took 61 minutes beside ``make gls`` and layout runs: 31 minutes for the channel netlist, 10 for the port, 2 for the glue, 2 to link the assembly and 16 for the timing of the assembly, which peaked at 9.1 GB resident. Each synthesis step runs on one core and peaks at about 1 GB (the channel), and the timing uses ``NUM_CORES=2``. ``make synth-channel`` then reused the channel netlist and took 9 minutes at 1.9 GB. The run at ``9070052`` took 66 minutes and the first run at ``10cf268`` 54 minutes. At ``9f7a478``, whose RTL differs from ``9070052`` only in a status field of the package, the sources were newer than the netlist, so ``make synth-channel`` synthesized the channel again before its report and took 40 minutes. ``09db124``, which followed ``6c1ca13`` and changes only the reset value of the flop behind ``CHAN_STATUS.REF_LIMIT_LOW`` in the refresh credit, was not run through ``make synth``. Its RTL was synthesized for ``make gls`` at ``919a65c``, which passed.
+``6c1ca13`` adds the refresh engine's REFAB floor, its ACT hold before an urgent REFPB and ``CHAN_STATUS.REF_LIMIT_LOW``, and the channel's arrival hold near the end of the sequence number span. Its ``make synth`` run started from cleaned netlists and took 61 minutes beside ``make gls`` and layout runs: 31 minutes for the channel netlist, 10 for the port, 2 for the glue, 2 to link the assembly and 16 for the timing of the assembly, which peaked at 9.1 GB resident. Each synthesis step runs on one core and peaks at about 1 GB (the channel), and the timing uses ``NUM_CORES=2``. ``make synth-channel`` then reused the channel netlist and took 9 minutes at 1.9 GB. The run at ``9070052`` took 66 minutes and the first run at ``10cf268`` 54 minutes. At ``9f7a478``, whose RTL differs from ``9070052`` only in a status field of the package, the sources were newer than the netlist, so ``make synth-channel`` synthesized the channel again before its report and took 40 minutes. ``919a65c``, the RTL of release 1.0, differs from ``6c1ca13`` only in the reset value of the flop behind ``CHAN_STATUS.REF_LIMIT_LOW`` in the refresh credit. Its ``make synth`` run from cleaned netlists gave the same cells, area and slack as ``6c1ca13`` and took 36 minutes with ``NUM_CORES=2`` beside two layout runs and a CI run: 22 minutes for the channel netlist, 5 for the port, 1 for the glue 1 to link the assembly at 4.1 GB resident and 7 for its timing, whose memory was not recorded. ``make synth-channel`` then reused the channel netlist and gave +101.3 ps for 292,216 cells.
 
 At ``10cf268`` the channel failed by 36.7 ps at 3 endpoints and the assembly by 37.9 ps at 12, the same three quota flags of the return buffer in each channel. The path starts at the valid flag of insertion stage 2, which with the piece's write bit forms the write enable of the write data buffer. That net is not buffered before placement, drives the buffer's register-file macros and takes 307 ps, and it also sets the write queue's room flag. The port arbiter then forms eligibility, the QoS rank, the aged-order pick and the round robin (16 cells, 792 ps) and sends the allocating port to the return buffer, which updated that port's line count and compared it with the quota (555 ps). The return buffer now forms each port's count and quota flag with and without the allocation beside the arbitration, so the grant only selects between them. The function is unchanged, and ``test_datapath``, which checks every quota flag in every cycle against its model, passes. At ``1a7a221`` the path has +174.0 ps in the assembly.
 
