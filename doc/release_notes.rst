@@ -139,14 +139,14 @@ Synthesis uses the slow-corner (WC) libraries, the 2,083 ps clock and 20% of the
      - Failing endpoints
      - Make target
    * - Large build, assembled
-     - ``6c1ca13``
+     - ``919a65c``
      - 1,547,666 (120 macros)
      - 220,859.0
      - +80.2 ps
      - 0
      - ``make synth``
    * - Channel
-     - ``6c1ca13``
+     - ``919a65c``
      - 292,216 (30 macros)
      - 42,384.6
      - +101.3 ps
@@ -159,7 +159,7 @@ The gate-level check runs on the netlist of the small build in Icarus Verilog 13
    :header-rows: 1
 
    * - Check
-     - Result at ``6c1ca13``
+     - Result at ``919a65c``
      - Make target
      - Test
    * - Synthesis of the small build
@@ -175,7 +175,7 @@ The gate-level check runs on the netlist of the small build in Icarus Verilog 13
      - ``make gls``
      - ``NetlistInitTraffic``
 
-``09db124``, which follows ``6c1ca13`` and changes only the reset value of the flop behind ``CHAN_STATUS.REF_LIMIT_LOW``, has not been synthesized or checked at gate level.
+The RTL of release 1.0 is that of ``919a65c``.
 
 Continuous integration
 ----------------------
@@ -213,11 +213,11 @@ Runs outside CI
    * - ``make model``
      - The Murphi models, which need rumur, run in cut-down settings (K20, K21). Their sizes and results are given in Protocol models, "Sizes and results"
    * - ``make synth``, ``make synth-units``
-     - At ``6c1ca13`` the large build, assembled from a channel, a port and the top-level glue, meets 480 MHz at the slow corner after synthesis (table above)
+     - At ``919a65c`` the large build, assembled from a channel, a port and the top-level glue, meets 480 MHz at the slow corner after synthesis (table above)
    * - ``make pnr``
      - Not passed on every unit (K4, table below)
    * - ``make gls``
-     - Passed at ``6c1ca13`` (table above)
+     - Passed at ``919a65c`` (table above)
 
 Layout
 ------
