@@ -699,16 +699,16 @@ CI runs
      - 1,513 s
      - 5,596 s
    * - 8
-     - 176 s
-     - 1,008 s
-     - 1,811 s
-     - 30 s
-     - 247 s
-     - 533 s
-     - 2,621 s
-     - 10,044 s
+     - 446 s
+     - 1,408 s
+     - 2,785 s
+     - 13 s
+     - 128 s
+     - 563 s
+     - 3,489 s
+     - 5,480 s
 
-The eight-core run, not pinned, was made at ``09db124``, the revision with the REFAB floor, ``CHAN_STATUS.REF_LIMIT_LOW``, the ACT hold before an urgent REFPB and the arrival guard of the sequence numbers, beside synthesis, layout and test runs that kept the machine's load between 11 and 15. Every step passed, with 404 tests passing and 5 expected failures, coverage at 97.0% of lines and 98.2% of branches with all 73 cover properties hit, and 30 of 32 mutants killed and 2 waived. The two-core time of the current suite is not measured. By the CPU time of this run it is expected near 85 minutes.
+The eight-core run, not pinned, is the run of release 1.0. It was made at ``f431009``, whose RTL and tests are those of ``919a65c``, beside two detailed routers of eight threads each, ``make synth`` and the builds of other work, so its wall times are longer than on an idle machine. Every step passed, with 404 tests passing and 5 expected failures, coverage at 97.0% of lines and 98.2% of branches with all 73 cover properties hit, and 30 of 32 mutants killed and 2 waived. The earlier eight-core run at ``09db124``, beside synthesis and layout at a load of 11 to 15, took 2,621 s and 10,044 s of CPU time. The two-core time of the current suite is not measured. By the CPU time of the release run it is expected between 50 and 85 minutes.
 
 The earlier runs took 25 minutes on six cores and 43 minutes on two. Lint and elaboration run beside the tests, so the whole run is about the sum of the test, coverage, formal and mutant steps.
 
