@@ -180,7 +180,7 @@ The RTL of release 1.0 is that of ``919a65c``.
 Continuous integration
 ----------------------
 
-``.ci/run`` runs ``make lint elab test coverage formal mutants`` as separate steps and fails if any step fails. The last recorded run was made on a clean clone at ``09db124`` (Verification plan, "CI runs"), and every step passed.
+``.ci/run`` runs ``make lint elab test coverage formal mutants`` as separate steps and fails if any step fails. The run of the release was made on a clean clone at ``f431009``, whose RTL and tests are those of the release, with ``CI=true`` and an empty home directory. Every step passed in 3,489 s on eight cores beside layout and synthesis runs (Verification plan, "CI runs").
 
 .. list-table::
    :header-rows: 1
