@@ -103,8 +103,14 @@ export GDS_ALLOW_EMPTY = fake.*
 # edge instead, so their dies are sized by their cells.
 ydm_pin_bound := phy_if port_rseq rdret regs wrdata txq_reduced sched_reduced
 
+# The reduced scheduler's address and owner inputs gather on its right edge,
+# where a pin on every track of M4 and M6 (21 per 0.57 um gcell) matched the
+# edge gcells' whole horizontal capacity after derating, so global routing
+# overflowed there. Its pins take every second track.
+ydm_pin_tracks_sched_reduced := 2
+
 ifneq ($(filter $(YDM_UNIT),$(ydm_pin_bound)),)
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export PLACE_PINS_ARGS = -min_distance $(or $(ydm_pin_tracks_$(YDM_UNIT)),1) -min_distance_in_tracks
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 endif
