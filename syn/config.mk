@@ -106,8 +106,10 @@ ydm_pin_bound := phy_if port_rseq rdret regs wrdata txq_reduced sched_reduced
 # The reduced scheduler's address and owner inputs gather on its right edge,
 # where a pin on every track of M4 and M6 (21 per 0.57 um gcell) matched the
 # edge gcells' whole horizontal capacity after derating, so global routing
-# overflowed there. Its pins take every second track.
+# overflowed there. Its pins take every second track, as do those of the write
+# data path, whose 3,456 write line inputs gather on its left edge.
 ydm_pin_tracks_sched_reduced := 2
+ydm_pin_tracks_wrdata := 2
 
 ifneq ($(filter $(YDM_UNIT),$(ydm_pin_bound)),)
 export PLACE_PINS_ARGS = -min_distance $(or $(ydm_pin_tracks_$(YDM_UNIT)),1) -min_distance_in_tracks
@@ -129,8 +131,10 @@ ydm_utilization_rdret := 25
 # 5,302 pins, mostly the sequence tables, configuration and counters
 ydm_utilization_regs := 35
 
-# 4,698 pins beside 22 register file macros with their halos
-ydm_utilization_wrdata := 25
+# 4,698 pins beside 22 register file macros with their halos. At 25% the core
+# was eight times the cell area, and hold repair after clock tree synthesis
+# added 6,645 buffers.
+ydm_utilization_wrdata := 40
 
 # 2,628 pins on the reduced queues
 ydm_utilization_txq_reduced := 35
@@ -155,7 +159,10 @@ export CORE_MARGIN ?= $(or $(ydm_margin_$(YDM_UNIT)),1)
 # macros get a wide side halo for those pins to fan out to the cells. An 8 x 4
 # halo left the macro placer no room for the cells at 30%.
 ydm_halo_rdret := 6 3
-ydm_halo_wrdata := 6 3
+
+# A 4 x 2 halo still leaves 8 um between two facing pin columns, and lets the
+# write data path's 22 macros fit a core at 40%.
+ydm_halo_wrdata := 4 2
 
 export MACRO_PLACE_HALO = $(or $(ydm_halo_$(YDM_UNIT)),2 2)
 
