@@ -111,6 +111,10 @@ ydm_pin_bound := phy_if port_rseq rdret regs wrdata txq_reduced sched_reduced
 ydm_pin_tracks_sched_reduced := 2
 ydm_pin_tracks_wrdata := 2
 
+# The reduced queues' router stalled 30% into its first pass with 1,202
+# violations and pins on every track, so their pins take every second track too.
+ydm_pin_tracks_txq_reduced := 2
+
 ifneq ($(filter $(YDM_UNIT),$(ydm_pin_bound)),)
 export PLACE_PINS_ARGS = -min_distance $(or $(ydm_pin_tracks_$(YDM_UNIT)),1) -min_distance_in_tracks
 export IO_PLACER_H = M4 M6
