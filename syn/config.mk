@@ -170,15 +170,13 @@ ydm_halo_wrdata := 4 2
 
 export MACRO_PLACE_HALO = $(or $(ydm_halo_$(YDM_UNIT)),2 2)
 
-# The tag table's compare and pick logic fans in from every row, and at 25% and
-# 40% its router stalled on violations. Its cells are padded to spread that
-# logic instead of growing the die, which raised the router's memory.
-ifeq ($(YDM_UNIT),port_tags)
-export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
-export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
-endif
+# The placer's target density is 0.2 above the cell density, so a larger core
+# gave the tag table's compare and pick logic no more room, and its router
+# stalled at 25% and 40%. Its cells are spread over the whole core instead of
+# padded, because the padding raised the router's memory.
+ydm_density_addon_port_tags := 0.05
 
-export PLACE_DENSITY_LB_ADDON ?= 0.2
+export PLACE_DENSITY_LB_ADDON ?= $(or $(ydm_density_addon_$(YDM_UNIT)),0.2)
 export TNS_END_PERCENT = 100
 
 # Resets fan out unbuffered until placement, so the floorplan repair sees data
