@@ -115,6 +115,10 @@ ydm_pin_tracks_wrdata := 2
 # violations and pins on every track, so their pins take every second track too.
 ydm_pin_tracks_txq_reduced := 2
 
+# The registers' router fell from 8,499 to 1,312 violations in two passes and
+# then stalled with pins on every track on edges of up to 1,736 pins.
+ydm_pin_tracks_regs := 2
+
 ifneq ($(filter $(YDM_UNIT),$(ydm_pin_bound)),)
 export PLACE_PINS_ARGS = -min_distance $(or $(ydm_pin_tracks_$(YDM_UNIT)),1) -min_distance_in_tracks
 export IO_PLACER_H = M4 M6
