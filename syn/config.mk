@@ -181,6 +181,15 @@ export MACRO_PLACE_HALO = $(or $(ydm_halo_$(YDM_UNIT)),2 2)
 ydm_density_addon_port_tags := 0.05
 
 export PLACE_DENSITY_LB_ADDON ?= $(or $(ydm_density_addon_$(YDM_UNIT)),0.2)
+
+# With its pins on every second track the reduced scheduler's router still
+# stalled, at 2,964 violations in its third pass, 63% of them end-of-line
+# rules on M2 in a dense block of cells left of the centre. Its cells are
+# padded so that their pins are reached on M2 with room to spare.
+ifeq ($(YDM_UNIT),sched_reduced)
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 2
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+endif
 export TNS_END_PERCENT = 100
 
 # Resets fan out unbuffered until placement, so the floorplan repair sees data
