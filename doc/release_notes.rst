@@ -290,8 +290,8 @@ Layout
      - Not passed. Detailed routing has not finished in three floorplans, at best with 1,278 violations after the third pass at 25% utilization
    * - Queues at reduced depths
      - ``make pnr-txq_reduced``
-     - ``9f7a478``
-     - Not passed. Stopped 20% into the first pass of detailed routing, with no violation
+     - ``919a65c``
+     - Passed. Setup +531.5 / +1,080.0 ps, hold +62.2 / +36.8 ps
    * - Scheduler at reduced depths
      - ``make pnr-sched_reduced``
      - not recorded

@@ -118,8 +118,9 @@ At `919a65c`, the RTL of release 1.0, the channel and the assembled large build 
 | PHY interface | none | 9,367 | 3,075.6 | +540.1 / +944.3 ps | +55.9 / +31.5 ps | 0 | `make pnr-phy_if` | `bf51faf` |
 | read return path | defaults, eight `fakeregfile_64x64` macros | 3,055 | 8,742.4 | +550.3 / +909.6 ps | +62.1 / +43.9 ps | 0 | `make pnr-rdret` | `e7a4d9f` |
 | R sequencer | `NUM_CHANNELS` 4 | 9,770 | 3,693.8 | +552.9 / +1,071.2 ps | +49.0 / +37.7 ps | 0 | `make pnr-port_rseq` | `88f1295` |
+| queues at reduced depths | `RDQ_DEPTH` 16, `WRQ_DEPTH` 12 | 20,956 | 8,787.9 | +531.5 / +1,080.0 ps | +62.2 / +36.8 ps | 0 | `make pnr-txq_reduced` | `919a65c` |
 
-Every unit in the table has no unrouted net. The PHY interface, the read return path and the R sequencer place a pin on every track of four layers, so their dies are sized by their cells rather than by their pins. The first two rows were checked before the DRC report's lines and the router's count were compared. A revision in the last column is the one laid out, or for runs made before revisions were noted, the commit that recorded the run. The refresh engine's RTL changed after `a5e38ef` only in the reset value of one status flop. Every unit was laid out whole at its default parameters, which are those of the large build. The scheduler and the queues are listed at reduced depths (16 read and 12 write entries, `sched_reduced` and `txq_reduced`), because at full depth each is past 40,000 cells. Neither has passed at the reduced depths. The queues, the scheduler, the registers and the write data path were each stopped unfinished in the first pass of detailed routing, when the memory of the machine was needed for other runs, and the tag table has not finished detailed routing in three floorplans (`doc/verification.rst`, Synthesis and layout runs). The assembled large build is timed by `make synth` and is not laid out whole (K4).
+Every unit in the table has no unrouted net. The PHY interface, the read return path and the R sequencer place a pin on every track of four layers, and the reduced queues on every second track of those layers, so their dies are sized by their cells rather than by their pins. The first two rows were checked before the DRC report's lines and the router's count were compared. A revision in the last column is the one laid out, or for runs made before revisions were noted, the commit that recorded the run. The refresh engine's RTL changed after `a5e38ef` only in the reset value of one status flop. Every unit was laid out whole at its default parameters, which are those of the large build. The scheduler and the queues are laid out at reduced depths (16 read and 12 write entries, `sched_reduced` and `txq_reduced`), because at full depth each is past 40,000 cells. The reduced scheduler, the registers, the write data path and the tag table have not passed (K4, and `doc/verification.rst`, Synthesis and layout runs). The assembled large build is timed by `make synth` and is not laid out whole (K4).
 
 ### Gate-level check
 
