@@ -78,7 +78,7 @@ Every register returns to its reset value, including the four timing sets, the s
 Configuration state
 -------------------
 
-After reset the controller is in the configuration state. In it the AXI ports do not accept addresses or write data, and every queue and buffer is empty. Software programs the registers, including the static settings (address map, memory size and port settings), loads the sequence table and requests initialization (``CTRL.INIT``). The controller runs the initialization sequence on every channel and leaves the configuration state when every channel has completed it. The AXI ports accept transfers from the next cycle.
+After reset the controller is in the configuration state. In it the AXI ports do not accept addresses or write data, and every queue and buffer is empty. Software programs the registers, including the static settings (address map, memory size and port settings), loads the sequence table and requests initialization (``CTRL.INIT``). The controller runs the initialization sequence on every channel, followed by the zero fill when inline ECC is on (Inline ECC), and leaves the configuration state when every channel has completed them. The AXI ports accept transfers from the next cycle.
 
 Software returns the controller to the configuration state with ``CTRL.DRAIN``. The AXI ports then stop accepting new addresses (``AWREADY`` and ``ARREADY`` low), keep accepting the W beats of accepted bursts, complete every accepted burst, and the controller enters the configuration state once every port and channel is idle. The static settings can be written only in the configuration state. A write to a static setting outside it returns ``PSLVERR`` and has no effect, so a piece is never mapped with settings that change while it is queued.
 
@@ -156,6 +156,12 @@ Responses
    * - A piece whose address is at or above the programmed memory size (``MAP_SIZE``)
      - ``DECERR`` and zero data on the beats of that piece, other beats of the burst as normal
      - ``DECERR`` for the burst. The bytes of the out-of-range piece are not written, other pieces are written
+   * - With inline ECC on, a piece whose mapped column is 56 to 63
+     - As for a piece at or above ``MAP_SIZE``
+     - As for a piece at or above ``MAP_SIZE``
+   * - With inline ECC on, a read piece that needs an uncorrectable or poisoned word
+     - ``SLVERR`` on the beats of that piece, other beats of the burst as normal
+     -
    * - ``burst`` = 3 (reserved), WRAP with a length other than 2, 4, 8 or 16, or ``size`` above 5
      - ``len`` + 1 beats of zero data with ``SLVERR``, no memory access
      - ``SLVERR``, the W beats are accepted and dropped, no memory access
@@ -624,6 +630,274 @@ Each channel runs the microcode in the 64-word sequence table from the entry poi
 
 Each instruction takes one cycle plus its wait. ``OP_FREQ`` and ``OP_PHYINIT`` hold their request until the PHY responds. A switch sequence places ``OP_LOAD`` before ``OP_FREQ``, so the request carries the new ratio, and no command is issued between them. An initialization sequence places ``OP_LOAD`` before ``OP_PHYINIT`` for the same reason. The mode-register values in the table are the same for every point, so software rewrites the switch sequence before each switch when the values differ.
 
+Inline ECC
+----------
+
+Inline ECC protects every 64-bit word of memory with eight check bits, which are kept in the same devices as the data, in the last eighth of every row. It is switched on by the static setting ``ECC_CTRL.ECC_EN``, which resets to 0 and can be written only in the configuration state. While ``ECC_EN`` is clear, the other ECC settings have no effect, the ECC counters and logs stay at zero, ``IRQ_STATUS.ECC_UNCORRECTABLE`` is never set, and every command, response and cycle at the ports is the same as in a controller without inline ECC. Everything else in this section applies while ``ECC_EN`` is set.
+
+Code
+~~~~
+
+Each word is protected by a (72,64) Hsiao SECDED code. Word ``i`` of a piece (``i`` from 0 to 7) holds bytes ``8i`` to ``8i + 7``, and its data bit ``j`` is bit ``j mod 8`` of byte ``8i + floor(j / 8)``. Every data bit ``j`` has an 8-bit column ``h(j)``. Data bits 0 to 55 take the 56 values of weight 3 in increasing order, and data bits 56 to 63 take 0x1F rotated left within eight bits by ``j - 56``. Check bit ``r`` is the XOR of the data bits whose column has bit ``r`` set, so every check bit covers 26 data bits. The check bits of a word form its check byte, ``encode(d)``, with check bit ``r`` in bit ``r``. Check bit ``r`` has the column ``1 << r``.
+
+.. list-table:: Columns ``h(j)`` of the data bits
+   :header-rows: 1
+
+   * - ``j``
+     - ``+0``
+     - ``+1``
+     - ``+2``
+     - ``+3``
+     - ``+4``
+     - ``+5``
+     - ``+6``
+     - ``+7``
+   * - 0
+     - 0x07
+     - 0x0B
+     - 0x0D
+     - 0x0E
+     - 0x13
+     - 0x15
+     - 0x16
+     - 0x19
+   * - 8
+     - 0x1A
+     - 0x1C
+     - 0x23
+     - 0x25
+     - 0x26
+     - 0x29
+     - 0x2A
+     - 0x2C
+   * - 16
+     - 0x31
+     - 0x32
+     - 0x34
+     - 0x38
+     - 0x43
+     - 0x45
+     - 0x46
+     - 0x49
+   * - 24
+     - 0x4A
+     - 0x4C
+     - 0x51
+     - 0x52
+     - 0x54
+     - 0x58
+     - 0x61
+     - 0x62
+   * - 32
+     - 0x64
+     - 0x68
+     - 0x70
+     - 0x83
+     - 0x85
+     - 0x86
+     - 0x89
+     - 0x8A
+   * - 40
+     - 0x8C
+     - 0x91
+     - 0x92
+     - 0x94
+     - 0x98
+     - 0xA1
+     - 0xA2
+     - 0xA4
+   * - 48
+     - 0xA8
+     - 0xB0
+     - 0xC1
+     - 0xC2
+     - 0xC4
+     - 0xC8
+     - 0xD0
+     - 0xE0
+   * - 56
+     - 0x1F
+     - 0x3E
+     - 0x7C
+     - 0xF8
+     - 0xF1
+     - 0xE3
+     - 0xC7
+     - 0x8F
+
+A word is decoded from its stored data ``d`` and stored check byte ``k``. Its syndrome is ``k XOR encode(d)``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Syndrome
+     - Class
+     - Data delivered
+   * - 0
+     - clean
+     - ``d``
+   * - equal to ``h(j)`` for some ``j``
+     - corrected
+     - ``d`` with bit ``j`` inverted
+   * - exactly one bit set
+     - corrected
+     - ``d`` (the check byte was wrong)
+   * - any other value
+     - uncorrectable
+     - not defined
+
+A poisoned word is stored with the check byte ``encode(d) XOR 0xFF``. Its syndrome 0xFF has eight bits set, so it decodes as uncorrectable whatever its data, and it is counted and reported as uncorrectable.
+
+Layout
+~~~~~~
+
+Column pieces 0 to 55 of every row hold data and column pieces 56 to 63 hold check bytes. The data piece at column ``c`` keeps the check byte of its word ``i`` in column piece ``56 + (c >> 3)``, at byte ``8 * (c & 7) + i``. The eight data pieces of one bank group, bank and row with the same ``c >> 3`` share that check piece and form an ECC group. A channel therefore stores data in seven eighths of its devices.
+
+Address map with ECC
+~~~~~~~~~~~~~~~~~~~~
+
+The column of a piece is taken from two places. Column bits 2:0 come from the three positions from ``MAP_ROWCOL.COL_POS`` and column bits 5:3 from the three positions from ``ECC_CTRL.COLHI_POS``. The other fields of the map are used as with ECC off. With ``COLHI_POS`` equal to ``COL_POS + 3``, which holds for the reset values, the map gives the same columns as with ECC off.
+
+A piece whose mapped column is 56 to 63 has no memory behind it and is answered like a piece at or above ``MAP_SIZE``. A read returns ``DECERR`` and zero data on the beats of that piece, and the other beats of the burst as normal. A write burst that contains such a piece gets ``DECERR``, the bytes of that piece are not written and the other pieces of the burst are written. The piece enters no queue, so a wrong map leaves holes in the address space and never writes over check bytes.
+
+To use all of the data space without holes, software places ``COLHI_POS`` at the top three positions of the mapped range and sets ``MEM_SIZE_MB`` to seven eighths of the capacity of the devices. For devices of ``2^n`` pieces in total, ``COLHI_POS`` is ``n - 3``, and every bit of channel, bank group, bank, column bits 2:0 and the row bits that the devices decode takes a position below ``n - 3``. Every piece below ``MAP_SIZE`` then has column bits 5:3 of at most 6. The following maps do this for devices of 2,048 MiB per channel (15 row bits).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Field
+     - Large build, 8,192 MiB
+     - Small build, 2,048 MiB
+   * - ``COL_POS``
+     - 0
+     - 0
+   * - ``BG_POS0``, ``BG_POS1``, ``BA_POS0``, ``BA_POS1``
+     - 3, 4, 5, 6
+     - 3, 4, 5, 6
+   * - ``CHAN_POS0``, ``CHAN_POS1``
+     - 7, 8
+     - not used
+   * - ``ROW_POS``
+     - 9
+     - 7
+   * - ``COLHI_POS``
+     - 24
+     - 22
+   * - ``MEM_SIZE_MB``
+     - 7168
+     - 1792
+
+Writes
+~~~~~~
+
+A write piece at column ``c`` is written to the device by two WR commands to the same bank and row. Its data WR writes the piece at column ``c``, and a later check WR writes its check bytes into the check piece of its ECC group. The data WR writes every byte of each word of which the piece writes at least one byte, and no byte of the other words, so the write mask at the PHY is the same for the eight bytes of a word. The check WR writes check byte ``8 * (c & 7) + i`` for each such word ``i``, with the value ``encode`` of the word as written by the data WR, or the poison pattern (Partial words). Its other bytes carry mask bits of 1.
+
+One check WR carries the check bytes of every write of its ECC group whose data WR has issued and whose check bytes have not yet been written, and its mask enables the check bytes of all of them. A check WR is issued after the data WRs of the writes that it carries. While another write of its group has a data WR ready in the current write mode, it waits for that data WR, unless one of the writes it carries is urgent. A write stream that covers whole ECC groups within one write mode therefore issues one check WR per eight data WRs.
+
+A second write to a piece issues its data WR only after the check WR that carries the first, so at the PHY the WRs to one piece alternate between a data WR and a check WR that carries it. A read of a piece that arrives after a write to it returns the write's bytes, whether the write's data WR and check WR have issued or not (Outcomes on one address). Until the check WR has issued, such a read is forwarded from the write or waits for it, so no RD of the piece is issued between the data WR and the check WR of a write to it.
+
+Partial words
+~~~~~~~~~~~~~
+
+A write piece writes a word in part when it writes some but not all of the word's eight bytes. Such a piece needs the old bytes of those words, and it is granted at its channel's arbiter only while a line of the channel's fill reserve is free. The reserve is ``ECC_FILL.FILL_LINES`` lines of the channel's return buffer, which no port's reads can take, so the reads of a channel hold at most ``64 - FILL_LINES`` lines. A ``FILL_LINES`` of 0 acts as 1. A write piece that writes every word whole or not at all needs no reserve line.
+
+A piece that writes a word in part makes two queue entries, a fill read of its piece and the write, in that arrival order. The fill follows the rules of a read (it is served by the device or forwarded from a queued write), so it sees exactly the writes that arrived before its write, and it returns nothing to a port. A fill served by the device issues a data RD of the piece, with a check RD before it where needed (Reads). Once the fill's data has been decoded, the bytes that the write leaves unwritten in its partly written words are taken from the fill, corrected where needed, and the write's data WR writes those words whole. The write's data WR is never issued before its fill has completed, and the reserve line is free again once the fill has been merged.
+
+A fill decodes the words that its write writes in part. When one of them is uncorrectable, poisoned included, that word is poisoned: the write's data WR writes the merged bytes as they are, and its check WR writes the poison pattern for that word. The error is counted and logged and the interrupt is raised as for a read (Errors). A fill forwarded from a queued write in which such a word is poisoned poisons the word again, and is neither counted nor logged. A word stays poisoned until a write that writes all eight of its bytes gives it valid check bytes. Poisoned data is never written with valid check bytes.
+
+A read piece that needs a byte of a poisoned word returns ``SLVERR`` on every beat of that piece (Reads), whether it is served by the device or forwarded from the poisoning write. The B response of the write is not affected, because it is sent when the write arrives. In arrival order, a word is poisoned by a write that writes it in part while the word is poisoned or the device holds it uncorrectable, and is cleared by a write that writes it whole.
+
+Reads
+~~~~~
+
+Each channel has a cache of 16 check pieces. A read piece or fill whose group has no check piece in the cache first issues a check RD, a RD of the group's check piece in the row that its data RD needs, and then its data RD. A check RD serves every queued read and fill of its group. The cache is emptied by reset and at the start of every initialization, and a check WR updates the bytes that it writes in a cached check piece. At the ports the cache is seen only in the check RDs at the PHY and in the ECC counters. The data of every data RD is decoded against the check bytes that the device holds when the data RD is issued.
+
+A data RD decodes the eight words of its piece and acts on the words that its request needs. A read needs each word that holds a byte of its piece's byte-need mask (the bytes that the burst's beats return from the piece), and a fill needs each word that its write writes in part. Other words are not reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Words needed by a read piece
+     - Response on every beat of the piece
+     - Data
+   * - every one clean
+     - ``OKAY``
+     - as stored
+   * - at least one corrected, none uncorrectable
+     - ``OKAY``
+     - corrected
+   * - at least one uncorrectable or poisoned
+     - ``SLVERR``
+     - not defined
+
+The other beats of the burst are not affected. Corrected data is not written back to the device. Data forwarded from a queued write is not decoded: the read returns ``OKAY``, or ``SLVERR`` when a word that it needs is poisoned in that write. A piece answered with ``DECERR`` is not read.
+
+Decoding adds one cycle between the read data at the PHY and the return buffer and the cut-through, so every R beat leaves one cycle later than with ECC off. An idle read (Idle read latency) sends its first R beat one cycle later than with ECC off when its group's check piece is in the cache (RL + 15 at ratio 16 with a tRCD of 9 cycles). Otherwise its check RD takes the place of its RD and the data RD follows ``max(tCCD_L, P)`` cycles later, where ``P`` is the number of cycles of a piece on the data bus, so the first R beat leaves ``RL + 15 + max(tCCD_L, P)`` cycles after the handshake in that case.
+
+Errors
+~~~~~~
+
+Every needed word that decodes as corrected adds one to the channel's ``ECC_CORRECTED`` counter, and every needed word that decodes as uncorrectable adds one to ``ECC_UNCORRECTABLE``. Words that are not needed and data forwarded from a queued write are not counted.
+
+Each channel has a first-error log. While ``ECC_LOG_INFO.VALID`` is clear, the first data RD (read or fill) whose needed words contain a corrected or uncorrectable word writes the log and sets ``VALID``. The log holds the channel-local address of the piece, the index of its first word in error (the lowest-numbered uncorrectable word if there is one, otherwise the lowest-numbered corrected word), that word's syndrome, whether that word was uncorrectable, and whether the RD was a fill. While ``VALID`` is set, a further error sets ``OVERFLOW`` and leaves the rest of the log unchanged. Software reads the log and writes 1 to ``VALID``, which clears ``VALID`` and ``OVERFLOW``. An error in the cycle of that write is logged and leaves ``VALID`` set.
+
+An uncorrectable word on any channel sets ``IRQ_STATUS.ECC_UNCORRECTABLE``, so ``irq_o`` is raised while ``IRQ_ENABLE.ECC_UNCORRECTABLE`` is set. A word that is forwarded poisoned does not set it.
+
+For tests of the handlers, ``ECC_INJECT`` corrupts the next check WR of one channel. Once ``ARM`` is set, the next check WR issued on channel ``CHANNEL`` inverts check bit ``BIT_A`` in every check byte that it writes, and also ``BIT_B`` when ``DOUBLE`` is set, and ``ARM`` is cleared in the same cycle. One inverted bit decodes as a corrected check bit and two as uncorrectable. A ``BIT_B`` equal to ``BIT_A`` with ``DOUBLE`` set inverts no bit. A read or fill that arrives after a write may be forwarded from it, so it sees a corrupted check byte only if it is served by the device after the check WR. A test therefore reads a corrupted piece once the write queue of its channel is empty (``CHAN_STATUS.WRQ_EMPTY``).
+
+Memory initialization
+~~~~~~~~~~~~~~~~~~~~~
+
+Check bytes hold no valid code after power-up, so every initialization with ECC on ends with a zero fill while the controller is still in the configuration state. After its initialization sequence has ended, each channel writes zero to every byte of the data pieces (columns 0 to 55) of rows 0 to ``ECC_INIT.INIT_ROWS - 1`` of every bank. The fill uses the ordinary write path, and the code of a zero word is zero, so its check WRs write zero into every check byte of those rows. The fill issues ACT, PRE, data WR and check WR commands under the timing rules, in an order that is not specified, while refresh continues, and it writes nothing else. ``CHAN_STATUS.INIT_DONE`` of a channel rises when the last check WR of its fill has issued, and ``STATUS.CFG_STATE`` falls when every channel has done so. An ``INIT_ROWS`` of 0 fills nothing, and values above 262,144 fill every row. The reset value fills every row of 18-bit row addresses, so tests program a small range.
+
+Outside the filled range the devices hold what they held before, which is not a valid code in general. A read there is decoded like any other: it returns ``OKAY`` with the stored data, ``OKAY`` with corrected data, or ``SLVERR``, and its errors are counted and logged. A write that writes whole words gives them valid check bytes. A partial write there poisons every word that it writes in part and that decodes as uncorrectable, so later reads of those words return ``SLVERR``. Software that fills only part of the memory must write whole words before it reads or partly writes outside the filled range.
+
+Commands at the PHY
+~~~~~~~~~~~~~~~~~~~
+
+Check RDs and check WRs are ordinary ``CMD_RD`` and ``CMD_WR`` commands to column pieces 56 to 63 of the open row, and the data of a check WR is presented with its mask as for any WR. Every timing rule, the counters ``BUSY``, ``ROW_HITS``, ``ROW_MISSES``, ``TURNAROUNDS``, ``RD_CAS`` and ``WR_CAS``, and every rule of Scheduler that names a RD, a WR or a CAS apply to them as to any RD and WR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 34 30
+
+   * - Command
+     - Column piece
+     - Issued for
+     - Mask (WR)
+   * - data RD
+     - ``c``
+     - a read piece or a fill
+     -
+   * - check RD
+     - ``56 + (c >> 3)``
+     - a read piece or a fill whose group is not in the cache, before its data RD
+     -
+   * - data WR
+     - ``c``
+     - a write piece
+     - the words that the piece writes, whole
+   * - check WR
+     - ``56 + (c >> 3)``
+     - the writes of one group whose data WRs have issued
+     - one check byte per word written
+
+The figures reported for ECC traffic are check RDs per data RD and check WRs per data WR, taken from ``ECC_CHECK_RDS`` and ``RD_CAS - ECC_CHECK_RDS``, and from ``ECC_CHECK_WRS`` and ``WR_CAS - ECC_CHECK_WRS``. A read or write stream that covers whole ECC groups in address order reaches one check CAS per eight data CASes, and random traffic up to one per data CAS. No target is set for these figures.
+
+Scheduling and bounds with ECC
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A check RD counts as a RD of the read queue and a check WR as a WR of the write queue in every rule of Scheduler: in ``MIN_BATCH``, in the rule that a mode issues one CAS before the other queue's oldest urgent entry ends it, and as the CAS that uses a row after its ACT. A write whose check WR has not issued keeps its queue entry and counts as a queued write to its bank and row, for the watermarks, the fast path, the page policy and the choice of a PRE. A read entry or fill has issued when its data RD has issued, and a write when the check WR that carries it has issued. The mode of the oldest urgent entry is kept until then.
+
+Each read, fill and write issues one CAS more than with ECC off. With ECC on the forward progress bound applies to the entry's last CAS (the data RD of a read or fill, the check WR that carries a write), with ``B`` replaced by
+
+``B_E = B + RL + 3 * P + tCCD_L + 8``
+
+which adds the entry's own extra CAS and a wait of at most ``RL + 2 * P + 8`` cycles for a free cache line, or for its fill's data and merge. With the top point's test set and the reset values ``B_E`` is 432 cycles. ``B_E`` also replaces ``B`` in Rows and in the aging bound, where ``RL + 16`` in ``G`` becomes ``RL + 17`` for the decode cycle and ``L`` is 0 only when the quotas add up to at most ``64 - FILL_LINES``. A write piece that writes a word in part can in addition wait for a reserve line, so the write bound adds ``4 * NUM_PORTS * (D + RL + 2 * P + 16)``: the reserve lines are held by fills of at most ``NUM_PORTS - 1`` write heads aged before it and by queued fills, and each line is freed within ``D + RL + 2 * P + 16`` cycles of its grant.
+
 Registers
 ---------
 
@@ -646,9 +920,9 @@ write-1-to-clear bit acts only when its byte lane is strobed.
 PSLVERR is asserted, and the transfer has no effect, for:
 
 * an address that is not in the register map (reads and writes);
-* a write to a read-only register (BUILD, CHAN_STATUS, the counter registers);
-* a write to a static register (the MAP and PORT registers) while the controller is not in the
-  configuration state.
+* a write to a read-only register (BUILD, CHAN_STATUS, ECC_LOG_ADDR, the counter registers);
+* a write to a static register (the MAP, PORT, ECC_CTRL, ECC_FILL and ECC_INIT registers) while
+  the controller is not in the configuration state.
 
 The configuration state is sampled in the cycle in which PREADY is asserted. Reserved bits read
 as zero and ignore writes. Reads have no side effects.
@@ -680,8 +954,9 @@ Register summary
 ~~~~~~~~~~~~~~~~
 
 Offsets are byte addresses. Where a reset value depends on the build, the large build is given
-first and the small build second. CHAN_STATUS and the counter registers exist for channels below
-``NUM_CHANNELS``, and PORT registers for ports below ``NUM_PORTS``. The others are unmapped.
+first and the small build second. CHAN_STATUS, the ECC logs and the counter registers exist for
+channels below ``NUM_CHANNELS``, and PORT registers for ports below ``NUM_PORTS``. The others are
+unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -842,6 +1117,36 @@ first and the small build second. CHAN_STATUS and the counter registers exist fo
      - RW
      - 0x0000_0000
      - entry points of SRE, SRX
+   * - 0x0380
+     - ECC_CTRL
+     - RWS
+     - 0x0000_0300
+     - inline ECC enable and column position
+   * - 0x0384
+     - ECC_FILL
+     - RWS
+     - 0x0000_0004
+     - fill reserve
+   * - 0x0388
+     - ECC_INIT
+     - RWS
+     - 0x0004_0000
+     - rows filled at initialization
+   * - 0x038C
+     - ECC_INJECT
+     - RW
+     - 0x0000_0000
+     - check-bit injection
+   * - 0x03A0 + 0x8 * c
+     - ECC_LOG_ADDR[c]
+     - RO
+     - 0x0000_0000
+     - address of the first error of channel c
+   * - 0x03A4 + 0x8 * c
+     - ECC_LOG_INFO[c]
+     - W1C, RO
+     - 0x0000_0000
+     - syndrome and kind of the first error of channel c
    * - 0x0400 + 0x4 * i
      - SEQ_TABLE[i]
      - RW
@@ -852,6 +1157,11 @@ first and the small build second. CHAN_STATUS and the counter registers exist fo
      - RO
      - 0x0000_0000
      - counters of channel c, words 0 to 13
+   * - 0x0800 + 0x20 * c + 0x4 * k
+     - ECC_CNT[c]_*
+     - RO
+     - 0x0000_0000
+     - ECC counters of channel c, words 0 to 4
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -949,6 +1259,11 @@ requested while a sequence runs is ignored by the coordinator and reported in SW
      - RW / W1C
      - 0
      - Set when the coordinator's switch-ignored flag rises.
+   * - 2
+     - ECC_UNCORRECTABLE
+     - RW / W1C
+     - 0
+     - Set when any channel decodes an uncorrectable word (Inline ECC, Errors).
 
 The interrupt output ``irq_o`` is the level OR of IRQ_STATUS and IRQ_ENABLE, bit by bit.
 
@@ -1415,7 +1730,7 @@ From the cycle in which an entry becomes the oldest urgent entry of its channel,
 
 The repayment term counts the credits that accrue while the excess is repaid. In all-bank repayment it is the excess in rounds divided by the share of each derated tREFI that a REFAB leaves free, times tRFCab, plus the close: ``K`` is at most ``ceil((E + 1) * R / (16 * R - tRFCab))`` whenever ``C <= tRFCab``. The refreshes of a repayment are not counted again in the third item.
 
-With the top point's test set and the reset values (tRC 30, ``MIN_BATCH`` 8) and no hold or forced refresh, ``B`` is 402 cycles. A piece is therefore served within ``AGE_CAP`` plus ``B + S`` cycles of its arrival whenever no older entry of its channel is urgent at the time.
+With the top point's test set and the reset values (tRC 30, ``MIN_BATCH`` 8) and no hold or forced refresh, ``B`` is 402 cycles. A piece is therefore served within ``AGE_CAP`` plus ``B + S`` cycles of its arrival whenever no older entry of its channel is urgent at the time. With inline ECC on, ``B_E`` of Inline ECC takes the place of ``B`` here, in Rows and in the aging bound.
 
 Aging bound
 ^^^^^^^^^^^
@@ -1793,6 +2108,143 @@ resets to OP_END, and every entry point to 0.
      - 0 CMD, 1 WAIT, 2 WAIT_T, 3 BLOCK, 4 RELEASE, 5 DRAIN, 6 HOLD, 7 PREA, 8 REFAB, 9 FREQ,
        10 PHYINIT, 11 LOAD, 12 POWER, 13 JOIN, 15 END. The value 14 is reserved.
 
+Inline ECC registers
+~~~~~~~~~~~~~~~~~~~~
+
+ECC_CTRL, ECC_FILL and ECC_INIT are static. ECC_INJECT can be written at any time, and the
+logs exist for channels below ``NUM_CHANNELS``. The behaviour behind these fields is given in
+Inline ECC.
+
+.. list-table:: Inline ECC registers (0x0380)
+   :header-rows: 1
+   :widths: 18 10 16 10 10 36
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - ECC_CTRL
+     - 0
+     - ECC_EN
+     - RWS
+     - 0
+     - Inline ECC on.
+   * - ECC_CTRL
+     - 13:8
+     - COLHI_POS
+     - RWS
+     - 3
+     - Position of column bit 3. Column bits 5:3 take the three positions from it.
+   * - ECC_FILL
+     - 3:0
+     - FILL_LINES
+     - RWS
+     - 4
+     - Return-buffer lines per channel reserved for fills. 0 acts as 1.
+   * - ECC_INIT
+     - 18:0
+     - INIT_ROWS
+     - RWS
+     - 262144
+     - Rows from row 0 of every bank that initialization fills with zero. Values above 262,144
+       act as 262,144.
+   * - ECC_INJECT
+     - 0
+     - ARM
+     - RW
+     - 0
+     - Corrupt the next check WR of channel CHANNEL. Cleared by the controller when that check
+       WR issues. A write of 1 in the cycle in which it is cleared arms it again.
+   * - ECC_INJECT
+     - 1
+     - DOUBLE
+     - RW
+     - 0
+     - Invert BIT_B as well as BIT_A.
+   * - ECC_INJECT
+     - 5:4
+     - CHANNEL
+     - RW
+     - 0
+     - Channel whose check WR is corrupted. A channel at or above ``NUM_CHANNELS`` is never
+       corrupted.
+   * - ECC_INJECT
+     - 10:8
+     - BIT_A
+     - RW
+     - 0
+     - Check bit inverted in every check byte that the check WR writes.
+   * - ECC_INJECT
+     - 14:12
+     - BIT_B
+     - RW
+     - 0
+     - Second check bit inverted when DOUBLE is set.
+
+.. list-table:: ECC_LOG_ADDR[c] (0x03A0 + 0x8 * c)
+   :header-rows: 1
+   :widths: 10 22 10 58
+
+   * - Bits
+     - Field
+     - Access
+     - Description
+   * - 5:0
+     - COL
+     - RO
+     - Column piece of the logged data RD.
+   * - 7:6
+     - BA
+     - RO
+     - Bank.
+   * - 9:8
+     - BG
+     - RO
+     - Bank group.
+   * - 27:10
+     - ROW
+     - RO
+     - Row.
+
+.. list-table:: ECC_LOG_INFO[c] (0x03A4 + 0x8 * c)
+   :header-rows: 1
+   :widths: 10 22 10 58
+
+   * - Bits
+     - Field
+     - Access
+     - Description
+   * - 0
+     - VALID
+     - W1C
+     - The log holds an error. Writing 1 clears VALID and OVERFLOW and opens the log for the
+       next error.
+   * - 1
+     - OVERFLOW
+     - RO
+     - A further error was found while VALID was set.
+   * - 2
+     - UNCORRECTABLE
+     - RO
+     - The logged word was uncorrectable (poisoned included).
+   * - 3
+     - FILL
+     - RO
+     - The logged data RD was a fill.
+   * - 6:4
+     - WORD
+     - RO
+     - Index of the logged word in the piece.
+   * - 15:8
+     - SYNDROME
+     - RO
+     - Syndrome of the logged word.
+
+Every field of ECC_LOG_ADDR and ECC_LOG_INFO resets to 0, and ECC_LOG_ADDR and the fields other
+than VALID keep their value when VALID is cleared.
+
 Counters
 ~~~~~~~~
 
@@ -1886,3 +2338,42 @@ one cycle, slot 0 is taken first.
 Utilization over an interval is the difference of BUSY between two snapshots divided by the
 difference of CYCLES. The average queue occupancy is the difference of the accumulated value
 divided by the difference of CYCLES.
+
+The ECC counters of each channel follow SNAPSHOT and COUNTER_CLEAR like the counters above. An
+error is counted in the cycle in which its data RD's data is decoded, and a snapshot captures the
+errors decoded up to and including the cycle of its pulse. With ECC off they stay at zero.
+
+.. list-table:: ECC_CNT[c] registers (0x0800 + 0x20 * c)
+   :header-rows: 1
+   :widths: 10 22 10 58
+
+   * - Offset
+     - Name
+     - Bits
+     - Description
+   * - 0x00
+     - ECC_CORRECTED
+     - 31:0
+     - Needed words of data RDs and fills that decoded as corrected.
+   * - 0x04
+     - ECC_UNCORRECTABLE
+     - 31:0
+     - Needed words of data RDs and fills that decoded as uncorrectable, poisoned words
+       included.
+   * - 0x08
+     - ECC_CHECK_RDS
+     - 31:0
+     - Check RD commands.
+   * - 0x0C
+     - ECC_CACHE_HITS
+     - 31:0
+     - Data RDs of reads and fills whose entry issued no check RD of its own.
+   * - 0x10
+     - ECC_CHECK_WRS
+     - 31:0
+     - Check WR commands, those of the zero fill included.
+
+``ECC_CHECK_RDS + ECC_CACHE_HITS`` is at least the number of data RDs (``RD_CAS - ECC_CHECK_RDS``)
+once every queued read has issued. It exceeds that number when a read loses its cache line
+before its data RD and issues a second check RD, or when two reads of one group issue check RDs
+close together.

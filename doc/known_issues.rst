@@ -3,6 +3,20 @@ Known issues
 
 This list holds every missing feature, layout miss, failing test, missed target and known weakness of the current state, one line each with its reason. A failing test stays in the suite. It is marked as an expected failure that names its line here, so ``make test`` still runs it and reports it without failing.
 
+Missing features
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - Id
+     - Item
+     - Reason
+   * - K93
+     - Inline ECC is specified but not built
+     - The interface specification states the feature (Interface specification, "Inline ECC"). With ``ECC_CTRL.ECC_EN`` at its reset value of 0 the controller is unchanged.
+
 Layout
 ------
 

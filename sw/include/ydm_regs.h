@@ -27,6 +27,7 @@
 #define YDM_IRQ_STATUS                0x000Cu
 #define YDM_IRQ_SWITCH_DONE           (1u << 0)
 #define YDM_IRQ_SWITCH_IGNORED        (1u << 1)
+#define YDM_IRQ_ECC_UNCORRECTABLE     (1u << 2)
 
 #define YDM_BUILD                     0x0010u
 #define YDM_BUILD_CHANNELS_SHIFT      0
@@ -289,6 +290,50 @@
 #define YDM_PHY_LOCK_TIMEOUT_SHIFT    0
 #define YDM_PHY_LOCK_TIMEOUT_MASK     0x0000FFFFu
 
+/* inline ecc, ECC_CTRL, ECC_FILL and ECC_INIT writable only in the configuration state */
+#define YDM_ECC_CTRL                  0x0380u
+#define YDM_ECC_EN                    (1u << 0)
+#define YDM_ECC_COLHI_POS_SHIFT       8
+#define YDM_ECC_COLHI_POS_MASK        0x00003F00u
+
+#define YDM_ECC_FILL                  0x0384u
+#define YDM_ECC_FILL_LINES_SHIFT      0
+#define YDM_ECC_FILL_LINES_MASK       0x0000000Fu
+
+#define YDM_ECC_INIT                  0x0388u
+#define YDM_ECC_INIT_ROWS_SHIFT       0
+#define YDM_ECC_INIT_ROWS_MASK        0x0007FFFFu
+
+#define YDM_ECC_INJECT                0x038Cu
+#define YDM_ECC_INJECT_ARM            (1u << 0)
+#define YDM_ECC_INJECT_DOUBLE         (1u << 1)
+#define YDM_ECC_INJECT_CHANNEL_SHIFT  4
+#define YDM_ECC_INJECT_CHANNEL_MASK   0x00000030u
+#define YDM_ECC_INJECT_BIT_A_SHIFT    8
+#define YDM_ECC_INJECT_BIT_A_MASK     0x00000700u
+#define YDM_ECC_INJECT_BIT_B_SHIFT    12
+#define YDM_ECC_INJECT_BIT_B_MASK     0x00007000u
+
+#define YDM_ECC_LOG_ADDR(c)           (0x03A0u + 0x8u * (uint32_t)(c))
+#define YDM_ECC_LOG_COL_SHIFT         0
+#define YDM_ECC_LOG_COL_MASK          0x0000003Fu
+#define YDM_ECC_LOG_BA_SHIFT          6
+#define YDM_ECC_LOG_BA_MASK           0x000000C0u
+#define YDM_ECC_LOG_BG_SHIFT          8
+#define YDM_ECC_LOG_BG_MASK           0x00000300u
+#define YDM_ECC_LOG_ROW_SHIFT         10
+#define YDM_ECC_LOG_ROW_MASK          0x0FFFFC00u
+
+#define YDM_ECC_LOG_INFO(c)           (0x03A4u + 0x8u * (uint32_t)(c))
+#define YDM_ECC_LOG_VALID             (1u << 0)
+#define YDM_ECC_LOG_OVERFLOW          (1u << 1)
+#define YDM_ECC_LOG_UNCORRECTABLE     (1u << 2)
+#define YDM_ECC_LOG_FILL              (1u << 3)
+#define YDM_ECC_LOG_WORD_SHIFT        4
+#define YDM_ECC_LOG_WORD_MASK         0x00000070u
+#define YDM_ECC_LOG_SYNDROME_SHIFT    8
+#define YDM_ECC_LOG_SYNDROME_MASK     0x0000FF00u
+
 /* sequencer entry points and table */
 #define YDM_SEQ_ENTRY0                0x0340u
 #define YDM_SEQ_ENTRY_INIT_SHIFT      0
@@ -380,5 +425,13 @@
 #define YDM_CNT_REFRESH_DEBT_MASK     0x000000FFu
 #define YDM_CNT_REFRESH_DEBT_PEAK_SHIFT 8
 #define YDM_CNT_REFRESH_DEBT_PEAK_MASK 0x0000FF00u
+
+/* ecc counters of channel c, as captured by the last snapshot */
+#define YDM_ECC_CNT(c, k)             (0x0800u + 0x20u * (uint32_t)(c) + (uint32_t)(k))
+#define YDM_ECC_CNT_CORRECTED         0x00u
+#define YDM_ECC_CNT_UNCORRECTABLE     0x04u
+#define YDM_ECC_CNT_CHECK_RDS         0x08u
+#define YDM_ECC_CNT_CACHE_HITS        0x0Cu
+#define YDM_ECC_CNT_CHECK_WRS         0x10u
 
 #endif
