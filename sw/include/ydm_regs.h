@@ -306,7 +306,7 @@
 
 #define YDM_ECC_INJECT                0x038Cu
 #define YDM_ECC_INJECT_ARM            (1u << 0)
-#define YDM_ECC_INJECT_DOUBLE         (1u << 1)
+#define YDM_ECC_INJECT_TWO_BITS       (1u << 1)
 #define YDM_ECC_INJECT_CHANNEL_SHIFT  4
 #define YDM_ECC_INJECT_CHANNEL_MASK   0x00000030u
 #define YDM_ECC_INJECT_BIT_A_SHIFT    8
