@@ -143,9 +143,12 @@ class RegMap:
         self._add("STATUS", 0x0004, [
             ("cfg_state", 0, 1, RO), ("switch_busy", 1, 1, RO),
             ("switch_ignored", 2, 1, W1C), ("cur_point", 4, 2, RO)])
-        self._add("IRQ_ENABLE", 0x0008, [("switch_done", 0, 1, RW), ("switch_ignored", 1, 1, RW)])
+        self._add("IRQ_ENABLE", 0x0008, [
+            ("switch_done", 0, 1, RW), ("switch_ignored", 1, 1, RW),
+            ("ecc_uncorrectable", 2, 1, RW)])
         self._add("IRQ_STATUS", 0x000C, [
-            ("switch_done", 0, 1, W1C), ("switch_ignored", 1, 1, W1C)])
+            ("switch_done", 0, 1, W1C), ("switch_ignored", 1, 1, W1C),
+            ("ecc_uncorrectable", 2, 1, W1C)])
         self._add("BUILD", 0x0010, [
             ("channels", 0, 8, RO, self.num_channels), ("ports", 8, 8, RO, self.num_ports),
             ("rdq_depth", 16, 8, RO, self.rdq_depth), ("wrq_depth", 24, 8, RO, self.wrq_depth)])
@@ -220,6 +223,15 @@ class RegMap:
             self._add(f"SEQ_TABLE{i}", self.seq_offset(i), [
                 ("wait", 0, 8), ("mr_data", 8, 8), ("mr_addr", 16, 8), ("cmd", 24, 4),
                 ("op", 28, 4, RW, OPS["END"])])
+
+        # inline ecc
+        self._add("ECC_CTRL", 0x0380, [("ecc_en", 0, 1, RW, 0), ("colhi_pos", 8, 6, RW, 3)],
+                  static=True)
+        self._add("ECC_FILL", 0x0384, [("fill_lines", 0, 4, RW, 4)], static=True)
+        self._add("ECC_INIT", 0x0388, [("init_rows", 0, 19, RW, 1 << 18)], static=True)
+        self._add("ECC_INJECT", 0x038C, [
+            ("arm", 0, 1, RW, 0), ("two_bits", 1, 1, RW, 0), ("channel", 4, 2, RW, 0),
+            ("bit_a", 8, 3, RW, 0), ("bit_b", 12, 3, RW, 0)])
 
         # counters
         for c in range(self.num_channels):

@@ -231,7 +231,10 @@ package ydm_pkg;
   localparam int unsigned MAP_CHAN_BITS = 2;
   localparam int unsigned MEM_SIZE_W = 21;
 
+  // ECC_CTRL sits in the map because every port and channel receives the map
   typedef struct packed {
+    logic                                      ecc_en;
+    logic [PIECE_POS_W-1:0]                    colhi_pos;
     logic [MAP_CHAN_BITS-1:0][PIECE_POS_W-1:0] chan_pos;
     logic [BG_W-1:0][PIECE_POS_W-1:0]          bg_pos;
     logic [BA_W-1:0][PIECE_POS_W-1:0]          ba_pos;
@@ -343,6 +346,25 @@ package ydm_pkg;
     PWR_SR     = 2'd2
   } power_e;
 
+  // inline ecc
+  localparam int unsigned FILL_LINES_W = 4;
+  localparam int unsigned INIT_ROWS_W = ROW_W + 1;
+  localparam int unsigned CHECK_BIT_W = 3;
+
+  typedef struct packed {
+    logic                   arm;
+    logic                   two_bits;
+    logic [CHAN_W-1:0]      channel;
+    logic [CHECK_BIT_W-1:0] bit_a;
+    logic [CHECK_BIT_W-1:0] bit_b;
+  } ecc_inject_t;
+
+  typedef struct packed {
+    logic [FILL_LINES_W-1:0] fill_lines;
+    logic [INIT_ROWS_W-1:0]  init_rows;
+    ecc_inject_t             inject;
+  } ecc_cfg_t;
+
   // everything the register block hands to the datapath
   typedef struct packed {
     timing_set_t [NUM_POINTS-1:0]                 tset;
@@ -353,6 +375,7 @@ package ydm_pkg;
     phy_cfg_t                                     phy;
     port_cfg_t [MAX_PORTS-1:0]                    port;
     logic [NUM_SEQ_ENTRIES-1:0][SEQ_IDX_W-1:0]    seq_entry;
+    ecc_cfg_t                                     ecc;
   } ydm_cfg_t;
 
   // per-channel counters

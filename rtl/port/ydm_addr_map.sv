@@ -18,13 +18,19 @@ module ydm_addr_map
   localparam int unsigned SEL_W = 1 << PIECE_POS_W;
   localparam int unsigned MB_SHIFT = 20;
   localparam logic [CHAN_W-1:0] CHAN_MASK = CHAN_W'(NUM_CHANNELS - 1);
+  localparam int unsigned COL_LOW_W = 3;
+  localparam int unsigned COL_HIGH_W = COL_W - COL_LOW_W;
 
   logic [SEL_W-1:0] piece_bits;
   /* verilator lint_off UNUSEDSIGNAL */
   // shifted copies of the piece address, only the low bits are fields
   logic [SEL_W-1:0] row_field;
   logic [SEL_W-1:0] col_field;
+  logic [SEL_W-1:0] colhi_field;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [COL_W-1:0] col;
+  logic above_size;
+  logic check_col;
   logic [MAP_CHAN_BITS-1:0] chan_bits;
   logic [BANK_W-1:0] bank_bits;
   logic [BANK_W-1:0] hash_bits;
@@ -58,14 +64,28 @@ module ydm_addr_map
   // row and column fields
   assign row_field = piece_bits >> map_cfg_i.row_pos;
   assign col_field = piece_bits >> map_cfg_i.col_pos;
+  assign colhi_field = piece_bits >> map_cfg_i.colhi_pos;
+
+  // with ecc on, column bits 5:3 have a position of their own
+  always_comb begin
+    col = col_field[COL_W-1:0];
+    if (map_cfg_i.ecc_en) begin
+      col[COL_W-1:COL_LOW_W] = colhi_field[COL_HIGH_W-1:0];
+    end
+  end
 
   assign addr_o.row = row_field[ROW_W-1:0];
   assign addr_o.bg = bank[BANK_W-1:BA_W];
   assign addr_o.ba = bank[BA_W-1:0];
-  assign addr_o.col = col_field[COL_W-1:0];
+  assign addr_o.col = col;
 
   // range check on whole megabytes
-  assign out_of_range_o = MEM_SIZE_W'(addr_i[AXI_ADDR_W-1:MB_SHIFT]) >= map_cfg_i.mem_size_mb;
+  assign above_size = MEM_SIZE_W'(addr_i[AXI_ADDR_W-1:MB_SHIFT]) >= map_cfg_i.mem_size_mb;
+
+  // columns 56 to 63 hold check bytes when ecc is on
+  assign check_col = map_cfg_i.ecc_en && (&col[COL_W-1:COL_LOW_W]);
+
+  assign out_of_range_o = above_size || check_col;
 
   `YDM_ASSERT_INIT(chan_count_a, NUM_CHANNELS == 1 || NUM_CHANNELS == 2 || NUM_CHANNELS == 4)
 

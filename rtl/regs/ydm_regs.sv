@@ -38,7 +38,9 @@ module ydm_regs
     input logic switch_ignored_i,
     input logic [POINT_W-1:0] cur_point_i,
     input chan_status_t [NUM_CHANNELS-1:0] status_i,
-    input chan_counters_t [NUM_CHANNELS-1:0] counters_i
+    input chan_counters_t [NUM_CHANNELS-1:0] counters_i,
+    input logic [NUM_CHANNELS-1:0] ecc_uncorrectable_i,
+    input logic [NUM_CHANNELS-1:0] ecc_inject_done_i
 );
 
   localparam int unsigned CHAN_SEL_W = 2;
@@ -53,6 +55,8 @@ module ydm_regs
   localparam int unsigned PHY_WORDS = 2;
   localparam int unsigned SEQ_ENTRY_WORDS = 2;
   localparam int unsigned CNT_WORDS = 14;
+  localparam int unsigned ECC_WORDS = 4;
+  localparam int unsigned ECC_STATIC_WORDS = 3;
 
   // 64-byte block numbers, paddr[15:6]
   localparam int unsigned BLK_W = APB_ADDR_W - 6;
@@ -64,6 +68,7 @@ module ydm_regs
   localparam logic [BLK_W-1:0] BLK_REFRESH = BLK_W'('h2C0 >> 6);
   localparam logic [BLK_W-1:0] BLK_POWER = BLK_W'('h300 >> 6);
   localparam logic [BLK_W-1:0] BLK_SEQ_ENTRY = BLK_W'('h340 >> 6);
+  localparam logic [BLK_W-1:0] BLK_ECC = BLK_W'('h380 >> 6);
   localparam logic [BLK_W-1:0] BLK_SEQ = BLK_W'('h400 >> 6);
   localparam logic [BLK_W-1:0] BLK_CNT = BLK_W'('h1000 >> 6);
 
@@ -75,6 +80,10 @@ module ydm_regs
   localparam logic [WORD_IDX_W-1:0] W_BUILD = 4'h4;
   localparam logic [WORD_IDX_W-1:0] W_CHAN_STATUS = 4'h8;
 
+  // words of the ecc block
+  localparam logic [WORD_IDX_W-1:0] W_ECC_CTRL = 4'h0;
+  localparam logic [WORD_IDX_W-1:0] W_ECC_INJECT = 4'h3;
+
   // control and interrupt bits
   localparam int unsigned CTRL_INIT = 0;
   localparam int unsigned CTRL_SWITCH = 1;
@@ -85,7 +94,8 @@ module ydm_regs
   localparam int unsigned STATUS_IGNORED = 2;
   localparam int unsigned IRQ_DONE = 0;
   localparam int unsigned IRQ_IGNORED = 1;
-  localparam int unsigned NUM_IRQS = 2;
+  localparam int unsigned IRQ_ECC = 2;
+  localparam int unsigned NUM_IRQS = 3;
 
   typedef enum logic [3:0] {
     RB_NONE,
@@ -99,7 +109,8 @@ module ydm_regs
     RB_PHY,
     RB_SEQ_ENTRY,
     RB_SEQ,
-    RB_CNT
+    RB_CNT,
+    RB_ECC
   } reg_block_e;
 
   // decoded access, registered in the setup phase
@@ -148,6 +159,8 @@ module ydm_regs
   };
 
   localparam map_cfg_t MAP_RESET = '{
+      ecc_en: 1'b0,
+      colhi_pos: PIECE_POS_W'(3),
       chan_pos: {PIECE_POS_W'(11), PIECE_POS_W'(10)},
       bg_pos: {PIECE_POS_W'(7), PIECE_POS_W'(6)},
       ba_pos: {PIECE_POS_W'(9), PIECE_POS_W'(8)},
@@ -204,6 +217,12 @@ module ydm_regs
 
   localparam phy_cfg_t PHY_RESET = '{upd_window: 12'd512, lock_timeout: 16'd4096};
 
+  localparam ecc_cfg_t ECC_RESET = '{
+      fill_lines: FILL_LINES_W'(4),
+      init_rows: INIT_ROWS_W'(1 << ROW_W),
+      inject: '0
+  };
+
   localparam logic [WORD_W-1:0] SEQ_RESET = {OP_END, CMD_NOP, 24'd0};
 
   localparam logic [WORD_W-1:0] BUILD_WORD = {
@@ -219,6 +238,8 @@ module ydm_regs
   power_cfg_t power_d, power_q;
   phy_cfg_t phy_d, phy_q;
   seq_entries_t entry_d, entry_q;
+  ecc_cfg_t ecc_d, ecc_q;
+  ecc_cfg_t ecc_live;
   logic [SEQ_DEPTH-1:0][WORD_W-1:0] seq_d, seq_q;
   logic [POINT_W-1:0] point_d, point_q;
   logic [NUM_IRQS-1:0] irq_enable_d, irq_enable_q;
@@ -290,6 +311,11 @@ module ydm_regs
       if (32'(word) < SEQ_ENTRY_WORDS) begin
         decode.block = RB_SEQ_ENTRY;
       end
+    end else if (block == BLK_ECC) begin
+      if (32'(word) < ECC_WORDS) begin
+        decode.block      = RB_ECC;
+        decode.static_reg = 32'(word) < ECC_STATIC_WORDS;
+      end
     end else if ((block >> 2) == (BLK_SEQ >> 2)) begin
       decode.block = RB_SEQ;
     end else if ((block >> 4) == (BLK_CNT >> 4)) begin
@@ -316,8 +342,8 @@ module ydm_regs
               26'd0, cur_point_i, 1'b0, irq_seen[IRQ_IGNORED], switch_busy_i, cfg_state_i
             };
           end
-          W_IRQ_ENABLE: read_word = {30'd0, irq_enable_q};
-          W_IRQ_STATUS: read_word = {30'd0, irq_seen};
+          W_IRQ_ENABLE: read_word = WORD_W'(irq_enable_q);
+          W_IRQ_STATUS: read_word = WORD_W'(irq_seen);
           W_BUILD: read_word = BUILD_WORD;
           default: begin
             for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -342,6 +368,7 @@ module ydm_regs
       RB_POWER, RB_PHY: read_word = power_get(power_q, phy_q, word);
       RB_SEQ_ENTRY: read_word = entry_get(entry_q, word);
       RB_SEQ: read_word = seq_q[decode.index];
+      RB_ECC: read_word = ecc_get(map_q, ecc_q, word);
       RB_CNT: begin
         for (int c = 0; c < NUM_CHANNELS; c++) begin
           if (chan == c[CHAN_SEL_W-1:0]) begin
@@ -407,10 +434,19 @@ module ydm_regs
   logic [CTRL_CLEAR:0] pulses_d;
   logic [CTRL_CLEAR:0] pulses_q;
 
-  assign written = merge(rdata_q, pwdata_i, pstrb_i);
+  assign written              = merge(rdata_q, pwdata_i, pstrb_i);
 
   assign irq_set[IRQ_DONE]    = switch_busy_q && !switch_busy_i;
   assign irq_set[IRQ_IGNORED] = switch_ignored_i && !switch_ignored_q;
+  assign irq_set[IRQ_ECC]     = |ecc_uncorrectable_i;
+
+  // a used injection disarms, and a write in the same cycle merges with the disarmed word
+  always_comb begin
+    ecc_live = ecc_q;
+    if (|ecc_inject_done_i) begin
+      ecc_live.inject.arm = 1'b0;
+    end
+  end
 
   always_comb begin
     logic [WORD_W-1:0] write_bits;
@@ -423,6 +459,7 @@ module ydm_regs
     power_d      = power_q;
     phy_d        = phy_q;
     entry_d      = entry_q;
+    ecc_d        = ecc_live;
     seq_d        = seq_q;
     point_d      = point_q;
     irq_enable_d = irq_enable_q;
@@ -459,6 +496,20 @@ module ydm_regs
         RB_PHY: phy_d = phy_put(phy_q, decode_q.word, written);
         RB_SEQ_ENTRY: entry_d = entry_put(entry_q, decode_q.word, written);
         RB_SEQ: seq_d[decode_q.index] = written;
+        RB_ECC: begin
+          if (decode_q.word == W_ECC_CTRL) begin
+            map_d = ecc_map_put(map_q, written);
+          end else if (decode_q.word == W_ECC_INJECT) begin
+            ecc_d = ecc_put(
+              ecc_live,
+              decode_q.word,
+              merge(
+                ecc_get(map_q, ecc_live, decode_q.word), pwdata_i, pstrb_i)
+            );
+          end else begin
+            ecc_d = ecc_put(ecc_live, decode_q.word, written);
+          end
+        end
         default: ;
       endcase
     end
@@ -481,6 +532,7 @@ module ydm_regs
       power_q   <= POWER_RESET;
       phy_q     <= PHY_RESET;
       entry_q   <= '0;
+      ecc_q     <= ECC_RESET;
       for (int i = 0; i < SEQ_DEPTH; i++) begin
         seq_q[i] <= SEQ_RESET;
       end
@@ -499,6 +551,7 @@ module ydm_regs
       power_q          <= power_d;
       phy_q            <= phy_d;
       entry_q          <= entry_d;
+      ecc_q            <= ecc_d;
       seq_q            <= seq_d;
       point_q          <= point_d;
       irq_enable_q     <= irq_enable_d;
@@ -518,6 +571,7 @@ module ydm_regs
   assign cfg_o.phy       = phy_q;
   assign cfg_o.port      = port_q;
   assign cfg_o.seq_entry = entry_q;
+  assign cfg_o.ecc       = ecc_q;
   assign seq_table_o     = seq_q;
 
   assign init_req_o      = pulses_q[CTRL_INIT];

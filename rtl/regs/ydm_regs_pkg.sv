@@ -314,6 +314,60 @@ package ydm_regs_pkg;
     return r;
   endfunction
 
+  // inline ecc words, ECC_CTRL is held in the map
+  function automatic logic [WORD_W-1:0] ecc_get(map_cfg_t m, ecc_cfg_t e,
+                                                logic [WORD_IDX_W-1:0] word);
+    logic [WORD_W-1:0] result;
+
+    unique case (word)
+      4'd0: result = {18'd0, m.colhi_pos, 7'd0, m.ecc_en};
+      4'd1: result = {28'd0, e.fill_lines};
+      4'd2: result = {13'd0, e.init_rows};
+      4'd3: begin
+        result = {
+          17'd0,
+          e.inject.bit_b,
+          1'b0,
+          e.inject.bit_a,
+          2'd0,
+          e.inject.channel,
+          2'd0,
+          e.inject.two_bits,
+          e.inject.arm
+        };
+      end
+      default: result = '0;
+    endcase
+    return result;
+  endfunction
+
+  function automatic map_cfg_t ecc_map_put(map_cfg_t m, logic [WORD_W-1:0] d);
+    map_cfg_t r;
+    r           = m;
+    r.ecc_en    = d[0];
+    r.colhi_pos = d[13:8];
+    return r;
+  endfunction
+
+  function automatic ecc_cfg_t ecc_put(ecc_cfg_t e, logic [WORD_IDX_W-1:0] word,
+                                       logic [WORD_W-1:0] d);
+    ecc_cfg_t r;
+    r = e;
+    unique case (word)
+      4'd1:    r.fill_lines = d[3:0];
+      4'd2:    r.init_rows = d[18:0];
+      4'd3: begin
+        r.inject.arm      = d[0];
+        r.inject.two_bits = d[1];
+        r.inject.channel  = d[5:4];
+        r.inject.bit_a    = d[10:8];
+        r.inject.bit_b    = d[14:12];
+      end
+      default: ;
+    endcase
+    return r;
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
   // read-only words

@@ -90,6 +90,12 @@ module ydm_top
   chan_counters_t [NUM_CHANNELS-1:0]       counters;
   chan_status_t   [NUM_CHANNELS-1:0]       status;
   logic           [NUM_PORTS-1:0]          port_idle;
+  logic           [NUM_CHANNELS-1:0]       ecc_uncorrectable;
+  logic           [NUM_CHANNELS-1:0]       ecc_inject_done;
+
+  // no channel decodes or writes check bytes yet
+  assign ecc_uncorrectable = '0;
+  assign ecc_inject_done   = '0;
 
   ydm_regs #(
     .NUM_CHANNELS(NUM_CHANNELS),
@@ -123,7 +129,9 @@ module ydm_top
     .switch_ignored_i(switch_ignored),
     .cur_point_i     (cur_point),
     .status_i        (status),
-    .counters_i      (counters)
+    .counters_i      (counters),
+    .ecc_uncorrectable_i(ecc_uncorrectable),
+    .ecc_inject_done_i(ecc_inject_done)
   );
 
   // channel sequencer control

@@ -63,6 +63,7 @@ TIMING_SET = Struct(
 )
 
 MAP_CFG = Struct(
+    ("ecc_en", 1), ("colhi_pos", 6),
     ("chan_pos", Array(2, 6)), ("bg_pos", Array(2, 6)), ("ba_pos", Array(2, 6)),
     ("col_pos", 6), ("row_pos", 6), ("xor_en", 4), ("xor_pos", Array(4, 6)),
     ("mem_size_mb", 21),
@@ -86,10 +87,14 @@ PHY_CFG = Struct(("upd_window", 12), ("lock_timeout", 16))
 
 PORT_CFG = Struct(("interleave_dis", 1), ("rb_quota", 7), ("age_limit", 8))
 
+ECC_INJECT = Struct(("arm", 1), ("two_bits", 1), ("channel", 2), ("bit_a", 3), ("bit_b", 3))
+
+ECC_CFG = Struct(("fill_lines", 4), ("init_rows", 19), ("inject", ECC_INJECT))
+
 CFG = Struct(
     ("tset", Array(4, TIMING_SET)), ("map", MAP_CFG), ("sched", SCHED_CFG),
     ("refresh", REFRESH_CFG), ("power", POWER_CFG), ("phy", PHY_CFG),
-    ("port", Array(6, PORT_CFG)), ("seq_entry", Array(6, 6)),
+    ("port", Array(6, PORT_CFG)), ("seq_entry", Array(6, 6)), ("ecc", ECC_CFG),
 )
 
 CHAN_COUNTERS = Struct(

@@ -29,6 +29,7 @@ class RegFileModel:
         self.irq_status = 0
         self.busy_prev = 0
         self.ignored_prev = 0
+        self.inject_written = False
 
     # accesses
     def error(self, addr, write, cfg_state):
@@ -43,7 +44,8 @@ class RegFileModel:
         reg = self.map.lookup(addr)
         name = reg.name
         # a flag set in the cycle of the setup phase is already read
-        seen = self.irq_status | self.irq_set(inputs["switch_busy"], inputs["switch_ignored"])
+        seen = self.irq_status | self.irq_set(inputs["switch_busy"], inputs["switch_ignored"],
+                                              inputs["ecc_uncorrectable"])
         if name == "STATUS":
             return reg.pack(cfg_state=inputs["cfg_state"], switch_busy=inputs["switch_busy"],
                             switch_ignored=(seen >> 1) & 1,
@@ -83,17 +85,24 @@ class RegFileModel:
                     clear |= written
         if reg.name in self.words:
             self.words[reg.name] = new
+        # a write of the arm bit wins over a used injection in the same cycle
+        if reg.name == "ECC_INJECT" and strb & 1:
+            self.inject_written = True
         return pulses, clear
 
-    def irq_set(self, switch_busy, switch_ignored):
+    def irq_set(self, switch_busy, switch_ignored, ecc_uncorrectable=0):
         done = self.busy_prev and not switch_busy
         ignored = switch_ignored and not self.ignored_prev
-        return (1 if done else 0) | (2 if ignored else 0)
+        return (1 if done else 0) | (2 if ignored else 0) | (4 if ecc_uncorrectable else 0)
 
-    def step_irq(self, clear, switch_busy, switch_ignored):
-        self.irq_status = (self.irq_status & ~clear) | self.irq_set(switch_busy, switch_ignored)
+    def step_irq(self, clear, switch_busy, switch_ignored, ecc_uncorrectable=0, inject_done=0):
+        self.irq_status = (self.irq_status & ~clear) | self.irq_set(
+            switch_busy, switch_ignored, ecc_uncorrectable)
         self.busy_prev = switch_busy
         self.ignored_prev = switch_ignored
+        if inject_done and not self.inject_written:
+            self.words["ECC_INJECT"] &= ~self.map["ECC_INJECT"].field("arm").mask
+        self.inject_written = False
 
     @property
     def switch_point(self):
@@ -107,7 +116,7 @@ class RegFileModel:
     def _cfg_paths(self):
         """Map every scalar of the configuration struct to a (register, field) pair."""
         groups = {"map": "MAP_", "sched": "SCHED_", "refresh": "REF_", "power": "POWER_",
-                  "phy": "PHY_"}
+                  "phy": "PHY_", "ecc": "ECC_"}
         paths = {}
         for path, _, _ in layout.leaves(layout.CFG):
             match = re.fullmatch(r"tset\[(\d)\]\.(\w+)", path)
@@ -117,6 +126,11 @@ class RegFileModel:
                 prefix, name = f"PORT{match.group(1)}", match.group(2)
             elif (match := re.fullmatch(r"seq_entry\[(\d)\]", path)):
                 prefix, name = "SEQ_ENTRY", layout.SEQ_ENTRY_NAMES[int(match.group(1))]
+            elif (match := re.fullmatch(r"ecc\.inject\.(\w+)", path)):
+                prefix, name = "ECC_INJECT", match.group(1)
+            elif path in ("map.ecc_en", "map.colhi_pos"):
+                # ECC_CTRL is carried in the map struct
+                prefix, name = "ECC_CTRL", path.split(".")[1]
             else:
                 match = re.fullmatch(r"(\w+)\.(\w+)(?:\[(\d)\])?", path)
                 prefix = groups[match.group(1)]

@@ -38,7 +38,7 @@ class Scoreboard:
         self.selected_in_reset = False
         self.stats = dict.fromkeys(
             ["reads", "writes", "errors", "pulses", "set_clear_collisions", "irq_high",
-             "waits"], 0)
+             "waits", "inject_clears", "inject_collisions"], 0)
 
     def check(self, ok, message):
         if not ok:
@@ -56,6 +56,7 @@ class Scoreboard:
             "switch_busy": int(dut.switch_busy_i.value),
             "switch_ignored": int(dut.switch_ignored_i.value),
             "cur_point": int(dut.cur_point_i.value),
+            "ecc_uncorrectable": int(dut.ecc_uncorrectable_i.value) != 0,
             "status": [{f: status[f"[{c}].{f}"] for f, _ in layout.CHAN_STATUS.members}
                        for c in range(nch)],
             "counters": [{f: counters[f"[{c}].{f}"] for f, _ in layout.CHAN_COUNTERS.members}
@@ -143,7 +144,15 @@ class Scoreboard:
             ignored = int(dut.switch_ignored_i.value)
             if clear & 0b10 and ignored and not model.ignored_prev:
                 self.stats["set_clear_collisions"] += 1
-            model.step_irq(clear, int(dut.switch_busy_i.value), ignored)
+            inject_done = int(dut.ecc_inject_done_i.value) != 0
+            armed = model.words["ECC_INJECT"] & 1
+            if inject_done and model.inject_written:
+                self.stats["inject_collisions"] += 1
+            elif inject_done and armed:
+                self.stats["inject_clears"] += 1
+            model.step_irq(clear, int(dut.switch_busy_i.value), ignored,
+                           int(dut.ecc_uncorrectable_i.value) != 0,
+                           int(dut.ecc_inject_done_i.value) != 0)
 
 
 class Bench:
@@ -171,6 +180,8 @@ class Bench:
         dut.cur_point_i.value = 0
         dut.status_i.value = 0
         dut.counters_i.value = 0
+        dut.ecc_uncorrectable_i.value = 0
+        dut.ecc_inject_done_i.value = 0
         cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
         cocotb.start_soon(self.sb.run())
         await ClockCycles(dut.clk_i, 3)
@@ -205,11 +216,18 @@ class Bench:
         dut.status_i.value = rng.getrandbits(layout.CHAN_STATUS.width * nch)
         dut.counters_i.value = rng.getrandbits(layout.CHAN_COUNTERS.width * nch)
 
-    async def drive_events(self, busy_rate=0.05, ignored_rate=0.05, input_rate=0.02):
+    async def drive_events(self, busy_rate=0.05, ignored_rate=0.05, input_rate=0.02,
+                           ecc_rate=0.02):
         rng = self.rng
         dut = self.dut
+        nch = self.regmap.num_channels
         while True:
             await RisingEdge(dut.clk_i)
+            # one-cycle events of the channels
+            dut.ecc_uncorrectable_i.value = (
+                rng.getrandbits(nch) if rng.random() < ecc_rate else 0)
+            dut.ecc_inject_done_i.value = (
+                1 << rng.randrange(nch) if rng.random() < ecc_rate else 0)
             if rng.random() < busy_rate:
                 dut.switch_busy_i.value = 1 - int(dut.switch_busy_i.value)
             if rng.random() < ignored_rate:
@@ -290,7 +308,7 @@ async def static_registers(dut):
     await bench.start()
     rng = bench.rng
     static = [r for r in bench.regmap if r.static]
-    assert len(static) == 6 + bench.regmap.num_ports
+    assert len(static) == 6 + bench.regmap.num_ports + 3
     for cfg_state in (0, 1, 0, 1):
         await bench.set_cfg_state(cfg_state)
         for reg in static:
@@ -533,3 +551,47 @@ async def access_from_reset(dut):
     await phase(1, 0, m.offset("BUILD"))
     assert await finish_access(0) == m["BUILD"].reset
     await bench.finish(reads=5, writes=2, waits=4)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def ecc_injection_and_interrupt(dut):
+    """A used injection clears ARM unless a write of its byte lane lands in the same cycle, and
+    an uncorrectable error of any channel sets its interrupt bit."""
+    bench = Bench(dut, 19)
+    await bench.start()
+    rng = bench.rng
+    m = bench.regmap
+    inject, irq_en, irq_st = m.offset("ECC_INJECT"), m.offset("IRQ_ENABLE"), m.offset("IRQ_STATUS")
+    nch = m.num_channels
+
+    # directed: arm, use, and an error on the last channel
+    await bench.write(inject, m["ECC_INJECT"].pack(arm=1, two_bits=1, channel=nch - 1, bit_a=5,
+                                                   bit_b=2))
+    dut.ecc_inject_done_i.value = 1 << (nch - 1)
+    dut.ecc_uncorrectable_i.value = 1 << (nch - 1)
+    await RisingEdge(dut.clk_i)
+    dut.ecc_inject_done_i.value = 0
+    dut.ecc_uncorrectable_i.value = 0
+    await RisingEdge(dut.clk_i)
+    assert await bench.read(inject) == m["ECC_INJECT"].pack(two_bits=1, channel=nch - 1, bit_a=5,
+                                                            bit_b=2)
+    assert await bench.read(irq_st) == 0b100
+    await bench.settle()
+    assert not int(dut.irq_o.value)
+    await bench.write(irq_en, 0b100)
+    await bench.settle()
+    assert int(dut.irq_o.value)
+    await bench.write(irq_st, 0b100)
+    assert await bench.read(irq_st) == 0
+
+    # random events against writes; the scoreboard checks every cycle
+    cocotb.start_soon(bench.drive_events(busy_rate=0, ignored_rate=0, input_rate=0,
+                                         ecc_rate=0.3))
+    for _ in range(600):
+        target = rng.choice([inject, inject, inject, irq_st, irq_en])
+        if rng.random() < 0.3:
+            await bench.read(target)
+        else:
+            data = rng.getrandbits(32) | (1 if target == inject and rng.random() < 0.8 else 0)
+            await bench.write(target, data, 0xF if rng.random() < 0.7 else rng.randrange(16))
+    await bench.finish(inject_clears=20, inject_collisions=1, irq_high=20)
