@@ -21,6 +21,8 @@ class MapCfg:
     xor_pos: tuple = (12, 13, 14, 15)
     mem_size_mb: int = 64
     num_channels: int = 4
+    ecc_en: int = 0
+    colhi_pos: int = 0
 
     def drive(self, dut):
         dut.chan_pos0.value = self.chan_pos[0]
@@ -35,6 +37,8 @@ class MapCfg:
         for k in range(4):
             getattr(dut, f"xor_pos{k}").value = self.xor_pos[k]
         dut.mem_size_mb.value = self.mem_size_mb
+        dut.ecc_en.value = self.ecc_en
+        dut.colhi_pos.value = self.colhi_pos
 
 
 def layout(num_channels, chan_first=True, xor_en=0, mem_size_mb=64):
@@ -54,6 +58,18 @@ def layout(num_channels, chan_first=True, xor_en=0, mem_size_mb=64):
                   num_channels=num_channels)
 
 
+def ecc_layout(num_channels):
+    """An injective map with inline ECC: column bits 2:0 low, bits 5:3 between bank and row."""
+    k = {1: 0, 2: 1, 4: 2}[num_channels]
+    col = k
+    bank = col + 3
+    colhi = bank + 4
+    row = colhi + 3
+    return MapCfg(chan_pos=(0, 1), ba_pos=(bank, bank + 1), bg_pos=(bank + 2, bank + 3),
+                  col_pos=col, row_pos=row, xor_pos=(row, row + 1, row + 2, row + 3),
+                  num_channels=num_channels, ecc_en=1, colhi_pos=colhi)
+
+
 def map_piece(cfg, pa):
     """Channel, (row, bg, ba, col) and out-of-range flag of piece address pa."""
     def bit(pos):
@@ -71,6 +87,11 @@ def map_piece(cfg, pa):
     row = (field_src >> cfg.row_pos) & ((1 << 18) - 1) if cfg.row_pos < 64 else 0
     col = (field_src >> cfg.col_pos) & 63 if cfg.col_pos < 64 else 0
     oor = ((pa * PIECE) >> 20) >= cfg.mem_size_mb
+    if cfg.ecc_en:
+        # column bits 5:3 from COLHI_POS, and columns 56 to 63 hold check bytes
+        high = (field_src >> cfg.colhi_pos) & 7 if cfg.colhi_pos < 64 else 0
+        col = (col & 7) | (high << 3)
+        oor = oor or high == 7
     return chan, (row, bg, ba, col), oor
 
 

@@ -152,6 +152,30 @@ async def errors(dut):
 
 @cocotb.test()
 @cycle_limit
+async def ecc_column_map(dut):
+    """With ECC on, column bits 5:3 come from COLHI_POS and pieces in columns 56 to 63 get
+    DECERR, reads with zero data and writes without effect."""
+    tb = PortTb(dut, seed=71, cfg=pm.ecc_layout(len(dut.rb_fill_valid)))
+    await tb.start()
+    tb.set_backpressure(r_stall=0.2, b_stall=0.2, w_gap=0.2)
+    rng = random.Random(17)
+    for _ in range(3):
+        for _ in range(40):
+            if rng.random() < 0.5:
+                tb.read(*rand_burst(rng, 0x10000, 0x40000), arid=rng.randrange(8))
+            else:
+                tb.write(*rand_burst(rng, 0x10000, 0x40000), awid=rng.randrange(8))
+        await tb.drain()
+    tb.check_memory()
+    # the model gives these pieces DECERR, so the guard was exercised
+    guarded = sum(1 for key in tb.inverse if key[4] >= 56)
+    assert guarded >= 20, f"only {guarded} pieces fell in check columns"
+    dut._log.info("ecc map: %d R beats, %d B, %d guarded pieces", tb.r_beats, tb.b_count,
+                  guarded)
+
+
+@cocotb.test()
+@cycle_limit
 async def config_state(dut):
     """No AXI transfer is accepted while the configuration state is held."""
     tb = PortTb(dut, seed=61)

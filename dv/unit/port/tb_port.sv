@@ -63,6 +63,8 @@ module tb_port
     input logic [PIECE_POS_W-1:0] xor_pos2,
     input logic [PIECE_POS_W-1:0] xor_pos3,
     input logic [ MEM_SIZE_W-1:0] mem_size_mb,
+    input logic                   ecc_en,
+    input logic [PIECE_POS_W-1:0] colhi_pos,
 
     // read stream
     output logic                   rd_req_valid,
@@ -137,6 +139,8 @@ module tb_port
     map_cfg.xor_pos[2] = xor_pos2;
     map_cfg.xor_pos[3] = xor_pos3;
     map_cfg.mem_size_mb = mem_size_mb;
+    map_cfg.ecc_en = ecc_en;
+    map_cfg.colhi_pos = colhi_pos;
     port_cfg = '0;
     port_cfg.interleave_dis = interleave_dis;
   end
