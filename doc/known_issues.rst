@@ -14,8 +14,8 @@ Missing features
      - Item
      - Reason
    * - K93
-     - Inline ECC is specified but not built
-     - The interface specification states the feature (Interface specification, "Inline ECC"). With ``ECC_CTRL.ECC_EN`` at its reset value of 0 the controller is unchanged.
+     - Inline ECC is specified but only partly built
+     - The interface specification states the feature (Interface specification, "Inline ECC"). The register block holds ECC_CTRL, ECC_FILL, ECC_INIT, ECC_INJECT and the interrupt bit, and the address map takes column bits 5:3 from ``COLHI_POS`` and gives DECERR to check columns. The encode and decode stages, the check WRs and check RDs, the ECC cache, the fills and poison, the zero fill at initialization, the ECC counters and the error logs are not built, so ``ECC_EN`` set gives no protection, the interrupt bit is never set and ``ECC_INJECT.ARM`` is never cleared. ECC_LOG_ADDR, ECC_LOG_INFO and ECC_CNT are unmapped. With ``ECC_EN`` at its reset value of 0 the controller is unchanged.
 
 Layout
 ------
