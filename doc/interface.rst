@@ -801,7 +801,7 @@ A second write to a piece issues its data WR only after the check WR that carrie
 Partial words
 ~~~~~~~~~~~~~
 
-A write piece writes a word in part when it writes some but not all of the word's eight bytes. Such a piece needs the old bytes of those words, and it is granted at its channel's arbiter only while a line of the channel's fill reserve is free. The reserve is ``ECC_FILL.FILL_LINES`` lines of the channel's return buffer, which no port's reads can take, so the reads of a channel hold at most ``64 - FILL_LINES`` lines. A ``FILL_LINES`` of 0 acts as 1. A write piece that writes every word whole or not at all needs no reserve line.
+A write piece writes a word in part when it writes some but not all of the word's eight bytes. Such a piece needs the old bytes of those words, and it is granted at its channel's arbiter only while a line of the channel's fill reserve and an entry of each queue are free. The reserve is ``ECC_FILL.FILL_LINES`` lines of the channel's return buffer, which no port's reads can take, so the reads of a channel hold at most ``64 - FILL_LINES`` lines. A ``FILL_LINES`` of 0 acts as 1. A write piece that writes every word whole or not at all needs no reserve line.
 
 A piece that writes a word in part makes two queue entries, a fill read of its piece and the write, in that arrival order. The fill follows the rules of a read (it is served by the device or forwarded from a queued write), so it sees exactly the writes that arrived before its write, and it returns nothing to a port. A fill served by the device issues a data RD of the piece, with a check RD before it where needed (Reads). Once the fill's data has been decoded, the bytes that the write leaves unwritten in its partly written words are taken from the fill, corrected where needed, and the write's data WR writes those words whole. The write's data WR is never issued before its fill has completed, and the reserve line is free again once the fill has been merged.
 
@@ -844,7 +844,7 @@ Every needed word that decodes as corrected adds one to the channel's ``ECC_CORR
 
 Each channel has a first-error log. While ``ECC_LOG_INFO.VALID`` is clear, the first data RD (read or fill) whose needed words contain a corrected or uncorrectable word writes the log and sets ``VALID``. The log holds the channel-local address of the piece, the index of its first word in error (the lowest-numbered uncorrectable word if there is one, otherwise the lowest-numbered corrected word), that word's syndrome, whether that word was uncorrectable, and whether the RD was a fill. While ``VALID`` is set, a further error sets ``OVERFLOW`` and leaves the rest of the log unchanged. Software reads the log and writes 1 to ``VALID``, which clears ``VALID`` and ``OVERFLOW``. An error in the cycle of that write is logged and leaves ``VALID`` set.
 
-An uncorrectable word on any channel sets ``IRQ_STATUS.ECC_UNCORRECTABLE``, so ``irq_o`` is raised while ``IRQ_ENABLE.ECC_UNCORRECTABLE`` is set. A word that is forwarded poisoned does not set it.
+An uncorrectable word on any channel sets ``IRQ_STATUS.ECC_UNCORRECTABLE``, so ``irq_o`` is raised while ``IRQ_ENABLE.ECC_UNCORRECTABLE`` is set. A word that is forwarded poisoned does not set it. The counters, the log and the interrupt bit are updated within 8 cycles of the last cycle of read data of the data RD at the PHY.
 
 For tests of the handlers, ``ECC_INJECT`` corrupts the next check WR of one channel. Once ``ARM`` is set, the next check WR issued on channel ``CHANNEL`` inverts check bit ``BIT_A`` in every check byte that it writes, and also ``BIT_B`` when ``TWO_BITS`` is set, and ``ARM`` reads 0 from the next cycle. One inverted bit decodes as a corrected check bit and two as uncorrectable. A ``BIT_B`` equal to ``BIT_A`` with ``TWO_BITS`` set inverts no bit. A read or fill that arrives after a write may be forwarded from it, so it sees a corrupted check byte only if it is served by the device after the check WR. A test therefore reads a corrupted piece once the write queue of its channel is empty (``CHAN_STATUS.WRQ_EMPTY``).
 
@@ -896,7 +896,7 @@ Each read, fill and write issues one CAS more than with ECC off. With ECC on the
 
 ``B_E = B + RL + 3 * P + tCCD_L + 8``
 
-which adds the entry's own extra CAS and a wait of at most ``RL + 2 * P + 8`` cycles for a free cache line, or for its fill's data and merge. With the top point's test set and the reset values ``B_E`` is 432 cycles. ``B_E`` also replaces ``B`` in Rows and in the aging bound, where ``RL + 16`` in ``G`` becomes ``RL + 17`` for the decode cycle and ``L`` is 0 only when the quotas add up to at most ``64 - FILL_LINES``. A write piece that writes a word in part can in addition wait for a reserve line, so the write bound adds ``4 * NUM_PORTS * (D + RL + 2 * P + 16)``: the reserve lines are held by fills of at most ``NUM_PORTS - 1`` write heads aged before it and by queued fills, and each line is freed within ``D + RL + 2 * P + 16`` cycles of its grant.
+which adds the entry's own extra CAS and a wait of at most ``RL + 2 * P + 8`` cycles for a free cache line, or for its fill's data and merge. With the top point's test set and the reset values ``B_E`` is 432 cycles. ``B_E`` also replaces ``B`` in Rows and in the aging bound, where ``RL + 16`` in ``G`` becomes ``RL + 17`` for the decode cycle and ``L`` is 0 only when the quotas add up to at most ``64 - FILL_LINES``. A write piece that writes a word in part can in addition wait for a reserve line, and for a read queue entry, so the write bound adds ``4 * (NUM_PORTS * (D + RL + 2 * P + 16) + D)``. The reserve lines are held by the fills of at most ``NUM_PORTS - 1`` write heads aged before it and by queued fills, each line is freed within ``D + RL + 2 * P + 16`` cycles of its grant, and a read queue entry is freed within ``D``.
 
 Registers
 ---------
