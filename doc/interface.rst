@@ -1510,7 +1510,8 @@ Address map
 
 The address map registers are static. Positions count piece address bits, in which byte address
 bit 6 is position 0. The column occupies six consecutive positions from COL_POS and the row
-eighteen from ROW_POS. Each channel, bank-group and bank bit is taken from its own position.
+eighteen from ROW_POS. With inline ECC on, column bits 5:3 take the three positions from
+ECC_CTRL.COLHI_POS instead (Inline ECC, "Address map with ECC"). Each channel, bank-group and bank bit is taken from its own position.
 Channel bits at and above log2(``NUM_CHANNELS``) are not used. When XOR_EN bit b is set, bit b of
 the bank index {bank group, bank} is inverted where the piece address bit at XOR_POS[b] is 1.
 The reset map places the bank bits just above the column, the channel bits above the bank bits
