@@ -805,7 +805,7 @@ A write piece writes a word in part when it writes some but not all of the word'
 
 A piece that writes a word in part makes two queue entries, a fill read of its piece and the write, in that arrival order. The fill follows the rules of a read (it is served by the device or forwarded from a queued write), so it sees exactly the writes that arrived before its write, and it returns nothing to a port. A fill served by the device issues a data RD of the piece, with a check RD before it where needed (Reads). Once the fill's data has been decoded, the bytes that the write leaves unwritten in its partly written words are taken from the fill, corrected where needed, and the write's data WR writes those words whole. The write's data WR is never issued before its fill has completed, and the reserve line is free again once the fill has been merged.
 
-A fill decodes the words that its write writes in part. When one of them is uncorrectable, poisoned included, that word is poisoned: the write's data WR writes the merged bytes as they are, and its check WR writes the poison pattern for that word. The error is counted and logged and the interrupt is raised as for a read (Errors). A fill forwarded from a queued write in which such a word is poisoned poisons the word again, and is neither counted nor logged. A word stays poisoned until a write that writes all eight of its bytes gives it valid check bytes. Poisoned data is never written with valid check bytes.
+A fill decodes the words that its write writes in part. When one of them is uncorrectable, poisoned included, that word is poisoned: the write's data WR writes the merged bytes as they are, and its check WR writes the poison pattern for that word. The error is counted and logged and the interrupt is raised as for a read (Errors). A fill forwarded from a queued write in which a word that the fill needs is poisoned poisons that word again, and is neither counted nor logged. A word stays poisoned until a write that writes all eight of its bytes gives it valid check bytes. Poisoned data is never written with valid check bytes.
 
 A read piece that needs a byte of a poisoned word returns ``SLVERR`` on every beat of that piece (Reads), whether it is served by the device or forwarded from the poisoning write. The B response of the write is not affected, because it is sent when the write arrives. In arrival order, a word is poisoned by a write that writes it in part while the word is poisoned or the device holds it uncorrectable, and is cleared by a write that writes it whole.
 
@@ -892,7 +892,7 @@ Scheduling and bounds with ECC
 
 A check RD counts as a RD of the read queue and a check WR as a WR of the write queue in every rule of Scheduler: in ``MIN_BATCH``, in the rule that a mode issues one CAS before the other queue's oldest urgent entry ends it, and as the CAS that uses a row after its ACT. A write whose check WR has not issued keeps its queue entry and counts as a queued write to its bank and row, for the watermarks, the fast path, the page policy and the choice of a PRE. A read entry or fill has issued when its data RD has issued, and a write when the check WR that carries it has issued. The mode of the oldest urgent entry is kept until then.
 
-Each read, fill and write issues one CAS more than with ECC off. With ECC on the forward progress bound applies to the entry's last CAS (the data RD of a read or fill, the check WR that carries a write), with ``B`` replaced by
+Each read, fill and write issues at most one CAS more than with ECC off. With ECC on the forward progress bound applies to the entry's last CAS (the data RD of a read or fill, the check WR that carries a write), with ``B`` replaced by
 
 ``B_E = B + RL + 3 * P + tCCD_L + 8``
 
