@@ -21,6 +21,8 @@ chan/ydm_txq_wr.sv
 chan/ydm_txq_urg.sv
 chan/ydm_txq_ins.sv
 chan/ydm_txq.sv
+chan/ydm_ecc_cache_window.sv
+chan/ydm_ecc_cache.sv
 chan/ydm_sched_pick.sv
 chan/ydm_sched_ready.sv
 chan/ydm_sched_mode.sv

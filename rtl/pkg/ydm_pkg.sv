@@ -108,6 +108,27 @@ package ydm_pkg;
     logic [COL_W-1:0] col;
   } dram_addr_t;
 
+  // inline ecc, a group is the eight data pieces that share one check piece
+  localparam int unsigned ECC_COLHI_W = 3;
+  localparam int unsigned ECC_WORDS = 8;
+  localparam int unsigned ECC_WORD_W = 64;
+  localparam int unsigned ECC_WORD_IDX_W = 3;
+  localparam int unsigned ECC_LINES = 16;
+  localparam int unsigned ECC_LINE_W = 4;
+
+  typedef struct packed {
+    logic [BANK_W-1:0]      bank;
+    logic [ROW_W-1:0]       row;
+    logic [ECC_COLHI_W-1:0] colhi;
+  } ecc_group_t;
+
+  // a check rd and the cache line it fills
+  typedef struct packed {
+    logic                  valid;
+    ecc_group_t            group;
+    logic [ECC_LINE_W-1:0] line;
+  } ecc_alloc_t;
+
   // read piece at the head of a port's read stream
   typedef struct packed {
     logic [CHAN_W-1:0]      chan;
@@ -391,6 +412,13 @@ package ydm_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [BANK_W-1:0] bank_of(dram_addr_t a);
     return {a.bg, a.ba};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // column bits 2:0 select the data piece inside its group
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ecc_group_t ecc_group_of(dram_addr_t a);
+    return '{bank: {a.bg, a.ba}, row: a.row, colhi: a.col[COL_W-1-:ECC_COLHI_W]};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
