@@ -8,6 +8,7 @@ module ydm_ecc_cache
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic flush_i,
 
     // insertion stage 1
     input  ecc_group_t                  lookup_group_i,
@@ -124,6 +125,9 @@ module ydm_ecc_cache
       valid_q <= '0;
       tag_q <= '0;
       alloc_prev_q <= '0;
+    end else if (flush_i) begin
+      valid_q <= '0;
+      alloc_prev_q <= '0;
     end else begin
       if (alloc_new) begin
         valid_q[victim_line] <= 1'b1;
@@ -238,13 +242,15 @@ module ydm_ecc_cache
   `YDM_ASSERT(pin_underflow_a, retire_i |-> (pins_q[retire_line_i] != '0))
   `YDM_ASSERT(one_head_write_a, !(fill_i && update_i))
   `YDM_ASSERT(fill_words_a, fill_i |-> (fill_word_en_i != '0))
-  `YDM_ASSERT(fill_pinned_a, fill_i |-> valid_q[fill_line_i] && (pins_q[fill_line_i] != '0))
-  `YDM_ASSERT(read_pinned_a, read_i |-> valid_q[read_line_i] && (pins_q[read_line_i] != '0))
+  `YDM_ASSERT(fill_pinned_a, fill_i |-> (pins_q[fill_line_i] != '0))
+  `YDM_ASSERT(read_pinned_a, read_i |-> (pins_q[read_line_i] != '0))
+  `YDM_ASSERT(flush_alone_a, flush_i |-> !check_rd_i && !data_rd_i)
   `YDM_ASSERT(read_not_filled_a,
               !(read_i && fill_i && (fill_line_i == read_line_i) && fill_word_en_i[read_word_i]))
   `YDM_ASSERT(
       read_not_updated_a,
       !(read_i && update_hit && (update_line == read_line_i) && (update_mask_i[read_word_i*WORD_BYTES+:WORD_BYTES] != '0)))
+  `YDM_ASSERT_KNOWN(flush_known_a, flush_i)
   `YDM_ASSERT_KNOWN(check_rd_known_a, check_rd_i)
   `YDM_ASSERT_KNOWN(data_rd_known_a, data_rd_i)
   `YDM_ASSERT_KNOWN(retire_known_a, retire_i)

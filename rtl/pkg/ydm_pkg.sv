@@ -110,11 +110,14 @@ package ydm_pkg;
 
   // inline ecc, a group is the eight data pieces that share one check piece
   localparam int unsigned ECC_COLHI_W = 3;
+  localparam int unsigned ECC_LINE_W = 4;
+  // the ecc cache is their only reader, and neither build instantiates it yet
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned ECC_WORDS = 8;
   localparam int unsigned ECC_WORD_W = 64;
   localparam int unsigned ECC_WORD_IDX_W = 3;
   localparam int unsigned ECC_LINES = 16;
-  localparam int unsigned ECC_LINE_W = 4;
+  /* verilator lint_on UNUSEDPARAM */
 
   typedef struct packed {
     logic [BANK_W-1:0]      bank;

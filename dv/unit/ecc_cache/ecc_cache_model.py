@@ -22,6 +22,7 @@ class Cycle:
     fill: tuple = None             # (line, word list, {word: 8 bytes})
     update: tuple = None           # (group, {byte index: value})
     read: tuple = None             # (line, word)
+    flush: bool = False            # empty the cache, RDs in flight stay counted
 
 
 @dataclass
@@ -110,6 +111,9 @@ class EccCacheModel:
             read_result = self.data[line][word * WORD_BYTES:(word + 1) * WORD_BYTES]
 
         # end of cycle
+        if cyc.flush:
+            assert new_tag is None and cyc.data_rd is None, "flush with a read"
+            self.tag = [None] * LINES
         if new_tag is not None:
             self.tag[new_tag[0]] = new_tag[1]
         if touch is not None:
@@ -128,7 +132,7 @@ class EccCacheModel:
         if cyc.update is not None and out.update_line is not None:
             for index, value in cyc.update[1].items():
                 self.data[out.update_line][index] = value
-        self.alloc_prev = out.alloc
+        self.alloc_prev = None if cyc.flush else out.alloc
         self.read_result = read_result
         return out
 

@@ -125,7 +125,7 @@ class Bench:
 
     def idle_inputs(self):
         dut = self.dut
-        for name in ("ins_valid_i", "ins_group_i", "check_rd_i", "check_rd_group_i", "data_rd_i",
+        for name in ("flush_i", "ins_valid_i", "ins_group_i", "check_rd_i", "check_rd_group_i", "data_rd_i",
                      "data_rd_group_i", "data_rd_line_i", "retire_i", "retire_line_i", "fill_i",
                      "fill_line_i", "fill_word_en_i", "fill_data_i", "update_i", "update_group_i",
                      "update_mask_i", "update_data_i", "read_i", "read_line_i", "read_word_i",
@@ -233,7 +233,7 @@ class Bench:
         pool = self.hot if self.rng.random() < self.p_hot else self.groups
         return (self.rng.choice(pool), self.rng.randrange(WORDS))
 
-    async def step(self, ins=None, check=None, data=None, wr=None):
+    async def step(self, ins=None, check=None, data=None, wr=None, flush=False):
         """One cycle. `ins` is (group, word) entering insertion stage 1."""
         dut = self.dut
         await FallingEdge(dut.clk_i)
@@ -250,7 +250,7 @@ class Bench:
             self.read_snapshot = None
             self.cov["read"] += 1
 
-        cyc = Cycle()
+        cyc = Cycle(flush=flush)
         self.head(cyc)
 
         if self.auto and ins is None and len(self.queue) + 2 < self.queue_depth \
@@ -266,6 +266,7 @@ class Bench:
             self.fail("bench issued a check RD with no free line")
 
         # drive
+        dut.flush_i.value = int(flush)
         dut.ins_valid_i.value = int(ins is not None)
         dut.ins_group_i.value = pack_group(ins[0]) if ins else 0
         dut.check_rd_i.value = int(cyc.check_rd is not None)
@@ -575,6 +576,30 @@ async def window_same_cycle(dut):
     await bench.step(data=groups[19])
     await drain(bench)
     expect(bench, "s2_dropped", "s2_taken", "s2_moved")
+
+
+@cocotb.test()
+async def flush_in_flight(dut):
+    """A flush empties the cache while check RDs are in flight. Their fills still write and
+    retire, and the next check RDs of the same groups fetch them again."""
+    groups = make_groups(random.Random(20), 24)
+    bench = await make_bench(dut, 20, groups, rl=20, auto=False)
+    await fill_all(bench, groups[:8])
+    for group in groups[8:12]:
+        await bench.step(check=group)
+        await bench.step()
+    assert int(dut.alloc_ready_o.value) == 1
+    await bench.step(flush=True)
+    for group in groups[:12]:
+        await bench.step(ins=(group, 0))
+        assert int(dut.s1_hit_o.value) == 0, f"{group} still cached after the flush"
+    await drain(bench)
+    for group in groups[:4]:
+        await bench.step(ins=(group, 1), check=group)
+        await bench.step()
+    await bench.step(data=groups[0])
+    await drain(bench)
+    expect(bench, "lookup_miss", "alloc_empty", "read")
 
 
 @cocotb.test()
