@@ -159,6 +159,72 @@ The credit interval, the debt, the fallback timer and the per-bank rounds, ages 
 
 An idle read would lose its fast-path ACT to any refresh issued in the few cycles before it, because tPBR2ACT applies to every other bank. The top level therefore tells every channel of an AR handshake at any port in its cycle, and, a cycle later, the channel that the first piece maps to, which keeps the indication while the piece waits at the arbiter. While it is present and the channel is idle, the refresh engine withholds a request that is not urgent from the scheduler, for at most 6 cycles in a row. The address map is too slow to reach the maintenance grant in the handshake cycle, so the channel's own indication is registered and only the handshake itself, a few gates from the AXI inputs, is used in that cycle.
 
+ECC cache
+---------
+
+``ydm_ecc_cache`` keeps the check pieces of up to 16 ECC groups of one channel, fully associative. A line has a valid bit, a tag (``ecc_group_t``: bank, row and column bits 5:3), a pin count and the 64 check bytes of the group. Neither build instantiates the cache yet, so ``make lint`` and ``make elab`` check it and ``ydm_ecc_cache_window`` as tops of their own.
+
+Insertion stage 1 compares the piece's group with the 16 tags and registers the hit and the line for stage 2. A check RD retags a line at the end of its cycle, so the lookup misses the check RDs of its own cycle and of the stage 2 cycle. The queue entries follow the broadcasts from the cycle after stage 2, and stage 2 corrects its registered result with ``ydm_ecc_cache_window``. It applies the allocation of the previous cycle (``alloc_prev_o``) and then that of the current cycle (``alloc_o``). An allocation of the piece's group gives a hit on the new line, and an allocation of the piece's line to another group drops the hit. A check RD retags exactly one line, so the result equals a lookup of the tags at the end of the stage 2 cycle.
+
+A check RD on the command slots presents its group. When a line holds the group, the check RD uses that line, so no group is held twice. Otherwise it takes the least recently used line whose pin count is zero and retags it at the end of the cycle. ``alloc_o`` gives the group and the line in the same cycle, and ``evict_o`` marks a line that held another group. The queue then sets check-ready and the line in every read entry of the group, and clears check-ready in every entry that names the evicted line. A check RD or data RD counts as a use of its line and raises its pin count in its issue cycle. The count falls when the RD leaves the head of the PHY interface's in-order FIFO. ``alloc_ready_o`` is high while a line has no pin. It is formed from registers, and the scheduler can register it into its ready vectors, because stage 2 masks every CAS candidate in the cycle after a CAS, and by the next cycle the flag counts that CAS's pin. A line is used exactly when it is pinned and RDs leave the FIFO in issue order, so the least recently used line is pinned only when every line is.
+
+The lines are written and read at the head of the in-order FIFO, in issue order. A check RD's data is written as it arrives, with one enable per 64-bit word (four words a cycle at ratio 16, two at ratio 8, one at ratio 4, or the assembled piece at once). A check WR at the head writes its bytes under its mask into the line that holds its group in that cycle, and nothing when no line does. A data RD reads the 8 check bytes of its piece (line and ``c & 7``), and ``read_data_o`` holds them from the next cycle until the next read. A fill and an update never share a cycle, and a read never names a word written in the same cycle. The pin of a data RD keeps its group in its line until its check bytes have been read, so every check WR issued before the data RD reaches that line first.
+
+The 8,192 bits are stored in 64 ``ydm_ram_1r1w`` instances of 16 x 8, one per check byte, so that a fill writes whole words and an update single bytes in one cycle without a read-modify-write. The RAM wrapper has no write mask. Each instance holds 128 bits, so the wrapper builds it from flops in both builds. The smallest register-file macro (32 x 46) would leave half its rows unused.
+
+A flush (``flush_i``) empties the cache at the start of every initialization. It clears the valid bits and the previous-cycle allocation and keeps the pin counts, so RDs in flight still write their lines and retire.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``flush_i``
+     - in
+     - Empty the cache. No RD may issue in the same cycle.
+   * - ``lookup_group_i``
+     - in
+     - Group of the piece in insertion stage 1
+   * - ``lookup_hit_o``, ``lookup_line_o``
+     - out
+     - A line holds the group, and which line (combinational)
+   * - ``alloc_ready_o``
+     - out
+     - At least one line has no pin (registered state)
+   * - ``check_rd_i``, ``check_rd_group_i``
+     - in
+     - A check RD issues on the slots, and its group
+   * - ``data_rd_i``, ``data_rd_group_i``, ``data_rd_line_i``
+     - in
+     - A data RD issues, its group (checked against the line by an assertion) and its line
+   * - ``alloc_o``
+     - out
+     - ``ecc_alloc_t`` of the check RD of this cycle: valid, group and line (combinational)
+   * - ``alloc_prev_o``
+     - out
+     - ``alloc_o`` of the previous cycle
+   * - ``evict_o``, ``evict_line_o``
+     - out
+     - The check RD of this cycle took a line that held another group
+   * - ``retire_i``, ``retire_line_i``
+     - in
+     - A check RD or data RD leaves the FIFO head, and its line
+   * - ``fill_i``, ``fill_line_i``, ``fill_word_en_i``, ``fill_data_i``
+     - in
+     - Check RD data at the FIFO head. Word ``w`` of the line is taken from bits ``64w + 63`` to ``64w`` of ``fill_data_i`` when its enable is set.
+   * - ``update_i``, ``update_group_i``, ``update_mask_i``, ``update_data_i``
+     - in
+     - Check WR at the FIFO head, byte ``k`` of the check piece in bits ``8k + 7`` to ``8k``
+   * - ``read_i``, ``read_line_i``, ``read_word_i``
+     - in
+     - Data RD at the FIFO head reads check word ``c & 7`` of its line
+   * - ``read_data_o``
+     - out
+     - The 8 check bytes of the last read, from the cycle after it
+
+At most one RD issues per cycle. ``MAX_READS`` (64, the depth of the in-order FIFO) sets the width of the pin counts. The tag compares, the victim choice and ``alloc_o`` are combinational from the command slot register and the cache's own registers. The victim is the oldest unpinned line of a 16-entry age matrix. Assertions check that no group is held by two lines, that a hit names a valid line, that a new allocation takes an unpinned line and that pin counts never underflow or pass ``MAX_READS``.
+
 Verification access
 -------------------
 

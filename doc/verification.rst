@@ -130,6 +130,9 @@ The hardest units have testbenches of their own, each with an independent Python
    * - Primitives
      - ``dv/unit/prim``
      - One model per primitive
+   * - ECC cache
+     - ``dv/unit/ecc_cache``
+     - Tags, recency, pins and check bytes of the 16 lines, a stand-in read queue that follows the broadcasts, a device whose check pieces are copied at every RD's issue, and the in-order FIFO at ratios 16, 8 and 4. The queue entries' check-ready bits and lines, and stage 2's result, must equal a lookup of the model's tags in every cycle.
 
 Top-level tests
 ---------------
