@@ -212,6 +212,12 @@ module ydm_ecc_cache
   // checks
 `ifdef YDM_ASSERT_ON
   logic group_twice;
+  logic pin_past_max;
+  logic update_word_written;
+
+  assign pin_past_max = touch && (pins_q[touch_line] == PIN_W'(MAX_READS)) &&
+      !(retire_i && (retire_line_i == touch_line));
+  assign update_word_written = update_mask_i[read_word_i*WORD_BYTES+:WORD_BYTES] != '0;
 
   always_comb begin
     group_twice = 1'b0;
@@ -232,13 +238,11 @@ module ydm_ecc_cache
   `YDM_ASSERT(one_read_a, !(check_rd_i && data_rd_i))
   `YDM_ASSERT(alloc_has_line_a, alloc_new |-> alloc_ready_o)
   `YDM_ASSERT(alloc_unpinned_a, alloc_new |-> (pins_q[victim_line] == '0))
-  `YDM_ASSERT(alloc_tagged_a, alloc_new |=> valid_q[$past(victim_line)] && (tag_q[$past
-                              (victim_line)] == $past(check_rd_group_i)))
+  `YDM_ASSERT(alloc_valid_a, alloc_new |=> valid_q[$past(victim_line)])
+  `YDM_ASSERT(alloc_tagged_a, alloc_new |=> (tag_q[$past(victim_line)] == $past(check_rd_group_i)))
   `YDM_ASSERT(data_rd_held_a,
               data_rd_i |-> valid_q[data_rd_line_i] && (tag_q[data_rd_line_i] == data_rd_group_i))
-  `YDM_ASSERT(
-      pin_overflow_a,
-      !(touch && (pins_q[touch_line] == PIN_W'(MAX_READS)) && !(retire_i && (retire_line_i == touch_line))))
+  `YDM_ASSERT(pin_overflow_a, !pin_past_max)
   `YDM_ASSERT(pin_underflow_a, retire_i |-> (pins_q[retire_line_i] != '0))
   `YDM_ASSERT(one_head_write_a, !(fill_i && update_i))
   `YDM_ASSERT(fill_words_a, fill_i |-> (fill_word_en_i != '0))
@@ -247,9 +251,8 @@ module ydm_ecc_cache
   `YDM_ASSERT(flush_alone_a, flush_i |-> !check_rd_i && !data_rd_i)
   `YDM_ASSERT(read_not_filled_a,
               !(read_i && fill_i && (fill_line_i == read_line_i) && fill_word_en_i[read_word_i]))
-  `YDM_ASSERT(
-      read_not_updated_a,
-      !(read_i && update_hit && (update_line == read_line_i) && (update_mask_i[read_word_i*WORD_BYTES+:WORD_BYTES] != '0)))
+  `YDM_ASSERT(read_not_updated_a,
+              !(read_i && update_hit && (update_line == read_line_i) && update_word_written))
   `YDM_ASSERT_KNOWN(flush_known_a, flush_i)
   `YDM_ASSERT_KNOWN(check_rd_known_a, check_rd_i)
   `YDM_ASSERT_KNOWN(data_rd_known_a, data_rd_i)

@@ -125,11 +125,12 @@ class Bench:
 
     def idle_inputs(self):
         dut = self.dut
-        for name in ("flush_i", "ins_valid_i", "ins_group_i", "check_rd_i", "check_rd_group_i", "data_rd_i",
-                     "data_rd_group_i", "data_rd_line_i", "retire_i", "retire_line_i", "fill_i",
-                     "fill_line_i", "fill_word_en_i", "fill_data_i", "update_i", "update_group_i",
-                     "update_mask_i", "update_data_i", "read_i", "read_line_i", "read_word_i",
-                     "w_group_i", "w_hit_i", "w_line_i", "w_alloc_prev_i", "w_alloc_i"):
+        for name in ("flush_i", "ins_valid_i", "ins_group_i", "check_rd_i", "check_rd_group_i",
+                     "data_rd_i", "data_rd_group_i", "data_rd_line_i", "retire_i",
+                     "retire_line_i", "fill_i", "fill_line_i", "fill_word_en_i", "fill_data_i",
+                     "update_i", "update_group_i", "update_mask_i", "update_data_i", "read_i",
+                     "read_line_i", "read_word_i", "w_group_i", "w_hit_i", "w_line_i",
+                     "w_alloc_prev_i", "w_alloc_i"):
             getattr(dut, name).value = 0
 
     async def reset(self, cycles):
