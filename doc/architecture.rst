@@ -166,7 +166,7 @@ ECC cache
 
 Insertion stage 1 compares the piece's group with the 16 tags and registers the hit and the line for stage 2. A check RD retags a line at the end of its cycle, so the lookup misses the check RDs of its own cycle and of the stage 2 cycle. The queue entries follow the broadcasts from the cycle after stage 2, and stage 2 corrects its registered result with ``ydm_ecc_cache_window``. It applies the allocation of the previous cycle (``alloc_prev_o``) and then that of the current cycle (``alloc_o``). An allocation of the piece's group gives a hit on the new line, and an allocation of the piece's line to another group drops the hit. A check RD retags exactly one line, so the result equals a lookup of the tags at the end of the stage 2 cycle.
 
-A check RD on the command slots presents its group. When a line holds the group, the check RD uses that line, so no group is held twice. Otherwise it takes the least recently used line whose pin count is zero and retags it at the end of the cycle. ``alloc_o`` gives the group and the line in the same cycle, and ``evict_o`` marks a line that held another group. The queue then sets check-ready and the line in every read entry of the group, and clears check-ready in every entry that names the evicted line. A check RD or data RD counts as a use of its line and raises its pin count in its issue cycle. The count falls when the RD leaves the head of the PHY interface's in-order FIFO. ``alloc_ready_o`` is high while a line has no pin. It is formed from registers, and the scheduler can register it into its ready vectors, because stage 2 masks every CAS candidate in the cycle after a CAS, and by the next cycle the flag counts that CAS's pin. A line is used exactly when it is pinned and RDs leave the FIFO in issue order, so the least recently used line is pinned only when every line is.
+A check RD on the command slots presents its group. When a line holds the group, the check RD uses that line, so no group is held twice. Otherwise it takes the least recently used line whose pin count is zero and retags it at the end of the cycle. ``alloc_o`` gives the group and the line in the same cycle, and ``evict_o`` marks a line that held another group. The queue then sets check-ready and the line in every read entry of the group, and clears check-ready in every entry that names the evicted line. A check RD or data RD counts as a use of its line and raises its pin count in its issue cycle. The count falls when the RD leaves the head of the PHY interface's in-order FIFO. ``alloc_ready_o`` is high while a line has no pin. It is formed from registers, and the scheduler can register it into its ready vectors, because stage 2 masks every CAS candidate in the cycle after a CAS, and by the next cycle the flag counts that CAS's pin. Every use pins the line and RDs leave the FIFO in issue order, so the least recently used line is pinned only when every line is.
 
 The lines are written and read at the head of the in-order FIFO, in issue order. A check RD's data is written as it arrives, with one enable per 64-bit word (four words a cycle at ratio 16, two at ratio 8, one at ratio 4, or the assembled piece at once). A check WR at the head writes its bytes under its mask into the line that holds its group in that cycle, and nothing when no line does. A data RD reads the 8 check bytes of its piece (line and ``c & 7``), and ``read_data_o`` holds them from the next cycle until the next read. A fill and an update never share a cycle, and a read never names a word written in the same cycle. The pin of a data RD keeps its group in its line until its check bytes have been read, so every check WR issued before the data RD reaches that line first.
 
