@@ -25,7 +25,12 @@ cycle order, and within a cycle in this order:
 
 ``controller_reset(cycle)`` discards what is in flight and requires a new initialization.
 ``check_end(cycle)`` runs the final deadline checks and raises if any error was recorded.
-``peek(bank, row, col)`` returns the 64 bytes the device holds. ``fail(cycle, rule, text)``
+``peek(bank, row, col)`` returns the 64 bytes the device holds, and ``written`` the mask of
+the bytes of each piece that a WR has ever written. A location never written holds
+``unwritten(channel, bank, row, col)``, by default the shared initial pattern.
+``flip(bank, row, col, bits)`` inverts stored bits, as a fault in the array would, and
+records it in ``flips``. The device has no notion of ECC, so check bytes are ordinary data.
+``fail(cycle, rule, text)``
 records a violation found by the PHY model. ``set_temperature`` is the test hook for the
 temperature mode register, whose address is ``temp_mr_addr``. When ``fsp_mr_addr`` is given,
 every frequency change must follow an MRW to that address. ``mode_registers`` holds the values
@@ -123,8 +128,9 @@ class _Burst:
 class DeviceModel:
     def __init__(self, channel, timing_sets, point=0, refresh_window=144, postpone_limit=32,
                  hold_headroom=None, refresh_slack=1, temp_mr_addr=4, fsp_mr_addr=None,
-                 require_init=True, raise_errors=True):
+                 require_init=True, raise_errors=True, unwritten=None):
         self.channel = channel
+        self.unwritten = unwritten if unwritten is not None else initial_piece
         self.sets = list(timing_sets)
         self.point = point
         self.t = self.sets[point]
@@ -144,6 +150,8 @@ class DeviceModel:
         self.watchers = []
 
         self.memory = {}
+        self.written = {}
+        self.flips = []
         self.mode_registers = {}
         self.mpc_opcodes = []
         self.stats = Counter()
@@ -204,7 +212,20 @@ class DeviceModel:
         key = (bank, row, col)
         if key in self.memory:
             return bytes(self.memory[key])
-        return initial_piece(self.channel, bank, row, col)
+        return bytes(self.unwritten(self.channel, bank, row, col))
+
+    def flip(self, bank, row, col, bits):
+        """Invert the stored bits `bits` (0 to 511, bit 8k + j is bit j of byte k) of a piece."""
+        key = (bank, row, col)
+        piece = self.memory.get(key)
+        if piece is None:
+            piece = bytearray(self.peek(*key))
+            self.memory[key] = piece
+        for bit in bits:
+            if not 0 <= bit < 512:
+                raise ValueError(f"bit {bit} is outside a 64-byte piece")
+            piece[bit >> 3] ^= 1 << (bit & 7)
+            self.flips.append((key, bit))
 
     def set_temperature(self, value, refresh_shift=0):
         """Set the temperature mode register and the derating it stands for."""
@@ -584,9 +605,12 @@ class DeviceModel:
             if piece is None:
                 piece = bytearray(self.peek(*burst.key))
                 self.memory[burst.key] = piece
+            written = self.written.get(burst.key, 0)
             for i in range(64):
                 if not burst.mask[i]:
                     piece[i] = burst.data[i]
+                    written |= 1 << i
+            self.written[burst.key] = written
 
     def read_data_due(self, cycle):
         self.advance(cycle)

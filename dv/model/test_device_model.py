@@ -414,3 +414,74 @@ def test_random_legal_traffic_reads_back():
         device.command(cycle + t.t_ras, 0, command("PRE", bank=bank))
         cycle += t.t_ras + t.t_rp
     device.check_end(cycle)
+
+
+def test_check_column_is_ordinary_data():
+    device = ready_device()
+    piece = bytes(range(64, 128))
+    mask = [not 8 <= i < 16 for i in range(64)]
+    run(device, [(10, "ACT", dict(bank=3, row=7)), (19, "WR", dict(bank=3, col=58))])
+    run(device, write_beats(19 + TOP.wl, piece, mask, TOP.n))
+    expected = bytearray(initial_piece(0, 3, 7, 58))
+    expected[8:16] = piece[8:16]
+    assert device.peek(3, 7, 58) == bytes(expected)
+    assert device.written[(3, 7, 58)] == 0xFF << 8
+    run(device, [(40, "RD", dict(bank=3, col=58))])
+    assert read_piece(device, 40 + TOP.rl, TOP.n) == bytes(expected)
+
+
+def test_default_unwritten_content_unchanged():
+    assert ready_device().peek(2, 9, 60) == initial_piece(0, 2, 9, 60)
+
+
+def test_unwritten_content_option():
+    from model import ecc
+    content = ecc.uncorrectable_content(seed=11)
+    device = ready_device(unwritten=content)
+    again = ready_device(unwritten=ecc.uncorrectable_content(seed=11))
+    for bank, row, col in [(0, 0, 0), (7, 100, 23), (15, 5, 61)]:
+        assert device.peek(bank, row, col) == content(0, bank, row, col)
+        assert again.peek(bank, row, col) == device.peek(bank, row, col)
+        assert device.peek(bank, row, col) != initial_piece(0, bank, row, col)
+    data = device.peek(4, 4, 12)
+    check_col, base = ecc.check_location(12)
+    checks = device.peek(4, 4, check_col)[base:base + 8]
+    assert all(r.uncorrectable for r in ecc.decode_piece(data, checks))
+
+    # a read of a never-written location returns that content
+    run(device, [(10, "ACT", dict(bank=4, row=4)), (19, "RD", dict(bank=4, col=12))])
+    assert read_piece(device, 19 + TOP.rl, TOP.n) == data
+
+    # and a partial write keeps it in the bytes it does not write
+    piece = bytes(64)
+    mask = [i >= 4 for i in range(64)]
+    run(device, [(40, "WR", dict(bank=4, col=12))])
+    run(device, write_beats(40 + TOP.wl, piece, mask, TOP.n))
+    assert device.peek(4, 4, 12) == bytes(4) + data[4:]
+
+
+def test_flip_stored_bits():
+    device = ready_device()
+    before = device.peek(1, 2, 3)
+    device.flip(1, 2, 3, [0, 9, 511])
+    after = device.peek(1, 2, 3)
+    assert after[0] == before[0] ^ 0x01
+    assert after[1] == before[1] ^ 0x02
+    assert after[63] == before[63] ^ 0x80
+    assert after[2:63] == before[2:63]
+    assert device.flips == [((1, 2, 3), 0), ((1, 2, 3), 9), ((1, 2, 3), 511)]
+    assert (1, 2, 3) not in device.written
+
+    # flipping back restores the piece, and a read returns the flipped bits
+    device.flip(1, 2, 3, [9])
+    run(device, [(10, "ACT", dict(bank=1, row=2)), (19, "RD", dict(bank=1, col=3))])
+    expected = bytearray(before)
+    expected[0] ^= 0x01
+    expected[63] ^= 0x80
+    assert read_piece(device, 19 + TOP.rl, TOP.n) == bytes(expected)
+
+    # a check byte is flipped the same way
+    device.flip(1, 2, 57, [8 * 20 + 3])
+    assert device.peek(1, 2, 57)[20] == initial_piece(0, 1, 2, 57)[20] ^ 0x08
+    with pytest.raises(ValueError):
+        device.flip(1, 2, 3, [512])
