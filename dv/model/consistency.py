@@ -10,6 +10,15 @@ holds, every queued address, every block the reference model keeps (its ``blocks
 The hierarchical names are in WRITE_QUEUE_NAMES and nowhere else. ``{channel}`` is replaced
 by the channel index and ``{chan}`` by the channel's instance path.
 
+With ``ecc`` set, the check also applies each queued write's check bytes (the code of every
+word its mask touches, after completion) and then requires every word of an ECC group that
+holds a written data or check byte to be whole and consistent: its check byte, at the place the
+specification's layout gives, equals the code of its data. A queued write counts as writing
+every word its mask touches, as its merge with the fill will. ``poisoned`` names the words
+(channel, bank, row, col, word) that may hold the poison pattern instead. Words with a bit flipped by
+``DeviceModel.flip`` are left out. Pieces in the check columns are not compared with the
+reference model.
+
 The check is exact only when no write is between arbitration and the queue and no issued WR
 still has data to transfer. ``check`` raises NotQuiet otherwise, and ``check_when_quiet``
 waits for such a cycle. The reference model answers ``read_piece(addr)`` with 64 bytes or with
@@ -20,6 +29,8 @@ from dataclasses import dataclass
 
 from cocotb.handle import ArrayObject
 from cocotb.triggers import FallingEdge, ReadOnly
+
+from model import ecc as code
 
 SEQ_MODULUS = 1 << 14
 
@@ -172,6 +183,107 @@ def complete(device, entries):
     return pieces
 
 
+# ECC image
+
+WORD_MASK = 0xFF
+
+UNCHECKED = "word without check byte"
+STRAY = "check byte without word"
+PARTIAL = "partly written word"
+WRONG = "check byte differs from code"
+POISON = "unexpected poison"
+
+
+def ecc_image(device, entries, completed):
+    """Memory and written-byte masks of one channel after the queued writes complete, check
+    pieces included."""
+    image = {key: bytes(piece) for key, piece in device.memory.items()}
+    written = dict(device.written)
+    image.update(completed)
+    touched = {}
+    for entry in entries:
+        words = 0
+        whole = 0
+        for word in range(code.WORDS_PER_PIECE):
+            if (entry.mask >> (8 * word)) & WORD_MASK:
+                words |= 1 << word
+                whole |= WORD_MASK << (8 * word)
+        written[entry.key] = written.get(entry.key, 0) | whole
+        touched[entry.key] = touched.get(entry.key, 0) | words
+    for (bank, row, col), words in touched.items():
+        if code.is_check_column(col):
+            continue
+        check_col, base = code.check_location(col)
+        check_key = (bank, row, check_col)
+        check_piece = image.get(check_key)
+        if check_piece is None:
+            check_piece = device.peek(*check_key)
+        image[check_key] = code.place_checks(check_piece, col,
+                                             code.encode_piece(image[(bank, row, col)]), words)
+        written[check_key] = written.get(check_key, 0) | (words << base)
+    return image, written
+
+
+def flipped_words(flips):
+    """(bank, row, col, word) of every data word whose data or check byte was flipped."""
+    found = set()
+    for (bank, row, col), bit in flips:
+        offset = bit >> 3
+        if code.is_check_column(col):
+            data_col, word = code.data_location(col, offset)
+            found.add((bank, row, data_col, word))
+        else:
+            found.add((bank, row, col, offset >> 3))
+    return found
+
+
+def ecc_mismatches(image, written, unwritten, poisoned=(), tolerate=()):
+    """(kind, bank, row, col, word) of every word of a touched ECC group whose data and check
+    byte disagree. `unwritten(bank, row, col)` gives a piece absent from `image`."""
+    def piece(key):
+        return image[key] if key in image else bytes(unwritten(*key))
+
+    groups = set()
+    for (bank, row, col), mask in written.items():
+        if mask:
+            groups.add((bank, row, col - code.CHECK_COLUMN if code.is_check_column(col)
+                        else col >> 3))
+    found = []
+    for bank, row, index in sorted(groups):
+        check_key = (bank, row, code.CHECK_COLUMN + index)
+        check_written = written.get(check_key, 0)
+        checks = piece(check_key)
+        for col in code.group_columns(index):
+            if col >= code.DATA_COLUMNS:
+                continue
+            key = (bank, row, col)
+            data_written = written.get(key, 0)
+            data_words = code.words(piece(key))
+            _, base = code.check_location(col)
+            for word in range(code.WORDS_PER_PIECE):
+                if (bank, row, col, word) in tolerate:
+                    continue
+                data_bytes = (data_written >> (8 * word)) & WORD_MASK
+                has_check = (check_written >> (base + word)) & 1
+                kind = None
+                if data_bytes and data_bytes != WORD_MASK:
+                    kind = PARTIAL
+                elif data_bytes and not has_check:
+                    kind = UNCHECKED
+                elif has_check and not data_bytes:
+                    kind = STRAY
+                elif data_bytes:
+                    syndrome = checks[base + word] ^ code.encode(data_words[word])
+                    if syndrome == code.POISON:
+                        if (bank, row, col, word) not in poisoned:
+                            kind = POISON
+                    elif syndrome:
+                        kind = WRONG
+                if kind:
+                    found.append((kind, bank, row, col, word))
+    return found
+
+
 def _matches(value, expected):
     if isinstance(expected, (bytes, bytearray, memoryview)):
         return value == bytes(expected)
@@ -179,7 +291,7 @@ def _matches(value, expected):
 
 
 def check(dut, devices, ref_model, channel_map, extra_addresses=(), names=None,
-          accesses=None):
+          accesses=None, ecc=False, poisoned=()):
     """Run the check on every channel; raise ConsistencyError on a mismatch."""
     result = Result(mismatches=[])
     for channel, device in enumerate(devices):
@@ -198,6 +310,15 @@ def check(dut, devices, ref_model, channel_map, extra_addresses=(), names=None,
             target = channel_map.to_device(addr)
             if target[0] == channel:
                 touched.add(tuple(target[1:]))
+        if ecc:
+            image, written = ecc_image(device, entries, completed)
+            skip = flipped_words(device.flips)
+            for kind, bank, row, col, word in ecc_mismatches(
+                    image, written, device.peek,
+                    {w[1:] for w in poisoned if w[0] == channel}, skip):
+                result.mismatches.append(f"channel {channel} bank {bank} row {row:#x} col "
+                                         f"{col:#x} word {word}: {kind}")
+            touched = {key for key in touched if not code.is_check_column(key[2])}
         for key in sorted(touched):
             value = completed[key] if key in completed else device.peek(*key)
             addr = channel_map.to_addr(channel, *key)
