@@ -158,7 +158,7 @@ def written_device(image, written):
 
 
 def test_check_completes_queued_check_bytes():
-    address_map = AddressMap(num_channels=1, ecc_en=1, colhi_pos=28, mem_size_mb=16384)
+    address_map = AddressMap(num_channels=1, ecc_en=1, colhi_pos=28, mem_size_mb=7 << 14)
     image, written = group_image(0)
     device = written_device(image, written)
     reference = Reference(address_map, device)
@@ -187,7 +187,7 @@ def test_check_completes_queued_check_bytes():
 
 
 def test_check_uses_device_flips_and_poison():
-    address_map = AddressMap(num_channels=1, ecc_en=1, colhi_pos=28, mem_size_mb=16384)
+    address_map = AddressMap(num_channels=1, ecc_en=1, colhi_pos=28, mem_size_mb=7 << 14)
     image, written = group_image(6)
     device = written_device(image, written)
     reference = Reference(address_map, device)
@@ -205,7 +205,7 @@ def test_check_uses_device_flips_and_poison():
 
 
 def test_address_map_with_colhi():
-    amap = AddressMap(num_channels=1, ecc_en=1, colhi_pos=28, mem_size_mb=16384)
+    amap = AddressMap(num_channels=1, ecc_en=1, colhi_pos=28, mem_size_mb=7 << 14)
     piece = (5 << 28) | (0x1234 << 10) | (2 << 6) | 6
     assert amap.to_device(piece << 6) == (0, 8, 0x1234, (5 << 3) | 6)
     assert amap.to_addr(0, 8, 0x1234, 46) == piece << 6
@@ -213,5 +213,5 @@ def test_address_map_with_colhi():
     high = ((7 << 28) | 1) << 6
     assert amap.to_device(high)[3] == 57 and not amap.in_range(high)
     # without ECC the same fields give the 1.0 map
-    plain = AddressMap(num_channels=1, mem_size_mb=16384)
+    plain = AddressMap(num_channels=1, mem_size_mb=7 << 14)
     assert plain.to_device(piece << 6)[3] == 6 and plain.in_range(high)
