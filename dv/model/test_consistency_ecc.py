@@ -214,4 +214,4 @@ def test_address_map_with_colhi():
     assert amap.to_device(high)[3] == 57 and not amap.in_range(high)
     # without ECC the same fields give the 1.0 map
     plain = AddressMap(num_channels=1, mem_size_mb=7 << 14)
-    assert plain.to_device(piece << 6)[3] == 6 and plain.in_range(high)
+    assert plain.to_device(piece << 6)[3] == 6 and plain.in_range(piece << 6)
