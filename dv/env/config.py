@@ -72,10 +72,13 @@ class Settings:
     program: Program = None
     lock_cycles: int = 60
     init_point: int = 0
+    ecc: bool = False
+    unwritten: object = None
+    initial: object = None
 
     def __post_init__(self):
         params = BUILDS[self.build]
-        self.regmap = RegMap(**params)
+        self.regmap = RegMap(**params, ecc=self.ecc)
         self.num_channels = params["num_channels"]
         self.num_ports = params["num_ports"]
         if self.timing is None:
@@ -102,10 +105,16 @@ class Settings:
     def field_value(self, register, name):
         return self.fields.get(register, {}).get(name, self.regmap[register].field(name).reset)
 
+    @property
+    def ecc_enabled(self):
+        return self.ecc and bool(self.field_value("ECC_CTRL", "ecc_en"))
+
     def address_map(self):
         fields = {}
-        for register in ("MAP_CHAN", "MAP_BANK", "MAP_ROWCOL", "MAP_XOR", "MAP_XOR_EN",
-                         "MAP_SIZE"):
+        registers = ("MAP_CHAN", "MAP_BANK", "MAP_ROWCOL", "MAP_XOR", "MAP_XOR_EN", "MAP_SIZE")
+        if self.ecc:
+            registers += ("ECC_CTRL",)
+        for register in registers:
             reg = self.regmap[register]
             fields.update(reg.unpack(self.value(register)))
         return AddressMap.from_fields(self.num_channels, fields)
@@ -121,7 +130,10 @@ class Settings:
     def register_writes(self):
         """(register, value) pairs of the configuration, static settings first."""
         writes = []
-        for name in ("MAP_CHAN", "MAP_BANK", "MAP_ROWCOL", "MAP_XOR", "MAP_XOR_EN", "MAP_SIZE"):
+        static = ("MAP_CHAN", "MAP_BANK", "MAP_ROWCOL", "MAP_XOR", "MAP_XOR_EN", "MAP_SIZE")
+        if self.ecc:
+            static += ("ECC_CTRL", "ECC_FILL", "ECC_INIT")
+        for name in static:
             writes.append((name, self.value(name)))
         for port in range(self.num_ports):
             reg = self.regmap[f"PORT{port}"]

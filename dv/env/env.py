@@ -77,7 +77,8 @@ class YdmEnv(uvm_env):
                                  refresh_window=REFRESH_WINDOW,
                                  postpone_limit=settings.postpone_limit,
                                  temp_mr_addr=settings.field_value("REF_TEMP_MR",
-                                                                   "temp_mr_addr"))
+                                                                   "temp_mr_addr"),
+                                 unwritten=settings.unwritten)
             schedule = (upd_schedule or {}).get(channel)
             phy = PhyModel(dut, channel, device, settings.lock_cycles, schedule,
                            upd_window=settings.field_value("PHY_UPD", "upd_window"),
@@ -98,7 +99,9 @@ class YdmEnv(uvm_env):
             agent.attach(dut, dut.clk_i, dut.rst_ni, random.Random(self.rng.random()))
         self.monitor.attach(dut, settings.num_ports)
         self.scoreboard.start(settings.address_map(), settings.num_ports,
-                              settings.interleave_disabled, monitor=self.monitor)
+                              settings.interleave_disabled, monitor=self.monitor,
+                              initial=settings.initial)
+        self.poisoned = set()
         self.reset_handles = [getattr(dut, name) for name in RESET_LOW]
         self.aging = AgingCheck(self)
 
@@ -249,7 +252,8 @@ class YdmEnv(uvm_env):
         compare every touched piece with the reference model."""
         result = await check_when_quiet(self.dut.u_top, self.devices, self.scoreboard.model,
                                         self.scoreboard.model.map, clock=self.dut.clk_i,
-                                        names=QUEUE_NAMES)
+                                        names=QUEUE_NAMES, ecc=self.settings.ecc_enabled,
+                                        poisoned=self.poisoned)
         await RisingEdge(self.dut.clk_i)
         return result
 

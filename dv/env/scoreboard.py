@@ -12,9 +12,10 @@ class Scoreboard(uvm_subscriber):
         self.last_activity = 0
         self.handshakes = 0
 
-    def start(self, address_map, num_ports, interleave_disabled=(), monitor=None):
+    def start(self, address_map, num_ports, interleave_disabled=(), monitor=None,
+              initial=None):
         self.model = RefModel(address_map, num_ports, interleave_disabled,
-                              log=self.logger)
+                              log=self.logger, initial=initial)
         self.times = RequestTimes(monitor, num_ports) if monitor is not None else None
 
     def write(self, event):

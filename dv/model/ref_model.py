@@ -18,6 +18,11 @@ every younger write lands after it. A byte whose last writers agree takes their 
 last writers of a byte that they leave open stay pending with that byte, so a later read
 still sees each of them whole. Methods take the cycle of the handshake and raise
 RefModelError on a violation.
+
+``initial(channel, bank, row, col)`` gives the content of a block before any write (the shared
+initial pattern by default). A read piece of a block listed in ``error_blocks`` must return
+``SLVERR`` on each of its beats, with data that is not checked, as inline ECC answers a piece
+with an uncorrectable word.
 """
 
 from collections import Counter, deque
@@ -129,8 +134,10 @@ class _Port:
 
 class RefModel:
     def __init__(self, address_map, num_ports, interleave_disabled=(), log=None,
-                 raise_errors=True):
+                 raise_errors=True, initial=None):
         self.map = address_map
+        self.initial = initial if initial is not None else initial_piece
+        self.error_blocks = set()
         self.num_ports = num_ports
         self.interleave_disabled = set(interleave_disabled)
         self.log = log
@@ -155,7 +162,7 @@ class RefModel:
         key = self.map.to_device(address)
         block = self.blocks.get(key)
         if block is None:
-            block = Block(key, [frozenset((byte,)) for byte in initial_piece(*key)])
+            block = Block(key, [frozenset((byte,)) for byte in self.initial(*key)])
             self.blocks[key] = block
         return block
 
@@ -315,13 +322,17 @@ class RefModel:
             expected = SLVERR
         elif burst.pieces[burst.beat_piece[index]].decerr:
             expected = DECERR
+        elif burst.pieces[burst.beat_piece[index]].key in self.error_blocks:
+            expected = SLVERR
         else:
             expected = OKAY
         if resp != expected:
             self.fail(cycle, f"port {port} R beat {index} of burst {burst.ax}: "
                              f"{RESP_NAMES.get(resp, resp)}, expected {RESP_NAMES[expected]}")
+        # the data of a piece with an uncorrectable word is not defined
+        undefined = expected == SLVERR and not burst.slverr
         if expected != OKAY:
-            if data:
+            if data and not undefined:
                 self.fail(cycle, f"port {port} R beat {index} of burst {burst.ax}: "
                                  f"{RESP_NAMES[expected]} with nonzero data")
         else:
@@ -640,7 +651,10 @@ class RefModel:
             if read.decerr:
                 continue
             block = self.blocks[read.key]
-            self._check_piece(cycle, burst, read, block)
+            if read.key in self.error_blocks:
+                self.stats["read_pieces_with_errors"] += 1
+            else:
+                self._check_piece(cycle, burst, read, block)
             block.reads.remove(read)
             touched.add(block.key)
         for key in touched:
@@ -697,7 +711,7 @@ class RefModel:
             written = block.written
             for write in block.pending:
                 written |= write.mask
-            content = initial_piece(*block.key)
+            content = self.initial(*block.key)
             block.base = [None if (written >> offset) & 1 else frozenset((content[offset],))
                           for offset in range(PIECE_BYTES)]
             block.pending = []

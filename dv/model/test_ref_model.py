@@ -624,3 +624,33 @@ def test_legal_runs_with_a_foreign_byte_fail(seed):
         pytest.skip("every byte value was written")
     with pytest.raises(RefModelError, match=f"byte {offset} is {foreign:02x}"):
         play_legal(bench, events, corrupt=(target, offset, foreign))
+
+
+# inline ecc hooks
+
+def test_initial_content_option():
+    bench = Bench(initial=lambda channel, bank, row, col: bytes(64))
+    bench.ar(0, BASE)
+    bench.r(0, bytes(64))
+    bench.ar(0, BASE + 64)
+    with pytest.raises(RefModelError, match="returned"):
+        bench.r(0, bench.initial(BASE + 64))
+
+
+def test_error_block_needs_slverr_with_any_data():
+    bench = Bench()
+    key = bench.map.to_device(BASE)
+    bench.model.error_blocks.add(key)
+    bench.ar(0, BASE)
+    bench.r(0, bytes(range(64)), resp=SLVERR)
+    assert bench.model.stats["read_pieces_with_errors"] == 1
+    bench.ar(0, BASE)
+    with pytest.raises(RefModelError, match="OKAY, expected SLVERR"):
+        bench.r(0, bench.initial(BASE))
+
+    # other blocks of the same burst are unaffected
+    bench = Bench()
+    bench.model.error_blocks.add(bench.map.to_device(BASE + 64))
+    bench.ar(0, BASE, beats=4)
+    bench.r(0, bench.initial(BASE), count=2, total=4)
+    bench.r(0, bytes(128), resp=SLVERR, first=2, count=2, total=4)
