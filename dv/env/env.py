@@ -102,6 +102,7 @@ class YdmEnv(uvm_env):
                               settings.interleave_disabled, monitor=self.monitor,
                               initial=settings.initial)
         self.poisoned = set()
+        self.tolerated = set()
         self.reset_handles = [getattr(dut, name) for name in RESET_LOW]
         self.aging = AgingCheck(self)
 
@@ -253,7 +254,7 @@ class YdmEnv(uvm_env):
         result = await check_when_quiet(self.dut.u_top, self.devices, self.scoreboard.model,
                                         self.scoreboard.model.map, clock=self.dut.clk_i,
                                         names=QUEUE_NAMES, ecc=self.settings.ecc_enabled,
-                                        poisoned=self.poisoned)
+                                        poisoned=self.poisoned, tolerate=self.tolerated)
         await RisingEdge(self.dut.clk_i)
         return result
 

@@ -16,7 +16,7 @@ holds a written data or check byte to be whole and consistent: its check byte, a
 specification's layout gives, equals the code of its data. A queued write counts as writing
 every word its mask touches, as its merge with the fill will. ``poisoned`` names the words
 (channel, bank, row, col, word) that may hold the poison pattern instead. Words with a bit flipped by
-``DeviceModel.flip`` are left out. Pieces in the check columns are not compared with the
+``DeviceModel.flip``, and the words named in ``tolerate``, are left out. Pieces in the check columns are not compared with the
 reference model.
 
 The check is exact only when no write is between arbitration and the queue and no issued WR
@@ -291,7 +291,7 @@ def _matches(value, expected):
 
 
 def check(dut, devices, ref_model, channel_map, extra_addresses=(), names=None,
-          accesses=None, ecc=False, poisoned=()):
+          accesses=None, ecc=False, poisoned=(), tolerate=()):
     """Run the check on every channel; raise ConsistencyError on a mismatch."""
     result = Result(mismatches=[])
     for channel, device in enumerate(devices):
@@ -313,6 +313,7 @@ def check(dut, devices, ref_model, channel_map, extra_addresses=(), names=None,
         if ecc:
             image, written = ecc_image(device, entries, completed)
             skip = flipped_words(device.flips)
+            skip |= {w[1:] for w in tolerate if w[0] == channel}
             for kind, bank, row, col, word in ecc_mismatches(
                     image, written, device.peek,
                     {w[1:] for w in poisoned if w[0] == channel}, skip):

@@ -20,9 +20,9 @@ still sees each of them whole. Methods take the cycle of the handshake and raise
 RefModelError on a violation.
 
 ``initial(channel, bank, row, col)`` gives the content of a block before any write (the shared
-initial pattern by default). A read piece of a block listed in ``error_blocks`` must return
-``SLVERR`` on each of its beats, with data that is not checked, as inline ECC answers a piece
-with an uncorrectable word.
+initial pattern by default). ``error_words`` maps a block key to a mask of its 64-bit words
+that inline ECC finds uncorrectable. A read piece that needs a byte of such a word must return
+``SLVERR`` on each of its beats, with data that is not checked.
 """
 
 from collections import Counter, deque
@@ -137,7 +137,7 @@ class RefModel:
                  raise_errors=True, initial=None):
         self.map = address_map
         self.initial = initial if initial is not None else initial_piece
-        self.error_blocks = set()
+        self.error_words = {}
         self.num_ports = num_ports
         self.interleave_disabled = set(interleave_disabled)
         self.log = log
@@ -322,7 +322,7 @@ class RefModel:
             expected = SLVERR
         elif burst.pieces[burst.beat_piece[index]].decerr:
             expected = DECERR
-        elif burst.pieces[burst.beat_piece[index]].key in self.error_blocks:
+        elif self._uncorrectable(burst.pieces[burst.beat_piece[index]]):
             expected = SLVERR
         else:
             expected = OKAY
@@ -347,6 +347,11 @@ class RefModel:
             state.reads_in_order.remove(burst)
             state.r_current = None
             self._check_read(cycle, burst)
+
+    def _uncorrectable(self, read):
+        words = self.error_words.get(read.key, 0)
+        need = sum(0xFF << (8 * word) for word in range(8) if (words >> word) & 1)
+        return bool(read.need & need)
 
     def _at_boundary(self, burst):
         if burst.slverr:
@@ -651,7 +656,7 @@ class RefModel:
             if read.decerr:
                 continue
             block = self.blocks[read.key]
-            if read.key in self.error_blocks:
+            if self._uncorrectable(read):
                 self.stats["read_pieces_with_errors"] += 1
             else:
                 self._check_piece(cycle, burst, read, block)

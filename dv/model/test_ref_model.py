@@ -637,10 +637,10 @@ def test_initial_content_option():
         bench.r(0, bench.initial(BASE + 64))
 
 
-def test_error_block_needs_slverr_with_any_data():
+def test_error_word_needs_slverr_with_any_data():
     bench = Bench()
     key = bench.map.to_device(BASE)
-    bench.model.error_blocks.add(key)
+    bench.model.error_words[key] = 1 << 5
     bench.ar(0, BASE)
     bench.r(0, bytes(range(64)), resp=SLVERR)
     assert bench.model.stats["read_pieces_with_errors"] == 1
@@ -648,9 +648,16 @@ def test_error_block_needs_slverr_with_any_data():
     with pytest.raises(RefModelError, match="OKAY, expected SLVERR"):
         bench.r(0, bench.initial(BASE))
 
+    # a read that needs no byte of the word is checked as usual
+    bench = Bench()
+    bench.model.error_words[key] = 1 << 5
+    bench.ar(0, BASE + 48, beats=1, ax=Ax(id=0, addr=BASE + 48, len=0, size=3))
+    with pytest.raises(RefModelError, match="SLVERR, expected OKAY"):
+        bench.r(0, bytes(32), resp=SLVERR)
+
     # other blocks of the same burst are unaffected
     bench = Bench()
-    bench.model.error_blocks.add(bench.map.to_device(BASE + 64))
+    bench.model.error_words[bench.map.to_device(BASE + 64)] = 0xFF
     bench.ar(0, BASE, beats=4)
     bench.r(0, bench.initial(BASE), count=2, total=4)
     bench.r(0, bytes(128), resp=SLVERR, first=2, count=2, total=4)
