@@ -12,12 +12,12 @@ by the channel index and ``{chan}`` by the channel's instance path.
 
 With ``ecc`` set, the check also applies each queued write's check bytes (the code of every
 word its mask touches, after completion) and then requires every word of an ECC group that
-holds a written data or check byte to be whole and consistent: its check byte, at the place the
-specification's layout gives, equals the code of its data. A queued write counts as writing
-every word its mask touches, as its merge with the fill will. ``poisoned`` names the words
-(channel, bank, row, col, word) that may hold the poison pattern instead. Words with a bit flipped by
-``DeviceModel.flip``, and the words named in ``tolerate``, are left out. Pieces in the check columns are not compared with the
-reference model.
+holds a written data or check byte to be whole and consistent: its check byte, at the place
+the specification's layout gives, equals the code of its data. A queued write counts as
+writing every word its mask touches, as its merge with the fill will. ``poisoned`` names the
+words (channel, bank, row, col, word) that may hold the poison pattern instead. Words with a
+bit flipped by ``DeviceModel.flip``, and the words named in ``tolerate``, are left out. Pieces
+in the check columns are not compared with the reference model.
 
 The check is exact only when no write is between arbitration and the queue and no issued WR
 still has data to transfer. ``check`` raises NotQuiet otherwise, and ``check_when_quiet``
