@@ -1,0 +1,667 @@
+from collections import Counter
+
+import cocotb
+import pyuvm
+from cocotb.triggers import FallingEdge
+
+from env.base_test import YdmTest
+from env.config import Settings, initialize
+from env.monitor import read_int
+from env.sequences import play, read_item, write_item
+from model import ecc
+from model.burst import DECERR, INCR, OKAY, Ax
+
+from control_tests import wait_config_state
+
+ECC_CTRL_OFFSET = 0x0380
+ECC_STATIC = ("ECC_CTRL", "ECC_FILL", "ECC_INIT")
+ROW_BITS = 18
+FULL_STROBE = (1 << 32) - 1
+
+# maps as (channel, bank group, bank, column, column high, row, size in MiB)
+# the recommended maps of the specification, for devices of 2,048 MiB per channel
+RECOMMENDED = {
+    "large": ((7, 8), (3, 4), (5, 6), 0, 24, 9, 7168),
+    "small": ((7, 8), (3, 4), (5, 6), 0, 22, 7, 1792),
+}
+# The same layout with the column high bits above all eighteen row bits, so that rows 0 and 1
+# of every column group lie in the zero-filled range. In the recommended maps the row field
+# also takes column bits 5:3, which puts groups 1 to 6 at rows of 2^15 and above.
+DATA_MAPS = {
+    "large": ((7, 8), (3, 4), (5, 6), 0, 27, 9, 57344),
+    "small": ((7, 8), (3, 4), (5, 6), 0, 25, 7, 14336),
+}
+
+
+def map_fields(line):
+    chan, bg, ba, col, colhi, row, size = line
+    return {
+        "MAP_CHAN": {"chan_pos0": chan[0], "chan_pos1": chan[1]},
+        "MAP_BANK": {"bg_pos0": bg[0], "bg_pos1": bg[1], "ba_pos0": ba[0], "ba_pos1": ba[1]},
+        "MAP_ROWCOL": {"col_pos": col, "row_pos": row},
+        "MAP_XOR_EN": {"xor_en": 0},
+        "MAP_SIZE": {"mem_size_mb": size},
+    }
+
+
+def location(line, channels, address):
+    """(channel, bank, row, column) of a byte address under the column rule with ECC on."""
+    chan, bg, ba, col, colhi, row, _ = line
+    piece = address >> 6
+
+    def bits(position, count):
+        return (piece >> position) & ((1 << count) - 1)
+
+    channel = 0
+    for index in range((channels - 1).bit_length()):
+        channel |= bits(chan[index], 1) << index
+    bank = (bits(bg[1], 1) << 3) | (bits(bg[0], 1) << 2) | (bits(ba[1], 1) << 1) | bits(ba[0], 1)
+    return channel, bank, bits(row, ROW_BITS), bits(col, 3) | (bits(colhi, 3) << 3)
+
+
+def address_of(line, channel, bank, row, col):
+    """Byte address of a device location under a map whose fields do not overlap."""
+    chan, bg, ba, col_pos, colhi, row_pos, _ = line
+    piece = (col & 7) << col_pos | (col >> 3) << colhi | row << row_pos
+    piece |= (bank & 1) << ba[0] | ((bank >> 1) & 1) << ba[1]
+    piece |= ((bank >> 2) & 1) << bg[0] | ((bank >> 3) & 1) << bg[1]
+    piece |= (channel & 1) << chan[0] | ((channel >> 1) & 1) << chan[1]
+    return piece << 6
+
+
+def piece_ax(address, port=0, pieces=1):
+    return Ax(id=port, addr=address, len=2 * pieces - 1, size=5, burst=INCR)
+
+
+def word_mask(words):
+    return sum(1 << w for w in words)
+
+
+async def answers(env, offset):
+    """Read a register offset with the master's PSLVERR check off, and tell whether the
+    access completed without PSLVERR."""
+    dut = env.dut
+    master = env.apb.master
+    seen = []
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk_i)
+            if read_int(dut.apb_psel) and read_int(dut.apb_penable) \
+                    and read_int(dut.apb_pready):
+                seen.append(read_int(dut.apb_pslverr))
+                return
+
+    watcher = cocotb.start_soon(watch())
+    master.pslverr_present = False
+    try:
+        await master.read(offset)
+    finally:
+        master.pslverr_present = True
+    await watcher
+    return not seen[0]
+
+
+async def require_ecc_registers(env):
+    if not await answers(env, ECC_CTRL_OFFSET):
+        raise AssertionError(f"ECC_CTRL at {ECC_CTRL_OFFSET:#06x} answers PSLVERR, so the "
+                             f"inline ECC registers are not built")
+
+
+async def ecc_counters(env, channel):
+    """Command and ECC counters of a channel after a new SNAPSHOT."""
+    regmap = env.settings.regmap
+    await env.apb.write("CTRL", regmap["CTRL"].pack(snapshot=1))
+    await env.clocks(2)
+    words = {}
+    for reg in regmap:
+        if reg.name.startswith((f"CNT{channel}_", f"ECC_CNT{channel}_")):
+            words[reg.offset] = await env.apb.read(reg.offset)
+    return regmap.counter_fields(channel, words)
+
+
+def delta(after, before):
+    return {name: after[name] - before[name] for name in after}
+
+
+async def wait_write_queues_empty(env, limit=5000):
+    for _ in range(limit):
+        if all((await env.apb.read_fields(f"CHAN_STATUS{c}"))["wrq_empty"]
+               for c in range(env.settings.num_channels)):
+            return
+    raise AssertionError("write queues not empty")
+
+
+def split_commands(env, since):
+    """Data and check CASes logged from index `since[c]`: Counters of (name, channel, bank,
+    row, column), the row taken from the bank's last ACT."""
+    data, check = Counter(), Counter()
+    for channel, log in enumerate(env.commands):
+        open_rows = {}
+        for index, (_, _, cmd) in enumerate(log):
+            if cmd.name == "ACT":
+                open_rows[cmd.bank] = cmd.row
+            elif cmd.name in ("RD", "WR") and index >= since[channel]:
+                key = (cmd.name, channel, cmd.bank, open_rows.get(cmd.bank), cmd.col)
+                (check if ecc.is_check_column(cmd.col) else data)[key] += 1
+    return data, check
+
+
+def marks(env):
+    return [len(log) for log in env.commands]
+
+
+class EccTest(YdmTest):
+    """Base of the tests with inline ECC on: the data map, a zero fill of `init_rows` rows,
+    never-written locations that decode as uncorrectable, and a check of the zero fill at the
+    device models after initialization."""
+
+    init_rows = 1
+    ecc_on = True
+    stall_limit = 20_000
+
+    def line(self):
+        return DATA_MAPS[self.build]
+
+    def settings(self):
+        unwritten = ecc.uncorrectable_content(seed=self.seed)
+        rows = self.init_rows if self.ecc_on else 0
+
+        def initial(channel, bank, row, col):
+            if row < rows and not ecc.is_check_column(col):
+                return bytes(64)
+            return unwritten(channel, bank, row, col)
+
+        settings = Settings(build=self.build, ecc=True, unwritten=unwritten, initial=initial)
+        settings.fields.update(map_fields(self.line()))
+        settings.fields["ECC_CTRL"] = {"ecc_en": int(self.ecc_on), "colhi_pos": self.line()[4]}
+        settings.fields["ECC_INIT"] = {"init_rows": self.init_rows}
+        return settings
+
+    async def bring_up(self):
+        await require_ecc_registers(self.env)
+        await super().bring_up()
+        if self.ecc_on:
+            self.check_zero_fill()
+        self.line_map = self.line()
+
+    def check_zero_fill(self):
+        for channel, device in enumerate(self.env.devices):
+            reads = [c for _, _, c in self.env.commands[channel] if c.name == "RD"]
+            assert not reads, f"channel {channel}: zero fill issued {len(reads)} RDs"
+            for bank in range(16):
+                for row in range(self.init_rows):
+                    for col in range(63):
+                        key = (bank, row, col)
+                        assert device.peek(*key) == bytes(64), \
+                            f"channel {channel}: {key} not zero after the fill"
+                        assert device.written.get(key) == (1 << 64) - 1, \
+                            f"channel {channel}: {key} not wholly written by the fill"
+            outside = [key for key in device.written
+                       if key[1] >= self.init_rows or key[2] == 63]
+            assert not outside, f"channel {channel}: the fill wrote {outside[:4]}"
+
+    def address(self, channel, bank, row, col):
+        return address_of(self.line_map, channel, bank, row, col)
+
+    async def write_pieces(self, addresses, port=0):
+        await play(self.env, {port: [write_item(self.rng, piece_ax(a, port)) for a in addresses]})
+
+    async def read_pieces(self, addresses, port=0, wait_each=False):
+        await play(self.env, {port: [read_item(piece_ax(a, port)) for a in addresses]},
+                   wait_each=wait_each)
+
+    def key_of(self, address):
+        return location(self.line_map, self.cfg.num_channels, address)
+
+
+@pyuvm.test()
+class EccResetValues(EccTest):
+    """With ECC_EN at its reset value the ECC registers read their reset values, the
+    initialization writes nothing, a piece at column 60 is ordinary memory under the reset
+    map, and the ECC counters, logs and interrupt stay at zero through traffic."""
+
+    ecc_on = False
+
+    def line(self):
+        return None
+
+    def settings(self):
+        return Settings(build=self.build, ecc=True)
+
+    async def bring_up(self):
+        pass
+
+    async def body(self):
+        env = self.env
+        apb = env.apb
+        regmap = self.cfg.regmap
+        await require_ecc_registers(env)
+        ecc_registers = [r for r in regmap if r.name.startswith("ECC")]
+        for reg in ecc_registers + [regmap["IRQ_ENABLE"], regmap["IRQ_STATUS"]]:
+            value = await apb.read(reg.name)
+            assert value == reg.reset, f"{reg.name} resets to {value:#010x}, expected " \
+                                       f"{reg.reset:#010x}"
+        assert regmap["ECC_CTRL"].reset == 0x0300 and regmap["ECC_INIT"].reset == 1 << 18
+
+        await env.configure()
+        writes = [c for log in env.commands for _, _, c in log if c.name == "WR"]
+        assert not writes, f"initialization with ECC off issued {len(writes)} WRs"
+
+        amap = self.cfg.address_map()
+        addresses = [amap.to_addr(0, bank, 3, col) for bank, col in ((1, 60), (2, 5), (7, 63))]
+        since = marks(env)
+        await self.write_pieces(addresses)
+        await self.read_pieces(addresses)
+        data, check = split_commands(env, since)
+        columns = Counter()
+        for (name, _, _, _, col), count in (data + check).items():
+            columns[(name, col)] += count
+        for col in (60, 5, 63):
+            assert columns[("WR", col)] == 1 and columns[("RD", col)] == 1, \
+                f"column {col}: {dict(columns)}"
+        assert sum(columns.values()) == 6, f"extra CASes with ECC off: {dict(columns)}"
+        for channel in range(self.cfg.num_channels):
+            counters = await ecc_counters(env, channel)
+            for name in ("ecc_corrected", "ecc_uncorrectable", "ecc_check_rds",
+                         "ecc_cache_hits", "ecc_check_wrs"):
+                assert counters[name] == 0, f"channel {channel}: {name} {counters[name]}"
+            assert await apb.read(f"ECC_LOG_INFO{channel}") == 0
+        assert not (await apb.read_fields("IRQ_STATUS"))["ecc_uncorrectable"]
+
+
+@pyuvm.test()
+class EccStaticSettings(EccTest):
+    """ECC_CTRL, ECC_FILL and ECC_INIT take writes, with byte strobes, only in the
+    configuration state. Outside it they answer PSLVERR and keep their value, ECC_INJECT
+    stays writable, and the logs are read-only. After CTRL.DRAIN they are writable again."""
+
+    ecc_on = False
+
+    def line(self):
+        return DATA_MAPS[self.build]
+
+    async def bring_up(self):
+        pass
+
+    async def body(self):
+        env = self.env
+        apb = env.apb
+        regmap = self.cfg.regmap
+        await require_ecc_registers(env)
+
+        async def writable(name):
+            reg = regmap[name]
+            old = await apb.read(name)
+            value = self.rng.getrandbits(32)
+            await apb.write(name, value, strb=0b0011)
+            strobed = (value & 0x0000FFFF) | (old & 0xFFFF0000)
+            got = await apb.read(name)
+            assert got == strobed & reg.mask, f"{name} reads {got:#x} after {value:#x}"
+
+        async def locked(name):
+            old = await apb.read(name)
+            await apb.write(name, ~old & 0xFFFFFFFF, error=True)
+            assert await apb.read(name) == old, f"{name} changed outside the configuration state"
+
+        for name in ECC_STATIC:
+            await writable(name)
+        await env.configure()
+        for name in ECC_STATIC:
+            await locked(name)
+        inject = regmap["ECC_INJECT"]
+        value = inject.pack(channel=1, bit_a=5, bit_b=2, double=1)
+        await apb.write("ECC_INJECT", value)
+        assert await apb.read("ECC_INJECT") == value
+        await apb.write("ECC_INJECT", 0)
+        await apb.write("ECC_LOG_ADDR0", 0xFFFFFFFF, error=True)
+
+        await apb.write("CTRL", regmap["CTRL"].pack(drain=1))
+        await wait_config_state(apb, 1)
+        for name in ECC_STATIC:
+            await writable(name)
+        for name in ECC_STATIC:
+            await apb.write(name, self.cfg.value(name))
+        await initialize(apb, self.cfg)
+        for name in ECC_STATIC:
+            await locked(name)
+
+
+@pyuvm.test()
+class EccColumnDecerr(EccTest):
+    """Under a map that leaves column bits 5:3 where ECC off has them, pieces mapped to
+    columns 56 to 63 answer DECERR: reads return zero data on their beats, a write burst
+    answers DECERR and writes only its other pieces. No data CAS reaches those columns."""
+
+    init_rows = 1
+
+    def line(self):
+        size = 2048 * self.cfg_channels()
+        return ((10, 11), (6, 7), (8, 9), 0, 3, 10 + (self.cfg_channels() - 1).bit_length(),
+                size)
+
+    def cfg_channels(self):
+        return 4 if self.build == "large" else 1
+
+    async def body(self):
+        env = self.env
+        since = marks(env)
+        bursts = []
+        for bank, col in ((0, 54), (5, 60), (9, 52)):
+            bursts.append(self.address(0, bank, 0, col))
+        await play(env, {0: [write_item(self.rng, piece_ax(a, 0, pieces=4)) for a in bursts]})
+        await wait_write_queues_empty(env)
+        await play(env, {1: [read_item(piece_ax(a, 1, pieces=4)) for a in bursts]})
+        data, _ = split_commands(env, since)
+        holes = [key for key in data if key[4] >= 56]
+        assert not holes, f"data CASes at check columns: {holes}"
+        expected = set()
+        for address in bursts:
+            for k in range(4):
+                key = self.key_of(address + 64 * k)
+                if key[3] < 56:
+                    expected.add(key)
+        for name in ("WR", "RD"):
+            seen = {key[1:] for key in data if key[0] == name}
+            assert seen == expected, f"{name} at {sorted(seen)}, expected {sorted(expected)}"
+        assert env.scoreboard.model.stats["read_pieces"] == len(expected)
+        self.logger.info(f"{12 - len(expected)} of 12 pieces answered DECERR")
+        assert 12 - len(expected) == 6
+
+
+@pyuvm.test()
+class EccColumnPlacement(EccTest):
+    """Under the recommended map, random pieces below MAP_SIZE are written and read back.
+    Every data CAS reaches the column that COL_POS and COLHI_POS give, and the check CASes
+    reach column 56 + (c >> 3) of the same bank and row."""
+
+    init_rows = 1
+    pieces = 24
+
+    def line(self):
+        return RECOMMENDED[self.build]
+
+    async def body(self):
+        env = self.env
+        top = self.line_map[6] << 20
+        channels = self.cfg.num_channels
+        addresses, seen = [], set()
+        while len(addresses) < self.pieces:
+            address = self.rng.randrange(top >> 6) << 6
+            key = location(self.line_map, channels, address)
+            if key not in seen:
+                seen.add(key)
+                addresses.append(address)
+        expected = Counter(location(self.line_map, channels, a) for a in addresses)
+        assert all(key[3] < 56 for key in expected)
+        groups = {(c, b, r, 56 + (col >> 3)) for c, b, r, col in expected}
+
+        ports = self.cfg.num_ports
+        since = marks(env)
+        await play(env, {p: [write_item(self.rng, piece_ax(a, p)) for a in addresses[p::ports]]
+                         for p in range(ports)})
+        await wait_write_queues_empty(env)
+        await play(env, {p: [read_item(piece_ax(a, p)) for a in addresses[p::ports]]
+                         for p in range(ports)})
+        data, check = split_commands(env, since)
+        for name in ("WR", "RD"):
+            found = Counter({key[1:]: n for key, n in data.items() if key[0] == name})
+            assert found == expected, f"{name}: missing {sorted(expected - found)}, " \
+                                      f"unexpected {sorted(found - expected)}"
+            check_found = {key[1:] for key in check if key[0] == name}
+            assert check_found == groups, f"check {name}s at {sorted(check_found)}, " \
+                                          f"expected {sorted(groups)}"
+
+
+@pyuvm.test()
+class EccSequential(EccTest):
+    """One port writes and then reads 16 whole ECC groups in address order. The test counts
+    data and check CASes at the device models and in the counters, reports utilization and
+    the check ratios, and requires one check RD per group. A group can be split across write
+    modes, so a check WR ratio above one in eight is reported, not failed."""
+
+    groups = 16
+
+    async def body(self):
+        env = self.env
+        addresses = []
+        for index in range(self.groups):
+            bank, row = index % 16, index // 16
+            addresses += [self.address(0, bank, row, col) for col in range(8)]
+        bursts = addresses[::8]
+        figures = {}
+        for name, item in (("WR", lambda a: write_item(self.rng, piece_ax(a, 0, pieces=8))),
+                           ("RD", lambda a: read_item(piece_ax(a, 0, pieces=8)))):
+            since = marks(env)
+            before = await ecc_counters(env, 0)
+            await play(env, {0: [item(a) for a in bursts]})
+            if name == "WR":
+                await wait_write_queues_empty(env)
+            after = await ecc_counters(env, 0)
+            change = delta(after, before)
+            data, check = split_commands(env, since)
+            data_count = sum(n for key, n in data.items() if key[0] == name)
+            check_count = sum(n for key, n in check.items() if key[0] == name)
+            assert data_count == len(addresses), f"{name}: {data_count} data CASes"
+            counter = "ecc_check_wrs" if name == "WR" else "ecc_check_rds"
+            cas = "wr_cas" if name == "WR" else "rd_cas"
+            assert change[counter] == check_count, \
+                f"{counter} counted {change[counter]}, the device saw {check_count}"
+            assert change[cas] - change[counter] == data_count
+            if name == "RD":
+                assert check_count == self.groups, f"{check_count} check RDs for " \
+                                                   f"{self.groups} groups"
+            else:
+                assert self.groups <= check_count <= 2 * self.groups, \
+                    f"{check_count} check WRs for {self.groups} groups"
+            figures[name] = {"utilization": round(change["busy"] / change["cycles"], 4),
+                             "check_per_data": round(check_count / data_count, 4)}
+        self.logger.info(f"sequential stream with ECC: {figures}")
+        env.record("test_ecc_sequential", **{
+            f"{name.lower()}_{key}": value for name, values in figures.items()
+            for key, value in values.items()})
+
+
+@pyuvm.test()
+class EccSingleBit(EccTest):
+    """A data bit of one written piece and a check bit of another are inverted at the device
+    model. Both read back corrected with OKAY, ECC_CORRECTED counts the two words, the log
+    holds the first error and OVERFLOW, and the device keeps the inverted bits."""
+
+    async def body(self):
+        env = self.env
+        apb = env.apb
+        first = self.address(0, 3, 0, 12)
+        second = self.address(0, 6, 0, 41)
+        await self.write_pieces([first, second])
+        await wait_write_queues_empty(env)
+        device = env.devices[0]
+        _, bank_a, row_a, col_a = self.key_of(first)
+        _, bank_b, row_b, col_b = self.key_of(second)
+        data_bit = 64 * 1 + 13
+        device.flip(bank_a, row_a, col_a, [data_bit])
+        check_col, base = ecc.check_location(col_b)
+        device.flip(bank_b, row_b, check_col, [8 * (base + 5) + 2])
+        stored = device.peek(bank_a, row_a, col_a)
+        before = await ecc_counters(env, 0)
+
+        await self.read_pieces([first, second], wait_each=True)
+        change = delta(await ecc_counters(env, 0), before)
+        assert change["ecc_corrected"] == 2 and change["ecc_uncorrectable"] == 0, change
+        log = await apb.read_fields("ECC_LOG_INFO0")
+        where = await apb.read_fields("ECC_LOG_ADDR0")
+        assert log["valid"] and log["overflow"] and not log["uncorrectable"] and not log["fill"]
+        assert (log["word"], log["syndrome"]) == (1, ecc.COLUMNS[13]), log
+        assert (where["bg"] * 4 + where["ba"], where["row"], where["col"]) == \
+            (bank_a, row_a, col_a), where
+        assert not (await apb.read_fields("IRQ_STATUS"))["ecc_uncorrectable"]
+        assert device.peek(bank_a, row_a, col_a) == stored, "corrected data was written back"
+
+        await apb.write("ECC_LOG_INFO0", 1)
+        log = await apb.read_fields("ECC_LOG_INFO0")
+        assert not log["valid"] and not log["overflow"]
+        assert (log["word"], log["syndrome"]) == (1, ecc.COLUMNS[13])
+
+
+@pyuvm.test()
+class EccDoubleBit(EccTest):
+    """Two bits of one word of a written piece are inverted at the device model. A read of
+    the piece answers SLVERR on every beat, a narrow read of another word answers OKAY, the
+    error is counted, logged and raises irq_o, and a full rewrite makes the piece readable."""
+
+    async def body(self):
+        env = self.env
+        apb = env.apb
+        model = env.scoreboard.model
+        address = self.address(0, 10, 0, 27)
+        await self.write_pieces([address])
+        await wait_write_queues_empty(env)
+        await apb.write("IRQ_ENABLE", self.cfg.regmap["IRQ_ENABLE"].pack(ecc_uncorrectable=1))
+        key = self.key_of(address)
+        env.devices[0].flip(*key[1:], [128 + 3, 128 + 40])
+        model.error_words[key] = 1 << 2
+        before = await ecc_counters(env, 0)
+
+        await self.read_pieces([address])
+        await play(env, {1: [read_item(Ax(id=1, addr=address + 40, len=0, size=3))]})
+        change = delta(await ecc_counters(env, 0), before)
+        assert change["ecc_uncorrectable"] == 1 and change["ecc_corrected"] == 0, change
+        assert model.stats["read_pieces_with_errors"] == 1
+        log = await apb.read_fields("ECC_LOG_INFO0")
+        assert log["valid"] and log["uncorrectable"] and log["word"] == 2
+        assert log["syndrome"] == ecc.COLUMNS[3] ^ ecc.COLUMNS[40], log
+        assert (await apb.read_fields("IRQ_STATUS"))["ecc_uncorrectable"]
+        assert read_int(env.dut.irq_o)
+        await apb.write("IRQ_STATUS", self.cfg.regmap["IRQ_STATUS"].pack(ecc_uncorrectable=1))
+        await env.clocks(1)
+        assert not read_int(env.dut.irq_o)
+
+        await self.write_pieces([address])
+        del model.error_words[key]
+        await self.read_pieces([address])
+
+
+@pyuvm.test()
+class EccPartialWrites(EccTest):
+    """Narrow writes inside the filled rows, some behind a full write to the same piece,
+    are merged with their fill: the data reads back and every data WR writes whole words.
+    A narrow write to a row outside the fill poisons its word, which then answers SLVERR
+    and is logged as a fill, until a write of the whole word."""
+
+    async def body(self):
+        env = self.env
+        apb = env.apb
+        model = env.scoreboard.model
+        inside = [self.address(0, bank, 0, col) for bank, col in
+                  ((0, 3), (4, 17), (8, 30), (13, 54))]
+        items = []
+        for index, address in enumerate(inside):
+            if index % 2:
+                items.append(write_item(self.rng, piece_ax(address)))
+            offset = 8 * index + 2
+            items.append(write_item(self.rng, Ax(id=0, addr=address + offset, len=0, size=2)))
+        await play(env, {0: items})
+        await self.read_pieces(inside, port=1)
+
+        before = await ecc_counters(env, 0)
+        outside = self.address(0, 5, self.init_rows + 3, 20)
+        key = self.key_of(outside)
+        word = 4
+        env.poisoned.add((key[0], *key[1:], word))
+        model.error_words[key] = 1 << word
+        await play(env, {0: [write_item(self.rng, Ax(id=0, addr=outside + 8 * word + 4, len=0,
+                                                      size=2))]})
+        await wait_write_queues_empty(env)
+        await play(env, {1: [read_item(Ax(id=1, addr=outside + 8 * word, len=0, size=3))]})
+        change = delta(await ecc_counters(env, 0), before)
+        assert change["ecc_uncorrectable"] == 2, change
+        log = await apb.read_fields("ECC_LOG_INFO0")
+        assert log["valid"] and log["fill"] and log["uncorrectable"] and log["word"] == word
+        check_col, base = ecc.check_location(key[3])
+        device = env.devices[0]
+        data = ecc.words(device.peek(*key[1:]))[word]
+        assert device.peek(key[1], key[2], check_col)[base + word] == ecc.poison(data), \
+            "the poisoned word's check byte is not the poison pattern"
+
+        await play(env, {0: [write_item(self.rng, Ax(id=0, addr=outside + 8 * word, len=0,
+                                                      size=3))]})
+        del model.error_words[key]
+        await play(env, {1: [read_item(Ax(id=1, addr=outside + 8 * word, len=0, size=3))]})
+
+
+@pyuvm.test()
+class EccCacheThrash(EccTest):
+    """Pairs of back-to-back reads visit 24 ECC groups twice in turn, more groups than the
+    16 cache lines hold, after a write of distinct data to each piece. Every read returns
+    its data with OKAY, the second pass misses at least the 8 groups that the cache cannot
+    hold, and the check RD count at the device matches ECC_CHECK_RDS."""
+
+    groups = 24
+
+    async def body(self):
+        env = self.env
+        pairs = []
+        for index in range(self.groups):
+            bank, group = index % 16, 3 * (index // 16)
+            pairs.append([self.address(0, bank, 0, 8 * group + k) for k in (1, 6)])
+        flat = [a for pair in pairs for a in pair]
+        await self.write_pieces(flat)
+        await wait_write_queues_empty(env)
+
+        before = await ecc_counters(env, 0)
+        since = marks(env)
+        for _ in range(2):
+            await play(env, {0: [read_item(piece_ax(pair[0], 0, 1)) for pair in pairs],
+                             1: [read_item(piece_ax(pair[1], 1, 1)) for pair in pairs]})
+        change = delta(await ecc_counters(env, 0), before)
+        data, check = split_commands(env, since)
+        data_rds = sum(n for key, n in data.items() if key[0] == "RD")
+        check_rds = sum(n for key, n in check.items() if key[0] == "RD")
+        assert data_rds == 4 * self.groups
+        assert check_rds == change["ecc_check_rds"], (check_rds, change)
+        # the first pass starts with an empty cache, and the second finds at most 16 groups
+        least = self.groups + (self.groups - 16)
+        assert check_rds >= least, f"{check_rds} check RDs for two passes over " \
+                                   f"{self.groups} groups, at least {least} expected"
+        assert change["ecc_check_rds"] + change["ecc_cache_hits"] >= data_rds, change
+        assert change["ecc_corrected"] == 0 and change["ecc_uncorrectable"] == 0, change
+        self.logger.info(f"cache thrash: {check_rds} check RDs for {data_rds} data RDs")
+
+
+@pyuvm.test()
+class EccInjection(EccTest):
+    """ECC_INJECT corrupts the next check WR: one check bit gives corrected reads, two give
+    SLVERR, and BIT_B equal to BIT_A with DOUBLE set corrupts nothing. ARM clears when the
+    check WR issues, and the device holds the corrupted check bytes."""
+
+    async def body(self):
+        env = self.env
+        apb = env.apb
+        model = env.scoreboard.model
+        inject = self.cfg.regmap["ECC_INJECT"]
+        device = env.devices[0]
+        cases = [(self.address(0, 2, 0, 9), dict(bit_a=3), 1 << 3),
+                 (self.address(0, 11, 0, 50), dict(bit_a=1, bit_b=6, double=1), 0x42),
+                 (self.address(0, 7, 0, 33), dict(bit_a=4, bit_b=4, double=1), 0)]
+        for address, fields, flipped in cases:
+            key = self.key_of(address)
+            await apb.write("ECC_INJECT", inject.pack(arm=1, channel=0, **fields))
+            await self.write_pieces([address])
+            await wait_write_queues_empty(env)
+            assert not (await apb.read_fields("ECC_INJECT"))["arm"], "ARM still set"
+            check_col, base = ecc.check_location(key[3])
+            stored = device.peek(key[1], key[2], check_col)[base:base + 8]
+            expected = bytes(c ^ flipped for c in ecc.encode_piece(device.peek(*key[1:])))
+            assert stored == expected, f"{fields}: check bytes {stored.hex()}, expected " \
+                                       f"{expected.hex()}"
+            if flipped:
+                env.tolerated |= {(key[0], *key[1:], w) for w in range(8)}
+            if flipped and bin(flipped).count("1") == 2:
+                model.error_words[key] = 0xFF
+            before = await ecc_counters(env, 0)
+            await self.read_pieces([address])
+            change = delta(await ecc_counters(env, 0), before)
+            corrected = 8 if bin(flipped).count("1") == 1 else 0
+            uncorrectable = 8 if bin(flipped).count("1") == 2 else 0
+            assert (change["ecc_corrected"], change["ecc_uncorrectable"]) == \
+                (corrected, uncorrectable), f"{fields}: {change}"

@@ -1,0 +1,57 @@
+import pytest
+
+from top_runner import run_top
+
+NOT_BUILT = pytest.mark.xfail(reason="K93: inline ECC is specified but not built, and "
+                                     "ECC_CTRL answers PSLVERR", strict=True)
+
+
+@NOT_BUILT
+def test_ecc_reset_values():
+    run_top("EccResetValues", "small", "ecc_tests")
+
+
+@NOT_BUILT
+def test_ecc_static_settings():
+    run_top("EccStaticSettings", "small", "ecc_tests")
+
+
+@NOT_BUILT
+def test_ecc_column_decerr():
+    run_top("EccColumnDecerr", "small", "ecc_tests")
+
+
+@NOT_BUILT
+@pytest.mark.parametrize("build", ["small", "large"])
+def test_ecc_column_placement(build):
+    run_top("EccColumnPlacement", build, "ecc_tests")
+
+
+@NOT_BUILT
+def test_ecc_sequential():
+    run_top("EccSequential", "small", "ecc_tests")
+
+
+@NOT_BUILT
+def test_ecc_single_bit():
+    run_top("EccSingleBit", "small", "ecc_tests")
+
+
+@NOT_BUILT
+def test_ecc_double_bit():
+    run_top("EccDoubleBit", "small", "ecc_tests")
+
+
+@NOT_BUILT
+def test_ecc_partial_writes():
+    run_top("EccPartialWrites", "small", "ecc_tests")
+
+
+@NOT_BUILT
+def test_ecc_cache_thrash():
+    run_top("EccCacheThrash", "small", "ecc_tests")
+
+
+@NOT_BUILT
+def test_ecc_injection():
+    run_top("EccInjection", "small", "ecc_tests")
