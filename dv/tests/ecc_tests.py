@@ -9,7 +9,7 @@ from env.config import Settings, initialize
 from env.monitor import read_int
 from env.sequences import play, read_item, write_item
 from model import ecc
-from model.burst import DECERR, INCR, OKAY, Ax
+from model.burst import INCR, Ax
 
 from control_tests import wait_config_state
 
@@ -158,7 +158,6 @@ class EccTest(YdmTest):
 
     init_rows = 1
     ecc_on = True
-    stall_limit = 20_000
 
     def line(self):
         return DATA_MAPS[self.build]
