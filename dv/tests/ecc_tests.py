@@ -126,8 +126,11 @@ def delta(after, before):
 
 async def wait_write_queues_empty(env, limit=5000):
     for _ in range(limit):
-        if all((await env.apb.read_fields(f"CHAN_STATUS{c}"))["wrq_empty"]
-               for c in range(env.settings.num_channels)):
+        empty = True
+        for channel in range(env.settings.num_channels):
+            status = await env.apb.read_fields(f"CHAN_STATUS{channel}")
+            empty = empty and bool(status["wrq_empty"])
+        if empty:
             return
     raise AssertionError("write queues not empty")
 
