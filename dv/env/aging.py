@@ -10,7 +10,11 @@ the sets in use, S as the sum over every channel, and a PHY update or retraining
 the rise of its request to the fall of its acknowledge. The specification counts a hold
 from the cycle in which the request is taken, which the ports do not show, so the cycles
 of the drain before the acknowledge, and any wait before the request is taken, are
-counted too."""
+counted too.
+
+With inline ECC on, B becomes B_E, RL + 16 becomes RL + 17, the quotas must leave the fill
+reserve free for L to be 0, and every write, partial or not, is allowed the wait for a fill
+reserve line."""
 
 from bisect import bisect_left, bisect_right
 from dataclasses import dataclass, field
@@ -308,14 +312,24 @@ class AgingCheck:
             total += requested.overlap(start + 1, end + 1)
         return total
 
+    def ecc_fill_lines(self, start, end):
+        """Fill reserve lines while inline ECC is on during the wait, else None."""
+        if not self.settings.ecc:
+            return None
+        if not self.registers.largest("ECC_CTRL", "ecc_en", start, end):
+            return None
+        return max(1, self.registers.largest("ECC_FILL", "fill_lines", start, end))
+
     def queue_constants(self, start, end):
         """B and D for a wait from `start` to `end`."""
         regmap = self.settings.regmap
         registers = self.registers
         age_cap = registers.largest("SCHED_AGE", "age_cap", start, end)
         batch = registers.largest("SCHED_WM", "min_batch", start, end)
+        ecc_on = self.ecc_fill_lines(start, end) is not None
         bound = max(((batch + 3) * t.t_rc + t.t_rcd + t.wl + t.t_wr + t.t_rtw + t.t_wtr_l
-                     + 4 * t.n + 16) for t in self.timing_sets)
+                     + 4 * t.n + 16 + (t.rl + 3 * t.n + t.t_ccd_l + 8 if ecc_on else 0))
+                    for t in self.timing_sets)
         depth = regmap.rdq_depth + regmap.wrq_depth
         return bound, age_cap + depth * (bound + 4)
 
@@ -341,12 +355,17 @@ class AgingCheck:
         ports = settings.num_ports
         quotas = [registers.largest(f"PORT{p}", "rb_quota", start, end) for p in range(ports)]
         lowest = [registers.smallest(f"PORT{p}", "rb_quota", start, end) for p in range(ports)]
-        if all(lowest) and sum(quotas) <= RETURN_LINES:
+        fill_lines = self.ecc_fill_lines(start, end)
+        decode = 0 if fill_lines is None else 1
+        if all(lowest) and sum(quotas) <= RETURN_LINES - (fill_lines or 0):
             lines = 0
         else:
             lines = queue + RETURN_LINES * (RETURN_LINES + ports)
-        read = age_limit + 3 * ports + 2 * queue + lines + read_latency + 16
+        read = age_limit + 3 * ports + 2 * queue + lines + read_latency + 16 + decode
         write = STAGING_LINES * (age_limit + 2 * ports + queue + 8) + 4
+        if fill_lines is not None:
+            piece = max(t.n for t in self.timing_sets)
+            write += 4 * ports * (queue + read_latency + 2 * piece + 16)
         return {"B": bound, "D": queue, "R": read, "write": write, "L": lines}
 
     # the check

@@ -7,7 +7,7 @@ from cocotb.triggers import FallingEdge
 from env.base_test import YdmTest
 from env.config import Settings, initialize
 from env.monitor import read_int
-from env.sequences import play, read_item, write_item
+from env.sequences import Traffic, play, read_item, write_item
 from model import ecc
 from model.burst import INCR, Ax
 
@@ -521,7 +521,7 @@ class EccDoubleBit(EccTest):
         await apb.write("IRQ_ENABLE", self.cfg.regmap["IRQ_ENABLE"].pack(ecc_uncorrectable=1))
         key = self.key_of(address)
         env.devices[0].flip(*key[1:], [128 + 3, 128 + 40])
-        model.error_words[key] = 1 << 2
+        model.error_words[model.map.to_device(address)] = 1 << 2
         before = await ecc_counters(env, 0)
 
         await self.read_pieces([address])
@@ -539,7 +539,7 @@ class EccDoubleBit(EccTest):
         assert not read_int(env.dut.irq_o)
 
         await self.write_pieces([address])
-        del model.error_words[key]
+        del model.error_words[model.map.to_device(address)]
         await self.read_pieces([address])
 
 
@@ -570,7 +570,7 @@ class EccPartialWrites(EccTest):
         key = self.key_of(outside)
         word = 4
         env.poisoned.add((key[0], *key[1:], word))
-        model.error_words[key] = 1 << word
+        model.error_words[model.map.to_device(outside)] = 1 << word
         await play(env, {0: [write_item(self.rng, Ax(id=0, addr=outside + 8 * word + 4, len=0,
                                                       size=2))]})
         await wait_write_queues_empty(env)
@@ -587,7 +587,7 @@ class EccPartialWrites(EccTest):
 
         await play(env, {0: [write_item(self.rng, Ax(id=0, addr=outside + 8 * word, len=0,
                                                       size=3))]})
-        del model.error_words[key]
+        del model.error_words[model.map.to_device(outside)]
         await play(env, {1: [read_item(Ax(id=1, addr=outside + 8 * word, len=0, size=3))]})
 
 
@@ -659,7 +659,7 @@ class EccInjection(EccTest):
             if flipped:
                 env.tolerated |= {(key[0], *key[1:], w) for w in range(8)}
             if flipped and bin(flipped).count("1") == 2:
-                model.error_words[key] = 0xFF
+                model.error_words[model.map.to_device(address)] = 0xFF
             before = await ecc_counters(env, 0)
             await self.read_pieces([address])
             change = delta(await ecc_counters(env, 0), before)
@@ -667,3 +667,73 @@ class EccInjection(EccTest):
             uncorrectable = 8 if bin(flipped).count("1") == 2 else 0
             assert (change["ecc_corrected"], change["ecc_uncorrectable"]) == \
                 (corrected, uncorrectable), f"{fields}: {change}"
+
+
+@pyuvm.test()
+class EccPoisonChain(EccTest):
+    """A word with two inverted bits at the device is written in part twice, with reads of
+    the word between the writes and after each. The first fill poisons the word and the
+    second, from the device or forwarded from the first, poisons it again, so every read of
+    the word answers SLVERR until a write of the whole word. Reads of other words of the
+    piece answer OKAY throughout."""
+
+    async def body(self):
+        env = self.env
+        model = env.scoreboard.model
+        address = self.address(0, 12, 0, 36)
+        await self.write_pieces([address])
+        await wait_write_queues_empty(env)
+        key = self.key_of(address)
+        word = 3
+        env.devices[0].flip(*key[1:], [64 * word + 7, 64 * word + 50])
+        model.error_words[model.map.to_device(address)] = 1 << word
+        env.poisoned.add((key[0], *key[1:], word))
+        before = await ecc_counters(env, 0)
+
+        def partial(offset):
+            return write_item(self.rng, Ax(id=0, addr=address + 8 * word + offset, len=0,
+                                           size=1))
+
+        def word_read(index):
+            return read_item(Ax(id=1, addr=address + 8 * index, len=0, size=3))
+
+        await play(env, {1: [word_read(word)]})
+        await play(env, {0: [partial(2)]})
+        await play(env, {1: [word_read(word), word_read(0)]})
+        await play(env, {0: [partial(6)]})
+        await play(env, {1: [word_read(word), word_read(7)]})
+        await wait_write_queues_empty(env)
+        await play(env, {1: [word_read(word)]})
+        change = delta(await ecc_counters(env, 0), before)
+        assert change["ecc_uncorrectable"] >= 2, change
+        assert model.stats["read_pieces_with_errors"] == 4
+
+        await play(env, {0: [write_item(self.rng, Ax(id=0, addr=address + 8 * word, len=0,
+                                                      size=3))]})
+        del model.error_words[model.map.to_device(address)]
+        await play(env, {1: [word_read(word)]})
+
+
+@pyuvm.test()
+class EccGroupTraffic(EccTest):
+    """Two ports send random reads and writes, full and narrow, to the pieces of three ECC
+    groups, so reads and writes of one group meet its check RDs and check WRs in every
+    order. Every read is checked against the reference model, no word decodes with an
+    error, and the check bytes agree with the data at the end."""
+
+    items = 60
+
+    async def body(self):
+        env = self.env
+        blocks = [self.address(0, bank, 0, 8 * group + col)
+                  for bank, group in ((2, 1), (2, 4), (13, 6)) for col in range(8)]
+        before = await ecc_counters(env, 0)
+        env.backpressure(rready=0.1, bready=0.1, wgap=0.1)
+        traffic = Traffic(self.rng, blocks, ids=4, read_share=0.5, sizes=(2, 3, 5),
+                          lengths=(1, 2))
+        await play(env, {port: traffic.items(self.items) for port in range(2)})
+        await wait_write_queues_empty(env)
+        await self.read_pieces(blocks)
+        change = delta(await ecc_counters(env, 0), before)
+        assert change["ecc_corrected"] == 0 and change["ecc_uncorrectable"] == 0, change
+        assert change["ecc_check_wrs"] > 0 and change["ecc_check_rds"] > 0, change

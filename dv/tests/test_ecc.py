@@ -55,3 +55,13 @@ def test_ecc_cache_thrash():
 @NOT_BUILT
 def test_ecc_injection():
     run_top("EccInjection", "small", "ecc_tests")
+
+
+@NOT_BUILT
+def test_ecc_poison_chain():
+    run_top("EccPoisonChain", "small", "ecc_tests")
+
+
+@NOT_BUILT
+def test_ecc_group_traffic():
+    run_top("EccGroupTraffic", "small", "ecc_tests")
