@@ -47,7 +47,6 @@ ECC_COUNTER_WORDS = [
     ("ecc_corrected", 0x00), ("ecc_uncorrectable", 0x04), ("ecc_check_rds", 0x08),
     ("ecc_cache_hits", 0x0C), ("ecc_check_wrs", 0x10),
 ]
-INIT_ROWS_ALL = 1 << 18
 
 COUNTER_WORDS = [
     ("cycles", 0x00), ("busy", 0x04), ("row_hits", 0x08), ("row_misses", 0x0C),
@@ -111,12 +110,12 @@ class Register:
 
 
 class RegMap:
-    """The register map of one build. The inline ECC registers and the ECC interrupt bit are
-    present only with `ecc`, so that a map without them describes a controller that lacks
-    them."""
+    """The register map of one build. The ECC logs and counters are present only with
+    `ecc_status`, so that a map without them describes a controller that lacks them."""
 
-    def __init__(self, num_channels=4, num_ports=6, rdq_depth=64, wrq_depth=48, ecc=False):
-        self.ecc = ecc
+    def __init__(self, num_channels=4, num_ports=6, rdq_depth=64, wrq_depth=48,
+                 ecc_status=False):
+        self.ecc_status = ecc_status
         self.num_channels = num_channels
         self.num_ports = num_ports
         self.rdq_depth = rdq_depth
@@ -152,11 +151,12 @@ class RegMap:
         self._add("STATUS", 0x0004, [
             ("cfg_state", 0, 1, RO), ("switch_busy", 1, 1, RO),
             ("switch_ignored", 2, 1, W1C), ("cur_point", 4, 2, RO)])
-        irq = [("switch_done", 0, 1), ("switch_ignored", 1, 1)]
-        if self.ecc:
-            irq.append(("ecc_uncorrectable", 2, 1))
-        self._add("IRQ_ENABLE", 0x0008, [(name, lsb, width, RW) for name, lsb, width in irq])
-        self._add("IRQ_STATUS", 0x000C, [(name, lsb, width, W1C) for name, lsb, width in irq])
+        self._add("IRQ_ENABLE", 0x0008, [
+            ("switch_done", 0, 1, RW), ("switch_ignored", 1, 1, RW),
+            ("ecc_uncorrectable", 2, 1, RW)])
+        self._add("IRQ_STATUS", 0x000C, [
+            ("switch_done", 0, 1, W1C), ("switch_ignored", 1, 1, W1C),
+            ("ecc_uncorrectable", 2, 1, W1C)])
         self._add("BUILD", 0x0010, [
             ("channels", 0, 8, RO, self.num_channels), ("ports", 8, 8, RO, self.num_ports),
             ("rdq_depth", 16, 8, RO, self.rdq_depth), ("wrq_depth", 24, 8, RO, self.wrq_depth)])
@@ -223,26 +223,6 @@ class RegMap:
         self._add("PHY_UPD", 0x0310, [("upd_window", 0, 12, RW, 512)])
         self._add("PHY_LOCK", 0x0314, [("lock_timeout", 0, 16, RW, 4096)])
 
-        # inline ecc
-        if self.ecc:
-            self._add("ECC_CTRL", 0x0380, [("ecc_en", 0, 1, RW, 0), ("colhi_pos", 8, 6, RW, 3)],
-                      static=True)
-            self._add("ECC_FILL", 0x0384, [("fill_lines", 0, 4, RW, 4)], static=True)
-            self._add("ECC_INIT", 0x0388, [("init_rows", 0, 19, RW, INIT_ROWS_ALL)],
-                      static=True)
-            self._add("ECC_INJECT", 0x038C, [
-                ("arm", 0, 1, RW), ("double", 1, 1, RW), ("channel", 4, 2, RW),
-                ("bit_a", 8, 3, RW), ("bit_b", 12, 3, RW)])
-            for c in range(self.num_channels):
-                self._add(f"ECC_LOG_ADDR{c}", 0x03A0 + 8 * c, [
-                    ("col", 0, 6, RO), ("ba", 6, 2, RO), ("bg", 8, 2, RO), ("row", 10, 18, RO)])
-                self._add(f"ECC_LOG_INFO{c}", 0x03A4 + 8 * c, [
-                    ("valid", 0, 1, W1C), ("overflow", 1, 1, RO), ("uncorrectable", 2, 1, RO),
-                    ("fill", 3, 1, RO), ("word", 4, 3, RO), ("syndrome", 8, 8, RO)])
-                for name, ofs in ECC_COUNTER_WORDS:
-                    self._add(f"ECC_CNT{c}_{name[4:].upper()}", self.ecc_counter_offset(c, ofs),
-                              [(name, 0, 32, RO)])
-
         # sequencer
         self._add("SEQ_ENTRY0", 0x0340, [
             ("init", 0, 6), ("switch", 8, 6), ("pde", 16, 6), ("pdx", 24, 6)])
@@ -251,6 +231,15 @@ class RegMap:
             self._add(f"SEQ_TABLE{i}", self.seq_offset(i), [
                 ("wait", 0, 8), ("mr_data", 8, 8), ("mr_addr", 16, 8), ("cmd", 24, 4),
                 ("op", 28, 4, RW, OPS["END"])])
+
+        # inline ecc
+        self._add("ECC_CTRL", 0x0380, [("ecc_en", 0, 1, RW, 0), ("colhi_pos", 8, 6, RW, 3)],
+                  static=True)
+        self._add("ECC_FILL", 0x0384, [("fill_lines", 0, 4, RW, 4)], static=True)
+        self._add("ECC_INIT", 0x0388, [("init_rows", 0, 19, RW, 1 << 18)], static=True)
+        self._add("ECC_INJECT", 0x038C, [
+            ("arm", 0, 1, RW, 0), ("two_bits", 1, 1, RW, 0), ("channel", 4, 2, RW, 0),
+            ("bit_a", 8, 3, RW, 0), ("bit_b", 12, 3, RW, 0)])
 
         # counters
         for c in range(self.num_channels):
@@ -261,6 +250,17 @@ class RegMap:
                 ("rdq_occ_peak", 0, 8, RO), ("wrq_occ_peak", 8, 8, RO)])
             self._add(f"CNT{c}_REFRESH_DEBT", self.counter_offset(c, 0x34), [
                 ("refresh_debt", 0, 8, RO), ("refresh_debt_peak", 8, 8, RO)])
+
+        # ecc logs and counters
+        for c in range(self.num_channels if self.ecc_status else 0):
+            self._add(f"ECC_LOG_ADDR{c}", 0x03A0 + 8 * c, [
+                ("col", 0, 6, RO), ("ba", 6, 2, RO), ("bg", 8, 2, RO), ("row", 10, 18, RO)])
+            self._add(f"ECC_LOG_INFO{c}", 0x03A4 + 8 * c, [
+                ("valid", 0, 1, W1C), ("overflow", 1, 1, RO), ("uncorrectable", 2, 1, RO),
+                ("fill", 3, 1, RO), ("word", 4, 3, RO), ("syndrome", 8, 8, RO)])
+            for name, ofs in ECC_COUNTER_WORDS:
+                self._add(f"ECC_CNT{c}_{name[4:].upper()}", self.ecc_counter_offset(c, ofs),
+                          [(name, 0, 32, RO)])
 
     @staticmethod
     def tset_offset(point, word):

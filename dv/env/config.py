@@ -78,7 +78,7 @@ class Settings:
 
     def __post_init__(self):
         params = BUILDS[self.build]
-        self.regmap = RegMap(**params, ecc=self.ecc)
+        self.regmap = RegMap(**params, ecc_status=self.ecc)
         self.num_channels = params["num_channels"]
         self.num_ports = params["num_ports"]
         if self.timing is None:

@@ -312,7 +312,7 @@ class EccStaticSettings(EccTest):
         for name in ECC_STATIC:
             await locked(name)
         inject = regmap["ECC_INJECT"]
-        value = inject.pack(channel=1, bit_a=5, bit_b=2, double=1)
+        value = inject.pack(channel=1, bit_a=5, bit_b=2, two_bits=1)
         await apb.write("ECC_INJECT", value)
         assert await apb.read("ECC_INJECT") == value
         await apb.write("ECC_INJECT", 0)
@@ -633,7 +633,7 @@ class EccCacheThrash(EccTest):
 @pyuvm.test()
 class EccInjection(EccTest):
     """ECC_INJECT corrupts the next check WR: one check bit gives corrected reads, two give
-    SLVERR, and BIT_B equal to BIT_A with DOUBLE set corrupts nothing. ARM clears when the
+    SLVERR, and BIT_B equal to BIT_A with TWO_BITS set corrupts nothing. ARM clears when the
     check WR issues, and the device holds the corrupted check bytes."""
 
     async def body(self):
@@ -643,8 +643,8 @@ class EccInjection(EccTest):
         inject = self.cfg.regmap["ECC_INJECT"]
         device = env.devices[0]
         cases = [(self.address(0, 2, 0, 9), dict(bit_a=3), 1 << 3),
-                 (self.address(0, 11, 0, 50), dict(bit_a=1, bit_b=6, double=1), 0x42),
-                 (self.address(0, 7, 0, 33), dict(bit_a=4, bit_b=4, double=1), 0)]
+                 (self.address(0, 11, 0, 50), dict(bit_a=1, bit_b=6, two_bits=1), 0x42),
+                 (self.address(0, 7, 0, 33), dict(bit_a=4, bit_b=4, two_bits=1), 0)]
         for address, fields, flipped in cases:
             key = self.key_of(address)
             await apb.write("ECC_INJECT", inject.pack(arm=1, channel=0, **fields))
