@@ -195,10 +195,11 @@ class EccTest(YdmTest):
                 for row in range(self.init_rows):
                     for col in range(63):
                         key = (bank, row, col)
-                        assert device.peek(*key) == bytes(64), \
-                            f"channel {channel}: {key} not zero after the fill"
-                        assert device.written.get(key) == (1 << 64) - 1, \
-                            f"channel {channel}: {key} not wholly written by the fill"
+                        zero = device.peek(*key) == bytes(64)
+                        whole = device.written.get(key) == (1 << 64) - 1
+                        assert zero and whole, f"channel {channel}: bank {bank} row {row} " \
+                                               f"col {col} not wholly written with zero by " \
+                                               f"the fill"
             outside = [key for key in device.written
                        if key[1] >= self.init_rows or key[2] == 63]
             assert not outside, f"channel {channel}: the fill wrote {outside[:4]}"
@@ -238,8 +239,9 @@ class EccResetValues(EccTest):
         env = self.env
         apb = env.apb
         regmap = self.cfg.regmap
-        await require_ecc_registers(env)
         ecc_registers = [r for r in regmap if r.name.startswith("ECC")]
+        missing = [r.name for r in ecc_registers if not await answers(env, r.offset)]
+        assert not missing, f"{len(missing)} ECC registers answer PSLVERR: {missing}"
         for reg in ecc_registers + [regmap["IRQ_ENABLE"], regmap["IRQ_STATUS"]]:
             value = await apb.read(reg.name)
             assert value == reg.reset, f"{reg.name} resets to {value:#010x}, expected " \
@@ -333,9 +335,10 @@ class EccStaticSettings(EccTest):
 class EccColumnDecerr(EccTest):
     """Under a map that leaves column bits 5:3 where ECC off has them, pieces mapped to
     columns 56 to 63 answer DECERR: reads return zero data on their beats, a write burst
-    answers DECERR and writes only its other pieces. No data CAS reaches those columns."""
+    answers DECERR and writes only its other pieces. No data CAS reaches those columns.
+    Every piece read was written whole first, so the test needs no zero fill."""
 
-    init_rows = 1
+    init_rows = 0
 
     def line(self):
         size = 2048 * self.cfg_channels()
@@ -375,9 +378,10 @@ class EccColumnDecerr(EccTest):
 class EccColumnPlacement(EccTest):
     """Under the recommended map, random pieces below MAP_SIZE are written and read back.
     Every data CAS reaches the column that COL_POS and COLHI_POS give, and the check CASes
-    reach column 56 + (c >> 3) of the same bank and row."""
+    reach column 56 + (c >> 3) of the same bank and row. Every piece read was written whole
+    first, so the test needs no zero fill."""
 
-    init_rows = 1
+    init_rows = 0
     pieces = 24
 
     def line(self):

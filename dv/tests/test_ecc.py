@@ -2,8 +2,9 @@ import pytest
 
 from top_runner import run_top
 
-NOT_BUILT = pytest.mark.xfail(reason="K93: inline ECC is specified but not built, and "
-                                     "ECC_CTRL answers PSLVERR", strict=True)
+NOT_BUILT = pytest.mark.xfail(reason="K93: inline ECC is specified but not built, so the "
+                                     "zero fill, the ECC logs and counters and the ECC "
+                                     "data path are missing", strict=True)
 
 
 @NOT_BUILT
@@ -11,7 +12,6 @@ def test_ecc_reset_values():
     run_top("EccResetValues", "small", "ecc_tests")
 
 
-@NOT_BUILT
 def test_ecc_static_settings():
     run_top("EccStaticSettings", "small", "ecc_tests")
 
