@@ -14,7 +14,7 @@ counted too.
 
 With inline ECC on, B becomes B_E, RL + 16 becomes RL + 17, the quotas must leave the fill
 reserve free for L to be 0, and every write, partial or not, is allowed the wait for a fill
-reserve line."""
+reserve line and a read queue entry."""
 
 from bisect import bisect_left, bisect_right
 from dataclasses import dataclass, field
@@ -365,7 +365,7 @@ class AgingCheck:
         write = STAGING_LINES * (age_limit + 2 * ports + queue + 8) + 4
         if fill_lines is not None:
             piece = max(t.n for t in self.timing_sets)
-            write += 4 * ports * (queue + read_latency + 2 * piece + 16)
+            write += 4 * (ports * (queue + read_latency + 2 * piece + 16) + queue)
         return {"B": bound, "D": queue, "R": read, "write": write, "L": lines}
 
     # the check
