@@ -2,9 +2,9 @@ import pytest
 
 from top_runner import run_top
 
-NOT_BUILT = pytest.mark.xfail(reason="K93: inline ECC is specified but not built, so the "
-                                     "zero fill, the ECC logs and counters and the ECC "
-                                     "data path are missing", strict=True)
+NOT_BUILT = pytest.mark.xfail(reason="K93: inline ECC is only partly built, and the zero "
+                                     "fill, the ECC logs and counters and the ECC data path "
+                                     "are missing", strict=True)
 
 
 @NOT_BUILT
