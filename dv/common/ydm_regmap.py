@@ -43,6 +43,11 @@ TSET_LAYOUT = [
     [("t_refi", 0, 16, 1872), ("rl", 16, 6, 12), ("wl", 24, 6, 6)],
 ]
 
+ECC_COUNTER_WORDS = [
+    ("ecc_corrected", 0x00), ("ecc_uncorrectable", 0x04), ("ecc_check_rds", 0x08),
+    ("ecc_cache_hits", 0x0C), ("ecc_check_wrs", 0x10),
+]
+
 COUNTER_WORDS = [
     ("cycles", 0x00), ("busy", 0x04), ("row_hits", 0x08), ("row_misses", 0x0C),
     ("turnarounds", 0x10), ("rd_cas", 0x14), ("wr_cas", 0x18), ("acts", 0x1C),
@@ -105,9 +110,12 @@ class Register:
 
 
 class RegMap:
-    """The register map of one build."""
+    """The register map of one build. The ECC logs and counters are present only with
+    `ecc_status`, so that a map without them describes a controller that lacks them."""
 
-    def __init__(self, num_channels=4, num_ports=6, rdq_depth=64, wrq_depth=48):
+    def __init__(self, num_channels=4, num_ports=6, rdq_depth=64, wrq_depth=48,
+                 ecc_status=False):
+        self.ecc_status = ecc_status
         self.num_channels = num_channels
         self.num_ports = num_ports
         self.rdq_depth = rdq_depth
@@ -243,6 +251,17 @@ class RegMap:
             self._add(f"CNT{c}_REFRESH_DEBT", self.counter_offset(c, 0x34), [
                 ("refresh_debt", 0, 8, RO), ("refresh_debt_peak", 8, 8, RO)])
 
+        # ecc logs and counters
+        for c in range(self.num_channels if self.ecc_status else 0):
+            self._add(f"ECC_LOG_ADDR{c}", 0x03A0 + 8 * c, [
+                ("col", 0, 6, RO), ("ba", 6, 2, RO), ("bg", 8, 2, RO), ("row", 10, 18, RO)])
+            self._add(f"ECC_LOG_INFO{c}", 0x03A4 + 8 * c, [
+                ("valid", 0, 1, W1C), ("overflow", 1, 1, RO), ("uncorrectable", 2, 1, RO),
+                ("fill", 3, 1, RO), ("word", 4, 3, RO), ("syndrome", 8, 8, RO)])
+            for name, ofs in ECC_COUNTER_WORDS:
+                self._add(f"ECC_CNT{c}_{name[4:].upper()}", self.ecc_counter_offset(c, ofs),
+                          [(name, 0, 32, RO)])
+
     @staticmethod
     def tset_offset(point, word):
         return 0x0100 + 0x40 * point + 4 * word
@@ -254,6 +273,10 @@ class RegMap:
     @staticmethod
     def counter_offset(channel, ofs=0):
         return 0x1000 + 0x100 * channel + ofs
+
+    @staticmethod
+    def ecc_counter_offset(channel, ofs=0):
+        return 0x0800 + 0x20 * channel + ofs
 
     def timing_set_words(self, point, values):
         """(offset, word) pairs that program timing set `point` from a dict of field values.
@@ -276,6 +299,7 @@ class RegMap:
         """Counter fields of one channel from a dict of register offset to read value."""
         values = {}
         for reg in self.registers.values():
-            if reg.name.startswith(f"CNT{channel}_"):
+            ecc_word = reg.name.startswith(f"ECC_CNT{channel}_") and reg.offset in words
+            if reg.name.startswith(f"CNT{channel}_") or ecc_word:
                 values.update(reg.unpack(words[reg.offset]))
         return values
