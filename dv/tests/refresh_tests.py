@@ -4,10 +4,14 @@ import cocotb
 import pyuvm
 
 from env.base_test import YdmTest
-from env.sequences import play
-from model.refresh_debt import per_bank_holds, refresh_due_wait, refresh_interval
+from env.sequences import play, read_item, write_item
+from model.burst import Ax
+from model.refresh_debt import (COUNT_LEAD, close_wait, maintenance_wait, per_bank_holds,
+                                refresh_due_wait, refresh_interval, urgent_lead)
 
 from feature_tests import RefreshAudit, after_init, mixed_traffic
+from limit_tests import gap_steps, hold_windows, urgent_waits
+from progress_tests import ProgressTest
 
 UPDATE_AT = 3000
 
@@ -257,3 +261,275 @@ class RefreshPerBankConstraint(YdmTest):
                    postpone=self.postpone, d_ref=settle, t_pbr2pbr=timing.t_pbr2pbr,
                    derated_interval=refresh_interval(timing, shifts[0]), channels=figures)
         self.logger.info(f"per-bank constraint: {figures}")
+
+
+def last_before(cycles, limit):
+    found = [c for c in cycles if c < limit]
+    return found[-1] if found else None
+
+
+def first_from(cycles, limit):
+    return next((c for c in cycles if c >= limit), None)
+
+
+@pyuvm.test()
+class RefreshDerateDuringUrgent(ProgressTest):
+    """Per-bank refresh at derating shift 1 with random reads and writes over every bank. In
+    each of six rounds a PHY update holds the command bus until the refresh debt is near the
+    urgent threshold U (22 with a postpone limit of 32 and the table's largest shift of 2),
+    and during the hold the temperature value is raised to ask for a shift of 2. In most
+    rounds the debt after the hold is at or above U, so urgent REFPBs follow one another.
+    The temperature read that fell due in the hold issues after the first of them, and its
+    data raises the shift while the next one has closed its bank and waits for tPBR2PBR.
+    At shift 2 8 * tPBR2PBR > 7 * R, so the engine must turn to all-bank refresh. In the
+    other rounds the debt is just below U and the first REFAB is not urgent. The value then
+    falls back and per-bank refresh returns.
+
+    The specification states no bound for the change of mode itself. The test checks the
+    rules it does state: the debt never passes the postpone limit and every bank meets its
+    derated window (debt checker and device model), no REFPB later than D_ref after the shift
+    of 2 is in force, the urgent refreshes from the end of the hold to the REFAB each within
+    the larger step of the two modes of the one before, the oldest-urgent bound of every
+    tracked write and the aging bound of every request. For every rise it records when the
+    REFAB came, how long the channel issued no ACT before and across it, and how long a
+    bank closed between the last REFPB and the rise waited for its next ACT with a piece to
+    it queued across the wait."""
+
+    max_cycles = 40_000
+    stall_limit = 8000
+    age_cap = 512
+    postpone = 32
+    pullin = 4
+    temp_interval = 397
+    # the table index is bits 5:3 of the temperature value
+    cool = 1 << 3
+    hot = 2 << 3
+    derate = {1: 1, 2: 2}
+    # debt after the hold, relative to U
+    targets = (1, 4, -3, 0, 7, -1)
+    hot_cycles = 700
+    settle_cycles = 300
+
+    def settings(self):
+        settings = super().settings()
+        settings.fields["REF_CTRL"] = {"enable": 1, "per_bank": 1, "temp_enable": 1,
+                                       "postpone_limit": self.postpone,
+                                       "pullin_limit": self.pullin}
+        settings.fields["REF_TEMP"] = {"temp_interval": self.temp_interval}
+        settings.fields["REF_TEMP_MR"] = {"temp_mr_addr": 4, "temp_mask": 0x38,
+                                          "temp_shift": 3}
+        settings.fields["REF_DERATE"] = {f"derate{i}": s for i, s in self.derate.items()}
+        return settings
+
+    async def bring_up(self):
+        for device in self.env.devices:
+            device.set_temperature(self.cool, self.derate[1])
+        await super().bring_up()
+
+    def urgent_threshold(self):
+        """U of the set in force: the postpone limit less G at the table's largest shift."""
+        timing = self.cfg.timing[self.cfg.init_point]
+        return max(self.postpone - urgent_lead(timing, max(self.derate.values())), 1)
+
+    async def wait_until(self, condition, limit):
+        start = self.env.cycle
+        while not condition():
+            if self.env.cycle - start > limit:
+                return False
+            await self.env.clocks(1)
+        return True
+
+    async def rounds(self, cool_interval, hot_interval, urgent):
+        env = self.env
+        debt = env.debts[0]
+        device = env.devices[0]
+        phy = env.phys[0]
+        self.holds = []
+        for offset in self.targets:
+            await env.clocks(self.settle_cycles)
+            grants = len(phy.grant_log)
+            hold = max(urgent + offset - debt.debt, 1) * cool_interval
+            phy.request("update", hold)
+            while len(phy.grant_log) == grants and not any(
+                    state["grant"] is not None for state in phy._requests.values()):
+                await env.clocks(1)
+            device.set_temperature(self.hot, self.derate[2])
+            while len(phy.grant_log) == grants:
+                await env.clocks(1)
+            entry = phy.grant_log[-1]
+            self.audit.pause(entry["grant"], entry["fall"])
+            self.holds.append(entry)
+            await self.wait_until(lambda: debt.interval == hot_interval, 2000)
+            await env.clocks(self.hot_cycles)
+            device.set_temperature(self.cool, self.derate[1])
+            await self.wait_until(lambda: debt.interval == cool_interval, 2000)
+
+    async def body(self):
+        env = self.env
+        timing = self.cfg.timing[self.cfg.init_point]
+        assert per_bank_holds(timing, self.derate[1]) and \
+            not per_bank_holds(timing, self.derate[2]), \
+            f"precondition: the per-bank constraint must hold at shift {self.derate[1]} and " \
+            f"fail at shift {self.derate[2]}"
+        urgent = self.urgent_threshold()
+        assert urgent > 16, f"precondition: the urgent threshold {urgent} must be above 16"
+        audit = self.setup_audit()
+        self.running = True
+        for port in range(self.cfg.num_ports):
+            env.agent(port).driver.limit = 24
+        traffic = cocotb.start_soon(play(env, {p: self.tracked_stream(
+            random.Random(self.rng.random())) for p in range(self.cfg.num_ports)}))
+        await self.rounds(refresh_interval(timing, self.derate[1]),
+                          refresh_interval(timing, self.derate[2]), urgent)
+        end = env.cycle
+        self.running = False
+        await traffic
+        await env.quiesce()
+        self.measure(timing, urgent, end, audit)
+
+    def measure(self, timing, urgent, end, audit):
+        env = self.env
+        debt = env.debts[0]
+        log = after_init(env.commands[0])
+        d_ref = refresh_due_wait(timing)
+        pieces = [p for p in audit.resolve() if p.tracked and p.channel == 0]
+        acts = [c for c, _, cmd in log if cmd.name == "ACT"]
+        refabs = [c for c, _, cmd in log if cmd.name == "REFAB"]
+        refpbs = [c for c, _, cmd in log if cmd.name == "REFPB"]
+        refreshes = sorted(refabs + refpbs)
+        temp_mr = self.cfg.field_value("REF_TEMP_MR", "temp_mr_addr")
+        maintenance = [c for c, _, cmd in log
+                       if cmd.name == "MPC" or (cmd.name == "MRR" and cmd.mr_addr == temp_mr)]
+        # the specification gives no step across the change of mode, so the larger applies
+        step = max(timing.t_pbr2pbr, close_wait(timing) + timing.t_rp + 8, timing.t_rfcab)
+        precharges = [(c, cmd.bank) for c, _, cmd in log if cmd.name == "PRE"]
+        bank_acts = {bank: [c for c, _, cmd in log if cmd.name == "ACT" and cmd.bank == bank]
+                     for bank in range(16)}
+
+        def waiting(bank, start, stop):
+            # tracked pieces to the bank (any bank for None) queued across the whole span
+            return sum(1 for p in pieces if (bank is None or p.key[0] == bank)
+                       and p.handshake <= start and (p.cas is None or p.cas >= stop))
+
+        rises = [c for c, shift in debt.shifts if shift == self.derate[2]]
+        falls = [c for c, shift in debt.shifts if shift == self.derate[1]]
+        events = []
+        late_refpb = []
+        late_urgent = []
+        for entry, rise in zip(self.holds, rises):
+            fall = first_from(falls, rise) or end
+            late_refpb += [c for c in refpbs if rise + d_ref <= c < fall]
+            refab = first_from(refabs, rise)
+            resumed = entry["fall"] + 1
+            last_refpb = last_before(refpbs, rise)
+            event = {"hold_end": resumed, "debt_after_hold": debt.at(resumed),
+                     "refpb_after_hold": [c for c in refpbs if resumed <= c < rise],
+                     "rise": rise, "debt_at_rise": debt.at(rise),
+                     "refpb_after_rise": [c for c in refpbs if rise <= c < (refab or fall)],
+                     "refab": refab, "fall": fall}
+            if refab is None:
+                events.append(event)
+                continue
+            event["refab_after_rise"] = refab - rise
+            event["debt_before_refab"] = debt.at(refab - 1)
+            # the hold itself is left out
+            last_act = max(last_before(acts, refab), resumed)
+            next_act = first_from(acts, refab)
+            event["channel_act_free_before_refab"] = refab - last_act
+            event["channel_act_free_across_refab"] = next_act - last_act
+            event["refabs_in_gap"] = [c for c in refabs if last_act < c < next_act]
+
+            # urgent refreshes from the end of the hold to the REFAB
+            if debt.at(rise) >= urgent:
+                chain = [c for c in refreshes if resumed <= c <= refab]
+                if not chain or chain[0] > resumed + d_ref:
+                    late_urgent.append((resumed, "first", chain[:1]))
+                for before, after in zip(chain, chain[1:]):
+                    reads = sum(1 for c in maintenance if before < c < after)
+                    if after - before > step + reads * maintenance_wait(timing):
+                        late_urgent.append((before, after, reads))
+            gap_start = last_before(acts, rise)
+            gap_end = first_from(acts, rise)
+            event["channel_act_gap_at_rise"] = (gap_start, gap_end)
+            event["channel_waiting_across_gap"] = waiting(None, gap_start, gap_end)
+            # banks closed by a PRE since the REFPB before the rise, for the urgent REFPB
+            blocked = []
+            for cycle, bank in precharges:
+                if not (last_refpb or resumed) <= cycle <= rise:
+                    continue
+                reopened = first_from(bank_acts[bank], cycle)
+                if reopened is None:
+                    continue
+                blocked.append({"bank": bank, "closed": cycle, "act": reopened,
+                                "held": reopened - cycle,
+                                "waiting": waiting(bank, cycle, reopened)})
+            event["closed_before_rise"] = blocked
+            waited = [b for b in blocked if b["waiting"] and b["act"] > refab]
+            if waited:
+                longest = max(waited, key=lambda b: b["held"])
+                event["blocked_bank"] = longest["bank"]
+                event["blocked_bank_held"] = longest["held"]
+                event["blocked_bank_closed_before_refab"] = refab - longest["closed"]
+            events.append(event)
+
+        # longest ACT-free spans with a piece queued across them, per refresh mode
+        spans = {"per_bank": [], "all_bank": []}
+        for first, second in zip(acts, acts[1:]):
+            if second - first <= timing.t_rfcab:
+                continue
+            if any(h["grant"] <= second and first <= h["fall"] for h in self.holds):
+                continue
+            if not waiting(None, first, second):
+                continue
+            mode = "all_bank" if any(e["rise"] <= first < e["fall"] for e in events) \
+                else "per_bank"
+            spans[mode].append({"start": first, "length": second - first,
+                                "debt_at_start": debt.at(first),
+                                "refab_inside": [c for c in refabs if first < c < second]})
+        for mode in spans:
+            spans[mode] = sorted(spans[mode], key=lambda s: -s["length"])[:4]
+
+        firsts, gaps = urgent_waits(debt.history, env.commands[0], urgent, temp_mr)
+        held = hold_windows(env.phys[0].grant_log, debt, timing)
+        firsts = [(c, w) for c, w in firsts if not any(
+            c <= last and first <= c + w for first, last in held)]
+        gaps, changes = gap_steps(gaps, env.commands[0], held, timing,
+                                  max(timing.t_pbr2pbr, close_wait(timing) + timing.t_rp + 8))
+        late_first = [(c, w) for c, w in firsts if w > d_ref + COUNT_LEAD]
+        slow = [(c, w, n, limit) for c, w, n, limit in gaps
+                if w > limit + n * maintenance_wait(timing)]
+        figures = self.check(self.bound())
+        result = {"build": self.build, "urgent_threshold": urgent, "d_ref": d_ref,
+                  "t_rfcab": timing.t_rfcab, "rises": events, "act_free_spans": spans,
+                  "refpb_late_after_rise": late_refpb, "urgent_late_after_hold": late_urgent,
+                  "urgent_step_across_change": step,
+                  "urgent_first_longest": max((w for _, w in firsts), default=None),
+                  "urgent_gap_longest": max((w for _, w, _, _ in gaps), default=None),
+                  "urgent_gaps_across_mode_change": changes, "debt_peak": debt.peak,
+                  **figures}
+        env.record("test_refresh_derate_during_urgent", **result)
+        env.dump_commands()
+        self.logger.info(f"derating rise during urgent refresh: {result}")
+
+        assert len(rises) >= len(self.targets) and len(events) == len(self.targets), \
+            f"precondition: derating rises in cycles {rises}, expected one after each of " \
+            f"{len(self.targets)} holds"
+        caught = [e for e in events if e["debt_at_rise"] >= urgent
+                  and any(b["waiting"] for b in e.get("closed_before_rise", []))]
+        assert caught, \
+            f"precondition: no rise with the debt at the urgent threshold {urgent} while a " \
+            f"bank closed for its REFPB had a piece queued, rises {events}"
+        assert not late_refpb, \
+            f"REFPB in cycles {late_refpb[:4]} more than D_ref {d_ref} after a derating at " \
+            f"which the per-bank constraint fails"
+        assert not late_urgent, \
+            f"urgent refreshes after a hold with the debt at {urgent} or more: the first not " \
+            f"within D_ref {d_ref} of the end of the hold, or one more than {step} cycles " \
+            f"after the one before, plus M for each temperature read between (cycle, next or " \
+            f"'first', reads or refresh): {late_urgent[:6]}"
+        assert not late_first, \
+            f"first urgent refreshes later than D_ref {d_ref} after the credit that brought " \
+            f"the debt to {urgent} (credit cycle, wait): {late_first[:6]}"
+        assert not slow, \
+            f"urgent refreshes of one kind more than T apart, plus M for each temperature " \
+            f"read between (previous cycle, gap, reads, T): {slow[:6]}"

@@ -44,3 +44,7 @@ def test_refresh_fallback(fallback):
 
 def test_refresh_per_bank_constraint():
     run_top("RefreshPerBankConstraint", "small", "refresh_tests")
+
+
+def test_refresh_derate_during_urgent():
+    run_top("RefreshDerateDuringUrgent", "small", "refresh_tests")
