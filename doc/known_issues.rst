@@ -89,8 +89,8 @@ Weaknesses
      - A postpone limit at or below ``G`` is outside the rule of the refresh settings
      - The specification requires ``POSTPONE_LIMIT > G`` and flags a lower limit in ``CHAN_STATUS.REF_LIMIT_LOW``. A refresh is then urgent from a debt of 1 and the debt may pass the limit, up to ``G + 1``, which the top-level debt checker applies as its bound. With a temperature read or calibration interval shorter than ``D_ref`` the specification states no bound, and the checker allows one credit of slack above its bound. Everywhere else it allows none. Outside the ``test_refresh_limit_*`` tests the checker takes ``G`` of the four timing sets together, which at derating shift 3 is up to 3 credits above that of the top point's set. A REFPB that would take the debt below minus ``PULLIN_LIMIT`` is recorded but does not fail a test, because a REFPB at a bank's own deadline may come at any debt and the specification does not state that deadline.
    * - K91
-     - A rise of the derating during an urgent per-bank refresh can leave its bank blocked until the next REFAB
-     - When a temperature read raises the derating so far that per-bank refresh no longer keeps up (``8 * tPBR2PBR > 7 * R``) after an urgent refresh has closed its bank and before its REFPB is requested, the engine turns to all-bank refresh but keeps that bank blocked to traffic until the next REFAB, up to about 16 credit intervals later. A REFPB can also still issue a few cycles after the new tREFIpb takes effect (in a unit case, MRR data in cycle 2261 and a REFPB in cycle 2265 at a tREFIpb of 20), and the specification does not say how soon all-bank refresh must follow. Found by reading the refresh engine and not run at the top level. A change that dropped the pending REFPB when per-bank refresh stops did not remove the second case and was not kept.
+     - A rise of the derating that stops per-bank refresh while an urgent REFPB waits holds ACTs until the REFAB that replaces it, and the specification states no bound for that change of mode
+     - In ``test_refresh_derate_during_urgent`` (small build, point 0) a temperature read raises the derating from shift 1 to shift 2, where ``8 * tPBR2PBR > 7 * R``, 16 to 36 cycles after a PHY update hold, with reads and writes queued to every bank. Over seeds 1 to 5 the debt was at or above U (22 to 30) in 24 rises. An urgent REFPB had issued at the end of the hold, and with the debt still at U or above the next one was due. By the specification's urgent all-bank rule every bank is then closed and a REFAB follows, and the test holds it to 135 cycles (tRFCab, the larger step of the two modes) after that REFPB, plus M for each temperature read between. No REFPB followed, and the REFAB issued 36 to 56 cycles after the rise and 68 to 75 cycles after the REFPB, with one temperature read between. The channel issued no ACT for 35 to 68 cycles before the REFAB and for 170 to 203 cycles across it (tRFCab is 135), or 309 to 320 cycles where the debt was still at U after it and a second urgent REFAB followed. A bank closed between the REFPB and the rise with a piece queued to it waited 198 to 430 cycles for its next ACT, and more than 300 only where a second REFAB followed before it. In the 6 rises with the debt below U (19 to 21) ACTs went on until the REFAB became urgent, 56 to 118 cycles after the rise, and in one of them a REFPB issued 32 cycles after the rise. Every hold ended at the first REFAB, or at the second where the debt was still at U after the first, none waited for a REFAB that was not urgent, the debt stayed within the postpone limit (largest 31), and the progress audit and the aging bound passed. A unit case of the refresh engine shows a REFPB 4 cycles after the data of the MRR that set a tREFIpb of 20 (cycles 2261 and 2265). A change that dropped the pending REFPB when per-bank refresh stops did not remove that REFPB and was not kept. The bank that the engine chose for the waiting REFPB cannot be seen at the ports, and a refresh forced at a bank's own deadline with the debt below U (K88) was not produced.
    * - K92
      - With a pull-in limit of 0, a REFPB can issue at a debt of 0 or below after an all-bank repayment
      - In ``test_refresh_limit_fallback_repayment`` a REFPB issues in the idle gap after each repayment REFAB (cycles 4826, 10800, 16832 and 22806), and ``test_refresh_limit_fallback`` shows more, with no bank near its window. The specification allows a REFPB at a bank's own deadline at any debt but does not state that deadline, so the checker records these and does not fail on them. The extra refreshes cost bandwidth, not correctness.

@@ -235,6 +235,8 @@ Top-level tests
      - Checks for each project timing set that per-bank refresh meets the specification's constraint (``8 * tPBR2PBR <= 7 * R``) at the derating shifts that the per-bank tests use, that refresh of any kind keeps up through shift 2, and that the hold headroom covers the longest PHY hold
    * - ``test_refresh_per_bank_constraint``
      - Per-bank refresh at derating shift 2, where the top point's set breaks the per-bank constraint. Only REFABs may follow, the device model's window check must pass, and per-bank refresh must return once the derating falls back to shift 0
+   * - ``test_refresh_derate_during_urgent``
+     - Per-bank refresh at derating shift 1 with random reads and writes over every bank. In six rounds a PHY update holds the command bus until the debt is near the urgent threshold U (22), and the temperature read that falls due in the hold asks for shift 2, at which the per-bank constraint fails. In most rounds its data arrives while an urgent REFPB waits for tPBR2PBR with its bank closed. The debt checker, the device model, the progress audit of every tracked write and the aging check run throughout. No REFPB may issue later than D_ref after the new shift is in force, and from the end of the hold to the first REFAB every refresh must follow the one before within 135 cycles (tRFCab, the larger step of the two modes), plus M for each temperature read between. The time to the REFAB, the cycles without an ACT on the channel before and across it, and the wait for the next ACT of every bank closed before the rise with a piece queued to it are recorded (K91).
    * - ``test_refresh_pull_in``
      - Traffic and then three tREFI of idle time with a pull-in limit of 8. At least one REFPB must run ahead of its credit, and none by more than the limit.
    * - ``test_refresh_fallback[on]``, ``test_refresh_fallback[off]``

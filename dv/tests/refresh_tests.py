@@ -10,7 +10,7 @@ from model.refresh_debt import (COUNT_LEAD, close_wait, maintenance_wait, per_ba
                                 refresh_due_wait, refresh_interval, urgent_lead)
 
 from feature_tests import RefreshAudit, after_init, mixed_traffic
-from limit_tests import gap_steps, hold_windows, urgent_waits
+from limit_tests import hold_windows, urgent_waits
 from progress_tests import ProgressTest
 
 UPDATE_AT = 3000
@@ -289,8 +289,9 @@ class RefreshDerateDuringUrgent(ProgressTest):
     rules it does state: the debt never passes the postpone limit and every bank meets its
     derated window (debt checker and device model), no REFPB later than D_ref after the shift
     of 2 is in force, the urgent refreshes from the end of the hold to the REFAB each within
-    the larger step of the two modes of the one before, the oldest-urgent bound of every
-    tracked write and the aging bound of every request. For every rise it records when the
+    the larger step of the two modes of the one before, the first urgent refresh outside the
+    holds within D_ref of the credit that brought the debt to U, the oldest-urgent bound of
+    every tracked write and the aging bound of every request. For every rise it records when the
     REFAB came, how long the channel issued no ACT before and across it, and how long a
     bank closed between the last REFPB and the rise waited for its next ACT with a piece to
     it queued across the wait."""
@@ -489,23 +490,19 @@ class RefreshDerateDuringUrgent(ProgressTest):
         for mode in spans:
             spans[mode] = sorted(spans[mode], key=lambda s: -s["length"])[:4]
 
-        firsts, gaps = urgent_waits(debt.history, env.commands[0], urgent, temp_mr)
+        # urgent chains after the holds are checked above, so only the first waits are kept
+        firsts, _ = urgent_waits(debt.history, env.commands[0], urgent, temp_mr)
         held = hold_windows(env.phys[0].grant_log, debt, timing)
         firsts = [(c, w) for c, w in firsts if not any(
             c <= last and first <= c + w for first, last in held)]
-        gaps, changes = gap_steps(gaps, env.commands[0], held, timing,
-                                  max(timing.t_pbr2pbr, close_wait(timing) + timing.t_rp + 8))
         late_first = [(c, w) for c, w in firsts if w > d_ref + COUNT_LEAD]
-        slow = [(c, w, n, limit) for c, w, n, limit in gaps
-                if w > limit + n * maintenance_wait(timing)]
         figures = self.check(self.bound())
         result = {"build": self.build, "urgent_threshold": urgent, "d_ref": d_ref,
                   "t_rfcab": timing.t_rfcab, "rises": events, "act_free_spans": spans,
                   "refpb_late_after_rise": late_refpb, "urgent_late_after_hold": late_urgent,
                   "urgent_step_across_change": step,
                   "urgent_first_longest": max((w for _, w in firsts), default=None),
-                  "urgent_gap_longest": max((w for _, w, _, _ in gaps), default=None),
-                  "urgent_gaps_across_mode_change": changes, "debt_peak": debt.peak,
+                  "debt_peak": debt.peak,
                   **figures}
         env.record("test_refresh_derate_during_urgent", **result)
         env.dump_commands()
@@ -527,9 +524,7 @@ class RefreshDerateDuringUrgent(ProgressTest):
             f"within D_ref {d_ref} of the end of the hold, or one more than {step} cycles " \
             f"after the one before, plus M for each temperature read between (cycle, next or " \
             f"'first', reads or refresh): {late_urgent[:6]}"
+        assert firsts, f"precondition: the debt never reached {urgent} outside the holds"
         assert not late_first, \
             f"first urgent refreshes later than D_ref {d_ref} after the credit that brought " \
             f"the debt to {urgent} (credit cycle, wait): {late_first[:6]}"
-        assert not slow, \
-            f"urgent refreshes of one kind more than T apart, plus M for each temperature " \
-            f"read between (previous cycle, gap, reads, T): {slow[:6]}"
