@@ -4,8 +4,7 @@ import cocotb
 import pyuvm
 
 from env.base_test import YdmTest
-from env.sequences import play, read_item, write_item
-from model.burst import Ax
+from env.sequences import play
 from model.refresh_debt import (COUNT_LEAD, close_wait, maintenance_wait, per_bank_holds,
                                 refresh_due_wait, refresh_interval, urgent_lead)
 
