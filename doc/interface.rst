@@ -747,7 +747,7 @@ A word is decoded from its stored data ``d`` and stored check byte ``k``. Its sy
      - uncorrectable
      - not defined
 
-A poisoned word is stored with the check byte ``encode(d) XOR 0xFF``. Its syndrome 0xFF has eight bits set, so it decodes as uncorrectable whatever its data, and it is counted and reported as uncorrectable.
+A poisoned word is stored with the check byte ``encode(d) XOR 0x7F``. Its syndrome 0x7F has seven bits set and is no column of the code, so it decodes as uncorrectable whatever its data, and it is counted and reported as uncorrectable. A poisoned word with one more flipped bit, data or check, has a syndrome of even weight and also decodes as uncorrectable.
 
 Layout
 ~~~~~~
@@ -757,7 +757,7 @@ Column pieces 0 to 55 of every row hold data and column pieces 56 to 63 hold che
 Address map with ECC
 ~~~~~~~~~~~~~~~~~~~~
 
-The column of a piece is taken from two places. Column bits 2:0 come from the three positions from ``MAP_ROWCOL.COL_POS`` and column bits 5:3 from the three positions from ``ECC_CTRL.COLHI_POS``. The other fields of the map are used as with ECC off. With ``COLHI_POS`` equal to ``COL_POS + 3``, which holds for the reset values, the map gives the same columns as with ECC off.
+The column of a piece is taken from two places. Column bits 2:0 come from the three positions from ``MAP_ROWCOL.COL_POS`` and column bits 5:3 from the three positions from ``ECC_CTRL.COLHI_POS``. The other fields of the map are used as with ECC off. The row field reads the three positions from ``COLHI_POS`` as zeros, so that the row bits above those that the devices decode stay zero when ``COLHI_POS`` lies inside the row field, as in the maps below. With ``COLHI_POS`` equal to ``COL_POS + 3``, which holds for the reset values, the map gives the same columns as with ECC off.
 
 A piece whose mapped column is 56 to 63 has no memory behind it and is answered like a piece at or above ``MAP_SIZE``. A read returns ``DECERR`` and zero data on the beats of that piece, and the other beats of the burst as normal. A write burst that contains such a piece gets ``DECERR``, the bytes of that piece are not written and the other pieces of the burst are written. The piece enters no queue, so a wrong map leaves holes in the address space and never writes over check bytes.
 

@@ -2,8 +2,8 @@
 
 Field names are those of the MAP registers in common.ydm_regmap. The bank index is
 {bank group, bank}, so bits 3:2 are the bank group. With ``ecc_en`` the column takes bits 2:0
-from ``col_pos`` and bits 5:3 from ``colhi_pos``, and a piece mapped to a check column is out
-of range.
+from ``col_pos`` and bits 5:3 from ``colhi_pos``, the row field reads those three positions as
+zero, and a piece mapped to a check column is out of range.
 """
 
 PIECE_SHIFT = 6
@@ -70,7 +70,10 @@ class AddressMap:
         col = 0
         for pos, width, lsb in self._col_fields():
             col |= ((piece >> pos) & ((1 << width) - 1)) << lsb
-        row = (piece >> self.row_pos) & ((1 << ROW_BITS) - 1)
+        row_source = piece
+        if self.ecc_en:
+            row_source &= ~(((1 << (COL_BITS - COL_LOW_BITS)) - 1) << self.colhi_pos)
+        row = (row_source >> self.row_pos) & ((1 << ROW_BITS) - 1)
         return channel, bank, row, col
 
     def to_addr(self, channel, bank, row, col):

@@ -105,7 +105,7 @@ def test_partly_written_word():
 
 def test_poison_only_where_expected():
     image, written = group_image(5)
-    change_check(image, 43, 1, lambda b: b ^ 0xFF)
+    change_check(image, 43, 1, lambda b: b ^ ecc.POISON)
     assert ecc_mismatches(image, written, unwritten) == [(POISON, BANK, ROW, 43, 1)]
     assert ecc_mismatches(image, written, unwritten, poisoned={(BANK, ROW, 43, 1)}) == []
     # a wrong check byte is not excused as poison
@@ -196,7 +196,7 @@ def test_check_uses_device_flips_and_poison():
     check(None, [device], reference, address_map, accesses=[Access([])], ecc=True)
 
     checks = bytearray(device.memory[(BANK, ROW, 62)])
-    checks[8 * 3 + 6] ^= 0xFF
+    checks[8 * 3 + 6] ^= ecc.POISON
     device.memory[(BANK, ROW, 62)] = checks
     with pytest.raises(ConsistencyError, match="word 6: unexpected poison"):
         check(None, [device], reference, address_map, accesses=[Access([])], ecc=True)

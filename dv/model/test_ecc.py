@@ -85,20 +85,16 @@ def test_poison():
     rng = random.Random(8)
     for word in WORDS + [rng.getrandbits(64) for _ in range(50)]:
         result = ecc.decode(word, ecc.poison(word))
-        assert result.kind == ecc.UNCORRECTABLE and result.syndrome == 0xFF
-        # one further bit error leaves it uncorrectable, except a data bit whose column is
-        # the complement of another column, which is then miscorrected
+        assert result.kind == ecc.UNCORRECTABLE and result.syndrome == 0x7F
+        # one further bit error, data or check, leaves it uncorrectable
         for bit in range(72):
             result = ecc.decode(*flip(word, ecc.poison(word), bit))
-            complement = bit < 64 and (ecc.COLUMNS[bit] ^ 0xFF) in ecc.COLUMNS
-            assert result.uncorrectable != complement, (word, bit)
+            assert result.uncorrectable, (word, bit)
 
 
-def test_poison_complements():
-    # the rotations of 0xE0 and of 0x1F are complements of each other
-    weak = [d for d in range(64) if (ecc.COLUMNS[d] ^ 0xFF) in ecc.COLUMNS]
-    assert sorted(ecc.COLUMNS[d] for d in weak) == sorted(
-        [0x07, 0x0E, 0x1C, 0x38, 0x70, 0xE0, 0xC1, 0x83] + ecc.COLUMNS[56:])
+def test_poison_syndrome_is_no_column():
+    assert ecc.POISON not in ecc.COLUMNS
+    assert ecc.POISON.bit_count() == 7
 
 
 def test_piece_words_little_endian():
@@ -115,7 +111,7 @@ def test_piece_decode_and_poison():
     rng = random.Random(9)
     piece = rng.randbytes(64)
     checks = ecc.encode_piece(piece, poisoned=0b00100000)
-    assert checks[5] == ecc.encode(ecc.words(piece)[5]) ^ 0xFF
+    assert checks[5] == ecc.encode(ecc.words(piece)[5]) ^ 0x7F
     assert ecc.piece_status(piece, checks) == ecc.UNCORRECTABLE
     broken = bytearray(piece)
     broken[19] ^= 0x40

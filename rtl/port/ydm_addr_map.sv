@@ -20,8 +20,10 @@ module ydm_addr_map
   localparam logic [CHAN_W-1:0] CHAN_MASK = CHAN_W'(NUM_CHANNELS - 1);
   localparam int unsigned COL_LOW_W = 3;
   localparam int unsigned COL_HIGH_W = COL_W - COL_LOW_W;
+  localparam logic [COL_HIGH_W-1:0] COLHI_MASK = '1;
 
   logic [SEL_W-1:0] piece_bits;
+  logic [SEL_W-1:0] row_source;
   /* verilator lint_off UNUSEDSIGNAL */
   // shifted copies of the piece address, only the low bits are fields
   logic [SEL_W-1:0] row_field;
@@ -62,7 +64,10 @@ module ydm_addr_map
   assign bank = bank_bits ^ hash_bits;
 
   // row and column fields
-  assign row_field = piece_bits >> map_cfg_i.row_pos;
+  // with ecc on, the row field reads the column bits 5:3 positions as zero
+  assign row_source = map_cfg_i.ecc_en ? piece_bits & ~(SEL_W'(COLHI_MASK) << map_cfg_i.colhi_pos)
+                                      : piece_bits;
+  assign row_field = row_source >> map_cfg_i.row_pos;
   assign col_field = piece_bits >> map_cfg_i.col_pos;
   assign colhi_field = piece_bits >> map_cfg_i.colhi_pos;
 

@@ -58,13 +58,17 @@ def layout(num_channels, chan_first=True, xor_en=0, mem_size_mb=64):
                   num_channels=num_channels)
 
 
-def ecc_layout(num_channels):
-    """An injective map with inline ECC: column bits 2:0 low, bits 5:3 between bank and row."""
+def ecc_layout(num_channels, colhi_in_row=False):
+    """An injective map with inline ECC: column bits 2:0 low, bits 5:3 between bank and row, or
+    inside the row field as in the specification's maps, where the row reads them as zero."""
     k = {1: 0, 2: 1, 4: 2}[num_channels]
     col = k
     bank = col + 3
     colhi = bank + 4
     row = colhi + 3
+    if colhi_in_row:
+        row = bank + 4
+        colhi = row
     return MapCfg(chan_pos=(0, 1), ba_pos=(bank, bank + 1), bg_pos=(bank + 2, bank + 3),
                   col_pos=col, row_pos=row, xor_pos=(row, row + 1, row + 2, row + 3),
                   num_channels=num_channels, ecc_en=1, colhi_pos=colhi)
@@ -84,7 +88,10 @@ def map_piece(cfg, pa):
     ba = bank[0] | (bank[1] << 1)
     bg = bank[2] | (bank[3] << 1)
     field_src = pa & ((1 << PA_BITS) - 1)
-    row = (field_src >> cfg.row_pos) & ((1 << 18) - 1) if cfg.row_pos < 64 else 0
+    row_src = field_src
+    if cfg.ecc_en and cfg.colhi_pos < 64:
+        row_src &= ~(7 << cfg.colhi_pos)
+    row = (row_src >> cfg.row_pos) & ((1 << 18) - 1) if cfg.row_pos < 64 else 0
     col = (field_src >> cfg.col_pos) & 63 if cfg.col_pos < 64 else 0
     oor = ((pa * PIECE) >> 20) >= cfg.mem_size_mb
     if cfg.ecc_en:

@@ -155,7 +155,18 @@ async def errors(dut):
 async def ecc_column_map(dut):
     """With ECC on, column bits 5:3 come from COLHI_POS and pieces in columns 56 to 63 get
     DECERR, reads with zero data and writes without effect."""
-    tb = PortTb(dut, seed=71, cfg=pm.ecc_layout(len(dut.rb_fill_valid)))
+    await ecc_map_traffic(dut, pm.ecc_layout(len(dut.rb_fill_valid)))
+
+
+@cocotb.test()
+@cycle_limit
+async def ecc_column_map_in_row(dut):
+    """With COLHI_POS inside the row field, the row reads those positions as zero."""
+    await ecc_map_traffic(dut, pm.ecc_layout(len(dut.rb_fill_valid), colhi_in_row=True))
+
+
+async def ecc_map_traffic(dut, cfg):
+    tb = PortTb(dut, seed=71, cfg=cfg)
     await tb.start()
     tb.set_backpressure(r_stall=0.2, b_stall=0.2, w_gap=0.2)
     rng = random.Random(17)
