@@ -3,6 +3,20 @@ Known issues
 
 This list holds every missing feature, layout miss, failing test, missed target and known weakness of the current state, one line each with its reason. A failing test stays in the suite. It is marked as an expected failure that names its line here, so ``make test`` still runs it and reports it without failing.
 
+Missing features
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - Id
+     - Item
+     - Reason
+   * - K93
+     - Inline ECC is specified but only partly built
+     - The interface specification states the feature (Interface specification, "Inline ECC"). The register block holds ECC_CTRL, ECC_FILL, ECC_INIT, ECC_INJECT and the interrupt bit, and the address map takes column bits 5:3 from ``COLHI_POS`` and gives DECERR to check columns. The encode and decode stages, the check WRs and check RDs, the ECC cache, the fills and poison, the zero fill at initialization, the ECC counters and the error logs are not built, so ``ECC_EN`` set gives no protection, the interrupt bit is never set and ``ECC_INJECT.ARM`` is never cleared. ECC_LOG_ADDR, ECC_LOG_INFO and ECC_CNT are unmapped. With ``ECC_EN`` at its reset value of 0 the controller is unchanged.
+
 Layout
 ------
 
