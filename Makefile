@@ -9,11 +9,19 @@ TEST_STAMP  := $(BUILD_DIR)/sim/suite.done
 
 all: lint elab test
 
-lint: $(addprefix lint-,$(BUILDS))
+LINT_UNITS  := ydm_ecc_enc ydm_ecc_dec
+
+lint: $(addprefix lint-,$(BUILDS)) $(addprefix lint-unit-,$(LINT_UNITS))
 
 lint-%:
 	$(VERILATOR) --lint-only -Wall rtl/lint/ydm.vlt -F rtl/ydm_$*.f --top-module ydm_top
 	slang --quiet -F rtl/ydm_$*.f --top ydm_top
+
+# Units that no build instantiates yet are linted as tops of their own. Alone, a unit leaves
+# most package constants unused, so that warning is off for these runs only.
+lint-unit-%:
+	$(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM rtl/lint/ydm.vlt -F rtl/ydm_files.f --top-module $*
+	slang --quiet -F rtl/ydm_files.f --top $*
 
 elab: $(addprefix elab-,$(BUILDS))
 

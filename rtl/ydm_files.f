@@ -1,5 +1,6 @@
 +incdir+include
 pkg/ydm_pkg.sv
+pkg/ydm_ecc_pkg.sv
 prim/ydm_reset_sync.sv
 prim/ydm_fifo.sv
 prim/ydm_skid.sv
@@ -40,6 +41,8 @@ chan/ydm_phy_if.sv
 chan/ydm_rdret.sv
 chan/ydm_wrdata.sv
 chan/ydm_counters.sv
+chan/ydm_ecc_enc.sv
+chan/ydm_ecc_dec.sv
 chan/ydm_channel.sv
 regs/ydm_regs_pkg.sv
 regs/ydm_regs.sv
