@@ -24,6 +24,7 @@ chan/ydm_txq_ins.sv
 chan/ydm_txq.sv
 chan/ydm_ecc_cache_window.sv
 chan/ydm_ecc_cache.sv
+chan/ydm_ecc_read.sv
 chan/ydm_sched_pick.sv
 chan/ydm_sched_ready.sv
 chan/ydm_sched_mode.sv
@@ -45,6 +46,8 @@ chan/ydm_wrdata.sv
 chan/ydm_counters.sv
 chan/ydm_ecc_enc.sv
 chan/ydm_ecc_dec.sv
+chan/ydm_ecc_read_check.sv
+chan/ydm_ecc_counters.sv
 chan/ydm_channel.sv
 regs/ydm_regs_pkg.sv
 regs/ydm_regs.sv

@@ -43,6 +43,11 @@ TSET_LAYOUT = [
     [("t_refi", 0, 16, 1872), ("rl", 16, 6, 12), ("wl", 24, 6, 6)],
 ]
 
+ECC_COUNTER_WORDS = [
+    ("ecc_corrected", 0x00), ("ecc_uncorrectable", 0x04), ("ecc_check_rds", 0x08),
+    ("ecc_cache_hits", 0x0C), ("ecc_check_wrs", 0x10),
+]
+
 COUNTER_WORDS = [
     ("cycles", 0x00), ("busy", 0x04), ("row_hits", 0x08), ("row_misses", 0x0C),
     ("turnarounds", 0x10), ("rd_cas", 0x14), ("wr_cas", 0x18), ("acts", 0x1C),
@@ -232,6 +237,15 @@ class RegMap:
         self._add("ECC_INJECT", 0x038C, [
             ("arm", 0, 1, RW, 0), ("two_bits", 1, 1, RW, 0), ("channel", 4, 2, RW, 0),
             ("bit_a", 8, 3, RW, 0), ("bit_b", 12, 3, RW, 0)])
+        for c in range(self.num_channels):
+            self._add(f"ECC_LOG_ADDR{c}", 0x03A0 + 8 * c, [
+                ("col", 0, 6, RO), ("ba", 6, 2, RO), ("bg", 8, 2, RO), ("row", 10, 18, RO)])
+            self._add(f"ECC_LOG_INFO{c}", 0x03A4 + 8 * c, [
+                ("valid", 0, 1, W1C), ("overflow", 1, 1, RO), ("uncorrectable", 2, 1, RO),
+                ("fill", 3, 1, RO), ("word", 4, 3, RO), ("syndrome", 8, 8, RO)])
+            for name, ofs in ECC_COUNTER_WORDS:
+                self._add(f"ECC_CNT{c}_{name[4:].upper()}", self.ecc_counter_offset(c, ofs),
+                          [(name, 0, 32, RO)])
 
         # counters
         for c in range(self.num_channels):
@@ -254,6 +268,10 @@ class RegMap:
     @staticmethod
     def counter_offset(channel, ofs=0):
         return 0x1000 + 0x100 * channel + ofs
+
+    @staticmethod
+    def ecc_counter_offset(channel, ofs=0):
+        return 0x0800 + 0x20 * channel + ofs
 
     def timing_set_words(self, point, values):
         """(offset, word) pairs that program timing set `point` from a dict of field values.

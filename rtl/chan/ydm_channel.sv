@@ -27,6 +27,10 @@ module ydm_channel
   output logic                                   empty_o,
   output chan_status_t                           status_o,
   output chan_counters_t                         counters_o,
+  output ecc_counters_t                          ecc_counters_o,
+  output logic                                   ecc_log_o,
+  output ecc_log_t                               ecc_log_entry_o,
+  output logic                                   ecc_uncorrectable_o,
 
   // port streams
   input  logic                                   read_any_i,
@@ -42,6 +46,7 @@ module ydm_channel
   // return buffer to ports
   output logic                                   rb_fill_valid_o,
   output rb_owner_t                              rb_fill_o,
+  output logic                                   rb_fill_error_o,
   output logic      [PIECE_W-1:0]                rb_fill_data_o,
   input  logic      [NUM_PORTS-1:0]              rb_rd_req_i,
   input  logic      [NUM_PORTS-1:0][RB_IDX_W-1:0] rb_rd_line_i,
@@ -180,6 +185,7 @@ module ydm_channel
   logic                      rd_fill_valid;
   rb_owner_t                 rd_fill_owner;
   logic [PIECE_W-1:0]        rd_fill_data;
+  logic                      rd_fill_error;
   logic                      fwd_fill_valid;
   rb_owner_t                 fwd_fill_owner;
   logic [PIECE_W-1:0]        fwd_fill_data;
@@ -500,12 +506,73 @@ module ydm_channel
     status_o.ref_limit_low = refresh_limit_low;
   end
 
+  // inline ecc read side
+  // The queues and the scheduler issue no check rd or check wr yet, so every slot
+  // reaches the phy interface as a data rd or data wr with no cache line.
+  ecc_slot_t [1:0]           ecc_slot;
+  ecc_slot_t [1:0]           ecc_slot_phy;
+  ecc_wr_t                   ecc_wr;
+  logic                      ecc_en;
+  logic                      ecc_retire;
+  logic                      ecc_fill;
+  logic [PIECE_W-1:0]        ecc_fill_data;
+  logic                      ecc_update;
+  ecc_group_t                ecc_update_group;
+  ecc_wr_t                   ecc_update_wr;
+  logic                      ecc_read;
+  logic [ECC_LINE_W-1:0]     ecc_line;
+  logic [ECC_WORD_IDX_W-1:0] ecc_read_word;
+  logic [ECC_WORD_W-1:0]     ecc_check;
+  ecc_event_t                ecc_event;
+
+  assign ecc_en   = cfg_i.map.ecc_en;
+  assign ecc_slot = '0;
+  assign ecc_wr   = '0;
+
+  ydm_ecc_read u_ecc_read (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .enable_i      (ecc_en),
+    .flush_i       (seq_start_i && (seq_entry_i == SEQ_INIT)),
+    .lookup_group_i('0),
+    .slot_i        (slot),
+    .ecc_slot_i    (ecc_slot),
+    .ecc_slot_o    (ecc_slot_phy),
+    .retire_i      (ecc_retire),
+    .fill_i        (ecc_fill),
+    .fill_data_i   (ecc_fill_data),
+    .update_i      (ecc_update),
+    .update_group_i(ecc_update_group),
+    .update_wr_i   (ecc_update_wr),
+    .read_i        (ecc_read),
+    .line_i        (ecc_line),
+    .read_word_i   (ecc_read_word),
+    .check_o       (ecc_check),
+    // insertion lookups and line broadcasts belong to the read queue
+    /* verilator lint_off PINCONNECTEMPTY */
+    .lookup_hit_o  (),
+    .lookup_line_o (),
+    .alloc_ready_o (),
+    .alloc_o       (),
+    .alloc_prev_o  (),
+    .evict_o       (),
+    .evict_line_o  ()
+    /* verilator lint_on PINCONNECTEMPTY */
+  );
+
   ydm_phy_if u_phy_if (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .phy_cfg_i         (cfg_i.phy),
     .tset_i            (tset),
     .slot_i            (slot),
+    .ecc_en_i          (ecc_en),
+    .ecc_slot_i        (ecc_slot_phy),
+    .ecc_wr_i          (ecc_wr),
+    // check wrs are not issued yet, so nothing waits on the payload fifo
+    /* verilator lint_off PINCONNECTEMPTY */
+    .ecc_wr_ready_o    (),
+    /* verilator lint_on PINCONNECTEMPTY */
     .phy_cmd_o         (phy_cmd_o),
     .wd_start_o        (wd_start),
     .phy_rddata_valid_i(phy_rddata_valid_i),
@@ -513,6 +580,18 @@ module ydm_channel
     .rd_fill_valid_o   (rd_fill_valid),
     .rd_fill_owner_o   (rd_fill_owner),
     .rd_fill_data_o    (rd_fill_data),
+    .rd_fill_error_o   (rd_fill_error),
+    .ecc_retire_o      (ecc_retire),
+    .ecc_fill_o        (ecc_fill),
+    .ecc_fill_data_o   (ecc_fill_data),
+    .ecc_update_o      (ecc_update),
+    .ecc_update_group_o(ecc_update_group),
+    .ecc_update_wr_o   (ecc_update_wr),
+    .ecc_read_o        (ecc_read),
+    .ecc_line_o        (ecc_line),
+    .ecc_read_word_o   (ecc_read_word),
+    .ecc_check_i       (ecc_check),
+    .ecc_event_o       (ecc_event),
     .mrr_valid_o       (mrr_valid),
     .mrr_data_o        (mrr_data),
     .seq_busy_i        (seq_busy_o),
@@ -544,6 +623,7 @@ module ydm_channel
     .rd_fill_valid_i (rd_fill_valid),
     .rd_fill_owner_i (rd_fill_owner),
     .rd_fill_data_i  (rd_fill_data),
+    .rd_fill_error_i (rd_fill_error),
     .fwd_fill_valid_i(fwd_fill_valid),
     .fwd_fill_owner_i(fwd_fill_owner),
     .fwd_fill_data_i (fwd_fill_data),
@@ -551,6 +631,7 @@ module ydm_channel
     .fill_valid_o    (rb_fill_valid_o),
     .fill_o          (rb_fill_o),
     .fill_data_o     (rb_fill_data_o),
+    .fill_error_o    (rb_fill_error_o),
     .rd_req_i        (rb_rd_req_i),
     .rd_line_i       (rb_rd_line_i),
     .rd_gnt_o        (rb_rd_gnt_o),
@@ -605,5 +686,18 @@ module ydm_channel
     .upd_ack_i      (phy_upd_ack_o || phy_retrain_ack_o),
     .counters_o     (counters_o)
   );
+
+  ydm_ecc_counters u_ecc_counters (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .snapshot_i(snapshot_i),
+    .clear_i   (counter_clear_i),
+    .event_i   (ecc_event),
+    .counters_o(ecc_counters_o)
+  );
+
+  assign ecc_log_o           = ecc_event.log;
+  assign ecc_log_entry_o     = ecc_event.entry;
+  assign ecc_uncorrectable_o = ecc_event.uncorrectable != '0;
 
 endmodule

@@ -2,6 +2,7 @@
 
 module ydm_phy_if
   import ydm_pkg::*;
+  import ydm_ecc_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -11,6 +12,10 @@ module ydm_phy_if
     input timing_set_t tset_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input slot_cmd_t [1:0] slot_i,
+    input logic ecc_en_i,
+    input ecc_slot_t [1:0] ecc_slot_i,
+    input ecc_wr_t ecc_wr_i,
+    output logic ecc_wr_ready_o,
     output phy_cmd_t [1:0] phy_cmd_o,
     output logic wd_start_o,
     input logic phy_rddata_valid_i,
@@ -18,6 +23,18 @@ module ydm_phy_if
     output logic rd_fill_valid_o,
     output rb_owner_t rd_fill_owner_o,
     output logic [PIECE_W-1:0] rd_fill_data_o,
+    output logic rd_fill_error_o,
+    output logic ecc_retire_o,
+    output logic ecc_fill_o,
+    output logic [PIECE_W-1:0] ecc_fill_data_o,
+    output logic ecc_update_o,
+    output ecc_group_t ecc_update_group_o,
+    output ecc_wr_t ecc_update_wr_o,
+    output logic ecc_read_o,
+    output logic [ECC_LINE_W-1:0] ecc_line_o,
+    output logic [ECC_WORD_IDX_W-1:0] ecc_read_word_o,
+    input logic [ECC_PIECE_CHECK_W-1:0] ecc_check_i,
+    output ecc_event_t ecc_event_o,
     output logic mrr_valid_o,
     output logic [MR_DATA_W-1:0] mrr_data_o,
     input logic seq_busy_i,
@@ -35,7 +52,8 @@ module ydm_phy_if
     output logic idle_o
 );
 
-  localparam int unsigned ORDER_DEPTH = 64;
+  localparam int unsigned CHECK_WR_DEPTH = 8;
+  localparam int unsigned CHECK_WR_CNT_W = $clog2(CHECK_WR_DEPTH + 1);
   localparam int unsigned LAT_W = $bits(tset_i.wl);
   localparam int unsigned LINE_LEN = 2 ** LAT_W - 1;
   localparam int unsigned SEG_W = 64;
@@ -45,9 +63,17 @@ module ydm_phy_if
   localparam int unsigned GROUP_W = 3;
   localparam int unsigned WINDOW_W = $bits(phy_cfg_i.upd_window);
 
+  // With ecc off every ecc field is zero, so the fifo runs as without them.
   typedef struct packed {
-    logic      mrr;
-    rb_owner_t owner;
+    logic                  mrr;
+    rb_owner_t             owner;
+    logic                  data_rd;
+    logic                  check_rd;
+    logic                  check_wr;
+    logic                  fill;
+    logic [ECC_LINE_W-1:0] line;
+    logic [ECC_WORDS-1:0]  need;
+    dram_addr_t            addr;
   } rd_order_t;
 
   typedef enum logic [1:0] {
@@ -59,6 +85,7 @@ module ydm_phy_if
   // issued commands
   logic [1:0] rd_on_slot;
   logic [1:0] wr_on_slot;
+  logic [1:0] check_wr_on_slot;
   logic any_cmd;
   logic order_push;
   rd_order_t order_in;
@@ -75,6 +102,12 @@ module ydm_phy_if
   logic [NUM_SEGS-1:0] seg_load;
   logic [NUM_SEGS-1:0][SEG_W-1:0] seg_lane;
   logic [NUM_SEGS-1:0] seg_from_phy;
+  logic [PIECE_W-1:0] piece;
+
+  // ecc cache side
+  logic check_wr_head;
+  ecc_wr_t check_wr_payload;
+  logic [CHECK_WR_CNT_W-1:0] check_wr_count;
   logic mrr_valid_q;
   logic [MR_DATA_W-1:0] mrr_data_q;
 
@@ -100,19 +133,50 @@ module ydm_phy_if
     assign rd_on_slot[k] = slot_i[k].cmd.valid &&
         ((slot_i[k].cmd.cmd == CMD_RD) || (slot_i[k].cmd.cmd == CMD_MRR));
     assign wr_on_slot[k] = slot_i[k].cmd.valid && (slot_i[k].cmd.cmd == CMD_WR);
+    assign check_wr_on_slot[k] = ecc_en_i && wr_on_slot[k] && ecc_slot_i[k].check;
   end
 
   assign any_cmd = slot_i[0].cmd.valid || slot_i[1].cmd.valid;
 
-  // read order, owner or mrr marker per read command
-  assign order_push = |rd_on_slot;
-  assign order_in.mrr = rd_on_slot[0] ? (slot_i[0].cmd.cmd == CMD_MRR) :
-      (slot_i[1].cmd.cmd == CMD_MRR);
-  assign order_in.owner = rd_on_slot[0] ? slot_i[0].owner : slot_i[1].owner;
+  // read order, owner or mrr marker per read command, and the check wrs between them
+  logic cas_slot;
+  logic [ECC_WORDS-1:0] ecc_need;
+  logic [ECC_LINE_W-1:0] ecc_line;
+  logic ecc_check_slot;
+  logic ecc_fill;
+  logic is_rd;
+
+  assign order_push = (|rd_on_slot) || (|check_wr_on_slot);
+  assign cas_slot = !(rd_on_slot[0] || check_wr_on_slot[0]);
+  assign is_rd = slot_i[cas_slot].cmd.cmd == CMD_RD;
+  assign ecc_check_slot = ecc_en_i && ecc_slot_i[cas_slot].check;
+  assign ecc_fill = ecc_en_i && ecc_slot_i[cas_slot].fill;
+  assign ecc_line = ecc_en_i ? ecc_slot_i[cas_slot].line : '0;
+  assign ecc_need = ecc_en_i ? ecc_slot_i[cas_slot].need : '0;
+
+  always_comb begin
+    order_in          = '0;
+    order_in.mrr      = slot_i[cas_slot].cmd.cmd == CMD_MRR;
+    order_in.owner    = slot_i[cas_slot].owner;
+    order_in.data_rd  = ecc_en_i && is_rd && !ecc_check_slot;
+    order_in.check_rd = is_rd && ecc_check_slot;
+    order_in.check_wr = |check_wr_on_slot;
+    order_in.fill     = ecc_fill && is_rd && !ecc_check_slot;
+    order_in.line     = ecc_line;
+    order_in.need     = is_rd && !ecc_check_slot ? ecc_need : '0;
+    if (ecc_en_i) begin
+      order_in.addr = '{
+          row: slot_i[cas_slot].cmd.row,
+          bg: slot_i[cas_slot].cmd.bg,
+          ba: slot_i[cas_slot].cmd.ba,
+          col: slot_i[cas_slot].cmd.col
+      };
+    end
+  end
 
   ydm_fifo #(
       .data_t(rd_order_t),
-      .DEPTH (ORDER_DEPTH)
+      .DEPTH (PHY_ORDER_DEPTH)
   ) u_order (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -136,7 +200,7 @@ module ydm_phy_if
   assign last_group = GROUP_W'(burst_cycles(tset_i.ratio) - 1'b1);
   assign in_last    = (group_q == last_group);
   assign last_data  = phy_rddata_valid_i && in_last;
-  assign order_pop  = last_data;
+  assign order_pop  = last_data || check_wr_head;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,17 +242,79 @@ module ydm_phy_if
     end
   end
 
-  // The fill data leaves in the cycle of the last group, combinational from
+  // The piece is complete in the cycle of the last group, combinational from
   // the phy input, to keep the cut-through latency at one cycle.
   always_comb begin
     for (int s = 0; s < NUM_SEGS - 1; s++) begin
-      rd_fill_data_o[s*SEG_W+:SEG_W] = seg_from_phy[s] ? seg_lane[s] : assembly_q[s];
+      piece[s*SEG_W+:SEG_W] = seg_from_phy[s] ? seg_lane[s] : assembly_q[s];
     end
-    rd_fill_data_o[(NUM_SEGS-1)*SEG_W+:SEG_W] = seg_lane[NUM_SEGS-1];
+    piece[(NUM_SEGS-1)*SEG_W+:SEG_W] = seg_lane[NUM_SEGS-1];
   end
 
-  assign rd_fill_valid_o = in_last && !order_head.mrr;
-  assign rd_fill_owner_o = order_head.owner;
+  // ecc cache at the fifo head, in issue order
+  // A data rd reads its check bytes with its first group, so they are held by the
+  // last group. A check wr at the head leaves in one cycle, which the turnaround
+  // around it always leaves free of read data.
+  assign check_wr_head = !order_empty && order_head.check_wr;
+  assign ecc_read_o = phy_rddata_valid_i && (group_q == '0) && order_head.data_rd;
+  assign ecc_read_word_o = order_head.addr.col[ECC_WORD_IDX_W-1:0];
+  assign ecc_line_o = order_head.line;
+  assign ecc_retire_o = last_data && (order_head.data_rd || order_head.check_rd);
+  assign ecc_fill_o = last_data && order_head.check_rd;
+  assign ecc_fill_data_o = piece;
+  assign ecc_update_o = check_wr_head;
+  assign ecc_update_group_o = ecc_check_group_of(order_head.addr);
+  assign ecc_update_wr_o = check_wr_payload;
+
+  ydm_fifo #(
+      .data_t(ecc_wr_t),
+      .DEPTH (CHECK_WR_DEPTH)
+  ) u_check_wr (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .push_i (|check_wr_on_slot),
+      .data_i (ecc_wr_i),
+      .pop_i  (check_wr_head),
+      .data_o (check_wr_payload),
+      .count_o(check_wr_count),
+      // the ready flag keeps the fifo from filling, which the prim checks
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full_o (),
+      .empty_o()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Two free entries cover a check wr registered into the slots in the cycle
+  // that reads the flag and one issued from the slots in that cycle.
+  assign ecc_wr_ready_o = 32'(check_wr_count) + 2 <= CHECK_WR_DEPTH;
+
+  // decode, bypassed without a cycle when ecc is off
+  ydm_ecc_read_check u_read_check (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (ecc_en_i),
+      .valid_i        (in_last && !order_head.mrr && !order_head.check_rd),
+      .owner_i        (order_head.owner),
+      .need_i         (order_head.need),
+      .fill_i         (order_head.fill),
+      .addr_i         (order_head.addr),
+      .data_i         (piece),
+      .check_i        (ecc_check_i),
+      .valid_o        (rd_fill_valid_o),
+      .owner_o        (rd_fill_owner_o),
+      .data_o         (rd_fill_data_o),
+      .error_o        (rd_fill_error_o),
+      .corrected_o    (ecc_event_o.corrected),
+      .uncorrectable_o(ecc_event_o.uncorrectable),
+      .log_o          (ecc_event_o.log),
+      .log_entry_o    (ecc_event_o.entry)
+  );
+
+  // issue events
+  assign ecc_event_o.check_rd = order_push && order_in.check_rd;
+  assign ecc_event_o.cache_hit = order_push && order_in.data_rd && ecc_slot_i[cas_slot].hit;
+  assign ecc_event_o.check_wr = order_push && order_in.check_wr;
 
   // mode register data sits in the low byte of the first group
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -298,7 +424,7 @@ module ydm_phy_if
       rd_line_q     <= '0;
       hold_cycles_q <= '0;
     end else begin
-      rd_line_q <= {rd_line_q[LINE_LEN-2:0], order_push};
+      rd_line_q <= {rd_line_q[LINE_LEN-2:0], |rd_on_slot};
       if (upd_state_q != UPD_HOLD) begin
         hold_cycles_q <= '0;
       end else if (hold_cycles_q != '1) begin
@@ -322,6 +448,11 @@ module ydm_phy_if
   `YDM_ASSERT(retrain_banks_closed_a, phy_retrain_ack_o |-> (bank_open_i == '0))
   `YDM_ASSERT(upd_window_a,
               (phy_cfg_i.upd_window != '0) |-> (hold_cycles_q <= phy_cfg_i.upd_window))
+  `YDM_ASSERT(one_cas_order_a, !((|rd_on_slot) && (|check_wr_on_slot)))
+  `YDM_ASSERT(check_wr_room_a, (|check_wr_on_slot) |-> 32'(check_wr_count) < CHECK_WR_DEPTH)
+  `YDM_ASSERT(check_wr_no_data_a, check_wr_head |-> !phy_rddata_valid_i)
+  `YDM_ASSERT(off_no_ecc_a, !ecc_en_i |-> !order_push || (order_in.line == '0 && !order_in.data_rd
+                            && !order_in.check_rd && !order_in.check_wr && order_in.addr == '0))
   `YDM_ASSERT_KNOWN(rd_fill_valid_known_a, rd_fill_valid_o)
   `YDM_ASSERT_KNOWN(wd_start_known_a, wd_start_o)
 `endif

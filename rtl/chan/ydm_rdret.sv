@@ -19,6 +19,7 @@ module ydm_rdret
     input logic rd_fill_valid_i,
     input rb_owner_t rd_fill_owner_i,
     input logic [PIECE_W-1:0] rd_fill_data_i,
+    input logic rd_fill_error_i,
     input logic fwd_fill_valid_i,
     input rb_owner_t fwd_fill_owner_i,
     input logic [PIECE_W-1:0] fwd_fill_data_i,
@@ -26,6 +27,7 @@ module ydm_rdret
     output logic fill_valid_o,
     output rb_owner_t fill_o,
     output logic [PIECE_W-1:0] fill_data_o,
+    output logic fill_error_o,
     input logic [NUM_PORTS-1:0] rd_req_i,
     input logic [NUM_PORTS-1:0][RB_IDX_W-1:0] rd_line_i,
     output logic [NUM_PORTS-1:0] rd_gnt_o,
@@ -183,6 +185,7 @@ module ydm_rdret
   assign fill_valid_o = rd_fill_valid_i || fwd_fill_valid_i;
   assign fill_o = rd_fill_valid_i ? rd_fill_owner_i : fwd_fill_owner_i;
   assign fill_data_o = rd_fill_valid_i ? rd_fill_data_i : fwd_fill_data_i;
+  assign fill_error_o = rd_fill_valid_i && rd_fill_error_i;
   assign ram_we = fill_valid_o;
 
   // read-out to the ports

@@ -3,7 +3,6 @@ package ydm_ecc_pkg;
   import ydm_pkg::*;
 
   // code geometry
-  localparam int unsigned ECC_WORD_W = 64;
   localparam int unsigned ECC_CHECK_W = 8;
   localparam int unsigned ECC_PIECE_WORDS = PIECE_W / ECC_WORD_W;
   localparam int unsigned ECC_BEAT_WORDS = PHY_DATA_W / ECC_WORD_W;

@@ -99,6 +99,7 @@ package ydm_pkg;
   // phy data lanes
   localparam int unsigned PHY_DATA_W = 256;
   localparam int unsigned PHY_MASK_W = PHY_DATA_W / 8;
+  localparam int unsigned PHY_ORDER_DEPTH = 64;
 
   // channel-local device address, bank index is {bg, ba}
   typedef struct packed {
@@ -111,13 +112,12 @@ package ydm_pkg;
   // inline ecc, a group is the eight data pieces that share one check piece
   localparam int unsigned ECC_COLHI_W = 3;
   localparam int unsigned ECC_LINE_W = 4;
-  // the ecc cache is their only reader, and neither build instantiates it yet
-  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned ECC_WORDS = 8;
   localparam int unsigned ECC_WORD_W = 64;
   localparam int unsigned ECC_WORD_IDX_W = 3;
   localparam int unsigned ECC_LINES = 16;
-  /* verilator lint_on UNUSEDPARAM */
+  localparam int unsigned ECC_SYNDROME_W = 8;
+  localparam int unsigned ECC_COUNT_W = 4;
 
   typedef struct packed {
     logic [BANK_W-1:0]      bank;
@@ -131,6 +131,52 @@ package ydm_pkg;
     ecc_group_t            group;
     logic [ECC_LINE_W-1:0] line;
   } ecc_alloc_t;
+
+  // ecc side of a command slot, all zero with ecc off
+  // A RD is a check RD when check is set and a data RD otherwise, and a WR with check set is a
+  // check WR. need holds the words that the read or fill reports, hit marks a data RD whose
+  // entry issued no check RD of its own.
+  typedef struct packed {
+    logic                  check;
+    logic                  fill;
+    logic                  hit;
+    logic [ECC_LINE_W-1:0] line;
+    logic [ECC_WORDS-1:0]  need;
+  } ecc_slot_t;
+
+  // check wr payload, byte k of the check piece in bits 8k + 7 to 8k, enable set where written
+  typedef struct packed {
+    logic [PIECE_BYTES-1:0] enable;
+    logic [PIECE_W-1:0]     data;
+  } ecc_wr_t;
+
+  // first-error log entry
+  typedef struct packed {
+    dram_addr_t                addr;
+    logic [ECC_WORD_IDX_W-1:0] word;
+    logic [ECC_SYNDROME_W-1:0] syndrome;
+    logic                      uncorrectable;
+    logic                      fill;
+  } ecc_log_t;
+
+  // ecc events of one channel in one cycle
+  typedef struct packed {
+    logic [ECC_COUNT_W-1:0] corrected;
+    logic [ECC_COUNT_W-1:0] uncorrectable;
+    logic                   check_rd;
+    logic                   cache_hit;
+    logic                   check_wr;
+    logic                   log;
+    ecc_log_t               entry;
+  } ecc_event_t;
+
+  typedef struct packed {
+    logic [31:0] corrected;
+    logic [31:0] uncorrectable;
+    logic [31:0] check_rds;
+    logic [31:0] cache_hits;
+    logic [31:0] check_wrs;
+  } ecc_counters_t;
 
   // read piece at the head of a port's read stream
   typedef struct packed {
@@ -445,6 +491,13 @@ package ydm_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic ecc_group_t ecc_group_of(dram_addr_t a);
     return '{bank: {a.bg, a.ba}, row: a.row, colhi: a.col[COL_W-1-:ECC_COLHI_W]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // a check piece sits at column 56 + (c >> 3), so its low column bits name the group
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ecc_group_t ecc_check_group_of(dram_addr_t a);
+    return '{bank: {a.bg, a.ba}, row: a.row, colhi: a.col[ECC_COLHI_W-1:0]};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

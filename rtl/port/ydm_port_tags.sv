@@ -16,6 +16,7 @@ module ydm_port_tags
     output logic [PTAG_W-1:0] alloc_tag_o,
     input logic [NUM_CHANNELS-1:0] rb_fill_valid_i,
     input rb_owner_t [NUM_CHANNELS-1:0] rb_fill_i,
+    input logic [NUM_CHANNELS-1:0] rb_fill_error_i,
     output logic ct_valid_o,
     output logic [NUM_CHANNELS-1:0] ct_sel_o,
     output logic [RB_IDX_W-1:0] ct_line_o,
@@ -136,7 +137,13 @@ module ydm_port_tags
     end
   end
   assign ct_valid_o = |fill_ct;
-  assign ct_walk_o  = walk_q[ct_tag_o];
+  // a line that failed its check turns the piece into SLVERR beats, cut through or read out
+  always_comb begin
+    ct_walk_o = walk_q[ct_tag_o];
+    if ((ct_sel_o & rb_fill_error_i) != '0) begin
+      ct_walk_o.resp = worse_resp(ct_walk_o.resp, RESP_SLVERR);
+    end
+  end
   assign ct_issue   = ct_valid_o && ct_take_i;
 
   // pick among tags whose data is present and whose predecessor is issued
@@ -206,6 +213,9 @@ module ydm_port_tags
             present_q[i] <= 1'b1;
             chan_q[i] <= CHAN_W'(c);
             line_q[i] <= rb_fill_i[c].line;
+            if (rb_fill_error_i[c]) begin
+              walk_q[i].resp <= worse_resp(walk_q[i].resp, RESP_SLVERR);
+            end
           end
         end
       end

@@ -40,7 +40,10 @@ module ydm_regs
     input chan_status_t [NUM_CHANNELS-1:0] status_i,
     input chan_counters_t [NUM_CHANNELS-1:0] counters_i,
     input logic [NUM_CHANNELS-1:0] ecc_uncorrectable_i,
-    input logic [NUM_CHANNELS-1:0] ecc_inject_done_i
+    input logic [NUM_CHANNELS-1:0] ecc_inject_done_i,
+    input ecc_counters_t [NUM_CHANNELS-1:0] ecc_counters_i,
+    input logic [NUM_CHANNELS-1:0] ecc_log_i,
+    input ecc_log_t [NUM_CHANNELS-1:0] ecc_log_entry_i
 );
 
   localparam int unsigned CHAN_SEL_W = 2;
@@ -55,8 +58,10 @@ module ydm_regs
   localparam int unsigned PHY_WORDS = 2;
   localparam int unsigned SEQ_ENTRY_WORDS = 2;
   localparam int unsigned CNT_WORDS = 14;
-  localparam int unsigned ECC_WORDS = 4;
+  localparam int unsigned ECC_REG_WORDS = 4;
   localparam int unsigned ECC_STATIC_WORDS = 3;
+  localparam int unsigned ECC_LOG_WORD0 = 8;
+  localparam int unsigned ECC_CNT_WORDS = 5;
 
   // 64-byte block numbers, paddr[15:6]
   localparam int unsigned BLK_W = APB_ADDR_W - 6;
@@ -71,6 +76,7 @@ module ydm_regs
   localparam logic [BLK_W-1:0] BLK_ECC = BLK_W'('h380 >> 6);
   localparam logic [BLK_W-1:0] BLK_SEQ = BLK_W'('h400 >> 6);
   localparam logic [BLK_W-1:0] BLK_CNT = BLK_W'('h1000 >> 6);
+  localparam logic [BLK_W-1:0] BLK_ECC_CNT = BLK_W'('h0800 >> 6);
 
   // words of the control block
   localparam logic [WORD_IDX_W-1:0] W_CTRL = 4'h0;
@@ -110,7 +116,9 @@ module ydm_regs
     RB_SEQ_ENTRY,
     RB_SEQ,
     RB_CNT,
-    RB_ECC
+    RB_ECC,
+    RB_ECC_LOG,
+    RB_ECC_CNT
   } reg_block_e;
 
   // decoded access, registered in the setup phase
@@ -240,6 +248,10 @@ module ydm_regs
   seq_entries_t entry_d, entry_q;
   ecc_cfg_t ecc_d, ecc_q;
   ecc_cfg_t ecc_live;
+  ecc_log_t [NUM_CHANNELS-1:0] log_q;
+  logic [NUM_CHANNELS-1:0] log_valid_q;
+  logic [NUM_CHANNELS-1:0] log_overflow_q;
+  logic [NUM_CHANNELS-1:0] log_open;
   logic [SEQ_DEPTH-1:0][WORD_W-1:0] seq_d, seq_q;
   logic [POINT_W-1:0] point_d, point_q;
   logic [NUM_IRQS-1:0] irq_enable_d, irq_enable_q;
@@ -312,9 +324,18 @@ module ydm_regs
         decode.block = RB_SEQ_ENTRY;
       end
     end else if (block == BLK_ECC) begin
-      if (32'(word) < ECC_WORDS) begin
+      if (32'(word) < ECC_REG_WORDS) begin
         decode.block      = RB_ECC;
         decode.static_reg = 32'(word) < ECC_STATIC_WORDS;
+      end else if ((32'(word) >= ECC_LOG_WORD0) &&
+                   (32'(word) < ECC_LOG_WORD0 + 2 * NUM_CHANNELS)) begin
+        decode.block = RB_ECC_LOG;
+        read_only    = !word[0];
+      end
+    end else if ((block >> 1) == (BLK_ECC_CNT >> 1)) begin
+      if ((32'(paddr_i[6:5]) < NUM_CHANNELS) && (32'(paddr_i[4:2]) < ECC_CNT_WORDS)) begin
+        decode.block = RB_ECC_CNT;
+        read_only    = 1'b1;
       end
     end else if ((block >> 2) == (BLK_SEQ >> 2)) begin
       decode.block = RB_SEQ;
@@ -369,6 +390,20 @@ module ydm_regs
       RB_SEQ_ENTRY: read_word = entry_get(entry_q, word);
       RB_SEQ: read_word = seq_q[decode.index];
       RB_ECC: read_word = ecc_get(map_q, ecc_q, word);
+      RB_ECC_LOG: begin
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          if (word[2:1] == c[1:0]) begin
+            read_word = ecc_log_get(log_q[c], log_valid_q[c], log_overflow_q[c], word[0]);
+          end
+        end
+      end
+      RB_ECC_CNT: begin
+        for (int c = 0; c < NUM_CHANNELS; c++) begin
+          if (paddr_i[6:5] == c[1:0]) begin
+            read_word = ecc_counter_get(ecc_counters_i[c], paddr_i[4:2]);
+          end
+        end
+      end
       RB_CNT: begin
         for (int c = 0; c < NUM_CHANNELS; c++) begin
           if (chan == c[CHAN_SEL_W-1:0]) begin
@@ -439,6 +474,38 @@ module ydm_regs
   assign irq_set[IRQ_DONE]    = switch_busy_q && !switch_busy_i;
   assign irq_set[IRQ_IGNORED] = switch_ignored_i && !switch_ignored_q;
   assign irq_set[IRQ_ECC]     = |ecc_uncorrectable_i;
+
+  // first-error logs
+  // A write of 1 to VALID opens the log, and an error in the same cycle is taken
+  // as the first error after it.
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      log_open[c] = write_en && (decode_q.block == RB_ECC_LOG) && decode_q.word[0] &&
+          (decode_q.word[2:1] == c[1:0]) && pwdata_i[0] && pstrb_i[0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_q          <= '0;
+      log_valid_q    <= '0;
+      log_overflow_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (ecc_log_i[c] && (!log_valid_q[c] || log_open[c])) begin
+          log_q[c]          <= ecc_log_entry_i[c];
+          log_valid_q[c]    <= 1'b1;
+          log_overflow_q[c] <= 1'b0;
+        end else if (log_open[c]) begin
+          log_valid_q[c]    <= 1'b0;
+          log_overflow_q[c] <= 1'b0;
+        end else if (ecc_log_i[c]) begin
+          log_overflow_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // a used injection disarms, and a write in the same cycle merges with the disarmed word
   always_comb begin

@@ -341,6 +341,31 @@ package ydm_regs_pkg;
     return result;
   endfunction
 
+  // first-error log, the address word and the info word
+  function automatic logic [WORD_W-1:0] ecc_log_get(ecc_log_t l, logic valid, logic overflow,
+                                                    logic info);
+    logic [WORD_W-1:0] result;
+    if (info) begin
+      result = {16'd0, l.syndrome, 1'b0, l.word, l.fill, l.uncorrectable, overflow, valid};
+    end else begin
+      result = {4'd0, l.addr.row[17:0], l.addr.bg, l.addr.ba, l.addr.col};
+    end
+    return result;
+  endfunction
+
+  function automatic logic [WORD_W-1:0] ecc_counter_get(ecc_counters_t e, logic [2:0] word);
+    logic [WORD_W-1:0] result;
+    unique case (word)
+      3'd0: result = e.corrected;
+      3'd1: result = e.uncorrectable;
+      3'd2: result = e.check_rds;
+      3'd3: result = e.cache_hits;
+      3'd4: result = e.check_wrs;
+      default: result = '0;
+    endcase
+    return result;
+  endfunction
+
   function automatic map_cfg_t ecc_map_put(map_cfg_t m, logic [WORD_W-1:0] d);
     map_cfg_t r;
     r           = m;

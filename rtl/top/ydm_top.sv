@@ -92,10 +92,12 @@ module ydm_top
   logic           [NUM_PORTS-1:0]          port_idle;
   logic           [NUM_CHANNELS-1:0]       ecc_uncorrectable;
   logic           [NUM_CHANNELS-1:0]       ecc_inject_done;
+  ecc_counters_t  [NUM_CHANNELS-1:0]       ecc_counters;
+  logic           [NUM_CHANNELS-1:0]       ecc_log;
+  ecc_log_t       [NUM_CHANNELS-1:0]       ecc_log_entry;
 
-  // no channel decodes or writes check bytes yet
-  assign ecc_uncorrectable = '0;
-  assign ecc_inject_done   = '0;
+  // no channel writes check bytes yet
+  assign ecc_inject_done = '0;
 
   ydm_regs #(
     .NUM_CHANNELS(NUM_CHANNELS),
@@ -131,7 +133,10 @@ module ydm_top
     .status_i        (status),
     .counters_i      (counters),
     .ecc_uncorrectable_i(ecc_uncorrectable),
-    .ecc_inject_done_i(ecc_inject_done)
+    .ecc_inject_done_i(ecc_inject_done),
+    .ecc_counters_i  (ecc_counters),
+    .ecc_log_i       (ecc_log),
+    .ecc_log_entry_i (ecc_log_entry)
   );
 
   // channel sequencer control
@@ -182,6 +187,7 @@ module ydm_top
   // return buffers to ports
   logic      [NUM_CHANNELS-1:0]                 rb_fill_valid;
   rb_owner_t [NUM_CHANNELS-1:0]                 rb_fill;
+  logic      [NUM_CHANNELS-1:0]                 rb_fill_error;
   logic      [NUM_CHANNELS-1:0][PIECE_W-1:0]    rb_fill_data;
   logic      [NUM_CHANNELS-1:0][NUM_PORTS-1:0]  rb_rd_valid;
   logic      [NUM_CHANNELS-1:0][PIECE_W-1:0]    rb_rd_data;
@@ -252,6 +258,7 @@ module ydm_top
       .wr_line_o      (wr_line[p]),
       .rb_fill_valid_i(rb_fill_valid),
       .rb_fill_i      (rb_fill),
+      .rb_fill_error_i(rb_fill_error),
       .rb_fill_data_i (rb_fill_data),
       .rb_rd_req_o    (rb_rd_req[p]),
       .rb_rd_line_o   (rb_rd_line[p]),
@@ -322,6 +329,10 @@ module ydm_top
       .empty_o           (chan_empty[c]),
       .status_o          (status[c]),
       .counters_o        (counters[c]),
+      .ecc_counters_o    (ecc_counters[c]),
+      .ecc_log_o         (ecc_log[c]),
+      .ecc_log_entry_o   (ecc_log_entry[c]),
+      .ecc_uncorrectable_o(ecc_uncorrectable[c]),
       .read_any_i        (read_any),
       .read_soon_i       (read_soon[c]),
       .rd_req_valid_i    (rd_req_valid),
@@ -333,6 +344,7 @@ module ydm_top
       .wr_line_i         (wr_line),
       .rb_fill_valid_o   (rb_fill_valid[c]),
       .rb_fill_o         (rb_fill[c]),
+      .rb_fill_error_o   (rb_fill_error[c]),
       .rb_fill_data_o    (rb_fill_data[c]),
       .rb_rd_req_i       (chan_rb_rd_req[c]),
       .rb_rd_line_i      (chan_rb_rd_line[c]),

@@ -6,12 +6,13 @@ sys.path.insert(0, str(HERE.parents[1]))
 
 from common.ydm_runner import RTL, run  # noqa: E402
 
-PRIMS = [RTL / "pkg/ydm_pkg.sv", RTL / "prim/ydm_fifo.sv", RTL / "prim/ydm_rr_arb.sv",
+PRIMS = [RTL / "pkg/ydm_pkg.sv", RTL / "pkg/ydm_ecc_pkg.sv", RTL / "prim/ydm_fifo.sv", RTL / "prim/ydm_rr_arb.sv",
          RTL / "prim/ydm_ram_1r1w.sv"]
 
 
 def test_datapath():
-    sources = PRIMS + [RTL / "chan/ydm_phy_if.sv", RTL / "chan/ydm_wrdata.sv",
+    sources = PRIMS + [RTL / "chan/ydm_ecc_dec.sv", RTL / "chan/ydm_ecc_read_check.sv",
+                       RTL / "chan/ydm_phy_if.sv", RTL / "chan/ydm_wrdata.sv",
                        RTL / "chan/ydm_rdret.sv", HERE / "ydm_datapath_harness.sv"]
     run("datapath", "ydm_datapath_harness", "datapath_tests", sources=sources,
         parameters={"NUM_PORTS": 3, "WRQ_DEPTH": 24}, test_dir=HERE)

@@ -238,6 +238,7 @@ module tb_port
       .wr_line_o      (wr_line),
       .rb_fill_valid_i(rb_fill_valid),
       .rb_fill_i      (fill),
+      .rb_fill_error_i('0),
       .rb_fill_data_i (fill_data),
       .rb_rd_req_o    (rb_rd_req),
       .rb_rd_line_o   (rd_line),

@@ -104,6 +104,15 @@ CHAN_COUNTERS = Struct(
     ("rdq_occ_peak", 8), ("wrq_occ_peak", 8), ("refresh_debt", 8), ("refresh_debt_peak", 8),
 )
 
+ECC_COUNTERS = Struct(
+    *[(n, 32) for n in ("corrected", "uncorrectable", "check_rds", "cache_hits", "check_wrs")],
+)
+
+ECC_LOG = Struct(
+    ("row", 18), ("bg", 2), ("ba", 2), ("col", 6), ("word", 3), ("syndrome", 8),
+    ("uncorrectable", 1), ("fill", 1),
+)
+
 CHAN_STATUS = Struct(
     ("point", 2), ("power", 2), ("seq_busy", 1), ("init_done", 1), ("switch_ignored", 1),
     ("rdq_empty", 1), ("wrq_empty", 1), ("ref_limit_low", 1),

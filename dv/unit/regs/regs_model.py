@@ -30,6 +30,9 @@ class RegFileModel:
         self.busy_prev = 0
         self.ignored_prev = 0
         self.inject_written = False
+        empty = {name: 0 for name, _ in layout.ECC_LOG.members}
+        self.logs = [dict(empty, valid=0, overflow=0) for _ in range(self.map.num_channels)]
+        self.log_open = set()
 
     # accesses
     def error(self, addr, write, cfg_state):
@@ -57,6 +60,14 @@ class RegFileModel:
         match = re.fullmatch(r"CHAN_STATUS(\d)", name)
         if match:
             return reg.pack(**inputs["status"][int(match.group(1))])
+        match = re.fullmatch(r"ECC_LOG_(ADDR|INFO)(\d)", name)
+        if match:
+            log = self.logs[int(match.group(2))]
+            return reg.pack(**{f.name: log[f.name] for f in reg.fields})
+        match = re.fullmatch(r"ECC_CNT(\d)_\w+", name)
+        if match:
+            counters = inputs["ecc_counters"][int(match.group(1))]
+            return reg.pack(**{f.name: counters[f.name[4:]] for f in reg.fields})
         match = re.fullmatch(r"CNT(\d)_\w+", name)
         if match:
             counters = inputs["counters"][int(match.group(1))]
@@ -81,10 +92,13 @@ class RegFileModel:
             elif f.access == W1C:
                 if reg.name == "STATUS":
                     clear |= 0b10 if written else 0
-                else:
+                elif reg.name == "IRQ_STATUS":
                     clear |= written
         if reg.name in self.words:
             self.words[reg.name] = new
+        match = re.fullmatch(r"ECC_LOG_INFO(\d)", reg.name)
+        if match and data & lanes & 1:
+            self.log_open.add(int(match.group(1)))
         # a write of the arm bit wins over a used injection in the same cycle
         if reg.name == "ECC_INJECT" and strb & 1:
             self.inject_written = True
@@ -103,6 +117,19 @@ class RegFileModel:
         if inject_done and not self.inject_written:
             self.words["ECC_INJECT"] &= ~self.map["ECC_INJECT"].field("arm").mask
         self.inject_written = False
+
+    def step_log(self, events):
+        """First-error logs; `events` holds a log entry or None per channel."""
+        for c, entry in enumerate(events):
+            log = self.logs[c]
+            opened = c in self.log_open
+            if entry is not None and (not log["valid"] or opened):
+                log.update(entry, valid=1, overflow=0)
+            elif opened:
+                log.update(valid=0, overflow=0)
+            elif entry is not None:
+                log["overflow"] = 1
+        self.log_open = set()
 
     @property
     def switch_point(self):

@@ -32,13 +32,16 @@ class Scoreboard:
         nch = self.regmap.num_channels
         self.status_spec = layout.Array(nch, layout.CHAN_STATUS)
         self.counters_spec = layout.Array(nch, layout.CHAN_COUNTERS)
+        self.ecc_counters_spec = layout.Array(nch, layout.ECC_COUNTERS)
+        self.ecc_log_spec = layout.Array(nch, layout.ECC_LOG)
         self.failures = []
         self.expected_pulses = 0
         self.setup = None
         self.selected_in_reset = False
         self.stats = dict.fromkeys(
             ["reads", "writes", "errors", "pulses", "set_clear_collisions", "irq_high",
-             "waits", "inject_clears", "inject_collisions"], 0)
+             "waits", "inject_clears", "inject_collisions", "log_events",
+             "log_opened_on_error"], 0)
 
     def check(self, ok, message):
         if not ok:
@@ -51,6 +54,7 @@ class Scoreboard:
         nch = self.regmap.num_channels
         status = layout.unpack(self.status_spec, int(dut.status_i.value))
         counters = layout.unpack(self.counters_spec, int(dut.counters_i.value))
+        ecc_counters = layout.unpack(self.ecc_counters_spec, int(dut.ecc_counters_i.value))
         return {
             "cfg_state": int(dut.cfg_state_i.value),
             "switch_busy": int(dut.switch_busy_i.value),
@@ -61,7 +65,17 @@ class Scoreboard:
                        for c in range(nch)],
             "counters": [{f: counters[f"[{c}].{f}"] for f, _ in layout.CHAN_COUNTERS.members}
                          for c in range(nch)],
+            "ecc_counters": [{f: ecc_counters[f"[{c}].{f}"] for f, _ in
+                              layout.ECC_COUNTERS.members} for c in range(nch)],
         }
+
+    def log_events(self):
+        dut = self.dut
+        nch = self.regmap.num_channels
+        valid = int(dut.ecc_log_i.value)
+        entries = layout.unpack(self.ecc_log_spec, int(dut.ecc_log_entry_i.value))
+        return [{f: entries[f"[{c}].{f}"] for f, _ in layout.ECC_LOG.members}
+                if valid >> c & 1 else None for c in range(nch)]
 
     def check_cfg(self):
         expected = self.model.cfg_fields()
@@ -153,6 +167,11 @@ class Scoreboard:
             model.step_irq(clear, int(dut.switch_busy_i.value), ignored,
                            int(dut.ecc_uncorrectable_i.value) != 0,
                            int(dut.ecc_inject_done_i.value) != 0)
+            events = self.log_events()
+            if any(events) and model.log_open:
+                self.stats["log_opened_on_error"] += 1
+            self.stats["log_events"] += sum(e is not None for e in events)
+            model.step_log(events)
 
 
 class Bench:
@@ -182,6 +201,9 @@ class Bench:
         dut.counters_i.value = 0
         dut.ecc_uncorrectable_i.value = 0
         dut.ecc_inject_done_i.value = 0
+        dut.ecc_counters_i.value = 0
+        dut.ecc_log_i.value = 0
+        dut.ecc_log_entry_i.value = 0
         cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
         cocotb.start_soon(self.sb.run())
         await ClockCycles(dut.clk_i, 3)
@@ -595,3 +617,69 @@ async def ecc_injection_and_interrupt(dut):
             data = rng.getrandbits(32) | (1 if target == inject and rng.random() < 0.8 else 0)
             await bench.write(target, data, 0xF if rng.random() < 0.7 else rng.randrange(16))
     await bench.finish(inject_clears=20, inject_collisions=1, irq_high=20)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def ecc_logs_and_counters(dut):
+    """The first error of a channel fills its log, a later one sets OVERFLOW, a write of 1 to
+    VALID opens the log again, and the ECC counter registers read the channels' counters."""
+    bench = Bench(dut, 23)
+    await bench.start()
+    rng = bench.rng
+    m = bench.regmap
+    nch = m.num_channels
+    width = layout.ECC_LOG.width
+
+    def entry_bits(values):
+        bits, lsb = 0, width
+        for name, size in layout.ECC_LOG.members:
+            lsb -= size
+            bits |= values[name] << lsb
+        return bits
+
+    async def events(rate, cycles):
+        for _ in range(cycles):
+            await RisingEdge(dut.clk_i)
+            valid = 0
+            entries = 0
+            for c in range(nch):
+                values = {name: rng.getrandbits(size) for name, size in layout.ECC_LOG.members}
+                entries |= entry_bits(values) << (c * width)
+                if rng.random() < rate:
+                    valid |= 1 << c
+            dut.ecc_log_i.value = valid
+            dut.ecc_log_entry_i.value = entries
+            if rng.random() < 0.05:
+                dut.ecc_counters_i.value = rng.getrandbits(layout.ECC_COUNTERS.width * nch)
+
+    # directed: first error, overflow, then open the log again
+    last = nch - 1
+    first = {"row": 0x2ABCD, "bg": 2, "ba": 1, "col": 43, "word": 5, "syndrome": 0xFF,
+             "uncorrectable": 1, "fill": 0}
+    dut.ecc_log_i.value = 1 << last
+    dut.ecc_log_entry_i.value = entry_bits(first) << (last * width)
+    await RisingEdge(dut.clk_i)
+    dut.ecc_log_entry_i.value = 0
+    await RisingEdge(dut.clk_i)
+    dut.ecc_log_i.value = 0
+    addr, info = m.offset(f"ECC_LOG_ADDR{last}"), m.offset(f"ECC_LOG_INFO{last}")
+    assert await bench.read(addr) == m[f"ECC_LOG_ADDR{last}"].pack(
+        row=0x2ABCD, bg=2, ba=1, col=43)
+    assert await bench.read(info) == m[f"ECC_LOG_INFO{last}"].pack(
+        valid=1, overflow=1, uncorrectable=1, word=5, syndrome=0xFF)
+    await bench.write(info, 1)
+    assert await bench.read(info) == m[f"ECC_LOG_INFO{last}"].pack(
+        uncorrectable=1, word=5, syndrome=0xFF)
+    assert await bench.write(addr, 0) == 1
+
+    # random events against reads and W1C writes; the scoreboard checks every read
+    cocotb.start_soon(events(0.05, 20000))
+    targets = [m.offset(f"ECC_LOG_{kind}{c}") for c in range(nch) for kind in ("ADDR", "INFO")]
+    targets += [m.ecc_counter_offset(c, 4 * k) for c in range(nch) for k in range(5)]
+    for _ in range(800):
+        target = rng.choice(targets)
+        if rng.random() < 0.6 or target >= 0x0800:
+            await bench.read(target)
+        else:
+            await bench.write(target, rng.getrandbits(32), 0xF if rng.random() < 0.8 else 1)
+    await bench.finish(reads=300, log_events=100, log_opened_on_error=1)

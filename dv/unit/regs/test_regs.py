@@ -41,7 +41,10 @@ def header_expression(name):
                           (r"TSET(\d)_(\d)", "YDM_TSET({0}, {1})"),
                           (r"PORT(\d)", "YDM_PORT({0})"),
                           (r"SEQ_TABLE(\d+)", "YDM_SEQ_TABLE({0})"),
-                          (r"CNT(\d)_(\w+)", "YDM_CNT({0}, YDM_CNT_{1})")):
+                          (r"CNT(\d)_(\w+)", "YDM_CNT({0}, YDM_CNT_{1})"),
+                          (r"ECC_LOG_ADDR(\d)", "YDM_ECC_LOG_ADDR({0})"),
+                          (r"ECC_LOG_INFO(\d)", "YDM_ECC_LOG_INFO({0})"),
+                          (r"ECC_CNT(\d)_(\w+)", "YDM_ECC_CNT({0}, YDM_ECC_CNT_{1})")):
         match = re.fullmatch(pattern, name)
         if match:
             return form.format(*match.groups())
