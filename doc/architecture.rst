@@ -65,9 +65,18 @@ Hierarchy
    * - ``ydm_wrdata``
      - one per channel
      - Write data buffer, in-flight write FIFO, serializer, forward engine
+   * - ``ydm_ecc_read``
+     - one per channel
+     - ECC cache (``ydm_ecc_cache``) and the allocation of check RD lines on the slots
+   * - ``ydm_ecc_read_check``
+     - one per channel, in ``ydm_phy_if``
+     - Decode stage of read data (two ``ydm_ecc_dec``), error bit and error events
    * - ``ydm_counters``
      - one per channel
      - Performance counters and snapshot
+   * - ``ydm_ecc_counters``
+     - one per channel
+     - ECC counters and snapshot
    * - ``ydm_regs``, ``ydm_opctl``
      - 1 each
      - APB4 register block (word layouts of its registers in ``ydm_regs_pkg``), global coordinator of initialization, switches and drain
@@ -162,7 +171,7 @@ An idle read would lose its fast-path ACT to any refresh issued in the few cycle
 ECC cache
 ---------
 
-``ydm_ecc_cache`` keeps the check pieces of up to 16 ECC groups of one channel, fully associative. A line has a valid bit, a tag (``ecc_group_t``: bank, row and column bits 5:3), a pin count and the 64 check bytes of the group. Neither build instantiates the cache yet, so ``make lint`` and ``make elab`` check it and ``ydm_ecc_cache_window`` as tops of their own.
+``ydm_ecc_cache`` keeps the check pieces of up to 16 ECC groups of one channel, fully associative. A line has a valid bit, a tag (``ecc_group_t``: bank, row and column bits 5:3), a pin count and the 64 check bytes of the group. The channel instantiates it inside ``ydm_ecc_read`` (ECC read side, below). The read queue does not use ``ydm_ecc_cache_window`` yet, so ``make lint`` and ``make elab`` check it as a top of its own.
 
 Insertion stage 1 compares the piece's group with the 16 tags and registers the hit and the line for stage 2. A check RD retags a line at the end of its cycle, so the lookup misses the check RDs of its own cycle and of the stage 2 cycle. The queue entries follow the broadcasts from the cycle after stage 2, and stage 2 corrects its registered result with ``ydm_ecc_cache_window``. It applies the allocation of the previous cycle (``alloc_prev_o``) and then that of the current cycle (``alloc_o``). An allocation of the piece's group gives a hit on the new line, and an allocation of the piece's line to another group drops the hit. A check RD retags exactly one line, so the result equals a lookup of the tags at the end of the stage 2 cycle.
 
@@ -224,6 +233,40 @@ A flush (``flush_i``) empties the cache at the start of every initialization. It
      - The 8 check bytes of the last read, from the cycle after it
 
 At most one RD issues per cycle. ``MAX_READS`` (64, the depth of the in-order FIFO) sets the width of the pin counts. The tag compares, the victim choice and ``alloc_o`` are combinational from the command slot register and the cache's own registers. The victim is the oldest unpinned line of a 16-entry age matrix. Assertions check that no group is held by two lines, that a hit names a valid line, that a new allocation takes an unpinned line and that pin counts never underflow or pass ``MAX_READS``.
+
+ECC read side
+-------------
+
+With ``ECC_EN`` set, every RD is either a data RD or a check RD, and every WR is either a data WR or a check WR. The scheduler marks each CAS on its slot with an ``ecc_slot_t``: the check flag, the fill flag, the cache-hit flag of a data RD, the cache line of a data RD and the words that the read or fill needs. ``ydm_ecc_read`` holds the ECC cache and, for a check RD, replaces the line with the one that the cache allocates in the issue cycle. A check WR presents its payload (``ecc_wr_t``: 64 check bytes and a byte enable) in its issue cycle. With ``ECC_EN`` clear, every ECC field pushed into the PHY interface's FIFOs is zero and nothing is pushed for a WR, so the FIFO, the read data and its timing are those of a controller without inline ECC.
+
+The in-order FIFO of the PHY interface (``PHY_ORDER_DEPTH``, 64 entries) records for every RD and MRR the owner, the MRR flag, the data RD and check RD flags, the fill flag, the cache line, the needed words and the channel-local address, and for every check WR an entry with the check WR flag and the address of its check piece. The payload of a check WR does not go into this FIFO. It goes into a separate FIFO of 8 entries, popped together with its entry, because 64 payloads of 576 bits would cost about 37 kbit per channel, and only the check WRs issued while an earlier RD is still in flight wait there. ``ecc_wr_ready_o`` is high while at least two of its entries are free, which covers a check WR registered into the slots in the cycle that reads the flag and one issued from the slots in that cycle. The scheduler must not issue a check WR while it is low.
+
+The cache is driven at the head of the FIFO, in issue order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry at the head
+     - Cycle
+     - Action on the cache
+   * - check RD
+     - last cycle of its read data
+     - The assembled piece fills its line, all eight words, and the line's pin is released
+   * - data RD
+     - first cycle of its read data
+     - Check word ``c & 7`` of its line is read, and is held from the next cycle
+   * - data RD
+     - last cycle of its read data
+     - The pin of its line is released
+   * - check WR
+     - the cycle it reaches the head
+     - Its enabled bytes are written into the line that holds its group, if any, and the entry and its payload leave the FIFOs
+
+Every piece lasts at least two cycles on the data bus, so the check bytes of a data RD are present by its last cycle of read data. A check WR leaves the head in one cycle, and the write-to-read turnaround always leaves at least that cycle free of read data between the RD before it and the RD after it. An assertion checks that no read data arrives while a check WR is at the head.
+
+The decode stage (``ydm_ecc_read_check``) takes the assembled piece in the cycle of its last read data, decodes its eight words against the eight check bytes with two beat decoders (``ydm_ecc_dec``), and registers the result, so the return buffer write and the cut-through see the line one cycle later than with ECC off. With ECC off both decoders are bypassed combinationally and add no cycle. Corrected data goes on to the return line. A needed word that decodes as uncorrectable (the poison pattern included) sets the error bit of the line, ``rb_fill_error_o`` of the channel, which travels with the fill owner to the ports. The owner port's tag table raises that tag's response to ``SLVERR``, the same field that carries ``DECERR`` for an out-of-range piece, so the R sequencer sends ``SLVERR`` on every beat of the piece, read out or cut through. A check RD's data goes to the cache only and never to a return line. MRR data is not decoded.
+
+The decode stage also forms the channel's error events in the cycle of the return line: the numbers of needed words corrected and uncorrectable, and a log request with the piece address, the first word in error (the lowest uncorrectable word, otherwise the lowest corrected word), its syndrome, its class and the fill flag. Together with the issue events (check RD, data RD with the cache-hit flag, check WR) they form ``ecc_event_t``. ``ydm_ecc_counters`` registers the events and keeps the five live counters, which follow SNAPSHOT and COUNTER_CLEAR as ``ydm_counters`` does. The register block keeps the first-error log of every channel and sets ``IRQ_STATUS.ECC_UNCORRECTABLE`` from the channels' uncorrectable events.
 
 Verification access
 -------------------

@@ -15,7 +15,7 @@ Missing features
      - Reason
    * - K93
      - Inline ECC is specified but only partly built
-     - The interface specification states the feature (Interface specification, "Inline ECC"). The register block holds ECC_CTRL, ECC_FILL, ECC_INIT, ECC_INJECT and the interrupt bit, and the address map takes column bits 5:3 from ``COLHI_POS`` and gives DECERR to check columns. The encode and decode stages, the check WRs and check RDs, the ECC cache, the fills and poison, the zero fill at initialization, the ECC counters and the error logs are not built, so ``ECC_EN`` set gives no protection, the interrupt bit is never set and ``ECC_INJECT.ARM`` is never cleared. ECC_LOG_ADDR, ECC_LOG_INFO and ECC_CNT are unmapped. With ``ECC_EN`` at its reset value of 0 the controller is unchanged.
+     - The interface specification states the feature (Interface specification, "Inline ECC"). Built so far: the registers (ECC_CTRL, ECC_FILL, ECC_INIT, ECC_INJECT, the interrupt bit, the first-error logs and the ECC counters), the address map with ``COLHI_POS`` and DECERR for check columns, and the read side of each channel (the ECC cache, check RDs and check WRs in the PHY interface's in-order FIFO, the decode stage, SLVERR for an uncorrectable or poisoned word and the error events). The queues and the scheduler do not issue check RDs or check WRs, do not look up the cache at insertion and mark no data RD with a cache line, and the encode stage, the fills and poison, the zero fill at initialization and the injection are not built. With ``ECC_EN`` set, data RDs are therefore decoded against check bytes that were never read, and ``ECC_INJECT.ARM`` is never cleared. With ``ECC_EN`` at its reset value of 0 the controller is unchanged.
 
 Layout
 ------

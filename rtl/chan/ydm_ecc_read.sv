@@ -43,11 +43,11 @@ module ydm_ecc_read
   logic data_rd;
   dram_addr_t rd_addr;
 
-  assign rd_slot  = !(slot_i[0].cmd.valid && (slot_i[0].cmd.cmd == CMD_RD));
+  assign rd_slot = !(slot_i[0].cmd.valid && (slot_i[0].cmd.cmd == CMD_RD));
   assign rd_valid = enable_i && slot_i[rd_slot].cmd.valid && (slot_i[rd_slot].cmd.cmd == CMD_RD);
   assign check_rd = rd_valid && ecc_slot_i[rd_slot].check;
-  assign data_rd  = rd_valid && !ecc_slot_i[rd_slot].check;
-  assign rd_addr  = '{
+  assign data_rd = rd_valid && !ecc_slot_i[rd_slot].check;
+  assign rd_addr = '{
           row: slot_i[rd_slot].cmd.row,
           bg: slot_i[rd_slot].cmd.bg,
           ba: slot_i[rd_slot].cmd.ba,
@@ -100,8 +100,9 @@ module ydm_ecc_read
   );
 
   // checks
-  `YDM_ASSERT(one_rd_a, !(slot_i[0].cmd.valid && (slot_i[0].cmd.cmd == CMD_RD) &&
-                          slot_i[1].cmd.valid && (slot_i[1].cmd.cmd == CMD_RD)))
+  `YDM_ASSERT(
+      one_rd_a,
+      !(slot_i[0].cmd.valid && (slot_i[0].cmd.cmd == CMD_RD) && slot_i[1].cmd.valid && (slot_i[1].cmd.cmd == CMD_RD)))
   `YDM_ASSERT(off_idle_a, !enable_i |-> !retire_i && !fill_i && !update_i && !read_i)
   `YDM_ASSERT(check_rd_column_a, check_rd |-> (rd_addr.col[COL_W-1-:ECC_COLHI_W] == '1))
   `YDM_ASSERT(data_rd_column_a, data_rd |-> (rd_addr.col[COL_W-1-:ECC_COLHI_W] != '1))

@@ -9,25 +9,25 @@ module ydm_ecc_read_check
     input logic enable_i,
 
     // assembled piece of a data rd, in the cycle of its last read data
-    input logic                            valid_i,
-    input rb_owner_t                       owner_i,
-    input logic      [      ECC_WORDS-1:0] need_i,
-    input logic                            fill_i,
-    input dram_addr_t                      addr_i,
-    input logic      [        PIECE_W-1:0] data_i,
-    input logic      [ECC_PIECE_CHECK_W-1:0] check_i,
+    input logic                               valid_i,
+    input rb_owner_t                          owner_i,
+    input logic       [        ECC_WORDS-1:0] need_i,
+    input logic                               fill_i,
+    input dram_addr_t                         addr_i,
+    input logic       [          PIECE_W-1:0] data_i,
+    input logic       [ECC_PIECE_CHECK_W-1:0] check_i,
 
     // return line, one cycle later with ecc on and in the same cycle with it off
-    output logic                   valid_o,
-    output rb_owner_t              owner_o,
+    output logic                    valid_o,
+    output rb_owner_t               owner_o,
     output logic      [PIECE_W-1:0] data_o,
-    output logic                   error_o,
+    output logic                    error_o,
 
     // error events of the return line
-    output logic [ECC_COUNT_W-1:0] corrected_o,
-    output logic [ECC_COUNT_W-1:0] uncorrectable_o,
-    output logic                   log_o,
-    output ecc_log_t               log_entry_o
+    output logic     [ECC_COUNT_W-1:0] corrected_o,
+    output logic     [ECC_COUNT_W-1:0] uncorrectable_o,
+    output logic                       log_o,
+    output ecc_log_t                   log_entry_o
 );
 
   localparam int unsigned HALVES = PIECE_W / PHY_DATA_W;
@@ -92,9 +92,9 @@ module ydm_ecc_read_check
   // needed words by class
   logic [ECC_PIECE_WORDS-1:0] bad;
   logic [ECC_PIECE_WORDS-1:0] fixed;
-  logic [ECC_WORD_IDX_W-1:0] first_bad;
-  logic [ECC_WORD_IDX_W-1:0] first_fixed;
-  logic [ECC_WORD_IDX_W-1:0] logged;
+  logic [ ECC_WORD_IDX_W-1:0] first_bad;
+  logic [ ECC_WORD_IDX_W-1:0] first_fixed;
+  logic [ ECC_WORD_IDX_W-1:0] logged;
 
   always_comb begin
     for (int w = 0; w < ECC_PIECE_WORDS; w++) begin

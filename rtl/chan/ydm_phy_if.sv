@@ -312,9 +312,9 @@ module ydm_phy_if
   );
 
   // issue events
-  assign ecc_event_o.check_rd = order_push && order_in.check_rd;
+  assign ecc_event_o.check_rd  = order_push && order_in.check_rd;
   assign ecc_event_o.cache_hit = order_push && order_in.data_rd && ecc_slot_i[cas_slot].hit;
-  assign ecc_event_o.check_wr = order_push && order_in.check_wr;
+  assign ecc_event_o.check_wr  = order_push && order_in.check_wr;
 
   // mode register data sits in the low byte of the first group
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -418,6 +418,15 @@ module ydm_phy_if
 `ifdef YDM_ASSERT_ON
   logic [LINE_LEN-1:0] rd_line_q;
   logic [WINDOW_W-1:0] hold_cycles_q;
+  logic [$bits(rd_order_t)-1:0] ecc_fields;
+
+  always_comb begin
+    rd_order_t fields;
+    fields = order_in;
+    fields.mrr = 1'b0;
+    fields.owner = '0;
+    ecc_fields = fields;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -451,8 +460,7 @@ module ydm_phy_if
   `YDM_ASSERT(one_cas_order_a, !((|rd_on_slot) && (|check_wr_on_slot)))
   `YDM_ASSERT(check_wr_room_a, (|check_wr_on_slot) |-> 32'(check_wr_count) < CHECK_WR_DEPTH)
   `YDM_ASSERT(check_wr_no_data_a, check_wr_head |-> !phy_rddata_valid_i)
-  `YDM_ASSERT(off_no_ecc_a, !ecc_en_i |-> !order_push || (order_in.line == '0 && !order_in.data_rd
-                            && !order_in.check_rd && !order_in.check_wr && order_in.addr == '0))
+  `YDM_ASSERT(off_no_ecc_a, !ecc_en_i |-> !order_push || (ecc_fields == '0))
   `YDM_ASSERT_KNOWN(rd_fill_valid_known_a, rd_fill_valid_o)
   `YDM_ASSERT_KNOWN(wd_start_known_a, wd_start_o)
 `endif

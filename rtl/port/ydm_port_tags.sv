@@ -144,11 +144,11 @@ module ydm_port_tags
       ct_walk_o.resp = worse_resp(ct_walk_o.resp, RESP_SLVERR);
     end
   end
-  assign ct_issue   = ct_valid_o && ct_take_i;
+  assign ct_issue  = ct_valid_o && ct_take_i;
 
   // pick among tags whose data is present and whose predecessor is issued
-  assign eligible   = valid_q & present_q & ~wait_q & ~issued_q;
-  assign pick_load  = (|eligible) && (!pick_valid_q || pick_take_i);
+  assign eligible  = valid_q & present_q & ~wait_q & ~issued_q;
+  assign pick_load = (|eligible) && (!pick_valid_q || pick_take_i);
 
   ydm_rr_arb #(
       .N(PTAGS)
