@@ -108,7 +108,7 @@ The hardest units have testbenches of their own, each with an independent Python
      - Model
    * - Port front end
      - ``dv/unit/port``
-     - Independent splitter and address map, a fake channel with random grant and fill latency
+     - Independent splitter and address map, a fake channel with random grant and fill latency, and fills that carry the ECC error bit at random in one test
    * - Queues and hazard tracker
      - ``dv/unit/txq``
      - Insertion-table model, in-order specification memory and device memory, consistency check every 7 cycles

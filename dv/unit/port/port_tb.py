@@ -39,7 +39,7 @@ class ChannelModel:
     """Grants, sparse memory, return-buffer fills and read-out, one loop per cycle."""
 
     def __init__(self, tb, rng, gnt_prob=0.6, fill_lat=(1, 24), rd_gnt_prob=0.7,
-                 foreign_prob=0.05):
+                 foreign_prob=0.05, error_prob=0.0):
         self.tb = tb
         self.dut = tb.dut
         self.rng = rng
@@ -48,12 +48,13 @@ class ChannelModel:
         self.fill_lat = fill_lat
         self.rd_gnt_prob = rd_gnt_prob
         self.foreign_prob = foreign_prob
+        self.error_prob = error_prob
         self.reset()
 
     def reset(self):
         self.cycle = 0
         self.mem = {}
-        self.fills = []                     # (due, seq, chan, ptag, data)
+        self.fills = []                     # (due, seq, chan, ptag, data, error)
         self.seq = 0
         self.lines = [dict() for _ in range(self.nc)]   # line -> (ptag, fill cycle)
         self.line_data = {}
@@ -87,6 +88,7 @@ class ChannelModel:
         d.rb_fill_ptag.value = 0
         d.rb_fill_line.value = 0
         d.rb_fill_data.value = 0
+        d.rb_fill_error.value = 0
         d.rb_rd_gnt.value = 0
         d.rb_rd_valid.value = 0
         d.rb_rd_data.value = 0
@@ -166,11 +168,15 @@ class ChannelModel:
             if ptag in self.tags_out:
                 raise TbError(f"tag {ptag} issued twice")
             self.tags_out.add(ptag)
-            self.tb.check_rd_piece(chan, addr, need)
+            piece = self.tb.check_rd_piece(chan, addr, need)
             data = bytes(self.line_bytes(self.key(chan, addr)))
             due = t + rng.randint(*self.fill_lat)
             self.seq += 1
-            self.fills.append((due, self.seq, chan, ptag, data))
+            # a line that failed its ECC check turns the piece into SLVERR beats
+            error = self.error_prob > 0 and rng.random() < self.error_prob
+            if piece is not None:
+                piece["error"] = error
+            self.fills.append((due, self.seq, chan, ptag, data, error))
             self.rd_grants.append(t)
         d.rd_gnt.value = rd_gnt
 
@@ -180,11 +186,12 @@ class ChannelModel:
         ptags = [0] * self.nc
         lines = [0] * self.nc
         datas = [0] * self.nc
+        errors = 0
         self.fills.sort()
         used = set()
         remaining = []
         for f in self.fills:
-            due, _, c, ptag, data = f
+            due, _, c, ptag, data, error = f
             if due > t or c in used:
                 remaining.append(f)
                 continue
@@ -195,6 +202,7 @@ class ChannelModel:
             self.line_data[(c, line)] = value
             used.add(c)
             fill_valid |= 1 << c
+            errors |= int(error) << c
             ports[c], ptags[c], lines[c], datas[c] = PORT_INDEX, ptag, line, value
             self.fill_cycles.append(t)
         self.fills = remaining
@@ -204,7 +212,10 @@ class ChannelModel:
                 ports[c] = rng.choice([p for p in range(6) if p != PORT_INDEX])
                 ptags[c], lines[c] = rng.randrange(64), rng.randrange(64)
                 datas[c] = rng.getrandbits(PIECE_W)
+                if self.error_prob > 0:
+                    errors |= int(rng.random() < self.error_prob) << c
         d.rb_fill_valid.value = fill_valid
+        d.rb_fill_error.value = errors
         d.rb_fill_port.value = pack(ports, PORT_W)
         d.rb_fill_ptag.value = pack(ptags, PTAG_W)
         d.rb_fill_line.value = pack(lines, LINE_W)
@@ -266,6 +277,7 @@ class PortTb:
         self.burst_count = 0
         self.last_beat = None
         self.r_beats = 0
+        self.error_beats = 0
         self.b_count = 0
         self.errors = []
         self.axi = axi
@@ -328,17 +340,18 @@ class PortTb:
         expected = []
         if err:
             for i in range(len_m1 + 1):
-                expected.append((0, None, pm.SLVERR, i == len_m1, True))
+                expected.append((0, None, pm.SLVERR, i == len_m1, True, {"error": False}))
         else:
             for p in pm.pieces(addr, len_m1, size, burst, self.cfg):
                 chan, daddr, oor = self.note_piece(p.pa)
+                piece = {"error": False}
                 if not oor:
-                    self.exp_rd_pieces.append((chan, daddr, p.mask, idx))
+                    self.exp_rd_pieces.append((chan, daddr, p.mask, idx, piece))
                 for i in p.beats:
                     b = beat_list[i]
                     data = None if oor else bytes(self.ref.read(a) for a in range(b.lo, b.hi + 1))
                     resp = pm.DECERR if oor else pm.OKAY
-                    expected.append((b, data, resp, i == len_m1, i == p.beats[-1]))
+                    expected.append((b, data, resp, i == len_m1, i == p.beats[-1], piece))
         rb = ReadBurst(idx, arid, expected)
         self.rd_by_id.setdefault(arid, deque()).append(rb)
         self.rd_order.append(rb)
@@ -350,10 +363,11 @@ class PortTb:
     def check_rd_piece(self, chan, addr, need):
         if not self.exp_rd_pieces:
             raise TbError(f"unexpected read piece {chan} {addr}")
-        e_chan, e_addr, e_need, idx = self.exp_rd_pieces.popleft()
+        e_chan, e_addr, e_need, idx, piece = self.exp_rd_pieces.popleft()
         if (chan, addr, need) != (e_chan, e_addr, e_need):
             raise TbError(f"read piece of burst {idx}: got chan {chan} addr {addr} need {need:#x}, "
                           f"expected chan {e_chan} addr {e_addr} need {e_need:#x}")
+        return piece
 
     async def r_monitor(self):
         while True:
@@ -375,15 +389,19 @@ class PortTb:
             prev_id, prev_end = self.last_beat
             if prev_id != rid and not prev_end:
                 raise TbError(f"R switched from id {prev_id} to {rid} inside a piece")
-        b, exp, e_resp, e_last, piece_end = rb.beats[rb.next]
+        b, exp, e_resp, e_last, piece_end, piece = rb.beats[rb.next]
         where = f"burst {rb.idx} id {rid} beat {rb.next}"
+        # the data of a piece that failed its check is not defined
+        if piece["error"]:
+            e_resp, exp = pm.SLVERR, None
+            self.error_beats += 1
         if resp != e_resp:
             raise TbError(f"{where}: resp {resp}, expected {e_resp}")
         if last != int(e_last):
             raise TbError(f"{where}: rlast {last}, expected {int(e_last)}")
         raw = data.to_bytes(32, "little")
         if exp is None:
-            if data != 0:
+            if data != 0 and not piece["error"]:
                 raise TbError(f"{where}: error beat carries data")
         else:
             got = bytes(raw[a % pm.LANES] for a in range(b.lo, b.hi + 1))

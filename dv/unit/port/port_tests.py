@@ -176,6 +176,29 @@ async def ecc_column_map(dut):
 
 @cocotb.test()
 @cycle_limit
+async def ecc_error_lines(dut):
+    """A return line that carries the ECC error bit gives SLVERR on every R beat of its piece,
+    read out or cut through, and leaves the other beats of the burst alone."""
+    tb = PortTb(dut, seed=73)
+    tb.chan.error_prob = 0.15
+    await tb.start()
+    tb.set_backpressure(r_stall=0.3, b_stall=0.1, w_gap=0.1)
+    rng = random.Random(19)
+    for _ in range(3):
+        for _ in range(40):
+            if rng.random() < 0.7:
+                tb.read(*rand_burst(rng, 0x10000, 0x20000), arid=rng.randrange(8))
+            else:
+                tb.write(*rand_burst(rng, 0x10000, 0x20000), awid=rng.randrange(8))
+        await tb.drain()
+    tb.check_memory()
+    assert tb.error_beats >= 50, f"only {tb.error_beats} SLVERR beats"
+    dut._log.info("ecc errors: %d R beats, %d of them SLVERR, cut-through %d, read-out %d",
+                  tb.r_beats, tb.error_beats, tb.chan.cut_through, tb.chan.readouts)
+
+
+@cocotb.test()
+@cycle_limit
 async def config_state(dut):
     """No AXI transfer is accepted while the configuration state is held."""
     tb = PortTb(dut, seed=61)
