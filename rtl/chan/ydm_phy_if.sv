@@ -356,7 +356,10 @@ module ydm_phy_if
 
   assign wr_line_live = wr_line_q & ~({LINE_LEN{1'b1}} << tset_i.wl);
   assign wr_in_flight = (|wr_line_live) || (wr_burst_q != '0) || (|wr_on_slot);
-  assign idle_o = order_empty && !order_push && (group_q == '0) && !wr_in_flight;
+  // a line in the decode stage keeps the interface busy, which with ecc off is already
+  // implied by the read data group count
+  assign idle_o = order_empty && !order_push && (group_q == '0) && !wr_in_flight &&
+      !rd_fill_valid_o;
 
   // update and retraining arbiter
   assign req_any = phy_upd_req_i || phy_retrain_req_i;

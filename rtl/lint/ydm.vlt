@@ -5,6 +5,3 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*flopped as both synchronous and a
 
 // the synchronizer's own flops are released synchronously and reset asynchronously by design
 lint_off -rule SYNCASYNCNET -file "*ydm_reset_sync.sv"
-
-// the channel does not instantiate the ecc codec yet, so the build leaves its package constants unused
-lint_off -rule UNUSEDPARAM -file "*ydm_ecc_pkg.sv"
