@@ -159,6 +159,52 @@ The credit interval, the debt, the fallback timer and the per-bank rounds, ages 
 
 An idle read would lose its fast-path ACT to any refresh issued in the few cycles before it, because tPBR2ACT applies to every other bank. The top level therefore tells every channel of an AR handshake at any port in its cycle, and, a cycle later, the channel that the first piece maps to, which keeps the indication while the piece waits at the arbiter. While it is present and the channel is idle, the refresh engine withholds a request that is not urgent from the scheduler, for at most 6 cycles in a row. The address map is too slow to reach the maintenance grant in the handshake cycle, so the channel's own indication is registered and only the handshake itself, a few gates from the AXI inputs, is used in that cycle.
 
+Inline ECC codec
+----------------
+
+The codec is used only with inline ECC, and no build instantiates it yet. ``ydm_ecc_enc`` computes the eight check bytes of a piece and ``ydm_ecc_dec`` checks and corrects one 256-bit beat of four words. Both take the H matrix from ``ydm_ecc_pkg``, where it is written out as a table of 64 columns. Check bit r of a word is the XOR of the 26 data bits whose column has bit r set, so each check bit of the encoder is a tree of 26 inputs (27 with the poison bit) and each syndrome bit of the decoder a tree of 27 inputs. Both are five levels of two-input XOR.
+
+The encoder inverts every check byte of a word whose poison input is set. The stored check byte of a poisoned word is then the encoded byte XOR ``8'hFF``, and that word decodes as uncorrectable whatever its data. ``REGISTERED`` selects where the check bytes appear. With 1 (the default) they are registered and follow the data by one cycle, which is the encode stage after insertion stage 2 and in the merge step. With 0 the encoder is only the XOR trees and the enclosing stage registers their result.
+
+The decoder forms the syndrome of each word, compares it with the 64 data columns and the eight check columns, flips the matching data bit and registers data, per-word results and beat flags in one stage. With ``enable_i`` low the stage is bypassed through a 2:1 multiplexer, so read data reaches the return buffer in the same cycle as without the codec, with every result clean and both flags low. The enable is static and must not fall while a beat is in the stage (``off_empty_a``). Note that the bypass keeps one multiplexer level on the read data path when ECC is off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Syndrome
+     - Status
+     - Data out
+   * - zero
+     - ``ECC_CLEAN``
+     - as stored
+   * - equal to the column of data bit d
+     - ``ECC_CORRECTED_DATA``
+     - bit d inverted
+   * - one bit set (a check bit)
+     - ``ECC_CORRECTED_CHECK``
+     - as stored
+   * - any other value, including ``8'hFF`` of a poisoned word
+     - ``ECC_UNCORRECTABLE``
+     - as stored
+
+Every column has odd weight, so two flipped bits give an even syndrome that is never zero and never a column. A poisoned word with one more flipped bit is not detected as such: its syndrome has odd weight, and for 16 of its 72 bits it equals a data column, so the decoder reports a corrected data bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decoder port
+     - Meaning
+   * - ``enable_i``
+     - Static ``ECC_EN``. Low bypasses the stage
+   * - ``valid_i``, ``tag_i``, ``data_i``, ``check_i``
+     - Beat from the PHY, a tag of type ``tag_t`` that follows it, its four words and their check bytes (byte i for word i)
+   * - ``valid_o``, ``tag_o``, ``data_o``
+     - The beat one cycle later with ECC on, corrected
+   * - ``result_o``
+     - Status and syndrome of each word (``ecc_result_t``)
+   * - ``corrected_o``, ``uncorrectable_o``
+     - Some word of the beat was corrected, or is uncorrectable
+
 Verification access
 -------------------
 

@@ -130,6 +130,9 @@ The hardest units have testbenches of their own, each with an independent Python
    * - Primitives
      - ``dv/unit/prim``
      - One model per primitive
+   * - Inline ECC codec
+     - ``dv/unit/ecc``
+     - The (72,64) code built from its definition (``ecc_code.py``), every single and double error of chosen words, random errors, poison, the bypass, reset mid-stream
 
 Top-level tests
 ---------------
@@ -652,6 +655,53 @@ Not proved
 * The write data buffer, the forward engine and the return buffer, which the harness models at the watched byte. ``ydm_wrdata`` and ``ydm_rdret`` are not part of the proof.
 * That the scheduler is fair. The fair pick is an assumption, not the scheduler's policy.
 * The wait bound beyond 40 cycles from reset, or at an age cap other than 4 cycles. A run of ``wait_a`` in prove mode with ``abc pdr`` had not finished after four minutes and was stopped.
+
+Inline ECC codec
+~~~~~~~~~~~~~~~~
+
+``formal/ydm_ecc_fv.sv`` drives the unchanged encoder, with ``REGISTERED`` at 0, and two decoders (one per beat) with a symbolic 512-bit piece. One watched word of the piece has zero, one or two flipped bits at symbolic, distinct positions among its 72 code bits (data bits first). The poison input is a constant pattern, so that a word is poisoned in one task and clean in another. Each task asserts that the watched word has the syndrome of its flipped columns (``syndrome_a``) and, where it has, that the decoder returns the encoded data with the right status, or reports a poisoned word as uncorrectable with syndrome ``8'hFF`` (``decode_a``). The solver takes minutes over the decode as one property and seconds over these two. These properties read no state, so a bounded check of depth 1 covers every cycle. ``stage`` proves by k-induction of depth 2 that the decoders present the previous cycle's decode with the beat flags of its words.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 16 12 12
+
+   * - Tasks
+     - Proves
+     - Engine
+     - Depth
+     - Time (s)
+   * - ``clean_w0`` to ``clean_w7``
+     - A clean word decodes as itself with status clean, and a poisoned one (words 0, 2, 5, 7) as uncorrectable
+     - ``smtbmc yices``
+     - 1
+     - under 1 each
+   * - ``poison_w0`` to ``poison_w7``
+     - The same with the poison pattern inverted
+     - ``smtbmc yices``
+     - 1
+     - under 1 each
+   * - ``single_w0`` to ``single_w7``
+     - Any one flipped bit is corrected, with status corrected data or corrected check
+     - ``smtbmc yices``
+     - 1
+     - 1 each
+   * - ``double_w0``, ``double_w5``, ``double_w2``, ``double_w7``
+     - Any two flipped bits give status uncorrectable, in each decoder lane once
+     - ``smtbmc yices``
+     - 1
+     - DOUBLE_TIMES
+   * - ``stage``
+     - Valid latency, registered data and results, beat flags
+     - ``smtbmc yices``
+     - k-induction 2
+     - STAGE_TIME
+   * - ``bug``
+     - ``decode_a`` on a copy of the decoder that never flips a data bit back
+     - ``smtbmc yices``
+     - 1
+     - fails, expected
+
+Times are the process times that SymbiYosys reported in one run of ``formal/run.sh ecc`` on a heavily loaded eight-core machine, in which that set took WALL_TIME of wall time. Two flipped bits are proved for one word of each decoder lane only, because each such task takes about 40 seconds. Words 1, 3, 4 and 6 reach the same decoder lanes, and the clean tasks prove their check bytes. Nothing is claimed for a poisoned word with flipped bits. The bypass with the enable low is checked in simulation and by ``bypass_a`` in the RTL.
 
 Mutants
 -------

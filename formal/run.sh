@@ -6,27 +6,17 @@ out=$root/build/formal
 mkdir -p "$out"
 cd "$root/formal"
 
-# Deliberate test bug, applied to a copy only: a full write merges into the latest write
-# even though a queued read still waits on it. The bug task must find the wrong read data.
-sed 's/ && !(|rd_match)$//' ../rtl/chan/ydm_txq_ins.sv > "$out/ydm_txq_ins_bug.sv"
-if cmp -s ../rtl/chan/ydm_txq_ins.sv "$out/ydm_txq_ins_bug.sv"; then
-  echo "formal: the merge rule line for the test bug is gone"
-  exit 1
-fi
-
-run_task() {
-  timeout 1200 sby -f -d "$out/$1" ydm_txq.sby "$1" > "$out/$1.log" 2>&1
-}
-
-# two lanes, so the run stays on two cores
-run_task drain &
-drain_pid=$!
-for task in order stage depend data bug wait; do
-  run_task "$task"
-done
-wait "$drain_pid"
-
+# all, txq or ecc
+set_name=${1:-all}
+case $set_name in
+  all | txq | ecc) ;;
+  *)
+    echo "usage: formal/run.sh [all|txq|ecc]"
+    exit 2
+    ;;
+esac
 status=0
+
 check() {
   local task=$1
   local expect=$2
@@ -41,16 +31,86 @@ check() {
   fi
 }
 
-check order PASS
-check stage PASS
-check depend PASS
-check data PASS
-check drain PASS
-check wait PASS
-check bug FAIL
-if ! grep -q 'failed assertion .*read_data_a' "$out/bug.log"; then
-  echo "formal: the test bug was not caught by read_data_a"
-  status=1
+run_txq() {
+  # Deliberate test bug, applied to a copy only: a full write merges into the latest write
+  # even though a queued read still waits on it. The bug task must find the wrong read data.
+  sed 's/ && !(|rd_match)$//' ../rtl/chan/ydm_txq_ins.sv > "$out/ydm_txq_ins_bug.sv"
+  if cmp -s ../rtl/chan/ydm_txq_ins.sv "$out/ydm_txq_ins_bug.sv"; then
+    echo "formal: the merge rule line for the test bug is gone"
+    status=1
+    return
+  fi
+
+  run_task() {
+    timeout 1200 sby -f -d "$out/$1" ydm_txq.sby "$1" > "$out/$1.log" 2>&1
+  }
+
+  # two lanes, so the run stays on two cores
+  run_task drain &
+  drain_pid=$!
+  for task in order stage depend data bug wait; do
+    run_task "$task"
+  done
+  wait "$drain_pid"
+
+  check order PASS
+  check stage PASS
+  check depend PASS
+  check data PASS
+  check drain PASS
+  check wait PASS
+  check bug FAIL
+  if ! grep -q 'failed assertion .*read_data_a' "$out/bug.log"; then
+    echo "formal: the test bug was not caught by read_data_a"
+    status=1
+  fi
+}
+
+run_ecc() {
+  # deliberate test bug, applied to a copy only: a decoded data bit is never flipped back
+  sed 's/fixed\[w\] = words\[w\] ^ flip\[w\];/fixed[w] = words[w];/' \
+    ../rtl/chan/ydm_ecc_dec.sv > "$out/ydm_ecc_dec_bug.sv"
+  if cmp -s ../rtl/chan/ydm_ecc_dec.sv "$out/ydm_ecc_dec_bug.sv"; then
+    echo "formal: the correction line for the ecc test bug is gone"
+    status=1
+    return
+  fi
+
+  local tasks
+  tasks=$(awk '/^\[tasks\]/ {on = 1; next} /^\[/ {on = 0} on && NF {print $1}' ydm_ecc.sby)
+
+  # two words with two flipped bits in a second lane, so the run stays on two cores
+  local task
+  (
+    for task in double_w0 double_w5; do
+      timeout 600 sby -f -d "$out/ecc_$task" ydm_ecc.sby "$task" > "$out/ecc_$task.log" 2>&1
+    done
+  ) &
+  local lane_pid=$!
+  for task in $tasks; do
+    case $task in double_w0 | double_w5) continue ;; esac
+    timeout 600 sby -f -d "$out/ecc_$task" ydm_ecc.sby "$task" > "$out/ecc_$task.log" 2>&1
+  done
+  wait "$lane_pid"
+
+  for task in $tasks; do
+    if [ "$task" = bug ]; then
+      check ecc_bug FAIL
+    else
+      check "ecc_$task" PASS
+    fi
+  done
+  if ! grep -q 'failed assertion .*decode_a' "$out/ecc_bug.log"; then
+    echo "formal: the ecc test bug was not caught by decode_a"
+    status=1
+  fi
+}
+
+if [ "$set_name" != ecc ]; then
+  run_txq
+fi
+if [ "$set_name" != txq ]; then
+  run_ecc
 fi
 
 exit $status

@@ -180,6 +180,26 @@ async def poison(dut):
 
 
 @cocotb.test()
+async def poison_with_one_flip(dut):
+    """Every bit of a poisoned word flipped. The syndrome has odd weight, so the code cannot
+    tell some of these from a single error in a clean word."""
+    rng = random.Random(20)
+    beats = []
+    statuses = []
+    for first in range(0, CODE_BITS, WORDS):
+        stored = []
+        for lane in range(WORDS):
+            word = rng.getrandbits(WORD_BITS)
+            stored.append(flip(word, encode(word, poison=True), first + lane))
+        beats.append(beat_of([word for word, _ in stored], [check for _, check in stored]))
+        statuses += [status for status, _ in expect(beats[-1])["results"]]
+    await start(dut)
+    await stream(dut, beats)
+    assert statuses.count(CORRECTED_DATA) == 16
+    assert statuses.count(UNCORRECTABLE) == CODE_BITS - 16
+
+
+@cocotb.test()
 async def mixed_back_to_back(dut):
     """Random mixes of clean, single, double and poisoned words, with and without gaps."""
     rng = random.Random(16)
