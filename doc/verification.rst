@@ -138,7 +138,7 @@ The hardest units have testbenches of their own, each with an independent Python
      - Tags, recency, pins and check bytes of the 16 lines, a stand-in read queue that follows the broadcasts, a device whose check pieces are copied at every RD's issue, and the in-order FIFO at ratios 16, 8 and 4. The queue entries' check-ready bits and lines, and stage 2's result, must equal a lookup of the model's tags in every cycle.
    * - ECC read side
      - ``dv/unit/ecc_read``
-     - The Python codec of the ECC unit tests and a device of 24 ECC groups whose check bytes are mostly valid and sometimes one or two bits off or poisoned. The test plays the scheduler and the PHY with data RDs carrying random one- and two-bit errors, check RDs, check WRs, MRRs and cache flushes, at ratios 16, 8 and 4. Every data RD is decoded against the check bytes that the device holds at its issue, and each return line, its owner, data, error bit and error events, and the final ECC counters are compared with the model. With ECC off, random ECC fields on the slots must leave the return lines unchanged and in the cycle of their last read data.
+     - The Python codec of the ECC unit tests and a device of 24 ECC groups whose check bytes are mostly valid and sometimes one or two bits off or poisoned. The test plays the scheduler and the PHY with data RDs carrying random one- and two-bit errors, check RDs, check WRs, MRRs and cache flushes, at ratios 16, 8 and 4. Every data RD is decoded against the check bytes that the device holds at its issue, and each return line, its owner, data, error bit and error events are compared with the model, as are the ECC counters after random snapshot and clear pulses. With ECC off, random ECC fields on the slots must leave the return lines unchanged and in the cycle of their last read data.
 
 Top-level tests
 ---------------

@@ -87,11 +87,14 @@ class Bench:
         self.last_cas = -100
         self.last_wr = -100
         self.line_group = {}
-        self.totals = dict.fromkeys(
+        # live counts as the counters should hold them, and snapshots waiting to be read
+        self.live = dict.fromkeys(
             ["corrected", "uncorrectable", "check_rds", "cache_hits", "check_wrs"], 0)
+        self.totals = dict(self.live)
+        self.snapshots = {}
         self.stats = dict.fromkeys(
             ["data_rds", "check_rds", "check_wrs", "mrrs", "evictions", "error_lines",
-             "corrected_lines", "flushes", "wr_not_ready"], 0)
+             "corrected_lines", "flushes", "wr_not_ready", "snapshots", "clears"], 0)
         groups = set()
         while len(groups) < 24:
             groups.add((self.rng.randrange(16), self.rng.randrange(4), self.rng.randrange(7)))
@@ -124,6 +127,10 @@ class Bench:
     # ------------------------------------------------------------------ commands
     def cached_groups(self):
         return {group: line for line, group in self.line_group.items()}
+
+    def count(self, name, value):
+        self.live[name] += value
+        self.totals[name] += value
 
     def schedule_read(self, piece, expect=None):
         lane = PIECE_BITS // self.cycles
@@ -161,9 +168,7 @@ class Bench:
             if bad or fixed:
                 word = bad[0] if bad else fixed[0]
                 expect["log"] = (row, bank, col, word, results[word][2], bool(bad), fill)
-            self.totals["corrected"] += len(fixed)
-            self.totals["uncorrectable"] += len(bad)
-            self.totals["cache_hits"] += int(hit)
+            self.count("cache_hits", int(hit))
             self.stats["error_lines"] += int(bool(bad))
             self.stats["corrected_lines"] += int(bool(fixed))
         self.schedule_read(piece_of(raw), expect)
@@ -177,7 +182,7 @@ class Bench:
         self.schedule_read(self.device.check[group])
         self.stats["check_rds"] += 1
         if self.ecc_en:
-            self.totals["check_rds"] += 1
+            self.count("check_rds", 1)
         return {"cmd": CMD_RD, "bank": bank, "row": row, "col": 56 + colhi, "check": 1,
                 "group": group, "slot": slot, "line": self.rng.randrange(LINES)}
 
@@ -198,7 +203,7 @@ class Bench:
                     piece = (piece & ~(0xFF << (8 * byte))) | (value << (8 * byte))
         if self.ecc_en:
             self.device.check[group] = piece
-            self.totals["check_wrs"] += 1
+            self.count("check_wrs", 1)
         self.stats["check_wrs"] += 1
         return {"cmd": CMD_WR, "bank": bank, "row": row, "col": 56 + colhi, "check": 1,
                 "enable": enable, "data": data, "slot": slot}
@@ -239,7 +244,7 @@ class Bench:
             return self.check_rd(rng.choice(self.groups), slot)
         return None
 
-    def drive(self, cmd, flush, snapshot):
+    def drive(self, cmd, flush, snapshot, clear=False):
         dut = self.dut
         rng = self.rng
         fields = {name: [0, 0] for name in (
@@ -288,6 +293,7 @@ class Bench:
         dut.check_wr_data.value = data
         dut.flush.value = int(flush)
         dut.snapshot.value = int(snapshot)
+        dut.counter_clear.value = int(clear)
         group = self.phy.pop(self.cycle, None)
         dut.phy_rddata_valid.value = int(group is not None)
         dut.phy_rddata.value = group if group is not None else self.rng.getrandbits(256)
@@ -313,6 +319,8 @@ class Bench:
             assert int(dut.event_uncorrectable.value) == 0
             assert int(dut.event_log.value) == 0
             return
+        self.count("corrected", expect["corrected"])
+        self.count("uncorrectable", expect["uncorrectable"])
         owner = (int(dut.fill_port.value), int(dut.fill_ptag.value), int(dut.fill_rb_line.value))
         assert owner == expect["owner"], f"cycle {self.cycle}: owner {owner}"
         data = int(dut.fill_data.value)
@@ -334,42 +342,51 @@ class Bench:
             assert got == expect["log"], f"cycle {self.cycle}: log {got} != {expect['log']}"
 
     # ------------------------------------------------------------------ run
-    async def run(self, cycles):
+    async def step(self, cmd, flush=False, snapshot=False, clear=False):
+        """One cycle: drive, check the outputs, and keep the counters' model."""
         dut = self.dut
+        self.drive(cmd, flush, snapshot, clear)
+        if cmd is not None:
+            self.last_cas = self.cycle
+            if cmd["cmd"] == CMD_WR:
+                self.last_wr = self.cycle
+        if flush:
+            self.line_group = {}
+            self.stats["flushes"] += 1
+        await Timer(1, unit="ns")
+        self.check_outputs(cmd)
+
+        # a snapshot is read from the second cycle after its pulse and takes the events of
+        # its own cycle, a clear drops them
+        expected = self.snapshots.pop(self.cycle, None)
+        if expected is not None:
+            got = {name: int(getattr(dut, f"cnt_{name}").value) for name in self.live}
+            assert got == expected, f"cycle {self.cycle}: counters {got} != {expected}"
+        if snapshot:
+            self.snapshots[self.cycle + 2] = dict(self.live)
+            self.stats["snapshots"] += 1
+        if clear:
+            self.live = dict.fromkeys(self.live, 0)
+            self.stats["clears"] += 1
+        await FallingEdge(dut.clk_i)
+        self.cycle += 1
+
+    async def run(self, cycles):
+        rng = self.rng
         for _ in range(cycles):
-            rng = self.rng
             cmd = self.choose(allow_wr=True)
             is_rd = cmd is not None and cmd["cmd"] == CMD_RD
             flush = not is_rd and self.ecc_en and rng.random() < 0.004
-            self.drive(cmd, flush, snapshot=False)
-            if cmd is not None:
-                self.last_cas = self.cycle
-                if cmd["cmd"] == CMD_WR:
-                    self.last_wr = self.cycle
-            if flush:
-                self.line_group = {}
-                self.stats["flushes"] += 1
-            await Timer(1, unit="ns")
-            self.check_outputs(cmd)
-            await FallingEdge(dut.clk_i)
-            self.cycle += 1
+            await self.step(cmd, flush, snapshot=rng.random() < 0.02,
+                            clear=rng.random() < 0.004)
 
     async def drain_and_count(self):
-        dut = self.dut
         while self.phy or self.expect:
-            self.drive(None, False, snapshot=False)
-            await Timer(1, unit="ns")
-            self.check_outputs(None)
-            await FallingEdge(dut.clk_i)
-            self.cycle += 1
-        self.drive(None, False, snapshot=True)
-        await FallingEdge(dut.clk_i)
-        self.drive(None, False, snapshot=False)
-        for _ in range(3):
-            await FallingEdge(dut.clk_i)
-        got = {name: int(getattr(dut, f"cnt_{name}").value) for name in self.totals}
-        assert got == self.totals, f"counters {got} != {self.totals}"
-        dut._log.info("stats %s totals %s", self.stats, self.totals)
+            await self.step(None)
+        await self.step(None, snapshot=True)
+        while self.snapshots:
+            await self.step(None)
+        self.dut._log.info("stats %s totals %s", self.stats, self.totals)
 
 
 async def run_case(dut, seed, ratio, rl, ecc_en, cycles=3000, wr_rate=0.15):
