@@ -659,7 +659,7 @@ Not proved
 Inline ECC codec
 ~~~~~~~~~~~~~~~~
 
-``formal/ydm_ecc_fv.sv`` drives the unchanged encoder, with ``REGISTERED`` at 0, and two decoders (one per beat) with a symbolic 512-bit piece. One watched word of the piece has zero, one or two flipped bits at symbolic, distinct positions among its 72 code bits (data bits first). The poison input is a constant pattern, so that a word is poisoned in one task and clean in another. Each task asserts that the watched word has the syndrome of its flipped columns (``syndrome_a``) and, where it has, that the decoder returns the encoded data with the right status, or reports a poisoned word as uncorrectable with syndrome ``8'hFF`` (``decode_a``). The solver takes minutes over the decode as one property and seconds over these two. These properties read no state, so a bounded check of depth 1 covers every cycle. ``stage`` proves by k-induction of depth 2 that the decoders present the previous cycle's decode with the beat flags of its words.
+``formal/ydm_ecc_fv.sv`` drives the unchanged encoder, with ``REGISTERED`` at 0, and two decoders (one per beat) with a symbolic 512-bit piece. One watched word of the piece has zero, one or two flipped bits at symbolic, distinct positions among its 72 code bits (data bits first). The poison input is a constant pattern, so that a word is poisoned in one task and clean in another. Each task asserts that the watched word has the syndrome of its flipped columns (``syndrome_a``) and, where it has, that the decoder returns the encoded data with the right status, or reports a poisoned word as uncorrectable with syndrome ``8'hFF`` (``decode_a``). Split this way the tasks take seconds, while the decode of two flipped bits as one property had not finished after several minutes. These properties read no state, so a bounded check of depth 1 covers every cycle. ``stage`` proves by k-induction of depth 2 that the decoders present the previous cycle's decode with the beat flags of its words.
 
 .. list-table::
    :header-rows: 1
@@ -685,23 +685,23 @@ Inline ECC codec
      - ``smtbmc yices``
      - 1
      - 1 each
-   * - ``double_w0``, ``double_w5``, ``double_w2``, ``double_w7``
-     - Any two flipped bits give status uncorrectable, in each decoder lane once
+   * - ``double_w0`` to ``double_w7``
+     - Any two flipped bits give status uncorrectable
      - ``smtbmc yices``
      - 1
-     - DOUBLE_TIMES
+     - 21 to 26 each
    * - ``stage``
      - Valid latency, registered data and results, beat flags
      - ``smtbmc yices``
      - k-induction 2
-     - STAGE_TIME
+     - under 1
    * - ``bug``
      - ``decode_a`` on a copy of the decoder that never flips a data bit back
      - ``smtbmc yices``
      - 1
      - fails, expected
 
-Times are the process times that SymbiYosys reported in one run of ``formal/run.sh ecc`` on a heavily loaded eight-core machine, in which that set took WALL_TIME of wall time. Two flipped bits are proved for one word of each decoder lane only, because each such task takes about 40 seconds. Words 1, 3, 4 and 6 reach the same decoder lanes, and the clean tasks prove their check bytes. Nothing is claimed for a poisoned word with flipped bits. The bypass with the enable low is checked in simulation and by ``bypass_a`` in the RTL.
+Times are the process times that SymbiYosys reported in one run of ``formal/run.sh ecc`` on a heavily loaded eight-core machine, in which that set took 2 minutes 36 seconds of wall time. The two positions of a double task are ordered (``first_i`` below ``second_i``), which covers every pair and halves the solver time. Nothing is claimed for a poisoned word with flipped bits. The bypass with the enable low is checked in simulation and by ``bypass_a`` in the RTL.
 
 Mutants
 -------

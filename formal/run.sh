@@ -79,16 +79,16 @@ run_ecc() {
   local tasks
   tasks=$(awk '/^\[tasks\]/ {on = 1; next} /^\[/ {on = 0} on && NF {print $1}' ydm_ecc.sby)
 
-  # two words with two flipped bits in a second lane, so the run stays on two cores
+  # words with two flipped bits also in a second lane, so the run stays on two cores
   local task
   (
-    for task in double_w0 double_w5; do
+    for task in double_w0 double_w2 double_w4 double_w6; do
       timeout 600 sby -f -d "$out/ecc_$task" ydm_ecc.sby "$task" > "$out/ecc_$task.log" 2>&1
     done
   ) &
   local lane_pid=$!
   for task in $tasks; do
-    case $task in double_w0 | double_w5) continue ;; esac
+    case $task in double_w0 | double_w2 | double_w4 | double_w6) continue ;; esac
     timeout 600 sby -f -d "$out/ecc_$task" ydm_ecc.sby "$task" > "$out/ecc_$task.log" 2>&1
   done
   wait "$lane_pid"

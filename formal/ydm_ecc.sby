@@ -24,8 +24,12 @@ single_w5
 single_w6
 single_w7
 double_w0
-double_w5
+double_w1
 double_w2
+double_w3
+double_w4
+double_w5
+double_w6
 double_w7
 stage
 bug
@@ -65,8 +69,12 @@ single_w5: read_slang -I include -G TASK=0 -G ERRORS=1 -G WORD=5 -G POISON=8'h00
 single_w6: read_slang -I include -G TASK=0 -G ERRORS=1 -G WORD=6 -G POISON=8'h00 --top ydm_ecc_fv ydm_pkg.sv ydm_ecc_pkg.sv ydm_ecc_enc.sv ydm_ecc_dec.sv ydm_ecc_fv.sv
 single_w7: read_slang -I include -G TASK=0 -G ERRORS=1 -G WORD=7 -G POISON=8'h00 --top ydm_ecc_fv ydm_pkg.sv ydm_ecc_pkg.sv ydm_ecc_enc.sv ydm_ecc_dec.sv ydm_ecc_fv.sv
 double_w0: read_slang -I include -G TASK=0 -G ERRORS=2 -G WORD=0 -G POISON=8'h00 --top ydm_ecc_fv ydm_pkg.sv ydm_ecc_pkg.sv ydm_ecc_enc.sv ydm_ecc_dec.sv ydm_ecc_fv.sv
-double_w5: read_slang -I include -G TASK=0 -G ERRORS=2 -G WORD=5 -G POISON=8'h00 --top ydm_ecc_fv ydm_pkg.sv ydm_ecc_pkg.sv ydm_ecc_enc.sv ydm_ecc_dec.sv ydm_ecc_fv.sv
+double_w1: read_slang -I include -G TASK=0 -G ERRORS=2 -G WORD=1 -G POISON=8'h00 --top ydm_ecc_fv ydm_pkg.sv ydm_ecc_pkg.sv ydm_ecc_enc.sv ydm_ecc_dec.sv ydm_ecc_fv.sv
 double_w2: read_slang -I include -G TASK=0 -G ERRORS=2 -G WORD=2 -G POISON=8'h00 --top ydm_ecc_fv ydm_pkg.sv ydm_ecc_pkg.sv ydm_ecc_enc.sv ydm_ecc_dec.sv ydm_ecc_fv.sv
+double_w3: read_slang -I include -G TASK=0 -G ERRORS=2 -G WORD=3 -G POISON=8'h00 --top ydm_ecc_fv ydm_pkg.sv ydm_ecc_pkg.sv ydm_ecc_enc.sv ydm_ecc_dec.sv ydm_ecc_fv.sv
+double_w4: read_slang -I include -G TASK=0 -G ERRORS=2 -G WORD=4 -G POISON=8'h00 --top ydm_ecc_fv ydm_pkg.sv ydm_ecc_pkg.sv ydm_ecc_enc.sv ydm_ecc_dec.sv ydm_ecc_fv.sv
+double_w5: read_slang -I include -G TASK=0 -G ERRORS=2 -G WORD=5 -G POISON=8'h00 --top ydm_ecc_fv ydm_pkg.sv ydm_ecc_pkg.sv ydm_ecc_enc.sv ydm_ecc_dec.sv ydm_ecc_fv.sv
+double_w6: read_slang -I include -G TASK=0 -G ERRORS=2 -G WORD=6 -G POISON=8'h00 --top ydm_ecc_fv ydm_pkg.sv ydm_ecc_pkg.sv ydm_ecc_enc.sv ydm_ecc_dec.sv ydm_ecc_fv.sv
 double_w7: read_slang -I include -G TASK=0 -G ERRORS=2 -G WORD=7 -G POISON=8'h00 --top ydm_ecc_fv ydm_pkg.sv ydm_ecc_pkg.sv ydm_ecc_enc.sv ydm_ecc_dec.sv ydm_ecc_fv.sv
 stage: read_slang -I include -G TASK=1 -G ERRORS=0 -G WORD=0 -G POISON=8'h00 --top ydm_ecc_fv ydm_pkg.sv ydm_ecc_pkg.sv ydm_ecc_enc.sv ydm_ecc_dec.sv ydm_ecc_fv.sv
 bug: read_slang -I include -G TASK=0 -G ERRORS=1 -G WORD=6 -G POISON=8'h00 --top ydm_ecc_fv ydm_pkg.sv ydm_ecc_pkg.sv ydm_ecc_enc.sv ydm_ecc_dec_bug.sv ydm_ecc_fv.sv

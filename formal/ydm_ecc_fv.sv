@@ -73,7 +73,8 @@ module ydm_ecc_fv
   always_comb begin
     assume (first_i < POS_W'(CODE_W));
     assume (second_i < POS_W'(CODE_W));
-    assume (ERRORS != 2 || first_i != second_i);
+    // the two positions are interchangeable, and ordering them halves the solver time
+    assume (ERRORS != 2 || first_i < second_i);
   end
 
   // one decoder per beat
@@ -147,9 +148,9 @@ module ydm_ecc_fv
     end
   end
 
-  // Code properties of the watched word. They hold in every cycle, so depth 1 proves them.
-  // The decode is asserted where the syndrome is right, which leaves the solver the syndrome
-  // and the decode as two separate problems. Over the whole decode at once it takes minutes.
+  // Code properties of the watched word. They read no state, so depth 1 covers every cycle.
+  // The decode is asserted only where the syndrome is right, which gives the solver two small
+  // problems. The decode of two flipped bits as one property did not finish in minutes.
   if (TASK == TASK_CODE) begin : g_code
     always_comb begin
       syndrome_a : assert (syndrome == expected_syndrome);
