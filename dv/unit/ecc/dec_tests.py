@@ -70,6 +70,7 @@ async def stream(dut, beats, rng=None, idle=0.0):
     pending = None
     checked = 0
     cycle = 0
+    filler = rng or random.Random(len(beats))
     while queue or pending is not None:
         await FallingEdge(dut.clk_i)
         check_output(dut, pending, f"cycle {cycle}")
@@ -79,7 +80,6 @@ async def stream(dut, beats, rng=None, idle=0.0):
             drive(dut, beat)
             pending = expect(beat)
         else:
-            filler = rng or random
             drive(dut, beat_of([filler.getrandbits(WORD_BITS) for _ in range(WORDS)],
                                [filler.getrandbits(CHECK_BITS) for _ in range(WORDS)]), valid=False)
             pending = None
