@@ -65,9 +65,18 @@ Hierarchy
    * - ``ydm_wrdata``
      - one per channel
      - Write data buffer, in-flight write FIFO, serializer, forward engine
+   * - ``ydm_ecc_read``
+     - one per channel
+     - ECC cache (``ydm_ecc_cache``) and the allocation of check RD lines on the slots
+   * - ``ydm_ecc_read_check``
+     - one per channel, in ``ydm_phy_if``
+     - Decode stage of read data (two ``ydm_ecc_dec``), error bit and error events
    * - ``ydm_counters``
      - one per channel
      - Performance counters and snapshot
+   * - ``ydm_ecc_counters``
+     - one per channel
+     - ECC counters and snapshot
    * - ``ydm_regs``, ``ydm_opctl``
      - 1 each
      - APB4 register block (word layouts of its registers in ``ydm_regs_pkg``), global coordinator of initialization, switches and drain
@@ -159,10 +168,56 @@ The credit interval, the debt, the fallback timer and the per-bank rounds, ages 
 
 An idle read would lose its fast-path ACT to any refresh issued in the few cycles before it, because tPBR2ACT applies to every other bank. The top level therefore tells every channel of an AR handshake at any port in its cycle, and, a cycle later, the channel that the first piece maps to, which keeps the indication while the piece waits at the arbiter. While it is present and the channel is idle, the refresh engine withholds a request that is not urgent from the scheduler, for at most 6 cycles in a row. The address map is too slow to reach the maintenance grant in the handshake cycle, so the channel's own indication is registered and only the handshake itself, a few gates from the AXI inputs, is used in that cycle.
 
+Inline ECC codec
+----------------
+
+The codec is used only with inline ECC. The decoder sits in the decode stage of the read side (ECC read side, below), and no build instantiates the encoder yet. ``ydm_ecc_enc`` computes the eight check bytes of a piece and ``ydm_ecc_dec`` checks and corrects one 256-bit beat of four words. Both take the H matrix from ``ydm_ecc_pkg``, where it is written out as a table of 64 columns. Check bit r of a word is the XOR of the 26 data bits whose column has bit r set, so each check bit of the encoder is a tree of 26 inputs (27 with the poison bit) and each syndrome bit of the decoder a tree of 27 inputs. Both are five levels of two-input XOR.
+
+The encoder inverts every check byte of a word whose poison input is set. The stored check byte of a poisoned word is then the encoded byte XOR ``8'hFF``, and that word decodes as uncorrectable whatever its data. ``REGISTERED`` selects where the check bytes appear. With 1 (the default) they are registered and follow the data by one cycle, which is the encode stage after insertion stage 2 and in the merge step. With 0 the encoder is only the XOR trees and the enclosing stage registers their result.
+
+The decoder forms the syndrome of each word, compares it with the 64 data columns and the eight check columns, flips the matching data bit and registers data, per-word results and beat flags in one stage. With ``enable_i`` low the stage is bypassed through a 2:1 multiplexer, so read data reaches the return buffer in the same cycle as without the codec, with every result clean and both flags low. The enable is static and must not fall while a beat is in the stage (``off_empty_a``). Note that the bypass keeps one multiplexer level on the read data path when ECC is off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Syndrome
+     - Status
+     - Data out
+   * - zero
+     - ``ECC_CLEAN``
+     - as stored
+   * - equal to the column of data bit d
+     - ``ECC_CORRECTED_DATA``
+     - bit d inverted
+   * - one bit set (a check bit)
+     - ``ECC_CORRECTED_CHECK``
+     - as stored
+   * - any other value, including ``8'hFF`` of a poisoned word
+     - ``ECC_UNCORRECTABLE``
+     - as stored
+
+Every column has odd weight, so two flipped bits give an even syndrome that is never zero and never a column. A poisoned word with one more flipped bit is not detected as such: its syndrome has odd weight, and for 16 of its 72 bits it equals a data column, so the decoder reports a corrected data bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decoder port
+     - Meaning
+   * - ``enable_i``
+     - Static ``ECC_EN``. Low bypasses the stage
+   * - ``valid_i``, ``tag_i``, ``data_i``, ``check_i``
+     - Beat from the PHY, a tag of type ``tag_t`` that follows it, its four words and their check bytes (byte i for word i)
+   * - ``valid_o``, ``tag_o``, ``data_o``
+     - The beat one cycle later with ECC on, corrected
+   * - ``result_o``
+     - Status and syndrome of each word (``ecc_result_t``)
+   * - ``corrected_o``, ``uncorrectable_o``
+     - Some word of the beat was corrected, or is uncorrectable
+
 ECC cache
 ---------
 
-``ydm_ecc_cache`` keeps the check pieces of up to 16 ECC groups of one channel, fully associative. A line has a valid bit, a tag (``ecc_group_t``: bank, row and column bits 5:3), a pin count and the 64 check bytes of the group. Neither build instantiates the cache yet, so ``make lint`` and ``make elab`` check it and ``ydm_ecc_cache_window`` as tops of their own.
+``ydm_ecc_cache`` keeps the check pieces of up to 16 ECC groups of one channel, fully associative. A line has a valid bit, a tag (``ecc_group_t``: bank, row and column bits 5:3), a pin count and the 64 check bytes of the group. The channel instantiates it inside ``ydm_ecc_read`` (ECC read side, below). The read queue does not use ``ydm_ecc_cache_window`` yet, so ``make lint`` and ``make elab`` check it as a top of its own.
 
 Insertion stage 1 compares the piece's group with the 16 tags and registers the hit and the line for stage 2. A check RD retags a line at the end of its cycle, so the lookup misses the check RDs of its own cycle and of the stage 2 cycle. The queue entries follow the broadcasts from the cycle after stage 2, and stage 2 corrects its registered result with ``ydm_ecc_cache_window``. It applies the allocation of the previous cycle (``alloc_prev_o``) and then that of the current cycle (``alloc_o``). An allocation of the piece's group gives a hit on the new line, and an allocation of the piece's line to another group drops the hit. A check RD retags exactly one line, so the result equals a lookup of the tags at the end of the stage 2 cycle.
 
@@ -224,6 +279,40 @@ A flush (``flush_i``) empties the cache at the start of every initialization. It
      - The 8 check bytes of the last read, from the cycle after it
 
 At most one RD issues per cycle. ``MAX_READS`` (64, the depth of the in-order FIFO) sets the width of the pin counts. The tag compares, the victim choice and ``alloc_o`` are combinational from the command slot register and the cache's own registers. The victim is the oldest unpinned line of a 16-entry age matrix. Assertions check that no group is held by two lines, that a hit names a valid line, that a new allocation takes an unpinned line and that pin counts never underflow or pass ``MAX_READS``.
+
+ECC read side
+-------------
+
+With ``ECC_EN`` set, every RD is either a data RD or a check RD, and every WR is either a data WR or a check WR. The scheduler marks each CAS on its slot with an ``ecc_slot_t``: the check flag, the fill flag, the cache-hit flag of a data RD, the cache line of a data RD and the words that the read or fill needs. ``ydm_ecc_read`` holds the ECC cache and, for a check RD, replaces the line with the one that the cache allocates in the issue cycle. A check WR presents its payload (``ecc_wr_t``: 64 check bytes and a byte enable) in its issue cycle. With ``ECC_EN`` clear, every ECC field pushed into the PHY interface's FIFOs is zero and nothing is pushed for a WR, so the FIFO, the read data and its timing are those of a controller without inline ECC.
+
+The in-order FIFO of the PHY interface (``PHY_ORDER_DEPTH``, 64 entries) records for every RD and MRR the owner, the MRR flag, the data RD and check RD flags, the fill flag, the cache line, the needed words and the channel-local address, and for every check WR an entry with the check WR flag and the address of its check piece. The payload of a check WR does not go into this FIFO. It goes into a separate FIFO of 8 entries, popped together with its entry, because 64 payloads of 576 bits would cost about 37 kbit per channel, and only the check WRs issued while an earlier RD is still in flight wait there. ``ecc_wr_ready_o`` is high while at least two of its entries are free, which covers a check WR registered into the slots in the cycle that reads the flag and one issued from the slots in that cycle. The scheduler must not issue a check WR while it is low.
+
+The cache is driven at the head of the FIFO, in issue order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry at the head
+     - Cycle
+     - Action on the cache
+   * - check RD
+     - last cycle of its read data
+     - The assembled piece fills its line, all eight words, and the line's pin is released
+   * - data RD
+     - first cycle of its read data
+     - Check word ``c & 7`` of its line is read, and is held from the next cycle
+   * - data RD
+     - last cycle of its read data
+     - The pin of its line is released
+   * - check WR
+     - the cycle it reaches the head
+     - Its enabled bytes are written into the line that holds its group, if any, and the entry and its payload leave the FIFOs
+
+Every piece lasts at least two cycles on the data bus, so the check bytes of a data RD are present by its last cycle of read data. A check WR leaves the head in one cycle, and the write-to-read turnaround always leaves at least that cycle free of read data between the RD before it and the RD after it. An assertion checks that no read data arrives while a check WR is at the head.
+
+The decode stage (``ydm_ecc_read_check``) takes the assembled piece in the cycle of its last read data, decodes its eight words against the eight check bytes with two beat decoders (``ydm_ecc_dec``), and registers the result, so the return buffer write and the cut-through see the line one cycle later than with ECC off. With ECC off both decoders are bypassed combinationally and add no cycle. Corrected data goes on to the return line. A needed word that decodes as uncorrectable (the poison pattern included) sets the error bit of the line, ``rb_fill_error_o`` of the channel, which travels with the fill owner to the ports. The owner port's tag table raises that tag's response to ``SLVERR``, the same field that carries ``DECERR`` for an out-of-range piece, so the R sequencer sends ``SLVERR`` on every beat of the piece, read out or cut through. A check RD's data goes to the cache only and never to a return line. MRR data is not decoded.
+
+The decode stage also forms the channel's error events in the cycle of the return line: the numbers of needed words corrected and uncorrectable, and a log request with the piece address, the first word in error (the lowest uncorrectable word, otherwise the lowest corrected word), its syndrome, its class and the fill flag. Together with the issue events (check RD, data RD with the cache-hit flag, check WR) they form ``ecc_event_t``. ``ydm_ecc_counters`` registers the events and keeps the five live counters, which follow SNAPSHOT and COUNTER_CLEAR as ``ydm_counters`` does. The register block keeps the first-error log of every channel and sets ``IRQ_STATUS.ECC_UNCORRECTABLE`` from the channels' uncorrectable events.
 
 Verification access
 -------------------

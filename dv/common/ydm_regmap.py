@@ -240,6 +240,15 @@ class RegMap:
         self._add("ECC_INJECT", 0x038C, [
             ("arm", 0, 1, RW, 0), ("two_bits", 1, 1, RW, 0), ("channel", 4, 2, RW, 0),
             ("bit_a", 8, 3, RW, 0), ("bit_b", 12, 3, RW, 0)])
+        for c in range(self.num_channels):
+            self._add(f"ECC_LOG_ADDR{c}", 0x03A0 + 8 * c, [
+                ("col", 0, 6, RO), ("ba", 6, 2, RO), ("bg", 8, 2, RO), ("row", 10, 18, RO)])
+            self._add(f"ECC_LOG_INFO{c}", 0x03A4 + 8 * c, [
+                ("valid", 0, 1, W1C), ("overflow", 1, 1, RO), ("uncorrectable", 2, 1, RO),
+                ("fill", 3, 1, RO), ("word", 4, 3, RO), ("syndrome", 8, 8, RO)])
+            for name, ofs in ECC_COUNTER_WORDS:
+                self._add(f"ECC_CNT{c}_{name[4:].upper()}", self.ecc_counter_offset(c, ofs),
+                          [(name, 0, 32, RO)])
 
         # counters
         for c in range(self.num_channels):
