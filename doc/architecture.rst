@@ -173,7 +173,7 @@ Inline ECC codec
 
 The codec is used only with inline ECC. The decoder sits in the decode stage of the read side (ECC read side, below), and no build instantiates the encoder yet. ``ydm_ecc_enc`` computes the eight check bytes of a piece and ``ydm_ecc_dec`` checks and corrects one 256-bit beat of four words. Both take the H matrix from ``ydm_ecc_pkg``, where it is written out as a table of 64 columns. Check bit r of a word is the XOR of the 26 data bits whose column has bit r set, so each check bit of the encoder is a tree of 26 inputs (27 with the poison bit) and each syndrome bit of the decoder a tree of 27 inputs. Both are five levels of two-input XOR.
 
-The encoder inverts every check byte of a word whose poison input is set. The stored check byte of a poisoned word is then the encoded byte XOR ``8'hFF``, and that word decodes as uncorrectable whatever its data. ``REGISTERED`` selects where the check bytes appear. With 1 (the default) they are registered and follow the data by one cycle, which is the encode stage after insertion stage 2 and in the merge step. With 0 the encoder is only the XOR trees and the enclosing stage registers their result.
+The encoder inverts the low seven bits of the check byte of a word whose poison input is set. The stored check byte of a poisoned word is then the encoded byte XOR ``8'h7F``, and that word decodes as uncorrectable whatever its data, also with one more flipped bit. ``REGISTERED`` selects where the check bytes appear. With 1 (the default) they are registered and follow the data by one cycle, which is the encode stage after insertion stage 2 and in the merge step. With 0 the encoder is only the XOR trees and the enclosing stage registers their result.
 
 The decoder forms the syndrome of each word, compares it with the 64 data columns and the eight check columns, flips the matching data bit and registers data, per-word results and beat flags in one stage. With ``enable_i`` low the stage is bypassed through a 2:1 multiplexer, so read data reaches the return buffer in the same cycle as without the codec, with every result clean and both flags low. The enable is static and must not fall while a beat is in the stage (``off_empty_a``). Note that the bypass keeps one multiplexer level on the read data path when ECC is off.
 
@@ -192,7 +192,7 @@ The decoder forms the syndrome of each word, compares it with the 64 data column
    * - one bit set (a check bit)
      - ``ECC_CORRECTED_CHECK``
      - as stored
-   * - any other value, including ``8'hFF`` of a poisoned word
+   * - any other value, including ``8'h7F`` of a poisoned word
      - ``ECC_UNCORRECTABLE``
      - as stored
 

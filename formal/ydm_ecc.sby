@@ -15,6 +15,7 @@ poison_w4
 poison_w5
 poison_w6
 poison_w7
+poison_single
 single_w0
 single_w1
 single_w2
@@ -76,6 +77,7 @@ double_w4: read_slang -I include -G TASK=0 -G ERRORS=2 -G WORD=4 -G POISON=8'h00
 double_w5: read_slang -I include -G TASK=0 -G ERRORS=2 -G WORD=5 -G POISON=8'h00 --top ydm_ecc_fv ydm_pkg.sv ydm_ecc_pkg.sv ydm_ecc_enc.sv ydm_ecc_dec.sv ydm_ecc_fv.sv
 double_w6: read_slang -I include -G TASK=0 -G ERRORS=2 -G WORD=6 -G POISON=8'h00 --top ydm_ecc_fv ydm_pkg.sv ydm_ecc_pkg.sv ydm_ecc_enc.sv ydm_ecc_dec.sv ydm_ecc_fv.sv
 double_w7: read_slang -I include -G TASK=0 -G ERRORS=2 -G WORD=7 -G POISON=8'h00 --top ydm_ecc_fv ydm_pkg.sv ydm_ecc_pkg.sv ydm_ecc_enc.sv ydm_ecc_dec.sv ydm_ecc_fv.sv
+poison_single: read_slang -I include -G TASK=0 -G ERRORS=1 -G WORD=3 -G POISON=8'h08 --top ydm_ecc_fv ydm_pkg.sv ydm_ecc_pkg.sv ydm_ecc_enc.sv ydm_ecc_dec.sv ydm_ecc_fv.sv
 stage: read_slang -I include -G TASK=1 -G ERRORS=0 -G WORD=0 -G POISON=8'h00 --top ydm_ecc_fv ydm_pkg.sv ydm_ecc_pkg.sv ydm_ecc_enc.sv ydm_ecc_dec.sv ydm_ecc_fv.sv
 bug: read_slang -I include -G TASK=0 -G ERRORS=1 -G WORD=6 -G POISON=8'h00 --top ydm_ecc_fv ydm_pkg.sv ydm_ecc_pkg.sv ydm_ecc_enc.sv ydm_ecc_dec_bug.sv ydm_ecc_fv.sv
 prep -top ydm_ecc_fv

@@ -136,8 +136,9 @@ module ydm_ecc_fv
 
   always_comb begin
     if (POISON[WORD]) begin
-      // nothing is claimed for a poisoned word with flipped bits
-      word_ok = ERRORS != 0 || (result.status == ECC_UNCORRECTABLE && result.syndrome == ECC_POISON);
+      // nothing is claimed for a poisoned word with two flipped bits
+      word_ok = ERRORS == 2 || (result.status == ECC_UNCORRECTABLE &&
+                                (ERRORS == 1 || result.syndrome == ECC_POISON));
     end else if (ERRORS == 0) begin
       word_ok = fixed == data_i[WORD*ECC_WORD_W+:ECC_WORD_W] && result == '0;
     end else if (ERRORS == 1) begin

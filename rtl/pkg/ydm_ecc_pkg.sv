@@ -11,7 +11,7 @@ package ydm_ecc_pkg;
 
   // Stored in place of the check byte of a poisoned word. Its weight is even and not zero, so
   // the word decodes as uncorrectable whatever its data.
-  localparam logic [ECC_CHECK_W-1:0] ECC_POISON = 8'hFF;
+  localparam logic [ECC_CHECK_W-1:0] ECC_POISON = 8'h7F;
 
   // H matrix column of each data bit, bit r set when check bit r covers it
   // Data bits 0 to 55 take the weight-3 bytes in increasing order and bits 56 to 63 take 8'h1F

@@ -181,8 +181,8 @@ async def poison(dut):
 
 @cocotb.test()
 async def poison_with_one_flip(dut):
-    """Every bit of a poisoned word flipped. The syndrome has odd weight, so the code cannot
-    tell some of these from a single error in a clean word."""
+    """Every bit of a poisoned word flipped. The syndrome then has even weight, so every one
+    decodes as uncorrectable."""
     rng = random.Random(20)
     beats = []
     statuses = []
@@ -195,8 +195,7 @@ async def poison_with_one_flip(dut):
         statuses += [status for status, _ in expect(beats[-1])["results"]]
     await start(dut)
     await stream(dut, beats)
-    assert statuses.count(CORRECTED_DATA) == 16
-    assert statuses.count(UNCORRECTABLE) == CODE_BITS - 16
+    assert statuses.count(UNCORRECTABLE) == CODE_BITS
 
 
 @cocotb.test()

@@ -5,7 +5,7 @@ from itertools import combinations
 WORD_BITS = 64
 CHECK_BITS = 8
 CODE_BITS = WORD_BITS + CHECK_BITS
-POISON = 0xFF
+POISON = 0x7F
 
 CLEAN = 0
 CORRECTED_DATA = 1
