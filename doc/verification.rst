@@ -667,7 +667,7 @@ Not proved
 Inline ECC codec
 ~~~~~~~~~~~~~~~~
 
-``formal/ydm_ecc_fv.sv`` drives the unchanged encoder, with ``REGISTERED`` at 0, and two decoders (one per beat) with a symbolic 512-bit piece. One watched word of the piece has zero, one or two flipped bits at symbolic, distinct positions among its 72 code bits (data bits first). The poison input is a constant pattern, so that a word is poisoned in one task and clean in another. Each task asserts that the watched word has the syndrome of its flipped columns (``syndrome_a``) and, where it has, that the decoder returns the encoded data with the right status, or reports a poisoned word as uncorrectable with syndrome ``8'hFF`` (``decode_a``). Split this way the tasks take seconds, while the decode of two flipped bits as one property had not finished after several minutes. These properties read no state, so a bounded check of depth 1 covers every cycle. ``stage`` proves by k-induction of depth 2 that the decoders present the previous cycle's decode with the beat flags of its words.
+``formal/ydm_ecc_fv.sv`` drives the unchanged encoder, with ``REGISTERED`` at 0, and two decoders (one per beat) with a symbolic 512-bit piece. One watched word of the piece has zero, one or two flipped bits at symbolic, distinct positions among its 72 code bits (data bits first). The poison input is a constant pattern, so that a word is poisoned in one task and clean in another. Each task asserts that the watched word has the syndrome of its flipped columns (``syndrome_a``) and, where it has, that the decoder returns the encoded data with the right status, or reports a poisoned word as uncorrectable with syndrome ``8'h7F`` (``decode_a``). ``poison_single`` poisons the watched word and flips one symbolic bit of it, and asserts that the word is still uncorrectable. Split this way the tasks take seconds, while the decode of two flipped bits as one property had not finished after several minutes. These properties read no state, so a bounded check of depth 1 covers every cycle. ``stage`` proves by k-induction of depth 2 that the decoders present the previous cycle's decode with the beat flags of its words.
 
 .. list-table::
    :header-rows: 1
