@@ -709,7 +709,7 @@ Inline ECC codec
      - 1
      - fails, expected
 
-Times are the process times that SymbiYosys reported in one run of ``formal/run.sh ecc`` on a heavily loaded eight-core machine, in which that set took 2 minutes 36 seconds of wall time. The two positions of a double task are ordered (``first_i`` below ``second_i``), which covers every pair and halves the solver time. Nothing is claimed for a poisoned word with flipped bits. The bypass with the enable low is checked in simulation and by ``bypass_a`` in the RTL.
+Times are the process times that SymbiYosys reported in one run of ``formal/run.sh ecc`` on a heavily loaded eight-core machine, in which that set took 2 minutes 36 seconds of wall time. The two positions of a double task are ordered (``first_i`` below ``second_i``), which covers every pair and halves the solver time. A poisoned word with one flipped bit is proved uncorrectable by ``poison_single``, and nothing is claimed for a poisoned word with two. The bypass with the enable low is checked in simulation and by ``bypass_a`` in the RTL.
 
 Mutants
 -------
