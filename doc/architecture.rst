@@ -162,7 +162,7 @@ An idle read would lose its fast-path ACT to any refresh issued in the few cycle
 Inline ECC codec
 ----------------
 
-The codec is used only with inline ECC, and no build instantiates it yet. ``ydm_ecc_enc`` computes the eight check bytes of a piece and ``ydm_ecc_dec`` checks and corrects one 256-bit beat of four words. Both take the H matrix from ``ydm_ecc_pkg``, where it is written out as a table of 64 columns. Check bit r of a word is the XOR of the 26 data bits whose column has bit r set, so each check bit of the encoder is a tree of 26 inputs (27 with the poison bit) and each syndrome bit of the decoder a tree of 27 inputs. Both are five levels of two-input XOR.
+The codec is used only with inline ECC, and no build instantiates it yet. ``ydm_ecc_enc`` computes the eight check bytes of a piece and ``ydm_ecc_dec`` checks and corrects one 256-bit beat of four words. Both take the H matrix from ``ydm_ecc_pkg``, where it is written out as a table of 64 columns. Check bit r of a word is the XOR of the 26 data bits whose column has bit r set. The poison bit of the encoder and the stored check bit of the decoder enter the same tree, so every check and syndrome bit is a tree of 27 inputs and five levels of two-input XOR. The tree is built from the covered bits listed in ``ECC_TAPS``, because a tree over the masked 64-bit word keeps six levels after its constant inputs are removed. Mapped by Yosys without ABC, the longest decoder path runs through 25 simple gates from a data bit to the result flops (syndrome, column compare, status).
 
 The encoder inverts every check byte of a word whose poison input is set. The stored check byte of a poisoned word is then the encoded byte XOR ``8'hFF``, and that word decodes as uncorrectable whatever its data. ``REGISTERED`` selects where the check bytes appear. With 1 (the default) they are registered and follow the data by one cycle, which is the encode stage after insertion stage 2 and in the merge step. With 0 the encoder is only the XOR trees and the enclosing stage registers their result.
 

@@ -37,7 +37,7 @@ module ydm_ecc_dec
   // syndrome and correction per word
   always_comb begin
     for (int w = 0; w < ECC_BEAT_WORDS; w++) begin
-      syndrome[w] = stored[w] ^ ecc_check(words[w]);
+      syndrome[w] = ecc_check(words[w], stored[w]);
       for (int d = 0; d < ECC_WORD_W; d++) begin
         flip[w][d] = syndrome[w] == ECC_H[d];
       end
@@ -106,6 +106,7 @@ module ydm_ecc_dec
   assign uncorrectable_o = enable_i && uncorrectable_q;
 
   // checks
+  `YDM_ASSERT_INIT(row_bits_a, ecc_rows_even())
   `YDM_ASSERT(latency_a, enable_i && valid_i |=> valid_q)
   `YDM_ASSERT(no_extra_a, !(enable_i && valid_i) |=> !valid_q)
   `YDM_ASSERT(bypass_a, !enable_i |-> valid_o == valid_i && data_o == data_i && result_o == '0)

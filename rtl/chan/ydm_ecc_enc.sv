@@ -24,7 +24,7 @@ module ydm_ecc_enc
   // check bytes, poisoned words inverted
   always_comb begin
     for (int w = 0; w < ECC_PIECE_WORDS; w++) begin
-      check[w] = ecc_check(words[w]) ^ (poison_i[w] ? ECC_POISON : '0);
+      check[w] = ecc_check(words[w], poison_i[w] ? ECC_POISON : '0);
     end
   end
 
@@ -59,6 +59,7 @@ module ydm_ecc_enc
   end
 
   // checks
+  `YDM_ASSERT_INIT(row_bits_a, ecc_rows_even())
   `YDM_ASSERT_KNOWN(valid_known_a, valid_o)
   `YDM_ASSERT(check_known_a, valid_o |-> !$isunknown(check_o))
 

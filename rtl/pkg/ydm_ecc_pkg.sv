@@ -97,24 +97,55 @@ package ydm_ecc_pkg;
     logic [ECC_CHECK_W-1:0] syndrome;
   } ecc_result_t;
 
-  // data bits covered by each check bit
-  function automatic logic [ECC_CHECK_W-1:0][ECC_WORD_W-1:0] ecc_rows();
-    logic [ECC_CHECK_W-1:0][ECC_WORD_W-1:0] rows;
+  // data bits covered by each check bit, listed
+  localparam int unsigned ECC_ROW_BITS = 26;
+  localparam int unsigned ECC_INDEX_W = $clog2(ECC_WORD_W);
+
+  function automatic logic [ECC_CHECK_W-1:0][ECC_ROW_BITS-1:0][ECC_INDEX_W-1:0] ecc_taps();
+    logic [ECC_CHECK_W-1:0][ECC_ROW_BITS-1:0][ECC_INDEX_W-1:0] taps;
+    int unsigned count;
+    taps = '0;
     for (int r = 0; r < ECC_CHECK_W; r++) begin
+      count = 0;
       for (int d = 0; d < ECC_WORD_W; d++) begin
-        rows[r][d] = ECC_H[d][r];
+        if (ECC_H[d][r] && count < ECC_ROW_BITS) begin
+          taps[r][count] = ECC_INDEX_W'(d);
+          count++;
+        end
       end
     end
-    return rows;
+    return taps;
   endfunction
 
-  localparam logic [ECC_CHECK_W-1:0][ECC_WORD_W-1:0] ECC_ROWS = ecc_rows();
+  localparam logic [ECC_CHECK_W-1:0][ECC_ROW_BITS-1:0][ECC_INDEX_W-1:0] ECC_TAPS = ecc_taps();
 
-  // one parity tree of 26 data bits per check bit
-  function automatic logic [ECC_CHECK_W-1:0] ecc_check(logic [ECC_WORD_W-1:0] word);
-    logic [ECC_CHECK_W-1:0] check;
+  // whether every check bit covers exactly ECC_ROW_BITS data bits, for an elaboration check
+  function automatic bit ecc_rows_even();
+    int unsigned count;
     for (int r = 0; r < ECC_CHECK_W; r++) begin
-      check[r] = ^(word & ECC_ROWS[r]);
+      count = 0;
+      for (int d = 0; d < ECC_WORD_W; d++) begin
+        count += 32'(ECC_H[d][r]);
+      end
+      if (count != ECC_ROW_BITS) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // One tree of the 26 covered data bits and one more bit per check bit, 27 inputs and five
+  // XOR levels. The covered bits are gathered first so that no constant zero widens the tree.
+  function automatic logic [ECC_CHECK_W-1:0] ecc_check(logic [ECC_WORD_W-1:0] word,
+                                                       logic [ECC_CHECK_W-1:0] extra);
+    logic [ECC_CHECK_W-1:0] check;
+    logic [ ECC_ROW_BITS:0] inputs;
+    for (int r = 0; r < ECC_CHECK_W; r++) begin
+      for (int k = 0; k < ECC_ROW_BITS; k++) begin
+        inputs[k] = word[ECC_TAPS[r][k]];
+      end
+      inputs[ECC_ROW_BITS] = extra[r];
+      check[r] = ^inputs;
     end
     return check;
   endfunction
