@@ -684,12 +684,12 @@ Inline ECC codec
      - Any one flipped bit is corrected, with status corrected data or corrected check
      - ``smtbmc yices``
      - 1
-     - 1 each
+     - 2 to 3 each
    * - ``double_w0`` to ``double_w7``
      - Any two flipped bits give status uncorrectable
-     - ``smtbmc yices``
+     - ``smtbmc bitwuzla``
      - 1
-     - 21 to 26 each
+     - 16 to 22 each
    * - ``stage``
      - Valid latency, registered data and results, beat flags
      - ``smtbmc yices``
@@ -701,7 +701,7 @@ Inline ECC codec
      - 1
      - fails, expected
 
-Times are the process times that SymbiYosys reported in one run of ``formal/run.sh ecc`` on a heavily loaded eight-core machine, in which that set took 2 minutes 36 seconds of wall time. The two positions of a double task are ordered (``first_i`` below ``second_i``), which covers every pair and halves the solver time. Nothing is claimed for a poisoned word with flipped bits. The bypass with the enable low is checked in simulation and by ``bypass_a`` in the RTL.
+Times are the process times that SymbiYosys reported in one run of ``formal/run.sh ecc`` on a heavily loaded eight-core machine, in which that set took 2 minutes 34 seconds of wall time. The two positions of a double task are ordered (``first_i`` below ``second_i``), which covers every pair and halves the solver time. Yices took 134 to 155 seconds for each double task in an earlier run, so these tasks use bitwuzla. Nothing is claimed for a poisoned word with flipped bits. The bypass with the enable low is checked in simulation and by ``bypass_a`` in the RTL.
 
 Mutants
 -------

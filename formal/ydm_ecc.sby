@@ -23,14 +23,14 @@ single_w4
 single_w5
 single_w6
 single_w7
-double_w0
-double_w1
-double_w2
-double_w3
-double_w4
-double_w5
-double_w6
-double_w7
+double_w0 double
+double_w1 double
+double_w2 double
+double_w3 double
+double_w4 double
+double_w5 double
+double_w6 double
+double_w7 double
 stage
 bug
 
@@ -41,7 +41,9 @@ stage: mode prove
 stage: depth 2
 
 [engines]
-smtbmc yices
+# bitwuzla proves two flipped bits several times faster than yices
+~double: smtbmc yices
+double: smtbmc bitwuzla
 
 [script]
 clean_w0: read_slang -I include -G TASK=0 -G ERRORS=0 -G WORD=0 -G POISON=8'hA5 --top ydm_ecc_fv ydm_pkg.sv ydm_ecc_pkg.sv ydm_ecc_enc.sv ydm_ecc_dec.sv ydm_ecc_fv.sv
