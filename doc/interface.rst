@@ -812,7 +812,11 @@ A read piece that needs a byte of a poisoned word returns ``SLVERR`` on every be
 Reads
 ~~~~~
 
-Each channel has a cache of 16 check pieces. A read piece or fill whose group has no check piece in the cache first issues a check RD, a RD of the group's check piece in the row that its data RD needs, and then its data RD. A check RD serves every queued read and fill of its group. The cache is emptied by reset and at the start of every initialization, and a check WR updates the bytes that it writes in a cached check piece. At the ports the cache is seen only in the check RDs at the PHY and in the ECC counters. The data of every data RD is decoded against the check bytes that the device holds when the data RD is issued.
+Each channel has a cache of 16 lines, each of which holds the check piece of one ECC group. A read piece or fill whose group has no line first issues a check RD, a RD of the group's check piece in the row that its data RD needs, and then its data RD. A check RD serves every queued read and fill of its group, and also those that reach the channel while it is being issued. The cache is emptied by reset and at the start of every initialization, and a check WR updates the bytes that it writes in a cached check piece but never takes a line.
+
+A check RD is issued only for a group that holds no line. It takes an empty line if there is one, and otherwise replaces the line of another group that no issued data RD still needs. When a line is replaced, the reads and fills that still need it for their data RD issue a check RD again. A group therefore gets a second check RD only after its line has been replaced, and that happens only when a check RD finds all 16 lines holding other groups. After the cache has been emptied, reads and fills of at most 16 groups issue exactly one check RD per group. The choice among the lines that may be replaced is not specified.
+
+At the ports the cache is seen only in the check RDs at the PHY and in the ECC counters. The data of every data RD is decoded against the check bytes that the device holds when the data RD is issued.
 
 A data RD decodes the eight words of its piece and acts on the words that its request needs. A read needs each word that holds a byte of its piece's byte-need mask (the bytes that the burst's beats return from the piece), and a fill needs each word that its write writes in part. Other words are not reported.
 
@@ -885,7 +889,7 @@ Check RDs and check WRs are ordinary ``CMD_RD`` and ``CMD_WR`` commands to colum
      - the writes of one group whose data WRs have issued
      - one check byte per word written
 
-The figures reported for ECC traffic are check RDs per data RD and check WRs per data WR, taken from ``ECC_CHECK_RDS`` and ``RD_CAS - ECC_CHECK_RDS``, and from ``ECC_CHECK_WRS`` and ``WR_CAS - ECC_CHECK_WRS``. A read or write stream that covers whole ECC groups in address order reaches one check CAS per eight data CASes, and random traffic up to one per data CAS. No target is set for these figures.
+The figures reported for ECC traffic are check RDs per data RD and check WRs per data WR, taken from ``ECC_CHECK_RDS`` and ``RD_CAS - ECC_CHECK_RDS``, and from ``ECC_CHECK_WRS`` and ``WR_CAS - ECC_CHECK_WRS``. A read stream that covers whole ECC groups issues one check RD per eight data RDs while no line of its groups is replaced (Reads), a write stream one check WR per eight data WRs under the condition given in Writes, and random traffic up to one check CAS per data CAS. No target is set for these figures.
 
 Scheduling and bounds with ECC
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2375,6 +2379,5 @@ errors decoded up to and including the cycle of its pulse. With ECC off they sta
      - Check WR commands, those of the zero fill included.
 
 ``ECC_CHECK_RDS + ECC_CACHE_HITS`` is at least the number of data RDs (``RD_CAS - ECC_CHECK_RDS``)
-once every queued read has issued. It exceeds that number when a read loses its cache line
-before its data RD and issues a second check RD, or when two reads of one group issue check RDs
-close together.
+once every queued read has issued. It exceeds that number by the check RDs that reads and fills
+issue again after their line was replaced (Inline ECC, Reads).

@@ -423,7 +423,7 @@ class EccColumnPlacement(EccTest):
 class EccSequential(EccTest):
     """One port writes and then reads 16 whole ECC groups in address order. The test counts
     data and check CASes at the device models and in the counters, reports utilization and
-    the check ratios, and requires one check RD per group. A group can be split across write
+    the check ratios, and requires one check RD per group, since 16 groups replace no line. A group can be split across write
     modes, so a check WR ratio above one in eight is reported, not failed."""
 
     groups = 16
@@ -455,8 +455,10 @@ class EccSequential(EccTest):
                 f"{counter} counted {change[counter]}, the device saw {check_count}"
             assert change[cas] - change[counter] == data_count
             if name == "RD":
+                # the cache was emptied at initialization and holds all 16 groups
                 assert check_count == self.groups, f"{check_count} check RDs for " \
                                                    f"{self.groups} groups"
+                assert change["ecc_check_rds"] + change["ecc_cache_hits"] == data_count, change
             else:
                 assert self.groups <= check_count <= 2 * self.groups, \
                     f"{check_count} check WRs for {self.groups} groups"
