@@ -150,6 +150,23 @@ def split_commands(env, since):
     return data, check
 
 
+def group_orders(env, since):
+    """For every ECC group written from index `since[c]`, the string of its WRs in issue
+    order, "D" for a data WR and "C" for a check WR."""
+    orders = {}
+    for channel, log in enumerate(env.commands):
+        open_rows = {}
+        for index, (_, _, cmd) in enumerate(log):
+            if cmd.name == "ACT":
+                open_rows[cmd.bank] = cmd.row
+            elif cmd.name == "WR" and index >= since[channel]:
+                checked = ecc.is_check_column(cmd.col)
+                group = cmd.col - ecc.CHECK_COLUMN if checked else cmd.col >> 3
+                key = (channel, cmd.bank, open_rows.get(cmd.bank), group)
+                orders[key] = orders.get(key, "") + ("C" if checked else "D")
+    return orders
+
+
 def marks(env):
     return [len(log) for log in env.commands]
 
@@ -422,9 +439,11 @@ class EccColumnPlacement(EccTest):
 @pyuvm.test()
 class EccSequential(EccTest):
     """One port writes and then reads 16 whole ECC groups in address order. The test counts
-    data and check CASes at the device models and in the counters, reports utilization and
-    the check ratios, and requires one check RD per group, since 16 groups replace no line. A group can be split across write
-    modes, so a check WR ratio above one in eight is reported, not failed."""
+    data and check CASes at the device models and in the counters and reports utilization
+    and the check ratios. Sixteen groups replace no cache line, so it requires one check RD
+    per group. The stream is longer than the write queue, so a group can take more than one
+    check WR. Each group's WRs must still start with a data WR, end with a check WR and never
+    hold two check WRs in a row."""
 
     groups = 16
 
@@ -460,8 +479,11 @@ class EccSequential(EccTest):
                                                    f"{self.groups} groups"
                 assert change["ecc_check_rds"] + change["ecc_cache_hits"] == data_count, change
             else:
-                assert self.groups <= check_count <= 2 * self.groups, \
+                assert self.groups <= check_count <= data_count, \
                     f"{check_count} check WRs for {self.groups} groups"
+                for key, order in group_orders(env, since).items():
+                    assert order[0] == "D" and order[-1] == "C" and "CC" not in order, \
+                        f"group {key}: WRs {order}"
             figures[name] = {"utilization": round(change["busy"] / change["cycles"], 4),
                              "check_per_data": round(check_count / data_count, 4)}
         self.logger.info(f"sequential stream with ECC: {figures}")
