@@ -852,7 +852,7 @@ Each channel has a first-error log. While ``ECC_LOG_INFO.VALID`` is clear, the f
 
 An uncorrectable word on any channel sets ``IRQ_STATUS.ECC_UNCORRECTABLE``, so ``irq_o`` is raised while ``IRQ_ENABLE.ECC_UNCORRECTABLE`` is set. A word that is forwarded poisoned does not set it. The counters, the log and the interrupt bit are updated within 8 cycles of the last cycle of read data of the data RD at the PHY.
 
-For tests of the handlers, ``ECC_INJECT`` corrupts the next check WR of one channel. Once ``ARM`` is set, the next check WR issued on channel ``CHANNEL`` inverts check bit ``BIT_A`` in every check byte that it writes, and also ``BIT_B`` when ``TWO_BITS`` is set, and ``ARM`` reads 0 from the next cycle. One inverted bit decodes as a corrected check bit and two as uncorrectable. A ``BIT_B`` equal to ``BIT_A`` with ``TWO_BITS`` set inverts no bit. A read or fill that arrives after a write may be forwarded from it, so it sees a corrupted check byte only if it is served by the device after the check WR. A test therefore reads a corrupted piece once the write queue of its channel is empty (``CHAN_STATUS.WRQ_EMPTY``).
+For tests of the handlers, ``ECC_INJECT`` corrupts the next check WR of one channel. Once ``ARM`` is set, the next check WR issued on channel ``CHANNEL`` inverts check bit ``BIT_A`` in every check byte that it writes, and also ``BIT_B`` when ``TWO_BITS`` is set, and ``ARM`` reads 0 from the next cycle. One inverted bit decodes as a corrected check bit and two as uncorrectable. A ``BIT_B`` equal to ``BIT_A`` with ``TWO_BITS`` set inverts no bit. The check WRs of the zero fill (Memory initialization) are never corrupted and leave ``ARM`` set, so an injection armed before or during initialization acts on the first check WR after it. A read or fill that arrives after a write may be forwarded from it, so it sees a corrupted check byte only if it is served by the device after the check WR. A test therefore reads a corrupted piece once the write queue of its channel is empty (``CHAN_STATUS.WRQ_EMPTY``).
 
 Memory initialization
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2162,8 +2162,9 @@ Inline ECC.
      - ARM
      - RW
      - 0
-     - Corrupt the next check WR of channel CHANNEL. Cleared by the controller in the cycle
-       after that check WR issues. An APB write completed in the cycle of the check WR wins.
+     - Corrupt the next check WR of channel CHANNEL, other than those of the zero fill.
+       Cleared by the controller in the cycle after that check WR issues. An APB write
+       completed in the cycle of the check WR wins.
    * - ECC_INJECT
      - 1
      - TWO_BITS

@@ -662,7 +662,19 @@ class EccCacheThrash(EccTest):
 class EccInjection(EccTest):
     """ECC_INJECT corrupts the next check WR: one check bit gives corrected reads, two give
     SLVERR, and BIT_B equal to BIT_A with TWO_BITS set corrupts nothing. ARM clears when the
-    check WR issues, and the device holds the corrupted check bytes."""
+    check WR issues, and the device holds the corrupted check bytes. An injection armed
+    before initialization leaves the zero fill intact and stays armed."""
+
+    async def bring_up(self):
+        env = self.env
+        await require_ecc_registers(env)
+        await env.configure(initialize_now=False)
+        inject = self.cfg.regmap["ECC_INJECT"]
+        await env.apb.write("ECC_INJECT", inject.pack(arm=1, channel=0, bit_a=3))
+        await initialize(env.apb, self.cfg)
+        self.check_zero_fill()
+        self.line_map = self.line()
+        assert (await env.apb.read_fields("ECC_INJECT"))["arm"], "the zero fill cleared ARM"
 
     async def body(self):
         env = self.env
