@@ -160,7 +160,7 @@ Responses
      - As for a piece at or above ``MAP_SIZE``
      - As for a piece at or above ``MAP_SIZE``
    * - With inline ECC on, a read piece that needs an uncorrectable or poisoned word
-     - ``SLVERR`` on the beats of that piece, other beats of the burst as normal
+     - ``SLVERR`` and zero data on the beats of that piece, other beats of the burst as normal
      -
    * - ``burst`` = 3 (reserved), WRAP with a length other than 2, 4, 8 or 16, or ``size`` above 5
      - ``len`` + 1 beats of zero data with ``SLVERR``, no memory access
@@ -745,7 +745,7 @@ A word is decoded from its stored data ``d`` and stored check byte ``k``. Its sy
      - ``d`` (the check byte was wrong)
    * - any other value
      - uncorrectable
-     - not defined
+     - ``d``, used only by a fill
 
 A poisoned word is stored with the check byte ``encode(d) XOR 0x7F``. Its syndrome 0x7F has seven bits set and is no column of the code, so it decodes as uncorrectable whatever its data, and it is counted and reported as uncorrectable. A poisoned word with one more flipped bit, data or check, has a syndrome of even weight and also decodes as uncorrectable.
 
@@ -837,7 +837,7 @@ A data RD decodes the eight words of its piece and acts on the words that its re
      - corrected
    * - at least one uncorrectable or poisoned
      - ``SLVERR``
-     - not defined
+     - zero
 
 The other beats of the burst are not affected. Corrected data is not written back to the device. Data forwarded from a queued write is not decoded: the read returns ``OKAY``, or ``SLVERR`` when a word that it needs is poisoned in that write. A piece answered with ``DECERR`` is not read.
 

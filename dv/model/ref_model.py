@@ -22,7 +22,7 @@ RefModelError on a violation.
 ``initial(channel, bank, row, col)`` gives the content of a block before any write (the shared
 initial pattern by default). ``error_words`` maps a block key to a mask of its 64-bit words
 that inline ECC finds uncorrectable. A read piece that needs a byte of such a word must return
-``SLVERR`` on each of its beats, with data that is not checked.
+``SLVERR`` and zero data on each of its beats.
 """
 
 from collections import Counter, deque
@@ -329,10 +329,8 @@ class RefModel:
         if resp != expected:
             self.fail(cycle, f"port {port} R beat {index} of burst {burst.ax}: "
                              f"{RESP_NAMES.get(resp, resp)}, expected {RESP_NAMES[expected]}")
-        # the data of a piece with an uncorrectable word is not defined
-        undefined = expected == SLVERR and not burst.slverr
         if expected != OKAY:
-            if data and not undefined:
+            if data:
                 self.fail(cycle, f"port {port} R beat {index} of burst {burst.ax}: "
                                  f"{RESP_NAMES[expected]} with nonzero data")
         else:

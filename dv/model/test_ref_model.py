@@ -637,16 +637,22 @@ def test_initial_content_option():
         bench.r(0, bench.initial(BASE + 64))
 
 
-def test_error_word_needs_slverr_with_any_data():
+def test_error_word_needs_slverr_with_zero_data():
     bench = Bench()
     key = bench.map.to_device(BASE)
     bench.model.error_words[key] = 1 << 5
     bench.ar(0, BASE)
-    bench.r(0, bytes(range(64)), resp=SLVERR)
+    bench.r(0, bytes(64), resp=SLVERR)
     assert bench.model.stats["read_pieces_with_errors"] == 1
     bench.ar(0, BASE)
     with pytest.raises(RefModelError, match="OKAY, expected SLVERR"):
         bench.r(0, bench.initial(BASE))
+
+    bench = Bench()
+    bench.model.error_words[key] = 1 << 5
+    bench.ar(0, BASE)
+    with pytest.raises(RefModelError, match="SLVERR with nonzero data"):
+        bench.r(0, bytes(range(64)), resp=SLVERR)
 
     # a read that needs no byte of the word is checked as usual
     bench = Bench()
