@@ -800,6 +800,8 @@ The eight whole-piece writes of a group therefore get one check WR when all of t
 
 A second write to a piece issues its data WR only after the check WR that carries the first, so at the PHY the WRs to one piece alternate between a data WR and a check WR that carries it. A read of a piece that arrives after a write to it returns the write's bytes, whether the write's data WR and check WR have issued or not (Outcomes on one address). Until the check WR has issued, such a read is forwarded from the write or waits for it, so no RD of the piece is issued between the data WR and the check WR of a write to it.
 
+The devices hold the old check bytes of a write until the check WR that carries it has issued. Once ``CHAN_STATUS.WRQ_EMPTY`` of a channel is set, every check WR of the writes that reached the channel has issued, so the check bytes at the devices can be compared with their data from then on.
+
 Partial words
 ~~~~~~~~~~~~~
 

@@ -36,7 +36,7 @@ The top-level testbench (``dv/tb/ydm_tb.sv``) wraps ``ydm_top`` for either build
      - ``dv/model/consistency.py``
      - Applies every queued write in arrival order to a copy of the device memory and compares the result with the reference model
 
-The consistency check follows the flushing method of *Formal Verification of Pipelined Processors: Term-Level Flushing* and the completion functions of *Systematic Verification of Pipelined Microprocessors: Completion Functions*. The queued writes are the partially completed instructions. Completing them in arrival order must give the state of the sequential specification machine, which is the reference model. It reads only the names listed in ``doc/architecture.rst`` under "Verification access".
+The consistency check follows the flushing method of *Formal Verification of Pipelined Processors: Term-Level Flushing* and the completion functions of *Systematic Verification of Pipelined Microprocessors: Completion Functions*. The queued writes are the partially completed instructions. Completing them in arrival order must give the state of the sequential specification machine, which is the reference model. It reads only the names listed in ``doc/architecture.rst`` under "Verification access". With inline ECC on, the device holds the old check bytes of a queued write, so the check waits until ``CHAN_STATUS.WRQ_EMPTY`` is set on every channel and then also requires every written word to carry its code, or the poison pattern where a test expects one.
 
 Every test has a fixed seed and a cycle watchdog. The device model fails a test on the first forbidden command, and the reference model fails it on the first wrong byte, response or order. At the end of every test each accepted burst must have been answered exactly once.
 

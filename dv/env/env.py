@@ -248,9 +248,23 @@ class YdmEnv(uvm_env):
                     tasks.append(cocotb.start_soon(agent.read(item.ax)))
         return tasks
 
+    async def write_queues_empty(self, limit=5000):
+        """Poll CHAN_STATUS until the write queue of every channel is empty."""
+        for _ in range(limit):
+            empty = True
+            for channel in range(self.settings.num_channels):
+                status = await self.apb.read_fields(f"CHAN_STATUS{channel}")
+                empty = empty and bool(status["wrq_empty"])
+            if empty:
+                return
+        self.fail("write queues not empty")
+
     async def consistency(self):
         """Complete the queued writes in arrival order on a copy of the device memory and
-        compare every touched piece with the reference model."""
+        compare every touched piece with the reference model. With ECC on, the check bytes
+        are compared once the write queues are empty."""
+        if self.settings.ecc_enabled:
+            await self.write_queues_empty()
         result = await check_when_quiet(self.dut.u_top, self.devices, self.scoreboard.model,
                                         self.scoreboard.model.map, clock=self.dut.clk_i,
                                         names=QUEUE_NAMES, ecc=self.settings.ecc_enabled,

@@ -10,11 +10,11 @@ holds, every queued address, every block the reference model keeps (its ``blocks
 The hierarchical names are in WRITE_QUEUE_NAMES and nowhere else. ``{channel}`` is replaced
 by the channel index and ``{chan}`` by the channel's instance path.
 
-With ``ecc`` set, the check also applies each queued write's check bytes (the code of every
-word its mask touches, after completion) and then requires every word of an ECC group that
-holds a written data or check byte to be whole and consistent: its check byte, at the place
-the specification's layout gives, equals the code of its data. A queued write counts as
-writing every word its mask touches, as its merge with the fill will. ``poisoned`` names the
+With ``ecc`` set, the check runs only once every write queue is empty, because the device
+holds the old check bytes of a write until its check WR has issued. It then requires every
+word of an ECC group that holds a written data or check byte to be whole and consistent: its
+check byte, at the place the specification's layout gives, equals the code of its data.
+``poisoned`` names the
 words (channel, bank, row, col, word) that may hold the poison pattern instead. Words with a
 bit flipped by ``DeviceModel.flip``, and the words named in ``tolerate``, are left out. Pieces
 in the check columns are not compared with the reference model.
@@ -194,34 +194,10 @@ WRONG = "check byte differs from code"
 POISON = "unexpected poison"
 
 
-def ecc_image(device, entries, completed):
-    """Memory and written-byte masks of one channel after the queued writes complete, check
-    pieces included."""
+def ecc_image(device):
+    """Memory and written-byte masks of one channel, check pieces included."""
     image = {key: bytes(piece) for key, piece in device.memory.items()}
-    written = dict(device.written)
-    image.update(completed)
-    touched = {}
-    for entry in entries:
-        words = 0
-        whole = 0
-        for word in range(code.WORDS_PER_PIECE):
-            if (entry.mask >> (8 * word)) & WORD_MASK:
-                words |= 1 << word
-                whole |= WORD_MASK << (8 * word)
-        written[entry.key] = written.get(entry.key, 0) | whole
-        touched[entry.key] = touched.get(entry.key, 0) | words
-    for (bank, row, col), words in touched.items():
-        if code.is_check_column(col):
-            continue
-        check_col, base = code.check_location(col)
-        check_key = (bank, row, check_col)
-        check_piece = image.get(check_key)
-        if check_piece is None:
-            check_piece = device.peek(*check_key)
-        image[check_key] = code.place_checks(check_piece, col,
-                                             code.encode_piece(image[(bank, row, col)]), words)
-        written[check_key] = written.get(check_key, 0) | (words << base)
-    return image, written
+    return image, dict(device.written)
 
 
 def flipped_words(flips):
@@ -300,6 +276,8 @@ def check(dut, devices, ref_model, channel_map, extra_addresses=(), names=None,
         if busy or device.writes_in_flight():
             raise NotQuiet(f"channel {channel}: {busy or 'write data in flight'}")
         entries = access.entries()
+        if ecc and entries:
+            raise NotQuiet(f"channel {channel}: {len(entries)} writes queued")
         result.entries += len(entries)
         completed = complete(device, entries)
         touched = set(device.memory) | set(completed)
@@ -311,7 +289,7 @@ def check(dut, devices, ref_model, channel_map, extra_addresses=(), names=None,
             if target[0] == channel:
                 touched.add(tuple(target[1:]))
         if ecc:
-            image, written = ecc_image(device, entries, completed)
+            image, written = ecc_image(device)
             skip = flipped_words(device.flips)
             skip |= {w[1:] for w in tolerate if w[0] == channel}
             for kind, bank, row, col, word in ecc_mismatches(

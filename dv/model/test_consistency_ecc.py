@@ -5,7 +5,7 @@ import pytest
 from model import ecc
 from model.addrmap import AddressMap
 from model.consistency import (PARTIAL, POISON, STRAY, UNCHECKED, WRONG, ConsistencyError,
-                               Entry, check, ecc_image, ecc_mismatches, flipped_words)
+                               Entry, NotQuiet, check, ecc_mismatches, flipped_words)
 from model.device import DeviceModel
 from model.pattern import initial_piece
 from model.timing import load_timing_sets
@@ -157,7 +157,7 @@ def written_device(image, written):
     return device
 
 
-def test_check_completes_queued_check_bytes():
+def test_check_waits_for_empty_write_queues():
     address_map = AddressMap(num_channels=1, ecc_en=1, colhi_pos=28, mem_size_mb=7 << 14)
     image, written = group_image(0)
     device = written_device(image, written)
@@ -170,12 +170,10 @@ def test_check_completes_queued_check_bytes():
     old = image[(BANK, ROW, 2)]
     expected = old[:24] + new[24:32] + old[32:]
     reference.pieces[address_map.to_addr(0, BANK, ROW, 2)] = expected
-    result = check(None, [device], reference, address_map, accesses=[Access([entry])],
-                   ecc=True)
-    assert result.compared == 8
-    completed, _ = ecc_image(device, [entry], {(BANK, ROW, 2): expected})
-    assert ecc.checks_of(completed[(BANK, ROW, 56)], 2)[3] == ecc.encode(
-        ecc.words(expected)[3])
+    with pytest.raises(NotQuiet, match="1 writes queued"):
+        check(None, [device], reference, address_map, accesses=[Access([entry])], ecc=True)
+    result = check(None, [device], reference, address_map, accesses=[Access([entry])])
+    assert result.entries == 1
 
     # had the data WR issued without its check WR, the check finds it
     device.memory[(BANK, ROW, 2)] = bytearray(expected)

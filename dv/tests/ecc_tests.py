@@ -124,17 +124,6 @@ def delta(after, before):
     return {name: after[name] - before[name] for name in after}
 
 
-async def wait_write_queues_empty(env, limit=5000):
-    for _ in range(limit):
-        empty = True
-        for channel in range(env.settings.num_channels):
-            status = await env.apb.read_fields(f"CHAN_STATUS{channel}")
-            empty = empty and bool(status["wrq_empty"])
-        if empty:
-            return
-    raise AssertionError("write queues not empty")
-
-
 def split_commands(env, since):
     """Data and check CASes logged from index `since[c]`: Counters of (name, channel, bank,
     row, column), the row taken from the bank's last ACT."""
@@ -372,7 +361,7 @@ class EccColumnDecerr(EccTest):
         for bank, col in ((0, 54), (5, 60), (9, 52)):
             bursts.append(self.address(0, bank, 0, col))
         await play(env, {0: [write_item(self.rng, piece_ax(a, 0, pieces=4)) for a in bursts]})
-        await wait_write_queues_empty(env)
+        await env.write_queues_empty()
         await play(env, {1: [read_item(piece_ax(a, 1, pieces=4)) for a in bursts]})
         data, _ = split_commands(env, since)
         holes = [key for key in data if key[4] >= 56]
@@ -423,7 +412,7 @@ class EccColumnPlacement(EccTest):
         since = marks(env)
         await play(env, {p: [write_item(self.rng, piece_ax(a, p)) for a in addresses[p::ports]]
                          for p in range(ports)})
-        await wait_write_queues_empty(env)
+        await env.write_queues_empty()
         await play(env, {p: [read_item(piece_ax(a, p)) for a in addresses[p::ports]]
                          for p in range(ports)})
         data, check = split_commands(env, since)
@@ -461,7 +450,7 @@ class EccSequential(EccTest):
             before = await ecc_counters(env, 0)
             await play(env, {0: [item(a) for a in bursts]})
             if name == "WR":
-                await wait_write_queues_empty(env)
+                await env.write_queues_empty()
             after = await ecc_counters(env, 0)
             change = delta(after, before)
             data, check = split_commands(env, since)
@@ -504,7 +493,7 @@ class EccSingleBit(EccTest):
         first = self.address(0, 3, 0, 12)
         second = self.address(0, 6, 0, 41)
         await self.write_pieces([first, second])
-        await wait_write_queues_empty(env)
+        await env.write_queues_empty()
         device = env.devices[0]
         _, bank_a, row_a, col_a = self.key_of(first)
         _, bank_b, row_b, col_b = self.key_of(second)
@@ -545,7 +534,7 @@ class EccDoubleBit(EccTest):
         model = env.scoreboard.model
         address = self.address(0, 10, 0, 27)
         await self.write_pieces([address])
-        await wait_write_queues_empty(env)
+        await env.write_queues_empty()
         await apb.write("IRQ_ENABLE", self.cfg.regmap["IRQ_ENABLE"].pack(ecc_uncorrectable=1))
         key = self.key_of(address)
         env.devices[0].flip(*key[1:], [128 + 3, 128 + 40])
@@ -601,7 +590,7 @@ class EccPartialWrites(EccTest):
         model.error_words[model.map.to_device(outside)] = 1 << word
         await play(env, {0: [write_item(self.rng, Ax(id=0, addr=outside + 8 * word + 4, len=0,
                                                       size=2))]})
-        await wait_write_queues_empty(env)
+        await env.write_queues_empty()
         await play(env, {1: [read_item(Ax(id=1, addr=outside + 8 * word, len=0, size=3))]})
         change = delta(await ecc_counters(env, 0), before)
         assert change["ecc_uncorrectable"] == 2, change
@@ -636,7 +625,7 @@ class EccCacheThrash(EccTest):
             pairs.append([self.address(0, bank, 0, 8 * group + k) for k in (1, 6)])
         flat = [a for pair in pairs for a in pair]
         await self.write_pieces(flat)
-        await wait_write_queues_empty(env)
+        await env.write_queues_empty()
 
         before = await ecc_counters(env, 0)
         since = marks(env)
@@ -689,7 +678,7 @@ class EccInjection(EccTest):
             key = self.key_of(address)
             await apb.write("ECC_INJECT", inject.pack(arm=1, channel=0, **fields))
             await self.write_pieces([address])
-            await wait_write_queues_empty(env)
+            await env.write_queues_empty()
             assert not (await apb.read_fields("ECC_INJECT"))["arm"], "ARM still set"
             check_col, base = ecc.check_location(key[3])
             stored = device.peek(key[1], key[2], check_col)[base:base + 8]
@@ -722,7 +711,7 @@ class EccPoisonChain(EccTest):
         model = env.scoreboard.model
         address = self.address(0, 12, 0, 36)
         await self.write_pieces([address])
-        await wait_write_queues_empty(env)
+        await env.write_queues_empty()
         key = self.key_of(address)
         word = 3
         env.devices[0].flip(*key[1:], [64 * word + 7, 64 * word + 50])
@@ -742,7 +731,7 @@ class EccPoisonChain(EccTest):
         await play(env, {1: [word_read(word), word_read(0)]})
         await play(env, {0: [partial(6)]})
         await play(env, {1: [word_read(word), word_read(7)]})
-        await wait_write_queues_empty(env)
+        await env.write_queues_empty()
         await play(env, {1: [word_read(word)]})
         change = delta(await ecc_counters(env, 0), before)
         assert change["ecc_uncorrectable"] >= 2, change
@@ -772,7 +761,7 @@ class EccGroupTraffic(EccTest):
         traffic = Traffic(self.rng, blocks, ids=4, read_share=0.5, sizes=(2, 3, 5),
                           lengths=(1, 2))
         await play(env, {port: traffic.items(self.items) for port in range(2)})
-        await wait_write_queues_empty(env)
+        await env.write_queues_empty()
         await self.read_pieces(blocks)
         change = delta(await ecc_counters(env, 0), before)
         assert change["ecc_corrected"] == 0 and change["ecc_uncorrectable"] == 0, change
