@@ -752,7 +752,7 @@ A poisoned word is stored with the check byte ``encode(d) XOR 0x7F``. Its syndro
 Layout
 ~~~~~~
 
-Column pieces 0 to 55 of every row hold data and column pieces 56 to 63 hold check bytes. The data piece at column ``c`` keeps the check byte of its word ``i`` in column piece ``56 + (c >> 3)``, at byte ``8 * (c & 7) + i``. The eight data pieces of one bank group, bank and row with the same ``c >> 3`` share that check piece and form an ECC group. A channel therefore stores data in seven eighths of its devices.
+Column pieces 0 to 55 of every row hold data, column pieces 56 to 62 hold check bytes, and column piece 63 is never read or written. The data piece at column ``c`` keeps the check byte of its word ``i`` in column piece ``56 + (c >> 3)``, at byte ``8 * (c & 7) + i``. The eight data pieces of one bank group, bank and row with the same ``c >> 3`` share that check piece and form an ECC group. A channel therefore stores data in seven eighths of its devices.
 
 Address map with ECC
 ~~~~~~~~~~~~~~~~~~~~
@@ -859,14 +859,14 @@ For tests of the handlers, ``ECC_INJECT`` corrupts the next check WR of one chan
 Memory initialization
 ~~~~~~~~~~~~~~~~~~~~~
 
-Check bytes hold no valid code after power-up, so every initialization with ECC on ends with a zero fill while the controller is still in the configuration state. After its initialization sequence has ended, each channel writes zero to every byte of the data pieces (columns 0 to 55) of rows 0 to ``ECC_INIT.INIT_ROWS - 1`` of every bank. The fill uses the ordinary write path, and the code of a zero word is zero, so its check WRs write zero into every check byte of those rows. The fill issues ACT, PRE, data WR and check WR commands under the timing rules, in an order that is not specified, while refresh continues, and it writes nothing else. ``CHAN_STATUS.INIT_DONE`` of a channel rises when the last check WR of its fill has issued, and ``STATUS.CFG_STATE`` falls when every channel has done so. An ``INIT_ROWS`` of 0 fills nothing, and values above 262,144 fill every row. The reset value fills every row of 18-bit row addresses, so tests program a small range.
+Check bytes hold no valid code after power-up, so every initialization with ECC on ends with a zero fill while the controller is still in the configuration state. After its initialization sequence has ended, each channel writes zero to every byte of the data pieces (columns 0 to 55) of rows 0 to ``ECC_INIT.INIT_ROWS - 1`` of every bank. The fill uses the ordinary write path, and the code of a zero word is zero, so its check WRs write zero into column pieces 56 to 62 of those rows. The fill issues ACT, PRE, data WR and check WR commands under the timing rules, in an order that is not specified, while refresh continues, and it writes nothing else. ``CHAN_STATUS.INIT_DONE`` of a channel rises when the last check WR of its fill has issued, and ``STATUS.CFG_STATE`` falls when every channel has done so. An ``INIT_ROWS`` of 0 fills nothing, and values above 262,144 fill every row. The reset value fills every row of 18-bit row addresses, so tests program a small range.
 
 Outside the filled range the devices hold what they held before, which is not a valid code in general. A read there is decoded like any other: it returns ``OKAY`` with the stored data, ``OKAY`` with corrected data, or ``SLVERR``, and its errors are counted and logged. A write that writes whole words gives them valid check bytes. A partial write there poisons every word that it writes in part and that decodes as uncorrectable, so later reads of those words return ``SLVERR``. Software that fills only part of the memory must write whole words before it reads or partly writes outside the filled range.
 
 Commands at the PHY
 ~~~~~~~~~~~~~~~~~~~
 
-Check RDs and check WRs are ordinary ``CMD_RD`` and ``CMD_WR`` commands to column pieces 56 to 63 of the open row, and the data of a check WR is presented with its mask as for any WR. Every timing rule, the counters ``BUSY``, ``ROW_HITS``, ``ROW_MISSES``, ``TURNAROUNDS``, ``RD_CAS`` and ``WR_CAS``, and every rule of Scheduler that names a RD, a WR or a CAS apply to them as to any RD and WR.
+Check RDs and check WRs are ordinary ``CMD_RD`` and ``CMD_WR`` commands to column pieces 56 to 62 of the open row, and the data of a check WR is presented with its mask as for any WR. Every timing rule, the counters ``BUSY``, ``ROW_HITS``, ``ROW_MISSES``, ``TURNAROUNDS``, ``RD_CAS`` and ``WR_CAS``, and every rule of Scheduler that names a RD, a WR or a CAS apply to them as to any RD and WR.
 
 .. list-table::
    :header-rows: 1

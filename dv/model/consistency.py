@@ -220,11 +220,13 @@ def ecc_mismatches(image, written, unwritten, poisoned=(), tolerate=()):
         return image[key] if key in image else bytes(unwritten(*key))
 
     groups = set()
+    found = []
     for (bank, row, col), mask in written.items():
-        if mask:
+        if mask and col > code.LAST_CHECK_COLUMN:
+            found.append((STRAY, bank, row, col, ((mask & -mask).bit_length() - 1) >> 3))
+        elif mask:
             groups.add((bank, row, col - code.CHECK_COLUMN if code.is_check_column(col)
                         else col >> 3))
-    found = []
     for bank, row, index in sorted(groups):
         check_key = (bank, row, code.CHECK_COLUMN + index)
         check_written = written.get(check_key, 0)

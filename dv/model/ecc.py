@@ -17,6 +17,8 @@ PIECE_BYTES = 64
 DATA_COLUMNS = 56
 CHECK_COLUMN = 56
 GROUP_PIECES = 8
+# column piece 63 would serve data columns 56 to 63, which hold check bytes, so it is unused
+LAST_CHECK_COLUMN = CHECK_COLUMN + DATA_COLUMNS // GROUP_PIECES - 1
 POISON = 0x7F
 
 CLEAN, CORRECTED_DATA, CORRECTED_CHECK, UNCORRECTABLE = "clean", "data", "check", "uncorrectable"
@@ -127,8 +129,8 @@ def check_location(col):
 
 def data_location(check_col, offset):
     """Data column and word index of check byte `offset` of the check piece at `check_col`."""
-    if not CHECK_COLUMN <= check_col < 64:
-        raise ValueError(f"column {check_col} is not a check column")
+    if not CHECK_COLUMN <= check_col <= LAST_CHECK_COLUMN:
+        raise ValueError(f"column {check_col} holds no check bytes")
     return GROUP_PIECES * (check_col - CHECK_COLUMN) + offset // 8, offset % 8
 
 
@@ -177,7 +179,7 @@ def uncorrectable_content(seed=0, inner=None):
         inner = seeded_content(seed)
 
     def content(channel, bank, row, col):
-        if not is_check_column(col):
+        if not is_check_column(col) or col > LAST_CHECK_COLUMN:
             return inner(channel, bank, row, col)
         out = bytearray(PIECE_BYTES)
         rng = random.Random(f"{seed}:{channel}:{bank}:{row}:{col}:syndrome")

@@ -103,6 +103,13 @@ def test_partly_written_word():
     assert ecc_mismatches(image, written, unwritten) == [(PARTIAL, BANK, ROW, 7, 7)]
 
 
+def test_column_63_is_never_written():
+    image, written = group_image(1)
+    assert ecc_mismatches(image, written, unwritten) == []
+    written[(BANK, ROW, 63)] = 0xFF << 16
+    assert ecc_mismatches(image, written, unwritten) == [(STRAY, BANK, ROW, 63, 2)]
+
+
 def test_poison_only_where_expected():
     image, written = group_image(5)
     change_check(image, 43, 1, lambda b: b ^ ecc.POISON)

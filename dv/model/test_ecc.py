@@ -140,6 +140,8 @@ def test_layout():
     assert list(ecc.group_columns(6)) == list(range(48, 56))
     # column piece 63 has no data group with 56 data columns
     assert not any(ecc.check_location(c)[0] == 63 for c in range(56))
+    with pytest.raises(ValueError):
+        ecc.data_location(63, 0)
 
 
 def test_place_checks():
