@@ -761,7 +761,7 @@ The column of a piece is taken from two places. Column bits 2:0 come from the th
 
 A piece whose mapped column is 56 to 63 has no memory behind it and is answered like a piece at or above ``MAP_SIZE``. A read returns ``DECERR`` and zero data on the beats of that piece, and the other beats of the burst as normal. A write burst that contains such a piece gets ``DECERR``, the bytes of that piece are not written and the other pieces of the burst are written. The piece enters no queue, so a wrong map leaves holes in the address space and never writes over check bytes.
 
-To use all of the data space without holes, software places ``COLHI_POS`` at the top three positions of the mapped range and sets ``MEM_SIZE_MB`` to seven eighths of the capacity of the devices. For devices of ``2^n`` pieces in total, ``COLHI_POS`` is ``n - 3``, and every bit of channel, bank group, bank, column bits 2:0 and the row bits that the devices decode takes a position below ``n - 3``. Every piece below ``MAP_SIZE`` then has column bits 5:3 of at most 6. The following maps do this for devices of 2,048 MiB per channel (15 row bits).
+To use all of the data space without holes, software places ``COLHI_POS`` at the top three positions of the mapped range and sets ``MEM_SIZE_MB`` to seven eighths of the capacity of the devices. For devices of ``2^n`` pieces in total, ``COLHI_POS`` is ``n - 3``, and every bit of channel, bank group, bank, column bits 2:0 and the row bits that the devices decode takes a position below ``n - 3``. Every piece below ``MAP_SIZE`` then has column bits 5:3 of at most 6. Because the row field reads the ``COLHI_POS`` positions as zeros, the mapped range reaches rows 0 to ``2^r - 1`` of every bank for devices of ``r`` row bits, and ``ECC_INIT.INIT_ROWS`` of ``2^r`` fills all of them. The following maps do this for devices of 2,048 MiB per channel (15 row bits).
 
 .. list-table::
    :header-rows: 1
@@ -788,6 +788,9 @@ To use all of the data space without holes, software places ``COLHI_POS`` at the
    * - ``MEM_SIZE_MB``
      - 7168
      - 1792
+   * - ``INIT_ROWS``
+     - 32768
+     - 32768
 
 Writes
 ~~~~~~
@@ -1519,7 +1522,8 @@ Address map
 The address map registers are static. Positions count piece address bits, in which byte address
 bit 6 is position 0. The column occupies six consecutive positions from COL_POS and the row
 eighteen from ROW_POS. With inline ECC on, column bits 5:3 take the three positions from
-ECC_CTRL.COLHI_POS instead (Inline ECC, "Address map with ECC"). Each channel, bank-group and bank bit is taken from its own position.
+ECC_CTRL.COLHI_POS instead, and the row field reads those positions as zeros (Inline ECC,
+"Address map with ECC"). Each channel, bank-group and bank bit is taken from its own position.
 Channel bits at and above log2(``NUM_CHANNELS``) are not used. When XOR_EN bit b is set, bit b of
 the bank index {bank group, bank} is inverted where the piece address bit at XOR_POS[b] is 1.
 The reset map places the bank bits just above the column, the channel bits above the bank bits

@@ -24,13 +24,6 @@ RECOMMENDED = {
     "large": ((7, 8), (3, 4), (5, 6), 0, 24, 9, 7168),
     "small": ((7, 8), (3, 4), (5, 6), 0, 22, 7, 1792),
 }
-# The same layout with the column high bits above all eighteen row bits, so that rows 0 and 1
-# of every column group lie in the zero-filled range. In the recommended maps the row field
-# also takes column bits 5:3, which puts groups 1 to 6 at rows of 2^15 and above.
-DATA_MAPS = {
-    "large": ((7, 8), (3, 4), (5, 6), 0, 27, 9, 57344),
-    "small": ((7, 8), (3, 4), (5, 6), 0, 25, 7, 14336),
-}
 
 
 def map_fields(line):
@@ -56,11 +49,17 @@ def location(line, channels, address):
     for index in range((channels - 1).bit_length()):
         channel |= bits(chan[index], 1) << index
     bank = (bits(bg[1], 1) << 3) | (bits(bg[0], 1) << 2) | (bits(ba[1], 1) << 1) | bits(ba[0], 1)
-    return channel, bank, bits(row, ROW_BITS), bits(col, 3) | (bits(colhi, 3) << 3)
+
+    # the row field reads the column high positions as zeros
+    row_bits = 0
+    for index in range(ROW_BITS):
+        if not colhi <= row + index < colhi + 3:
+            row_bits |= bits(row + index, 1) << index
+    return channel, bank, row_bits, bits(col, 3) | (bits(colhi, 3) << 3)
 
 
 def address_of(line, channel, bank, row, col):
-    """Byte address of a device location under a map whose fields do not overlap."""
+    """Byte address of a device location whose row stays below the column high positions."""
     chan, bg, ba, col_pos, colhi, row_pos, _ = line
     piece = (col & 7) << col_pos | (col >> 3) << colhi | row << row_pos
     piece |= (bank & 1) << ba[0] | ((bank >> 1) & 1) << ba[1]
@@ -161,15 +160,15 @@ def marks(env):
 
 
 class EccTest(YdmTest):
-    """Base of the tests with inline ECC on: the data map, a zero fill of `init_rows` rows,
-    never-written locations that decode as uncorrectable, and a check of the zero fill at the
-    device models after initialization."""
+    """Base of the tests with inline ECC on: the recommended map, a zero fill of `init_rows`
+    rows, never-written locations that decode as uncorrectable, and a check of the zero fill
+    at the device models after initialization."""
 
     init_rows = 1
     ecc_on = True
 
     def line(self):
-        return DATA_MAPS[self.build]
+        return RECOMMENDED[self.build]
 
     def settings(self):
         unwritten = ecc.uncorrectable_content(seed=self.seed)
@@ -288,9 +287,6 @@ class EccStaticSettings(EccTest):
 
     ecc_on = False
 
-    def line(self):
-        return DATA_MAPS[self.build]
-
     async def bring_up(self):
         pass
 
@@ -389,9 +385,6 @@ class EccColumnPlacement(EccTest):
 
     init_rows = 0
     pieces = 24
-
-    def line(self):
-        return RECOMMENDED[self.build]
 
     async def body(self):
         env = self.env
