@@ -196,7 +196,7 @@ The decoder forms the syndrome of each word, compares it with the 64 data column
      - ``ECC_UNCORRECTABLE``
      - as stored
 
-Every column has odd weight, so two flipped bits give an even syndrome that is never zero and never a column. A poisoned word with one more flipped bit is not detected as such: its syndrome has odd weight, and for 16 of its 72 bits it equals a data column, so the decoder reports a corrected data bit.
+Every column has odd weight, so two flipped bits give an even syndrome that is never zero and never a column. The poison syndrome ``8'h7F`` has odd weight too, and no column equals it, so a poisoned word with one more flipped bit, data or check, has an even syndrome that is not zero and decodes as uncorrectable.
 
 .. list-table::
    :header-rows: 1
