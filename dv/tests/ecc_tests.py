@@ -261,6 +261,8 @@ class EccResetValues(EccTest):
         addresses = [amap.to_addr(0, bank, 3, col) for bank, col in ((1, 60), (2, 5), (7, 63))]
         since = marks(env)
         await self.write_pieces(addresses)
+        # reads that find their writes queued are forwarded and issue no RD
+        await env.write_queues_empty()
         await self.read_pieces(addresses)
         data, check = split_commands(env, since)
         columns = Counter()

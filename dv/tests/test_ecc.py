@@ -7,7 +7,6 @@ NOT_BUILT = pytest.mark.xfail(reason="K93: inline ECC is only partly built, and 
                                      "are missing", strict=True)
 
 
-@NOT_BUILT
 def test_ecc_reset_values():
     run_top("EccResetValues", "small", "ecc_tests")
 
