@@ -160,7 +160,7 @@ Responses
      - As for a piece at or above ``MAP_SIZE``
      - As for a piece at or above ``MAP_SIZE``
    * - With inline ECC on, a read piece that needs an uncorrectable or poisoned word
-     - ``SLVERR`` on the beats of that piece, other beats of the burst as normal
+     - ``SLVERR`` and zero data on the beats of that piece, other beats of the burst as normal
      -
    * - ``burst`` = 3 (reserved), WRAP with a length other than 2, 4, 8 or 16, or ``size`` above 5
      - ``len`` + 1 beats of zero data with ``SLVERR``, no memory access
@@ -745,14 +745,14 @@ A word is decoded from its stored data ``d`` and stored check byte ``k``. Its sy
      - ``d`` (the check byte was wrong)
    * - any other value
      - uncorrectable
-     - not defined
+     - ``d``, used only by a fill
 
 A poisoned word is stored with the check byte ``encode(d) XOR 0x7F``. Its syndrome 0x7F has seven bits set and is no column of the code, so it decodes as uncorrectable whatever its data, and it is counted and reported as uncorrectable. A poisoned word with one more flipped bit, data or check, has a syndrome of even weight and also decodes as uncorrectable.
 
 Layout
 ~~~~~~
 
-Column pieces 0 to 55 of every row hold data and column pieces 56 to 63 hold check bytes. The data piece at column ``c`` keeps the check byte of its word ``i`` in column piece ``56 + (c >> 3)``, at byte ``8 * (c & 7) + i``. The eight data pieces of one bank group, bank and row with the same ``c >> 3`` share that check piece and form an ECC group. A channel therefore stores data in seven eighths of its devices.
+Column pieces 0 to 55 of every row hold data, column pieces 56 to 62 hold check bytes, and column piece 63 is never read or written. The data piece at column ``c`` keeps the check byte of its word ``i`` in column piece ``56 + (c >> 3)``, at byte ``8 * (c & 7) + i``. The eight data pieces of one bank group, bank and row with the same ``c >> 3`` share that check piece and form an ECC group. A channel therefore stores data in seven eighths of its devices.
 
 Address map with ECC
 ~~~~~~~~~~~~~~~~~~~~
@@ -761,7 +761,7 @@ The column of a piece is taken from two places. Column bits 2:0 come from the th
 
 A piece whose mapped column is 56 to 63 has no memory behind it and is answered like a piece at or above ``MAP_SIZE``. A read returns ``DECERR`` and zero data on the beats of that piece, and the other beats of the burst as normal. A write burst that contains such a piece gets ``DECERR``, the bytes of that piece are not written and the other pieces of the burst are written. The piece enters no queue, so a wrong map leaves holes in the address space and never writes over check bytes.
 
-To use all of the data space without holes, software places ``COLHI_POS`` at the top three positions of the mapped range and sets ``MEM_SIZE_MB`` to seven eighths of the capacity of the devices. For devices of ``2^n`` pieces in total, ``COLHI_POS`` is ``n - 3``, and every bit of channel, bank group, bank, column bits 2:0 and the row bits that the devices decode takes a position below ``n - 3``. Every piece below ``MAP_SIZE`` then has column bits 5:3 of at most 6. The following maps do this for devices of 2,048 MiB per channel (15 row bits).
+To use all of the data space without holes, software places ``COLHI_POS`` at the top three positions of the mapped range and sets ``MEM_SIZE_MB`` to seven eighths of the capacity of the devices. For devices of ``2^n`` pieces in total, ``COLHI_POS`` is ``n - 3``, and every bit of channel, bank group, bank, column bits 2:0 and the row bits that the devices decode takes a position below ``n - 3``. Every piece below ``MAP_SIZE`` then has column bits 5:3 of at most 6. Because the row field reads the ``COLHI_POS`` positions as zeros, the mapped range reaches rows 0 to ``2^r - 1`` of every bank for devices of ``r`` row bits, and ``ECC_INIT.INIT_ROWS`` of ``2^r`` fills all of them. The following maps do this for devices of 2,048 MiB per channel (15 row bits).
 
 .. list-table::
    :header-rows: 1
@@ -788,15 +788,22 @@ To use all of the data space without holes, software places ``COLHI_POS`` at the
    * - ``MEM_SIZE_MB``
      - 7168
      - 1792
+   * - ``INIT_ROWS``
+     - 32768
+     - 32768
 
 Writes
 ~~~~~~
 
 A write piece at column ``c`` is written to the device by two WR commands to the same bank and row. Its data WR writes the piece at column ``c``, and a later check WR writes its check bytes into the check piece of its ECC group. The data WR writes every byte of each word of which the piece writes at least one byte, and no byte of the other words, so the write mask at the PHY is the same for the eight bytes of a word. The check WR writes check byte ``8 * (c & 7) + i`` for each such word ``i``, with the value ``encode`` of the word as written by the data WR, or the poison pattern (Partial words). Its other bytes carry mask bits of 1.
 
-One check WR carries the check bytes of every write of its ECC group whose data WR has issued and whose check bytes have not yet been written, and its mask enables the check bytes of all of them. A check WR is issued after the data WRs of the writes that it carries. While another write of its group has a data WR ready in the current write mode, it waits for that data WR, unless one of the writes it carries is urgent. A write stream that covers whole ECC groups within one write mode therefore issues one check WR per eight data WRs.
+One check WR carries the check bytes of every write of its ECC group whose data WR has issued and whose check bytes have not yet been written, and its mask enables the check bytes of all of them. A check WR is issued after the data WRs of the writes that it carries. While another write of its group has a data WR ready in the current write mode, it waits for that data WR, unless one of the writes it carries is urgent.
+
+The eight whole-piece writes of a group therefore get one check WR when all of them are queued before the first of their data WRs issues and none of them becomes urgent. A group gets more than one check WR when one of its writes reaches the queue or becomes ready only after the check WR of earlier ones has issued, which is common when a write stream is longer than the write queue, and also when one of its writes is urgent or a second write to one of its pieces waits for the first. In every case each check WR carries at least one write whose data WR issued after the previous check WR of its group. At the PHY the WRs of one group therefore start with a data WR and never contain two check WRs in a row, and once the write queue is empty the last WR of every written group is a check WR. A stream of writes to ``N`` groups and ``D`` pieces issues between ``N`` and ``D`` check WRs.
 
 A second write to a piece issues its data WR only after the check WR that carries the first, so at the PHY the WRs to one piece alternate between a data WR and a check WR that carries it. A read of a piece that arrives after a write to it returns the write's bytes, whether the write's data WR and check WR have issued or not (Outcomes on one address). Until the check WR has issued, such a read is forwarded from the write or waits for it, so no RD of the piece is issued between the data WR and the check WR of a write to it.
+
+The devices hold the old check bytes of a write until the check WR that carries it has issued. Once ``CHAN_STATUS.WRQ_EMPTY`` of a channel is set, every check WR of the writes that reached the channel has issued, so the check bytes at the devices can be compared with their data from then on.
 
 Partial words
 ~~~~~~~~~~~~~
@@ -812,7 +819,11 @@ A read piece that needs a byte of a poisoned word returns ``SLVERR`` on every be
 Reads
 ~~~~~
 
-Each channel has a cache of 16 check pieces. A read piece or fill whose group has no check piece in the cache first issues a check RD, a RD of the group's check piece in the row that its data RD needs, and then its data RD. A check RD serves every queued read and fill of its group. The cache is emptied by reset and at the start of every initialization, and a check WR updates the bytes that it writes in a cached check piece. At the ports the cache is seen only in the check RDs at the PHY and in the ECC counters. The data of every data RD is decoded against the check bytes that the device holds when the data RD is issued.
+Each channel has a cache of 16 lines, each of which holds the check piece of one ECC group. A read piece or fill whose group has no line first issues a check RD, a RD of the group's check piece in the row that its data RD needs, and then its data RD. A check RD serves every queued read and fill of its group, and also those that reach the channel while it is being issued. The cache is emptied by reset and at the start of every initialization, and a check WR updates the bytes that it writes in a cached check piece but never takes a line.
+
+A check RD is issued only for a group that holds no line. It takes an empty line if there is one, and otherwise replaces the line of another group that no issued data RD still needs. When a line is replaced, the reads and fills that still need it for their data RD issue a check RD again. A group therefore gets a second check RD only after its line has been replaced, and that happens only when a check RD finds all 16 lines holding other groups. After the cache has been emptied, reads and fills of at most 16 groups issue exactly one check RD per group. The choice among the lines that may be replaced is not specified.
+
+At the ports the cache is seen only in the check RDs at the PHY and in the ECC counters. The data of every data RD is decoded against the check bytes that the device holds when the data RD is issued.
 
 A data RD decodes the eight words of its piece and acts on the words that its request needs. A read needs each word that holds a byte of its piece's byte-need mask (the bytes that the burst's beats return from the piece), and a fill needs each word that its write writes in part. Other words are not reported.
 
@@ -831,7 +842,7 @@ A data RD decodes the eight words of its piece and acts on the words that its re
      - corrected
    * - at least one uncorrectable or poisoned
      - ``SLVERR``
-     - not defined
+     - zero
 
 The other beats of the burst are not affected. Corrected data is not written back to the device. Data forwarded from a queued write is not decoded: the read returns ``OKAY``, or ``SLVERR`` when a word that it needs is poisoned in that write. A piece answered with ``DECERR`` is not read.
 
@@ -846,19 +857,19 @@ Each channel has a first-error log. While ``ECC_LOG_INFO.VALID`` is clear, the f
 
 An uncorrectable word on any channel sets ``IRQ_STATUS.ECC_UNCORRECTABLE``, so ``irq_o`` is raised while ``IRQ_ENABLE.ECC_UNCORRECTABLE`` is set. A word that is forwarded poisoned does not set it. The counters, the log and the interrupt bit are updated within 8 cycles of the last cycle of read data of the data RD at the PHY.
 
-For tests of the handlers, ``ECC_INJECT`` corrupts the next check WR of one channel. Once ``ARM`` is set, the next check WR issued on channel ``CHANNEL`` inverts check bit ``BIT_A`` in every check byte that it writes, and also ``BIT_B`` when ``TWO_BITS`` is set, and ``ARM`` reads 0 from the next cycle. One inverted bit decodes as a corrected check bit and two as uncorrectable. A ``BIT_B`` equal to ``BIT_A`` with ``TWO_BITS`` set inverts no bit. A read or fill that arrives after a write may be forwarded from it, so it sees a corrupted check byte only if it is served by the device after the check WR. A test therefore reads a corrupted piece once the write queue of its channel is empty (``CHAN_STATUS.WRQ_EMPTY``).
+For tests of the handlers, ``ECC_INJECT`` corrupts the next check WR of one channel. Once ``ARM`` is set, the next check WR issued on channel ``CHANNEL`` inverts check bit ``BIT_A`` in every check byte that it writes, and also ``BIT_B`` when ``TWO_BITS`` is set, and ``ARM`` reads 0 from the next cycle. One inverted bit decodes as a corrected check bit and two as uncorrectable. A ``BIT_B`` equal to ``BIT_A`` with ``TWO_BITS`` set inverts no bit. The check WRs of the zero fill (Memory initialization) are never corrupted and leave ``ARM`` set, so an injection armed before or during initialization acts on the first check WR after it. A read or fill that arrives after a write may be forwarded from it, so it sees a corrupted check byte only if it is served by the device after the check WR. A test therefore reads a corrupted piece once the write queue of its channel is empty (``CHAN_STATUS.WRQ_EMPTY``).
 
 Memory initialization
 ~~~~~~~~~~~~~~~~~~~~~
 
-Check bytes hold no valid code after power-up, so every initialization with ECC on ends with a zero fill while the controller is still in the configuration state. After its initialization sequence has ended, each channel writes zero to every byte of the data pieces (columns 0 to 55) of rows 0 to ``ECC_INIT.INIT_ROWS - 1`` of every bank. The fill uses the ordinary write path, and the code of a zero word is zero, so its check WRs write zero into every check byte of those rows. The fill issues ACT, PRE, data WR and check WR commands under the timing rules, in an order that is not specified, while refresh continues, and it writes nothing else. ``CHAN_STATUS.INIT_DONE`` of a channel rises when the last check WR of its fill has issued, and ``STATUS.CFG_STATE`` falls when every channel has done so. An ``INIT_ROWS`` of 0 fills nothing, and values above 262,144 fill every row. The reset value fills every row of 18-bit row addresses, so tests program a small range.
+Check bytes hold no valid code after power-up, so every initialization with ECC on ends with a zero fill while the controller is still in the configuration state. After its initialization sequence has ended, each channel writes zero to every byte of the data pieces (columns 0 to 55) of rows 0 to ``ECC_INIT.INIT_ROWS - 1`` of every bank. The fill uses the ordinary write path, and the code of a zero word is zero, so its check WRs write zero into column pieces 56 to 62 of those rows. The fill issues ACT, PRE, data WR and check WR commands under the timing rules, in an order that is not specified, while refresh continues, and it writes nothing else. ``CHAN_STATUS.INIT_DONE`` of a channel rises when the last check WR of its fill has issued, and ``STATUS.CFG_STATE`` falls when every channel has done so. An ``INIT_ROWS`` of 0 fills nothing, and values above 262,144 fill every row. The reset value fills every row of 18-bit row addresses, so tests program a small range.
 
 Outside the filled range the devices hold what they held before, which is not a valid code in general. A read there is decoded like any other: it returns ``OKAY`` with the stored data, ``OKAY`` with corrected data, or ``SLVERR``, and its errors are counted and logged. A write that writes whole words gives them valid check bytes. A partial write there poisons every word that it writes in part and that decodes as uncorrectable, so later reads of those words return ``SLVERR``. Software that fills only part of the memory must write whole words before it reads or partly writes outside the filled range.
 
 Commands at the PHY
 ~~~~~~~~~~~~~~~~~~~
 
-Check RDs and check WRs are ordinary ``CMD_RD`` and ``CMD_WR`` commands to column pieces 56 to 63 of the open row, and the data of a check WR is presented with its mask as for any WR. Every timing rule, the counters ``BUSY``, ``ROW_HITS``, ``ROW_MISSES``, ``TURNAROUNDS``, ``RD_CAS`` and ``WR_CAS``, and every rule of Scheduler that names a RD, a WR or a CAS apply to them as to any RD and WR.
+Check RDs and check WRs are ordinary ``CMD_RD`` and ``CMD_WR`` commands to column pieces 56 to 62 of the open row, and the data of a check WR is presented with its mask as for any WR. Every timing rule, the counters ``BUSY``, ``ROW_HITS``, ``ROW_MISSES``, ``TURNAROUNDS``, ``RD_CAS`` and ``WR_CAS``, and every rule of Scheduler that names a RD, a WR or a CAS apply to them as to any RD and WR.
 
 .. list-table::
    :header-rows: 1
@@ -885,7 +896,7 @@ Check RDs and check WRs are ordinary ``CMD_RD`` and ``CMD_WR`` commands to colum
      - the writes of one group whose data WRs have issued
      - one check byte per word written
 
-The figures reported for ECC traffic are check RDs per data RD and check WRs per data WR, taken from ``ECC_CHECK_RDS`` and ``RD_CAS - ECC_CHECK_RDS``, and from ``ECC_CHECK_WRS`` and ``WR_CAS - ECC_CHECK_WRS``. A read or write stream that covers whole ECC groups in address order reaches one check CAS per eight data CASes, and random traffic up to one per data CAS. No target is set for these figures.
+The figures reported for ECC traffic are check RDs per data RD and check WRs per data WR, taken from ``ECC_CHECK_RDS`` and ``RD_CAS - ECC_CHECK_RDS``, and from ``ECC_CHECK_WRS`` and ``WR_CAS - ECC_CHECK_WRS``. A read stream that covers whole ECC groups issues one check RD per eight data RDs while no line of its groups is replaced (Reads), a write stream one check WR per eight data WRs when its groups meet the condition of Writes, and random traffic up to one check CAS per data CAS. No target is set for these figures.
 
 Scheduling and bounds with ECC
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1511,7 +1522,8 @@ Address map
 The address map registers are static. Positions count piece address bits, in which byte address
 bit 6 is position 0. The column occupies six consecutive positions from COL_POS and the row
 eighteen from ROW_POS. With inline ECC on, column bits 5:3 take the three positions from
-ECC_CTRL.COLHI_POS instead (Inline ECC, "Address map with ECC"). Each channel, bank-group and bank bit is taken from its own position.
+ECC_CTRL.COLHI_POS instead, and the row field reads those positions as zeros (Inline ECC,
+"Address map with ECC"). Each channel, bank-group and bank bit is taken from its own position.
 Channel bits at and above log2(``NUM_CHANNELS``) are not used. When XOR_EN bit b is set, bit b of
 the bank index {bank group, bank} is inverted where the piece address bit at XOR_POS[b] is 1.
 The reset map places the bank bits just above the column, the channel bits above the bank bits
@@ -2156,8 +2168,9 @@ Inline ECC.
      - ARM
      - RW
      - 0
-     - Corrupt the next check WR of channel CHANNEL. Cleared by the controller in the cycle
-       after that check WR issues. An APB write completed in the cycle of the check WR wins.
+     - Corrupt the next check WR of channel CHANNEL, other than those of the zero fill.
+       Cleared by the controller in the cycle after that check WR issues. An APB write
+       completed in the cycle of the check WR wins.
    * - ECC_INJECT
      - 1
      - TWO_BITS
@@ -2375,6 +2388,5 @@ errors decoded up to and including the cycle of its pulse. With ECC off they sta
      - Check WR commands, those of the zero fill included.
 
 ``ECC_CHECK_RDS + ECC_CACHE_HITS`` is at least the number of data RDs (``RD_CAS - ECC_CHECK_RDS``)
-once every queued read has issued. It exceeds that number when a read loses its cache line
-before its data RD and issues a second check RD, or when two reads of one group issue check RDs
-close together.
+once every queued read has issued. It exceeds that number by the check RDs that reads and fills
+issue again after their line was replaced (Inline ECC, Reads).

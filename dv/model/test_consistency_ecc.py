@@ -5,7 +5,7 @@ import pytest
 from model import ecc
 from model.addrmap import AddressMap
 from model.consistency import (PARTIAL, POISON, STRAY, UNCHECKED, WRONG, ConsistencyError,
-                               Entry, check, ecc_image, ecc_mismatches, flipped_words)
+                               Entry, NotQuiet, check, ecc_mismatches, flipped_words)
 from model.device import DeviceModel
 from model.pattern import initial_piece
 from model.timing import load_timing_sets
@@ -103,6 +103,13 @@ def test_partly_written_word():
     assert ecc_mismatches(image, written, unwritten) == [(PARTIAL, BANK, ROW, 7, 7)]
 
 
+def test_column_63_is_never_written():
+    image, written = group_image(1)
+    assert ecc_mismatches(image, written, unwritten) == []
+    written[(BANK, ROW, 63)] = 0xFF << 16
+    assert ecc_mismatches(image, written, unwritten) == [(STRAY, BANK, ROW, 63, 2)]
+
+
 def test_poison_only_where_expected():
     image, written = group_image(5)
     change_check(image, 43, 1, lambda b: b ^ ecc.POISON)
@@ -157,7 +164,7 @@ def written_device(image, written):
     return device
 
 
-def test_check_completes_queued_check_bytes():
+def test_check_waits_for_empty_write_queues():
     address_map = AddressMap(num_channels=1, ecc_en=1, colhi_pos=28, mem_size_mb=7 << 14)
     image, written = group_image(0)
     device = written_device(image, written)
@@ -170,12 +177,10 @@ def test_check_completes_queued_check_bytes():
     old = image[(BANK, ROW, 2)]
     expected = old[:24] + new[24:32] + old[32:]
     reference.pieces[address_map.to_addr(0, BANK, ROW, 2)] = expected
-    result = check(None, [device], reference, address_map, accesses=[Access([entry])],
-                   ecc=True)
-    assert result.compared == 8
-    completed, _ = ecc_image(device, [entry], {(BANK, ROW, 2): expected})
-    assert ecc.checks_of(completed[(BANK, ROW, 56)], 2)[3] == ecc.encode(
-        ecc.words(expected)[3])
+    with pytest.raises(NotQuiet, match="1 writes queued"):
+        check(None, [device], reference, address_map, accesses=[Access([entry])], ecc=True)
+    result = check(None, [device], reference, address_map, accesses=[Access([entry])])
+    assert result.entries == 1
 
     # had the data WR issued without its check WR, the check finds it
     device.memory[(BANK, ROW, 2)] = bytearray(expected)

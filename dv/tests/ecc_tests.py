@@ -24,13 +24,6 @@ RECOMMENDED = {
     "large": ((7, 8), (3, 4), (5, 6), 0, 24, 9, 7168),
     "small": ((7, 8), (3, 4), (5, 6), 0, 22, 7, 1792),
 }
-# The same layout with the column high bits above all eighteen row bits, so that rows 0 and 1
-# of every column group lie in the zero-filled range. In the recommended maps the row field
-# also takes column bits 5:3, which puts groups 1 to 6 at rows of 2^15 and above.
-DATA_MAPS = {
-    "large": ((7, 8), (3, 4), (5, 6), 0, 27, 9, 57344),
-    "small": ((7, 8), (3, 4), (5, 6), 0, 25, 7, 14336),
-}
 
 
 def map_fields(line):
@@ -56,11 +49,17 @@ def location(line, channels, address):
     for index in range((channels - 1).bit_length()):
         channel |= bits(chan[index], 1) << index
     bank = (bits(bg[1], 1) << 3) | (bits(bg[0], 1) << 2) | (bits(ba[1], 1) << 1) | bits(ba[0], 1)
-    return channel, bank, bits(row, ROW_BITS), bits(col, 3) | (bits(colhi, 3) << 3)
+
+    # the row field reads the column high positions as zeros
+    row_bits = 0
+    for index in range(ROW_BITS):
+        if not colhi <= row + index < colhi + 3:
+            row_bits |= bits(row + index, 1) << index
+    return channel, bank, row_bits, bits(col, 3) | (bits(colhi, 3) << 3)
 
 
 def address_of(line, channel, bank, row, col):
-    """Byte address of a device location under a map whose fields do not overlap."""
+    """Byte address of a device location whose row stays below the column high positions."""
     chan, bg, ba, col_pos, colhi, row_pos, _ = line
     piece = (col & 7) << col_pos | (col >> 3) << colhi | row << row_pos
     piece |= (bank & 1) << ba[0] | ((bank >> 1) & 1) << ba[1]
@@ -124,17 +123,6 @@ def delta(after, before):
     return {name: after[name] - before[name] for name in after}
 
 
-async def wait_write_queues_empty(env, limit=5000):
-    for _ in range(limit):
-        empty = True
-        for channel in range(env.settings.num_channels):
-            status = await env.apb.read_fields(f"CHAN_STATUS{channel}")
-            empty = empty and bool(status["wrq_empty"])
-        if empty:
-            return
-    raise AssertionError("write queues not empty")
-
-
 def split_commands(env, since):
     """Data and check CASes logged from index `since[c]`: Counters of (name, channel, bank,
     row, column), the row taken from the bank's last ACT."""
@@ -150,20 +138,37 @@ def split_commands(env, since):
     return data, check
 
 
+def group_orders(env, since):
+    """For every ECC group written from index `since[c]`, the string of its WRs in issue
+    order, "D" for a data WR and "C" for a check WR."""
+    orders = {}
+    for channel, log in enumerate(env.commands):
+        open_rows = {}
+        for index, (_, _, cmd) in enumerate(log):
+            if cmd.name == "ACT":
+                open_rows[cmd.bank] = cmd.row
+            elif cmd.name == "WR" and index >= since[channel]:
+                checked = ecc.is_check_column(cmd.col)
+                group = cmd.col - ecc.CHECK_COLUMN if checked else cmd.col >> 3
+                key = (channel, cmd.bank, open_rows.get(cmd.bank), group)
+                orders[key] = orders.get(key, "") + ("C" if checked else "D")
+    return orders
+
+
 def marks(env):
     return [len(log) for log in env.commands]
 
 
 class EccTest(YdmTest):
-    """Base of the tests with inline ECC on: the data map, a zero fill of `init_rows` rows,
-    never-written locations that decode as uncorrectable, and a check of the zero fill at the
-    device models after initialization."""
+    """Base of the tests with inline ECC on: the recommended map, a zero fill of `init_rows`
+    rows, never-written locations that decode as uncorrectable, and a check of the zero fill
+    at the device models after initialization."""
 
     init_rows = 1
     ecc_on = True
 
     def line(self):
-        return DATA_MAPS[self.build]
+        return RECOMMENDED[self.build]
 
     def settings(self):
         unwritten = ecc.uncorrectable_content(seed=self.seed)
@@ -256,6 +261,8 @@ class EccResetValues(EccTest):
         addresses = [amap.to_addr(0, bank, 3, col) for bank, col in ((1, 60), (2, 5), (7, 63))]
         since = marks(env)
         await self.write_pieces(addresses)
+        # reads that find their writes queued are forwarded and issue no RD
+        await env.write_queues_empty()
         await self.read_pieces(addresses)
         data, check = split_commands(env, since)
         columns = Counter()
@@ -281,9 +288,6 @@ class EccStaticSettings(EccTest):
     stays writable, and the logs are read-only. After CTRL.DRAIN they are writable again."""
 
     ecc_on = False
-
-    def line(self):
-        return DATA_MAPS[self.build]
 
     async def bring_up(self):
         pass
@@ -355,7 +359,7 @@ class EccColumnDecerr(EccTest):
         for bank, col in ((0, 54), (5, 60), (9, 52)):
             bursts.append(self.address(0, bank, 0, col))
         await play(env, {0: [write_item(self.rng, piece_ax(a, 0, pieces=4)) for a in bursts]})
-        await wait_write_queues_empty(env)
+        await env.write_queues_empty()
         await play(env, {1: [read_item(piece_ax(a, 1, pieces=4)) for a in bursts]})
         data, _ = split_commands(env, since)
         holes = [key for key in data if key[4] >= 56]
@@ -384,9 +388,6 @@ class EccColumnPlacement(EccTest):
     init_rows = 0
     pieces = 24
 
-    def line(self):
-        return RECOMMENDED[self.build]
-
     async def body(self):
         env = self.env
         top = self.line_map[6] << 20
@@ -406,7 +407,7 @@ class EccColumnPlacement(EccTest):
         since = marks(env)
         await play(env, {p: [write_item(self.rng, piece_ax(a, p)) for a in addresses[p::ports]]
                          for p in range(ports)})
-        await wait_write_queues_empty(env)
+        await env.write_queues_empty()
         await play(env, {p: [read_item(piece_ax(a, p)) for a in addresses[p::ports]]
                          for p in range(ports)})
         data, check = split_commands(env, since)
@@ -422,9 +423,11 @@ class EccColumnPlacement(EccTest):
 @pyuvm.test()
 class EccSequential(EccTest):
     """One port writes and then reads 16 whole ECC groups in address order. The test counts
-    data and check CASes at the device models and in the counters, reports utilization and
-    the check ratios, and requires one check RD per group. A group can be split across write
-    modes, so a check WR ratio above one in eight is reported, not failed."""
+    data and check CASes at the device models and in the counters and reports utilization
+    and the check ratios. Sixteen groups replace no cache line, so it requires one check RD
+    per group. The stream is longer than the write queue, so a group can take more than one
+    check WR. Each group's WRs must still start with a data WR, end with a check WR and never
+    hold two check WRs in a row."""
 
     groups = 16
 
@@ -442,7 +445,7 @@ class EccSequential(EccTest):
             before = await ecc_counters(env, 0)
             await play(env, {0: [item(a) for a in bursts]})
             if name == "WR":
-                await wait_write_queues_empty(env)
+                await env.write_queues_empty()
             after = await ecc_counters(env, 0)
             change = delta(after, before)
             data, check = split_commands(env, since)
@@ -455,11 +458,16 @@ class EccSequential(EccTest):
                 f"{counter} counted {change[counter]}, the device saw {check_count}"
             assert change[cas] - change[counter] == data_count
             if name == "RD":
+                # the cache was emptied at initialization and holds all 16 groups
                 assert check_count == self.groups, f"{check_count} check RDs for " \
                                                    f"{self.groups} groups"
+                assert change["ecc_check_rds"] + change["ecc_cache_hits"] == data_count, change
             else:
-                assert self.groups <= check_count <= 2 * self.groups, \
+                assert self.groups <= check_count <= data_count, \
                     f"{check_count} check WRs for {self.groups} groups"
+                for key, order in group_orders(env, since).items():
+                    assert order[0] == "D" and order[-1] == "C" and "CC" not in order, \
+                        f"group {key}: WRs {order}"
             figures[name] = {"utilization": round(change["busy"] / change["cycles"], 4),
                              "check_per_data": round(check_count / data_count, 4)}
         self.logger.info(f"sequential stream with ECC: {figures}")
@@ -480,7 +488,7 @@ class EccSingleBit(EccTest):
         first = self.address(0, 3, 0, 12)
         second = self.address(0, 6, 0, 41)
         await self.write_pieces([first, second])
-        await wait_write_queues_empty(env)
+        await env.write_queues_empty()
         device = env.devices[0]
         _, bank_a, row_a, col_a = self.key_of(first)
         _, bank_b, row_b, col_b = self.key_of(second)
@@ -521,7 +529,7 @@ class EccDoubleBit(EccTest):
         model = env.scoreboard.model
         address = self.address(0, 10, 0, 27)
         await self.write_pieces([address])
-        await wait_write_queues_empty(env)
+        await env.write_queues_empty()
         await apb.write("IRQ_ENABLE", self.cfg.regmap["IRQ_ENABLE"].pack(ecc_uncorrectable=1))
         key = self.key_of(address)
         env.devices[0].flip(*key[1:], [128 + 3, 128 + 40])
@@ -577,7 +585,7 @@ class EccPartialWrites(EccTest):
         model.error_words[model.map.to_device(outside)] = 1 << word
         await play(env, {0: [write_item(self.rng, Ax(id=0, addr=outside + 8 * word + 4, len=0,
                                                       size=2))]})
-        await wait_write_queues_empty(env)
+        await env.write_queues_empty()
         await play(env, {1: [read_item(Ax(id=1, addr=outside + 8 * word, len=0, size=3))]})
         change = delta(await ecc_counters(env, 0), before)
         assert change["ecc_uncorrectable"] == 2, change
@@ -612,7 +620,7 @@ class EccCacheThrash(EccTest):
             pairs.append([self.address(0, bank, 0, 8 * group + k) for k in (1, 6)])
         flat = [a for pair in pairs for a in pair]
         await self.write_pieces(flat)
-        await wait_write_queues_empty(env)
+        await env.write_queues_empty()
 
         before = await ecc_counters(env, 0)
         since = marks(env)
@@ -638,7 +646,19 @@ class EccCacheThrash(EccTest):
 class EccInjection(EccTest):
     """ECC_INJECT corrupts the next check WR: one check bit gives corrected reads, two give
     SLVERR, and BIT_B equal to BIT_A with TWO_BITS set corrupts nothing. ARM clears when the
-    check WR issues, and the device holds the corrupted check bytes."""
+    check WR issues, and the device holds the corrupted check bytes. An injection armed
+    before initialization leaves the zero fill intact and stays armed."""
+
+    async def bring_up(self):
+        env = self.env
+        await require_ecc_registers(env)
+        await env.configure(initialize_now=False)
+        inject = self.cfg.regmap["ECC_INJECT"]
+        await env.apb.write("ECC_INJECT", inject.pack(arm=1, channel=0, bit_a=3))
+        await initialize(env.apb, self.cfg)
+        self.check_zero_fill()
+        self.line_map = self.line()
+        assert (await env.apb.read_fields("ECC_INJECT"))["arm"], "the zero fill cleared ARM"
 
     async def body(self):
         env = self.env
@@ -653,7 +673,7 @@ class EccInjection(EccTest):
             key = self.key_of(address)
             await apb.write("ECC_INJECT", inject.pack(arm=1, channel=0, **fields))
             await self.write_pieces([address])
-            await wait_write_queues_empty(env)
+            await env.write_queues_empty()
             assert not (await apb.read_fields("ECC_INJECT"))["arm"], "ARM still set"
             check_col, base = ecc.check_location(key[3])
             stored = device.peek(key[1], key[2], check_col)[base:base + 8]
@@ -686,7 +706,7 @@ class EccPoisonChain(EccTest):
         model = env.scoreboard.model
         address = self.address(0, 12, 0, 36)
         await self.write_pieces([address])
-        await wait_write_queues_empty(env)
+        await env.write_queues_empty()
         key = self.key_of(address)
         word = 3
         env.devices[0].flip(*key[1:], [64 * word + 7, 64 * word + 50])
@@ -706,7 +726,7 @@ class EccPoisonChain(EccTest):
         await play(env, {1: [word_read(word), word_read(0)]})
         await play(env, {0: [partial(6)]})
         await play(env, {1: [word_read(word), word_read(7)]})
-        await wait_write_queues_empty(env)
+        await env.write_queues_empty()
         await play(env, {1: [word_read(word)]})
         change = delta(await ecc_counters(env, 0), before)
         assert change["ecc_uncorrectable"] >= 2, change
@@ -736,7 +756,7 @@ class EccGroupTraffic(EccTest):
         traffic = Traffic(self.rng, blocks, ids=4, read_share=0.5, sizes=(2, 3, 5),
                           lengths=(1, 2))
         await play(env, {port: traffic.items(self.items) for port in range(2)})
-        await wait_write_queues_empty(env)
+        await env.write_queues_empty()
         await self.read_pieces(blocks)
         change = delta(await ecc_counters(env, 0), before)
         assert change["ecc_corrected"] == 0 and change["ecc_uncorrectable"] == 0, change
