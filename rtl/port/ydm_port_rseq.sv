@@ -88,8 +88,9 @@ module ydm_port_rseq
   assign r_o.id = head.id;
   assign r_o.resp = head.resp;
   assign r_o.last = head.last && head.beats_m1 == '0;
+  // an ecc error gives slverr with zero data, like the other error responses
   always_comb begin
-    if (head.zero) begin
+    if (head.zero || head.resp == RESP_SLVERR) begin
       r_o.data = '0;
     end else if (head.offset[PIECE_OFS_W-1]) begin
       r_o.data = data_q[read_slot_q][PIECE_W-1:HALF_W];

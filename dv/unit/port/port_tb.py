@@ -391,7 +391,7 @@ class PortTb:
                 raise TbError(f"R switched from id {prev_id} to {rid} inside a piece")
         b, exp, e_resp, e_last, piece_end, piece = rb.beats[rb.next]
         where = f"burst {rb.idx} id {rid} beat {rb.next}"
-        # the data of a piece that failed its check is not defined
+        # a piece that failed its check returns zero data
         if piece["error"]:
             e_resp, exp = pm.SLVERR, None
             self.error_beats += 1
@@ -401,7 +401,7 @@ class PortTb:
             raise TbError(f"{where}: rlast {last}, expected {int(e_last)}")
         raw = data.to_bytes(32, "little")
         if exp is None:
-            if data != 0 and not piece["error"]:
+            if data != 0:
                 raise TbError(f"{where}: error beat carries data")
         else:
             got = bytes(raw[a % pm.LANES] for a in range(b.lo, b.hi + 1))
