@@ -65,9 +65,18 @@ Hierarchy
    * - ``ydm_wrdata``
      - one per channel
      - Write data buffer, in-flight write FIFO, serializer, forward engine
+   * - ``ydm_ecc_read``
+     - one per channel
+     - ECC cache (``ydm_ecc_cache``) and the allocation of check RD lines on the slots
+   * - ``ydm_ecc_read_check``
+     - one per channel, in ``ydm_phy_if``
+     - Decode stage of read data (two ``ydm_ecc_dec``), error bit and error events
    * - ``ydm_counters``
      - one per channel
      - Performance counters and snapshot
+   * - ``ydm_ecc_counters``
+     - one per channel
+     - ECC counters and snapshot
    * - ``ydm_regs``, ``ydm_opctl``
      - 1 each
      - APB4 register block (word layouts of its registers in ``ydm_regs_pkg``), global coordinator of initialization, switches and drain
@@ -158,6 +167,152 @@ The threshold lies ``G`` credits below the postpone limit, where ``G`` is the nu
 The credit interval, the debt, the fallback timer and the per-bank rounds, ages and refresh-busy counters are kept in ``ydm_refresh_credit``, which sees only the commands on the slots, the power state and the derating shift. ``ydm_refresh`` chooses the bank, raises and withdraws the request, blocks banks and runs the temperature and calibration timers. The MRR data carries no tag, so the engine counts the MRRs in flight when its temperature read is granted and takes the value from the data that follows them.
 
 An idle read would lose its fast-path ACT to any refresh issued in the few cycles before it, because tPBR2ACT applies to every other bank. The top level therefore tells every channel of an AR handshake at any port in its cycle, and, a cycle later, the channel that the first piece maps to, which keeps the indication while the piece waits at the arbiter. While it is present and the channel is idle, the refresh engine withholds a request that is not urgent from the scheduler, for at most 6 cycles in a row. The address map is too slow to reach the maintenance grant in the handshake cycle, so the channel's own indication is registered and only the handshake itself, a few gates from the AXI inputs, is used in that cycle.
+
+Inline ECC codec
+----------------
+
+The codec is used only with inline ECC. The decoder sits in the decode stage of the read side (ECC read side, below), and no build instantiates the encoder yet. ``ydm_ecc_enc`` computes the eight check bytes of a piece and ``ydm_ecc_dec`` checks and corrects one 256-bit beat of four words. Both take the H matrix from ``ydm_ecc_pkg``, where it is written out as a table of 64 columns. Check bit r of a word is the XOR of the 26 data bits whose column has bit r set. The poison bit of the encoder and the stored check bit of the decoder enter the same tree, so every check and syndrome bit is a tree of 27 inputs and five levels of two-input XOR. The tree is built from the covered bits listed in ``ECC_TAPS``, because a tree over the masked 64-bit word keeps six levels after its constant inputs are removed. Mapped by Yosys without ABC, the longest decoder path runs through 25 simple gates from a data bit to the result flops (syndrome, column compare, status).
+
+The encoder inverts the low seven bits of the check byte of a word whose poison input is set. The stored check byte of a poisoned word is then the encoded byte XOR ``8'h7F``, and that word decodes as uncorrectable whatever its data, also with one more flipped bit. ``REGISTERED`` selects where the check bytes appear. With 1 (the default) they are registered and follow the data by one cycle, which is the encode stage after insertion stage 2 and in the merge step. With 0 the encoder is only the XOR trees and the enclosing stage registers their result.
+
+The decoder forms the syndrome of each word, compares it with the 64 data columns and the eight check columns, flips the matching data bit and registers data, per-word results and beat flags in one stage. With ``enable_i`` low the stage is bypassed through a 2:1 multiplexer, so read data reaches the return buffer in the same cycle as without the codec, with every result clean and both flags low. The enable is static and must not fall while a beat is in the stage (``off_empty_a``). Note that the bypass keeps one multiplexer level on the read data path when ECC is off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Syndrome
+     - Status
+     - Data out
+   * - zero
+     - ``ECC_CLEAN``
+     - as stored
+   * - equal to the column of data bit d
+     - ``ECC_CORRECTED_DATA``
+     - bit d inverted
+   * - one bit set (a check bit)
+     - ``ECC_CORRECTED_CHECK``
+     - as stored
+   * - any other value, including ``8'h7F`` of a poisoned word
+     - ``ECC_UNCORRECTABLE``
+     - as stored
+
+Every column has odd weight, so two flipped bits give an even syndrome that is never zero and never a column. The poison syndrome ``8'h7F`` has odd weight too, and no column equals it, so a poisoned word with one more flipped bit, data or check, has an even syndrome that is not zero and decodes as uncorrectable.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decoder port
+     - Meaning
+   * - ``enable_i``
+     - Static ``ECC_EN``. Low bypasses the stage
+   * - ``valid_i``, ``tag_i``, ``data_i``, ``check_i``
+     - Beat from the PHY, a tag of type ``tag_t`` that follows it, its four words and their check bytes (byte i for word i)
+   * - ``valid_o``, ``tag_o``, ``data_o``
+     - The beat one cycle later with ECC on, corrected
+   * - ``result_o``
+     - Status and syndrome of each word (``ecc_result_t``)
+   * - ``corrected_o``, ``uncorrectable_o``
+     - Some word of the beat was corrected, or is uncorrectable
+
+ECC cache
+---------
+
+``ydm_ecc_cache`` keeps the check pieces of up to 16 ECC groups of one channel, fully associative. A line has a valid bit, a tag (``ecc_group_t``: bank, row and column bits 5:3), a pin count and the 64 check bytes of the group. The channel instantiates it inside ``ydm_ecc_read`` (ECC read side, below). The read queue does not use ``ydm_ecc_cache_window`` yet, so ``make lint`` and ``make elab`` check it as a top of its own.
+
+Insertion stage 1 compares the piece's group with the 16 tags and registers the hit and the line for stage 2. A check RD retags a line at the end of its cycle, so the lookup misses the check RDs of its own cycle and of the stage 2 cycle. The queue entries follow the broadcasts from the cycle after stage 2, and stage 2 corrects its registered result with ``ydm_ecc_cache_window``. It applies the allocation of the previous cycle (``alloc_prev_o``) and then that of the current cycle (``alloc_o``). An allocation of the piece's group gives a hit on the new line, and an allocation of the piece's line to another group drops the hit. A check RD retags exactly one line, so the result equals a lookup of the tags at the end of the stage 2 cycle.
+
+A check RD on the command slots presents its group. When a line holds the group, the check RD uses that line, so no group is held twice. Otherwise it takes the least recently used line whose pin count is zero and retags it at the end of the cycle. ``alloc_o`` gives the group and the line in the same cycle, and ``evict_o`` marks a line that held another group. The queue then sets check-ready and the line in every read entry of the group, and clears check-ready in every entry that names the evicted line. A check RD or data RD counts as a use of its line and raises its pin count in its issue cycle. The count falls when the RD leaves the head of the PHY interface's in-order FIFO. ``alloc_ready_o`` is high while a line has no pin. It is formed from registers, and the scheduler can register it into its ready vectors, because stage 2 masks every CAS candidate in the cycle after a CAS, and by the next cycle the flag counts that CAS's pin. Every use pins the line and RDs leave the FIFO in issue order, so the least recently used line is pinned only when every line is.
+
+The lines are written and read at the head of the in-order FIFO, in issue order. A check RD's data is written as it arrives, with one enable per 64-bit word (four words a cycle at ratio 16, two at ratio 8, one at ratio 4, or the assembled piece at once). A check WR at the head writes its bytes under its mask into the line that holds its group in that cycle, and nothing when no line does. A data RD reads the 8 check bytes of its piece (line and ``c & 7``), and ``read_data_o`` holds them from the next cycle until the next read. A fill and an update never share a cycle, and a read never names a word written in the same cycle. The pin of a data RD keeps its group in its line until its check bytes have been read, so every check WR issued before the data RD reaches that line first.
+
+The 8,192 bits are stored in 64 ``ydm_ram_1r1w`` instances of 16 x 8, one per check byte, so that a fill writes whole words and an update single bytes in one cycle without a read-modify-write. The RAM wrapper has no write mask. Each instance holds 128 bits, so the wrapper builds it from flops in both builds. The smallest register-file macro (32 x 46) would leave half its rows unused.
+
+A flush (``flush_i``) empties the cache at the start of every initialization. It clears the valid bits and the previous-cycle allocation and keeps the pin counts, so RDs in flight still write their lines and retire.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``flush_i``
+     - in
+     - Empty the cache. No RD may issue in the same cycle.
+   * - ``lookup_group_i``
+     - in
+     - Group of the piece in insertion stage 1
+   * - ``lookup_hit_o``, ``lookup_line_o``
+     - out
+     - A line holds the group, and which line (combinational)
+   * - ``alloc_ready_o``
+     - out
+     - At least one line has no pin (registered state)
+   * - ``check_rd_i``, ``check_rd_group_i``
+     - in
+     - A check RD issues on the slots, and its group
+   * - ``data_rd_i``, ``data_rd_group_i``, ``data_rd_line_i``
+     - in
+     - A data RD issues, its group (checked against the line by an assertion) and its line
+   * - ``alloc_o``
+     - out
+     - ``ecc_alloc_t`` of the check RD of this cycle: valid, group and line (combinational)
+   * - ``alloc_prev_o``
+     - out
+     - ``alloc_o`` of the previous cycle
+   * - ``evict_o``, ``evict_line_o``
+     - out
+     - The check RD of this cycle took a line that held another group
+   * - ``retire_i``, ``retire_line_i``
+     - in
+     - A check RD or data RD leaves the FIFO head, and its line
+   * - ``fill_i``, ``fill_line_i``, ``fill_word_en_i``, ``fill_data_i``
+     - in
+     - Check RD data at the FIFO head. Word ``w`` of the line is taken from bits ``64w + 63`` to ``64w`` of ``fill_data_i`` when its enable is set.
+   * - ``update_i``, ``update_group_i``, ``update_mask_i``, ``update_data_i``
+     - in
+     - Check WR at the FIFO head, byte ``k`` of the check piece in bits ``8k + 7`` to ``8k``
+   * - ``read_i``, ``read_line_i``, ``read_word_i``
+     - in
+     - Data RD at the FIFO head reads check word ``c & 7`` of its line
+   * - ``read_data_o``
+     - out
+     - The 8 check bytes of the last read, from the cycle after it
+
+At most one RD issues per cycle. ``MAX_READS`` (64, the depth of the in-order FIFO) sets the width of the pin counts. The tag compares, the victim choice and ``alloc_o`` are combinational from the command slot register and the cache's own registers. The victim is the oldest unpinned line of a 16-entry age matrix. Assertions check that no group is held by two lines, that a hit names a valid line, that a new allocation takes an unpinned line and that pin counts never underflow or pass ``MAX_READS``.
+
+ECC read side
+-------------
+
+With ``ECC_EN`` set, every RD is either a data RD or a check RD, and every WR is either a data WR or a check WR. The scheduler marks each CAS on its slot with an ``ecc_slot_t``: the check flag, the fill flag, the cache-hit flag of a data RD, the cache line of a data RD and the words that the read or fill needs. ``ydm_ecc_read`` holds the ECC cache and, for a check RD, replaces the line with the one that the cache allocates in the issue cycle. A check WR presents its payload (``ecc_wr_t``: 64 check bytes and a byte enable) in its issue cycle. With ``ECC_EN`` clear, every ECC field pushed into the PHY interface's FIFOs is zero and nothing is pushed for a WR, so the FIFO, the read data and its timing are those of a controller without inline ECC.
+
+The in-order FIFO of the PHY interface (``PHY_ORDER_DEPTH``, 64 entries) records for every RD and MRR the owner, the MRR flag, the data RD and check RD flags, the fill flag, the cache line, the needed words and the channel-local address, and for every check WR an entry with the check WR flag and the address of its check piece. The payload of a check WR does not go into this FIFO. It goes into a separate FIFO of 8 entries, popped together with its entry, because 64 payloads of 576 bits would cost about 37 kbit per channel, and only the check WRs issued while an earlier RD is still in flight wait there. ``ecc_wr_ready_o`` is high while at least two of its entries are free, which covers a check WR registered into the slots in the cycle that reads the flag and one issued from the slots in that cycle. The scheduler must not issue a check WR while it is low.
+
+The cache is driven at the head of the FIFO, in issue order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry at the head
+     - Cycle
+     - Action on the cache
+   * - check RD
+     - last cycle of its read data
+     - The assembled piece fills its line, all eight words, and the line's pin is released
+   * - data RD
+     - first cycle of its read data
+     - Check word ``c & 7`` of its line is read, and is held from the next cycle
+   * - data RD
+     - last cycle of its read data
+     - The pin of its line is released
+   * - check WR
+     - the cycle it reaches the head
+     - Its enabled bytes are written into the line that holds its group, if any, and the entry and its payload leave the FIFOs
+
+Every piece lasts at least two cycles on the data bus, so the check bytes of a data RD are present by its last cycle of read data. A check WR leaves the head in one cycle, and the write-to-read turnaround always leaves at least that cycle free of read data between the RD before it and the RD after it. An assertion checks that no read data arrives while a check WR is at the head.
+
+The decode stage (``ydm_ecc_read_check``) takes the assembled piece in the cycle of its last read data, decodes its eight words against the eight check bytes with two beat decoders (``ydm_ecc_dec``), and registers the result, so the return buffer write and the cut-through see the line one cycle later than with ECC off. With ECC off both decoders are bypassed combinationally and add no cycle. Corrected data goes on to the return line. A needed word that decodes as uncorrectable (the poison pattern included) sets the error bit of the line, ``rb_fill_error_o`` of the channel, which travels with the fill owner to the ports. The owner port's tag table raises that tag's response to ``SLVERR``, the same field that carries ``DECERR`` for an out-of-range piece, so the R sequencer sends ``SLVERR`` on every beat of the piece, read out or cut through. A check RD's data goes to the cache only and never to a return line. MRR data is not decoded.
+
+The decode stage also forms the channel's error events in the cycle of the return line: the numbers of needed words corrected and uncorrectable, and a log request with the piece address, the first word in error (the lowest uncorrectable word, otherwise the lowest corrected word), its syndrome, its class and the fill flag. Together with the issue events (check RD, data RD with the cache-hit flag, check WR) they form ``ecc_event_t``. ``ydm_ecc_counters`` registers the events and keeps the five live counters, which follow SNAPSHOT and COUNTER_CLEAR as ``ydm_counters`` does. The register block keeps the first-error log of every channel and sets ``IRQ_STATUS.ECC_UNCORRECTABLE`` from the channels' uncorrectable events.
 
 Verification access
 -------------------

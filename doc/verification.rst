@@ -36,7 +36,7 @@ The top-level testbench (``dv/tb/ydm_tb.sv``) wraps ``ydm_top`` for either build
      - ``dv/model/consistency.py``
      - Applies every queued write in arrival order to a copy of the device memory and compares the result with the reference model
 
-The consistency check follows the flushing method of *Formal Verification of Pipelined Processors: Term-Level Flushing* and the completion functions of *Systematic Verification of Pipelined Microprocessors: Completion Functions*. The queued writes are the partially completed instructions. Completing them in arrival order must give the state of the sequential specification machine, which is the reference model. It reads only the names listed in ``doc/architecture.rst`` under "Verification access".
+The consistency check follows the flushing method of *Formal Verification of Pipelined Processors: Term-Level Flushing* and the completion functions of *Systematic Verification of Pipelined Microprocessors: Completion Functions*. The queued writes are the partially completed instructions. Completing them in arrival order must give the state of the sequential specification machine, which is the reference model. It reads only the names listed in ``doc/architecture.rst`` under "Verification access". With inline ECC on, the device holds the old check bytes of a queued write, so the check waits until ``CHAN_STATUS.WRQ_EMPTY`` is set on every channel and then also requires every written word to carry its code, or the poison pattern where a test expects one.
 
 Every test has a fixed seed and a cycle watchdog. The device model fails a test on the first forbidden command, and the reference model fails it on the first wrong byte, response or order. At the end of every test each accepted burst must have been answered exactly once.
 
@@ -108,7 +108,7 @@ The hardest units have testbenches of their own, each with an independent Python
      - Model
    * - Port front end
      - ``dv/unit/port``
-     - Independent splitter and address map, a fake channel with random grant and fill latency
+     - Independent splitter and address map, a fake channel with random grant and fill latency, and fills that carry the ECC error bit at random in one test
    * - Queues and hazard tracker
      - ``dv/unit/txq``
      - Insertion-table model, in-order specification memory and device memory, consistency check every 7 cycles
@@ -130,6 +130,15 @@ The hardest units have testbenches of their own, each with an independent Python
    * - Primitives
      - ``dv/unit/prim``
      - One model per primitive
+   * - Inline ECC codec
+     - ``dv/unit/ecc``
+     - The (72,64) code built from its definition (``ecc_code.py``), every single and double error of chosen words, random errors, poison, the bypass, reset mid-stream
+   * - ECC cache
+     - ``dv/unit/ecc_cache``
+     - Tags, recency, pins and check bytes of the 16 lines, a stand-in read queue that follows the broadcasts, a device whose check pieces are copied at every RD's issue, and the in-order FIFO at ratios 16, 8 and 4. The queue entries' check-ready bits and lines, and stage 2's result, must equal a lookup of the model's tags in every cycle.
+   * - ECC read side
+     - ``dv/unit/ecc_read``
+     - The Python codec of the ECC unit tests and a device of 24 ECC groups whose check bytes are mostly valid and sometimes one or two bits off or poisoned. The test plays the scheduler and the PHY with data RDs carrying random one- and two-bit errors, check RDs, check WRs, MRRs and cache flushes, at ratios 16, 8 and 4. Every data RD is decoded against the check bytes that the device holds at its issue, and each return line, its owner, data, error bit and error events are compared with the model, as are the ECC counters after random snapshot and clear pulses. With ECC off, random ECC fields on the slots must leave the return lines unchanged and in the cycle of their last read data.
 
 Top-level tests
 ---------------
@@ -235,6 +244,8 @@ Top-level tests
      - Checks for each project timing set that per-bank refresh meets the specification's constraint (``8 * tPBR2PBR <= 7 * R``) at the derating shifts that the per-bank tests use, that refresh of any kind keeps up through shift 2, and that the hold headroom covers the longest PHY hold
    * - ``test_refresh_per_bank_constraint``
      - Per-bank refresh at derating shift 2, where the top point's set breaks the per-bank constraint. Only REFABs may follow, the device model's window check must pass, and per-bank refresh must return once the derating falls back to shift 0
+   * - ``test_refresh_derate_during_urgent``
+     - Per-bank refresh at derating shift 1 with random reads and writes over every bank. In six rounds a PHY update holds the command bus until the debt is near the urgent threshold U (22), and the temperature read that falls due in the hold asks for shift 2, at which the per-bank constraint fails. In most rounds its data arrives while an urgent REFPB waits for tPBR2PBR with its bank closed. The debt checker, the device model, the progress audit of every tracked write and the aging check run throughout. No REFPB may issue later than D_ref after the new shift is in force, and from the end of the hold to the first REFAB every refresh must follow the one before within 135 cycles (tRFCab, the larger step of the two modes), plus M for each temperature read between. The time to the REFAB, the cycles without an ACT on the channel before and across it, and the wait for the next ACT of every bank closed before the rise with a piece queued to it are recorded (K91).
    * - ``test_refresh_pull_in``
      - Traffic and then three tREFI of idle time with a pull-in limit of 8. At least one REFPB must run ahead of its credit, and none by more than the limit.
    * - ``test_refresh_fallback[on]``, ``test_refresh_fallback[off]``
@@ -652,6 +663,53 @@ Not proved
 * The write data buffer, the forward engine and the return buffer, which the harness models at the watched byte. ``ydm_wrdata`` and ``ydm_rdret`` are not part of the proof.
 * That the scheduler is fair. The fair pick is an assumption, not the scheduler's policy.
 * The wait bound beyond 40 cycles from reset, or at an age cap other than 4 cycles. A run of ``wait_a`` in prove mode with ``abc pdr`` had not finished after four minutes and was stopped.
+
+Inline ECC codec
+~~~~~~~~~~~~~~~~
+
+``formal/ydm_ecc_fv.sv`` drives the unchanged encoder, with ``REGISTERED`` at 0, and two decoders (one per beat) with a symbolic 512-bit piece. One watched word of the piece has zero, one or two flipped bits at symbolic, distinct positions among its 72 code bits (data bits first). The poison input is a constant pattern, so that a word is poisoned in one task and clean in another. Each task asserts that the watched word has the syndrome of its flipped columns (``syndrome_a``) and, where it has, that the decoder returns the encoded data with the right status, or reports a poisoned word as uncorrectable with syndrome ``8'h7F`` (``decode_a``). ``poison_single`` poisons the watched word and flips one symbolic bit of it, and asserts that the word is still uncorrectable. Split this way the tasks take seconds, while the decode of two flipped bits as one property had not finished after several minutes. These properties read no state, so a bounded check of depth 1 covers every cycle. ``stage`` proves by k-induction of depth 2 that the decoders present the previous cycle's decode with the beat flags of its words.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 16 12 12
+
+   * - Tasks
+     - Proves
+     - Engine
+     - Depth
+     - Time (s)
+   * - ``clean_w0`` to ``clean_w7``
+     - A clean word decodes as itself with status clean, and a poisoned one (words 0, 2, 5, 7) as uncorrectable
+     - ``smtbmc yices``
+     - 1
+     - under 1 each
+   * - ``poison_w0`` to ``poison_w7``
+     - The same with the poison pattern inverted
+     - ``smtbmc yices``
+     - 1
+     - under 1 each
+   * - ``single_w0`` to ``single_w7``
+     - Any one flipped bit is corrected, with status corrected data or corrected check
+     - ``smtbmc yices``
+     - 1
+     - 2 to 3 each
+   * - ``double_w0`` to ``double_w7``
+     - Any two flipped bits give status uncorrectable
+     - ``smtbmc bitwuzla``
+     - 1
+     - 16 to 22 each
+   * - ``stage``
+     - Valid latency, registered data and results, beat flags
+     - ``smtbmc yices``
+     - k-induction 2
+     - under 1
+   * - ``bug``
+     - ``decode_a`` on a copy of the decoder that never flips a data bit back
+     - ``smtbmc yices``
+     - 1
+     - fails, expected
+
+Times are the process times that SymbiYosys reported in one run of ``formal/run.sh ecc`` on a heavily loaded eight-core machine, in which that set took 2 minutes 34 seconds of wall time. The two positions of a double task are ordered (``first_i`` below ``second_i``), which covers every pair and halves the solver time. Yices took 134 to 155 seconds for each double task in an earlier run, so these tasks use bitwuzla. A poisoned word with one flipped bit is proved uncorrectable by ``poison_single``, and nothing is claimed for a poisoned word with two. The bypass with the enable low is checked in simulation and by ``bypass_a`` in the RTL.
 
 Mutants
 -------

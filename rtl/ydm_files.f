@@ -1,5 +1,6 @@
 +incdir+include
 pkg/ydm_pkg.sv
+pkg/ydm_ecc_pkg.sv
 prim/ydm_reset_sync.sv
 prim/ydm_fifo.sv
 prim/ydm_skid.sv
@@ -21,6 +22,9 @@ chan/ydm_txq_wr.sv
 chan/ydm_txq_urg.sv
 chan/ydm_txq_ins.sv
 chan/ydm_txq.sv
+chan/ydm_ecc_cache_window.sv
+chan/ydm_ecc_cache.sv
+chan/ydm_ecc_read.sv
 chan/ydm_sched_pick.sv
 chan/ydm_sched_ready.sv
 chan/ydm_sched_mode.sv
@@ -40,6 +44,10 @@ chan/ydm_phy_if.sv
 chan/ydm_rdret.sv
 chan/ydm_wrdata.sv
 chan/ydm_counters.sv
+chan/ydm_ecc_enc.sv
+chan/ydm_ecc_dec.sv
+chan/ydm_ecc_read_check.sv
+chan/ydm_ecc_counters.sv
 chan/ydm_channel.sv
 regs/ydm_regs_pkg.sv
 regs/ydm_regs.sv

@@ -99,6 +99,7 @@ package ydm_pkg;
   // phy data lanes
   localparam int unsigned PHY_DATA_W = 256;
   localparam int unsigned PHY_MASK_W = PHY_DATA_W / 8;
+  localparam int unsigned PHY_ORDER_DEPTH = 64;
 
   // channel-local device address, bank index is {bg, ba}
   typedef struct packed {
@@ -107,6 +108,75 @@ package ydm_pkg;
     logic [BA_W-1:0]  ba;
     logic [COL_W-1:0] col;
   } dram_addr_t;
+
+  // inline ecc, a group is the eight data pieces that share one check piece
+  localparam int unsigned ECC_COLHI_W = 3;
+  localparam int unsigned ECC_LINE_W = 4;
+  localparam int unsigned ECC_WORDS = 8;
+  localparam int unsigned ECC_WORD_W = 64;
+  localparam int unsigned ECC_WORD_IDX_W = 3;
+  localparam int unsigned ECC_LINES = 16;
+  localparam int unsigned ECC_SYNDROME_W = 8;
+  localparam int unsigned ECC_COUNT_W = 4;
+
+  typedef struct packed {
+    logic [BANK_W-1:0]      bank;
+    logic [ROW_W-1:0]       row;
+    logic [ECC_COLHI_W-1:0] colhi;
+  } ecc_group_t;
+
+  // a check rd and the cache line it fills
+  typedef struct packed {
+    logic                  valid;
+    ecc_group_t            group;
+    logic [ECC_LINE_W-1:0] line;
+  } ecc_alloc_t;
+
+  // ecc side of a command slot, all zero with ecc off
+  // A RD is a check RD when check is set and a data RD otherwise, and a WR with check set is a
+  // check WR. need holds the words that the read or fill reports, hit marks a data RD whose
+  // entry issued no check RD of its own.
+  typedef struct packed {
+    logic                  check;
+    logic                  fill;
+    logic                  hit;
+    logic [ECC_LINE_W-1:0] line;
+    logic [ECC_WORDS-1:0]  need;
+  } ecc_slot_t;
+
+  // check wr payload, byte k of the check piece in bits 8k + 7 to 8k, enable set where written
+  typedef struct packed {
+    logic [PIECE_BYTES-1:0] enable;
+    logic [PIECE_W-1:0]     data;
+  } ecc_wr_t;
+
+  // first-error log entry
+  typedef struct packed {
+    dram_addr_t                addr;
+    logic [ECC_WORD_IDX_W-1:0] word;
+    logic [ECC_SYNDROME_W-1:0] syndrome;
+    logic                      uncorrectable;
+    logic                      fill;
+  } ecc_log_t;
+
+  // ecc events of one channel in one cycle
+  typedef struct packed {
+    logic [ECC_COUNT_W-1:0] corrected;
+    logic [ECC_COUNT_W-1:0] uncorrectable;
+    logic                   check_rd;
+    logic                   cache_hit;
+    logic                   check_wr;
+    logic                   log;
+    ecc_log_t               entry;
+  } ecc_event_t;
+
+  typedef struct packed {
+    logic [31:0] corrected;
+    logic [31:0] uncorrectable;
+    logic [31:0] check_rds;
+    logic [31:0] cache_hits;
+    logic [31:0] check_wrs;
+  } ecc_counters_t;
 
   // read piece at the head of a port's read stream
   typedef struct packed {
@@ -231,7 +301,10 @@ package ydm_pkg;
   localparam int unsigned MAP_CHAN_BITS = 2;
   localparam int unsigned MEM_SIZE_W = 21;
 
+  // ECC_CTRL sits in the map because every port and channel receives the map
   typedef struct packed {
+    logic                                      ecc_en;
+    logic [PIECE_POS_W-1:0]                    colhi_pos;
     logic [MAP_CHAN_BITS-1:0][PIECE_POS_W-1:0] chan_pos;
     logic [BG_W-1:0][PIECE_POS_W-1:0]          bg_pos;
     logic [BA_W-1:0][PIECE_POS_W-1:0]          ba_pos;
@@ -343,6 +416,25 @@ package ydm_pkg;
     PWR_SR     = 2'd2
   } power_e;
 
+  // inline ecc
+  localparam int unsigned FILL_LINES_W = 4;
+  localparam int unsigned INIT_ROWS_W = ROW_W + 1;
+  localparam int unsigned CHECK_BIT_W = 3;
+
+  typedef struct packed {
+    logic                   arm;
+    logic                   two_bits;
+    logic [CHAN_W-1:0]      channel;
+    logic [CHECK_BIT_W-1:0] bit_a;
+    logic [CHECK_BIT_W-1:0] bit_b;
+  } ecc_inject_t;
+
+  typedef struct packed {
+    logic [FILL_LINES_W-1:0] fill_lines;
+    logic [INIT_ROWS_W-1:0]  init_rows;
+    ecc_inject_t             inject;
+  } ecc_cfg_t;
+
   // everything the register block hands to the datapath
   typedef struct packed {
     timing_set_t [NUM_POINTS-1:0]                 tset;
@@ -353,6 +445,7 @@ package ydm_pkg;
     phy_cfg_t                                     phy;
     port_cfg_t [MAX_PORTS-1:0]                    port;
     logic [NUM_SEQ_ENTRIES-1:0][SEQ_IDX_W-1:0]    seq_entry;
+    ecc_cfg_t                                     ecc;
   } ydm_cfg_t;
 
   // per-channel counters
@@ -391,6 +484,20 @@ package ydm_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [BANK_W-1:0] bank_of(dram_addr_t a);
     return {a.bg, a.ba};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // column bits 2:0 select the data piece inside its group
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ecc_group_t ecc_group_of(dram_addr_t a);
+    return '{bank: {a.bg, a.ba}, row: a.row, colhi: a.col[COL_W-1-:ECC_COLHI_W]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // a check piece sits at column 56 + (c >> 3), so its low column bits name the group
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ecc_group_t ecc_check_group_of(dram_addr_t a);
+    return '{bank: {a.bg, a.ba}, row: a.row, colhi: a.col[ECC_COLHI_W-1:0]};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -63,6 +63,8 @@ module tb_port
     input logic [PIECE_POS_W-1:0] xor_pos2,
     input logic [PIECE_POS_W-1:0] xor_pos3,
     input logic [ MEM_SIZE_W-1:0] mem_size_mb,
+    input logic                   ecc_en,
+    input logic [PIECE_POS_W-1:0] colhi_pos,
 
     // read stream
     output logic                   rd_req_valid,
@@ -94,6 +96,7 @@ module tb_port
     input  logic [  NUM_CHANNELS*PORT_W-1:0] rb_fill_port,
     input  logic [  NUM_CHANNELS*PTAG_W-1:0] rb_fill_ptag,
     input  logic [NUM_CHANNELS*RB_IDX_W-1:0] rb_fill_line,
+    input  logic [         NUM_CHANNELS-1:0] rb_fill_error,
     input  logic [ NUM_CHANNELS*PIECE_W-1:0] rb_fill_data,
     output logic [         NUM_CHANNELS-1:0] rb_rd_req,
     output logic [NUM_CHANNELS*RB_IDX_W-1:0] rb_rd_line,
@@ -137,6 +140,8 @@ module tb_port
     map_cfg.xor_pos[2] = xor_pos2;
     map_cfg.xor_pos[3] = xor_pos3;
     map_cfg.mem_size_mb = mem_size_mb;
+    map_cfg.ecc_en = ecc_en;
+    map_cfg.colhi_pos = colhi_pos;
     port_cfg = '0;
     port_cfg.interleave_dis = interleave_dis;
   end
@@ -234,6 +239,7 @@ module tb_port
       .wr_line_o      (wr_line),
       .rb_fill_valid_i(rb_fill_valid),
       .rb_fill_i      (fill),
+      .rb_fill_error_i(rb_fill_error),
       .rb_fill_data_i (fill_data),
       .rb_rd_req_o    (rb_rd_req),
       .rb_rd_line_o   (rd_line),

@@ -29,6 +29,10 @@ class RegFileModel:
         self.irq_status = 0
         self.busy_prev = 0
         self.ignored_prev = 0
+        self.inject_written = False
+        empty = {name: 0 for name, _ in layout.ECC_LOG.members}
+        self.logs = [dict(empty, valid=0, overflow=0) for _ in range(self.map.num_channels)]
+        self.log_open = set()
 
     # accesses
     def error(self, addr, write, cfg_state):
@@ -43,7 +47,8 @@ class RegFileModel:
         reg = self.map.lookup(addr)
         name = reg.name
         # a flag set in the cycle of the setup phase is already read
-        seen = self.irq_status | self.irq_set(inputs["switch_busy"], inputs["switch_ignored"])
+        seen = self.irq_status | self.irq_set(inputs["switch_busy"], inputs["switch_ignored"],
+                                              inputs["ecc_uncorrectable"])
         if name == "STATUS":
             return reg.pack(cfg_state=inputs["cfg_state"], switch_busy=inputs["switch_busy"],
                             switch_ignored=(seen >> 1) & 1,
@@ -55,6 +60,14 @@ class RegFileModel:
         match = re.fullmatch(r"CHAN_STATUS(\d)", name)
         if match:
             return reg.pack(**inputs["status"][int(match.group(1))])
+        match = re.fullmatch(r"ECC_LOG_(ADDR|INFO)(\d)", name)
+        if match:
+            log = self.logs[int(match.group(2))]
+            return reg.pack(**{f.name: log[f.name] for f in reg.fields})
+        match = re.fullmatch(r"ECC_CNT(\d)_\w+", name)
+        if match:
+            counters = inputs["ecc_counters"][int(match.group(1))]
+            return reg.pack(**{f.name: counters[f.name[4:]] for f in reg.fields})
         match = re.fullmatch(r"CNT(\d)_\w+", name)
         if match:
             counters = inputs["counters"][int(match.group(1))]
@@ -79,21 +92,44 @@ class RegFileModel:
             elif f.access == W1C:
                 if reg.name == "STATUS":
                     clear |= 0b10 if written else 0
-                else:
+                elif reg.name == "IRQ_STATUS":
                     clear |= written
         if reg.name in self.words:
             self.words[reg.name] = new
+        match = re.fullmatch(r"ECC_LOG_INFO(\d)", reg.name)
+        if match and data & lanes & 1:
+            self.log_open.add(int(match.group(1)))
+        # a write of the arm bit wins over a used injection in the same cycle
+        if reg.name == "ECC_INJECT" and strb & 1:
+            self.inject_written = True
         return pulses, clear
 
-    def irq_set(self, switch_busy, switch_ignored):
+    def irq_set(self, switch_busy, switch_ignored, ecc_uncorrectable=0):
         done = self.busy_prev and not switch_busy
         ignored = switch_ignored and not self.ignored_prev
-        return (1 if done else 0) | (2 if ignored else 0)
+        return (1 if done else 0) | (2 if ignored else 0) | (4 if ecc_uncorrectable else 0)
 
-    def step_irq(self, clear, switch_busy, switch_ignored):
-        self.irq_status = (self.irq_status & ~clear) | self.irq_set(switch_busy, switch_ignored)
+    def step_irq(self, clear, switch_busy, switch_ignored, ecc_uncorrectable=0, inject_done=0):
+        self.irq_status = (self.irq_status & ~clear) | self.irq_set(
+            switch_busy, switch_ignored, ecc_uncorrectable)
         self.busy_prev = switch_busy
         self.ignored_prev = switch_ignored
+        if inject_done and not self.inject_written:
+            self.words["ECC_INJECT"] &= ~self.map["ECC_INJECT"].field("arm").mask
+        self.inject_written = False
+
+    def step_log(self, events):
+        """First-error logs; `events` holds a log entry or None per channel."""
+        for c, entry in enumerate(events):
+            log = self.logs[c]
+            opened = c in self.log_open
+            if entry is not None and (not log["valid"] or opened):
+                log.update(entry, valid=1, overflow=0)
+            elif opened:
+                log.update(valid=0, overflow=0)
+            elif entry is not None:
+                log["overflow"] = 1
+        self.log_open = set()
 
     @property
     def switch_point(self):
@@ -107,7 +143,7 @@ class RegFileModel:
     def _cfg_paths(self):
         """Map every scalar of the configuration struct to a (register, field) pair."""
         groups = {"map": "MAP_", "sched": "SCHED_", "refresh": "REF_", "power": "POWER_",
-                  "phy": "PHY_"}
+                  "phy": "PHY_", "ecc": "ECC_"}
         paths = {}
         for path, _, _ in layout.leaves(layout.CFG):
             match = re.fullmatch(r"tset\[(\d)\]\.(\w+)", path)
@@ -117,6 +153,11 @@ class RegFileModel:
                 prefix, name = f"PORT{match.group(1)}", match.group(2)
             elif (match := re.fullmatch(r"seq_entry\[(\d)\]", path)):
                 prefix, name = "SEQ_ENTRY", layout.SEQ_ENTRY_NAMES[int(match.group(1))]
+            elif (match := re.fullmatch(r"ecc\.inject\.(\w+)", path)):
+                prefix, name = "ECC_INJECT", match.group(1)
+            elif path in ("map.ecc_en", "map.colhi_pos"):
+                # ECC_CTRL is carried in the map struct
+                prefix, name = "ECC_CTRL", path.split(".")[1]
             else:
                 match = re.fullmatch(r"(\w+)\.(\w+)(?:\[(\d)\])?", path)
                 prefix = groups[match.group(1)]

@@ -32,13 +32,16 @@ class Scoreboard:
         nch = self.regmap.num_channels
         self.status_spec = layout.Array(nch, layout.CHAN_STATUS)
         self.counters_spec = layout.Array(nch, layout.CHAN_COUNTERS)
+        self.ecc_counters_spec = layout.Array(nch, layout.ECC_COUNTERS)
+        self.ecc_log_spec = layout.Array(nch, layout.ECC_LOG)
         self.failures = []
         self.expected_pulses = 0
         self.setup = None
         self.selected_in_reset = False
         self.stats = dict.fromkeys(
             ["reads", "writes", "errors", "pulses", "set_clear_collisions", "irq_high",
-             "waits"], 0)
+             "waits", "inject_clears", "inject_collisions", "log_events",
+             "log_opened_on_error"], 0)
 
     def check(self, ok, message):
         if not ok:
@@ -51,16 +54,28 @@ class Scoreboard:
         nch = self.regmap.num_channels
         status = layout.unpack(self.status_spec, int(dut.status_i.value))
         counters = layout.unpack(self.counters_spec, int(dut.counters_i.value))
+        ecc_counters = layout.unpack(self.ecc_counters_spec, int(dut.ecc_counters_i.value))
         return {
             "cfg_state": int(dut.cfg_state_i.value),
             "switch_busy": int(dut.switch_busy_i.value),
             "switch_ignored": int(dut.switch_ignored_i.value),
             "cur_point": int(dut.cur_point_i.value),
+            "ecc_uncorrectable": int(dut.ecc_uncorrectable_i.value) != 0,
             "status": [{f: status[f"[{c}].{f}"] for f, _ in layout.CHAN_STATUS.members}
                        for c in range(nch)],
             "counters": [{f: counters[f"[{c}].{f}"] for f, _ in layout.CHAN_COUNTERS.members}
                          for c in range(nch)],
+            "ecc_counters": [{f: ecc_counters[f"[{c}].{f}"] for f, _ in
+                              layout.ECC_COUNTERS.members} for c in range(nch)],
         }
+
+    def log_events(self):
+        dut = self.dut
+        nch = self.regmap.num_channels
+        valid = int(dut.ecc_log_i.value)
+        entries = layout.unpack(self.ecc_log_spec, int(dut.ecc_log_entry_i.value))
+        return [{f: entries[f"[{c}].{f}"] for f, _ in layout.ECC_LOG.members}
+                if valid >> c & 1 else None for c in range(nch)]
 
     def check_cfg(self):
         expected = self.model.cfg_fields()
@@ -143,7 +158,20 @@ class Scoreboard:
             ignored = int(dut.switch_ignored_i.value)
             if clear & 0b10 and ignored and not model.ignored_prev:
                 self.stats["set_clear_collisions"] += 1
-            model.step_irq(clear, int(dut.switch_busy_i.value), ignored)
+            inject_done = int(dut.ecc_inject_done_i.value) != 0
+            armed = model.words["ECC_INJECT"] & 1
+            if inject_done and model.inject_written:
+                self.stats["inject_collisions"] += 1
+            elif inject_done and armed:
+                self.stats["inject_clears"] += 1
+            model.step_irq(clear, int(dut.switch_busy_i.value), ignored,
+                           int(dut.ecc_uncorrectable_i.value) != 0,
+                           int(dut.ecc_inject_done_i.value) != 0)
+            events = self.log_events()
+            if any(events) and model.log_open:
+                self.stats["log_opened_on_error"] += 1
+            self.stats["log_events"] += sum(e is not None for e in events)
+            model.step_log(events)
 
 
 class Bench:
@@ -171,6 +199,11 @@ class Bench:
         dut.cur_point_i.value = 0
         dut.status_i.value = 0
         dut.counters_i.value = 0
+        dut.ecc_uncorrectable_i.value = 0
+        dut.ecc_inject_done_i.value = 0
+        dut.ecc_counters_i.value = 0
+        dut.ecc_log_i.value = 0
+        dut.ecc_log_entry_i.value = 0
         cocotb.start_soon(Clock(dut.clk_i, CLOCK_NS, unit="ns").start())
         cocotb.start_soon(self.sb.run())
         await ClockCycles(dut.clk_i, 3)
@@ -205,11 +238,18 @@ class Bench:
         dut.status_i.value = rng.getrandbits(layout.CHAN_STATUS.width * nch)
         dut.counters_i.value = rng.getrandbits(layout.CHAN_COUNTERS.width * nch)
 
-    async def drive_events(self, busy_rate=0.05, ignored_rate=0.05, input_rate=0.02):
+    async def drive_events(self, busy_rate=0.05, ignored_rate=0.05, input_rate=0.02,
+                           ecc_rate=0.02):
         rng = self.rng
         dut = self.dut
+        nch = self.regmap.num_channels
         while True:
             await RisingEdge(dut.clk_i)
+            # one-cycle events of the channels
+            dut.ecc_uncorrectable_i.value = (
+                rng.getrandbits(nch) if rng.random() < ecc_rate else 0)
+            dut.ecc_inject_done_i.value = (
+                1 << rng.randrange(nch) if rng.random() < ecc_rate else 0)
             if rng.random() < busy_rate:
                 dut.switch_busy_i.value = 1 - int(dut.switch_busy_i.value)
             if rng.random() < ignored_rate:
@@ -290,7 +330,7 @@ async def static_registers(dut):
     await bench.start()
     rng = bench.rng
     static = [r for r in bench.regmap if r.static]
-    assert len(static) == 6 + bench.regmap.num_ports
+    assert len(static) == 6 + bench.regmap.num_ports + 3
     for cfg_state in (0, 1, 0, 1):
         await bench.set_cfg_state(cfg_state)
         for reg in static:
@@ -533,3 +573,113 @@ async def access_from_reset(dut):
     await phase(1, 0, m.offset("BUILD"))
     assert await finish_access(0) == m["BUILD"].reset
     await bench.finish(reads=5, writes=2, waits=4)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def ecc_injection_and_interrupt(dut):
+    """A used injection clears ARM unless a write of its byte lane lands in the same cycle, and
+    an uncorrectable error of any channel sets its interrupt bit."""
+    bench = Bench(dut, 19)
+    await bench.start()
+    rng = bench.rng
+    m = bench.regmap
+    inject, irq_en, irq_st = m.offset("ECC_INJECT"), m.offset("IRQ_ENABLE"), m.offset("IRQ_STATUS")
+    nch = m.num_channels
+
+    # directed: arm, use, and an error on the last channel
+    await bench.write(inject, m["ECC_INJECT"].pack(arm=1, two_bits=1, channel=nch - 1, bit_a=5,
+                                                   bit_b=2))
+    dut.ecc_inject_done_i.value = 1 << (nch - 1)
+    dut.ecc_uncorrectable_i.value = 1 << (nch - 1)
+    await RisingEdge(dut.clk_i)
+    dut.ecc_inject_done_i.value = 0
+    dut.ecc_uncorrectable_i.value = 0
+    await RisingEdge(dut.clk_i)
+    assert await bench.read(inject) == m["ECC_INJECT"].pack(two_bits=1, channel=nch - 1, bit_a=5,
+                                                            bit_b=2)
+    assert await bench.read(irq_st) == 0b100
+    await bench.settle()
+    assert not int(dut.irq_o.value)
+    await bench.write(irq_en, 0b100)
+    await bench.settle()
+    assert int(dut.irq_o.value)
+    await bench.write(irq_st, 0b100)
+    assert await bench.read(irq_st) == 0
+
+    # random events against writes; the scoreboard checks every cycle
+    cocotb.start_soon(bench.drive_events(busy_rate=0, ignored_rate=0, input_rate=0,
+                                         ecc_rate=0.3))
+    for _ in range(600):
+        target = rng.choice([inject, inject, inject, irq_st, irq_en])
+        if rng.random() < 0.3:
+            await bench.read(target)
+        else:
+            data = rng.getrandbits(32) | (1 if target == inject and rng.random() < 0.8 else 0)
+            await bench.write(target, data, 0xF if rng.random() < 0.7 else rng.randrange(16))
+    await bench.finish(inject_clears=20, inject_collisions=1, irq_high=20)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def ecc_logs_and_counters(dut):
+    """The first error of a channel fills its log, a later one sets OVERFLOW, a write of 1 to
+    VALID opens the log again, and the ECC counter registers read the channels' counters."""
+    bench = Bench(dut, 23)
+    await bench.start()
+    rng = bench.rng
+    m = bench.regmap
+    nch = m.num_channels
+    width = layout.ECC_LOG.width
+
+    def entry_bits(values):
+        bits, lsb = 0, width
+        for name, size in layout.ECC_LOG.members:
+            lsb -= size
+            bits |= values[name] << lsb
+        return bits
+
+    async def events(rate, cycles):
+        for _ in range(cycles):
+            await RisingEdge(dut.clk_i)
+            valid = 0
+            entries = 0
+            for c in range(nch):
+                values = {name: rng.getrandbits(size) for name, size in layout.ECC_LOG.members}
+                entries |= entry_bits(values) << (c * width)
+                if rng.random() < rate:
+                    valid |= 1 << c
+            dut.ecc_log_i.value = valid
+            dut.ecc_log_entry_i.value = entries
+            if rng.random() < 0.05:
+                dut.ecc_counters_i.value = rng.getrandbits(layout.ECC_COUNTERS.width * nch)
+
+    # directed: first error, overflow, then open the log again
+    last = nch - 1
+    first = {"row": 0x2ABCD, "bg": 2, "ba": 1, "col": 43, "word": 5, "syndrome": 0xFF,
+             "uncorrectable": 1, "fill": 0}
+    dut.ecc_log_i.value = 1 << last
+    dut.ecc_log_entry_i.value = entry_bits(first) << (last * width)
+    await RisingEdge(dut.clk_i)
+    dut.ecc_log_entry_i.value = 0
+    await RisingEdge(dut.clk_i)
+    dut.ecc_log_i.value = 0
+    addr, info = m.offset(f"ECC_LOG_ADDR{last}"), m.offset(f"ECC_LOG_INFO{last}")
+    assert await bench.read(addr) == m[f"ECC_LOG_ADDR{last}"].pack(
+        row=0x2ABCD, bg=2, ba=1, col=43)
+    assert await bench.read(info) == m[f"ECC_LOG_INFO{last}"].pack(
+        valid=1, overflow=1, uncorrectable=1, word=5, syndrome=0xFF)
+    await bench.write(info, 1)
+    assert await bench.read(info) == m[f"ECC_LOG_INFO{last}"].pack(
+        uncorrectable=1, word=5, syndrome=0xFF)
+    assert await bench.write(addr, 0) == 1
+
+    # random events against reads and W1C writes; the scoreboard checks every read
+    cocotb.start_soon(events(0.05, 20000))
+    targets = [m.offset(f"ECC_LOG_{kind}{c}") for c in range(nch) for kind in ("ADDR", "INFO")]
+    targets += [m.ecc_counter_offset(c, 4 * k) for c in range(nch) for k in range(5)]
+    for _ in range(800):
+        target = rng.choice(targets)
+        if rng.random() < 0.6 or target >= 0x0800:
+            await bench.read(target)
+        else:
+            await bench.write(target, rng.getrandbits(32), 0xF if rng.random() < 0.8 else 1)
+    await bench.finish(reads=300, log_events=100, log_opened_on_error=1)
