@@ -1,7 +1,7 @@
 Release notes
 =============
 
-Yarker-DMC 1.0 is the first release of the four-channel LPDDR5X-class memory controller for x16 devices. It is written in SystemVerilog for ASAP7 with one 480 MHz clock and takes six 256-bit AXI4 ports down to a command-level PHY interface of the project's own design. The ports, registers and protocol are given in the Interface specification, which is the reference for verification.
+Yarker-DMC 1.0 is the first release of the four-channel LPDDR5X-class memory controller for x16 devices, at revision ``42d2d5a``, whose RTL is that of ``919a65c``. It is written in SystemVerilog for ASAP7 with one 480 MHz clock and takes six 256-bit AXI4 ports down to a command-level PHY interface of the project's own design. The ports, registers and protocol are given in the Interface specification, which is the reference for verification.
 
 Contents
 --------
@@ -372,7 +372,7 @@ Each line is given with its reason in Known issues. The expected failures of ``m
      - A postpone limit at or below ``G`` is outside the rule of the refresh settings, and the debt checker then allows ``G + 1``
    * - K91
      - weakness
-     - A rise of the derating during an urgent per-bank refresh can leave its bank blocked until the next REFAB
+     - A rise of the derating that stops per-bank refresh while an urgent REFPB waits holds ACTs until the REFAB that replaces it, 35 to 68 cycles in ``test_refresh_derate_during_urgent``, with no bound stated
    * - K92
      - weakness
      - With a pull-in limit of 0, a REFPB can issue at a debt of 0 or below after an all-bank repayment
