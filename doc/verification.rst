@@ -766,7 +766,7 @@ CI runs
      - 3,489 s
      - 5,480 s
 
-The eight-core run, not pinned, is the run of release 1.0. It was made at ``f431009``, whose RTL and tests are those of ``919a65c``, beside two detailed routers of eight threads each, ``make synth`` and the builds of other work, so its wall times are longer than on an idle machine. Every step passed, with 404 tests passing and 5 expected failures, coverage at 97.0% of lines and 98.2% of branches with all 73 cover properties hit, and 30 of 32 mutants killed and 2 waived. The earlier eight-core run at ``09db124``, beside synthesis and layout at a load of 11 to 15, took 2,621 s and 10,044 s of CPU time. The two-core time of the current suite is not measured. By the CPU time of the release run it is expected between 50 and 85 minutes.
+The eight-core run, not pinned, is the run of release 1.0. It was made at ``f431009``, whose RTL and tests are those of ``919a65c``, beside two detailed routers of eight threads each, ``make synth`` and the builds of other work, so its wall times are longer than on an idle machine. Every step passed, with 404 tests passing and 5 expected failures, coverage at 97.0% of lines and 98.2% of branches with all 73 cover properties hit, and 30 of 32 mutants killed and 2 waived. The earlier eight-core run at ``09db124``, beside synthesis and layout at a load of 11 to 15, took 2,621 s and 10,044 s of CPU time. A later clean-clone run at ``464c0d1``, which adds the first parts of inline ECC (K93), passed every step in 1,693 s and 4,951 s of CPU time on eight cores beside two detailed routers: lint 110 s, elaboration 259 s, test 1,002 s (452 passed and 16 expected failures), coverage 17 s (96.8% of lines and 97.7% of branches, all 73 cover properties hit), formal 233 s and mutants 441 s (30 of 32 killed and 2 waived). The two-core time is not measured. By the CPU time of these runs it is expected between 45 and 85 minutes.
 
 The earlier runs took 25 minutes on six cores and 43 minutes on two. Lint and elaboration run beside the tests, so the whole run is about the sum of the test, coverage, formal and mutant steps.
 
