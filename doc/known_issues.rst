@@ -28,8 +28,8 @@ Layout
      - Item
      - Reason
    * - K4
-     - ``make pnr`` has not passed on every unit of ``PNR_UNITS``
-     - The operating-point coordinator, the counters, the refresh engine, the address map, the B response FIFO, the sequencer, the W staging, the burst splitter, the port arbiter, the timing engine, the PHY interface, the read return path and the R sequencer have passed the layout checks (README, Layout). The tag table has had three floorplans without finishing detailed routing (at best 1,278 violations in the third pass at 25% utilization), and after global routing at 35% its input-to-output path from ``rb_fill_i`` to ``ct_walk_o`` had -0.007 ps of setup slack at WC under the port budgets, so it may need a register or a stated budget. The queues at reduced depths were stopped once in global routing and once 20% into the first detailed routing pass with no violation. The scheduler at reduced depths (5,526 violations 70% into the first pass at 40% utilization) and the registers (5,035 violations 80% into the first pass) were stopped in their first run to free the machine's memory. In a second run from global routing, stopped at the end of the session, the registers went from 8,499 violations after the first pass to 1,312 after the second and 1,046 at 60% of the third, and the scheduler at 35% from 12,730 to 3,455 and 3,445 at 70% of the third. The write data path (no violation 20% into the first pass, router at 9.6 GB) was stopped in its first run (Verification plan, "Synthesis and layout runs"). The large build is timed by ``make synth`` but not laid out whole.
+     - ``make pnr`` has not passed on the write data path and the tag table
+     - Every other unit of ``PNR_UNITS`` has passed the layout checks (README, Layout), the reduced queues, the reduced scheduler and the registers among them at ``919a65c``. The tag table has had three floorplans without finishing detailed routing, at best 1,278 violations after its third pass at 25% utilization. A fourth floorplan, with its cells spread over a 35% core, was taken to global routing only, with no overflow but -3.6 ps of setup slack at WC on the combinational path from ``rb_fill_i[21]`` to ``ct_walk_o[14]``, which needs 1,253.4 ps of the 1,249.8 ps that the port budgets leave. That path needs a register on ``ct_walk_o`` or a written budget. WRDATA_STATE The large build is timed by ``make synth`` but not laid out whole.
 
 Failing tests
 -------------

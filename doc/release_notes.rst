@@ -294,12 +294,12 @@ Layout
      - Passed. Setup +531.5 / +1,080.0 ps, hold +62.2 / +36.8 ps
    * - Scheduler at reduced depths
      - ``make pnr-sched_reduced``
-     - not recorded
-     - Not passed. At 35% utilization, stopped at 70% of the third pass of detailed routing with 3,445 violations
+     - ``919a65c``
+     - Passed. Setup +108.8 / +721.5 ps, hold +35.0 / +34.8 ps
    * - Registers
      - ``make pnr-regs``
-     - not recorded
-     - Not passed. Stopped at 60% of the third pass of detailed routing with 1,046 violations
+     - ``919a65c``
+     - Passed. Setup +666.7 / +1,138.6 ps, hold +50.8 / +37.7 ps
    * - Write data path
      - ``make pnr-wrdata``
      - ``9f7a478``
@@ -321,7 +321,7 @@ Each line is given with its reason in Known issues. The expected failures of ``m
      - Summary
    * - K4
      - layout miss
-     - ``make pnr`` has not passed on the tag table, the queues and scheduler at reduced depths, the registers and the write data path
+     - ``make pnr`` has not passed on the tag table and the write data path
    * - K32
      - target miss
      - An idle read misses its latency target when a REFPB of another bank issues in the cycle of its AR handshake

@@ -968,7 +968,33 @@ The port arbiter, the refresh engine and the sequencer were laid out again on th
 
 Units with wide ports (``ydm_pin_bound`` in ``syn/config.mk``) place a pin on every routing track of M4 and M6 on the left and right edges and of M5 and M7 on the top and bottom, where the placer's default is every second track of M4 and M5. Their dies are then sized by their cells at 30% to 40% utilization. Sized by their pins at the default spacing, the R sequencer and the read return path needed 4% to 12%, and the clock tree and the router's memory grew with the die. The R sequencer passed at 35% with its 4,550 pins on all four edges and a router peak of 4.8 GB, where at 6% the router ran out of memory at 10.5 GB and at 4% the clock tree was too long for hold on the inputs. The PHY interface passed at 40% with its 1,332 pins on all four edges, 827 of them on the bottom edge. The read return path passed at 25% with a 6 x 3 µm halo on its eight register-file macros, after an 8 x 4 µm halo at 30% left the macro placer no room for the cells. Its router peaked at 5.7 GB.
 
-The units below have not passed layout. A floorplan setting in ``syn/config.mk`` is not a make dependency, so a unit's layout steps must be cleaned before a changed setting takes effect. The detailed router took 6.1 GB for the timing engine (14,062 cells) and up to 12.8 GB for the tag table at 25% utilization, so two routers of that size do not fit in 24 GB beside other work. The runs at ``9f7a478`` of the reduced queues, the reduced scheduler, the registers and the write data path were stopped in the first pass of detailed routing, when the machine's memory was needed for other runs. The memory given below for these runs is the router's own figure at its last progress line. None of them had finished that pass, so their violation counts are not final.
+The reduced queues, the reduced scheduler and the registers passed at ``919a65c``, after their routers had stalled or been stopped in earlier runs. Their earlier runs showed two causes, read from the global-route congestion and from the router's DRC reports, which ``DETAILED_ROUTE_ARGS`` had the router write after every pass (``-drc_report_iter_step 1``). The first was the pins. With a pin on every track of M4 and M6, the 1,636 pins on the reduced scheduler's right edge needed 21 horizontal tracks in every 0.57 µm gcell, which is the whole derated capacity of an edge gcell, so global routing overflowed there. The registers had up to 1,736 pins on one edge. These units now place their pins on every second track (``ydm_pin_tracks_*`` in ``syn/config.mk``). The second was cell density. With the pin change the reduced scheduler's router still stalled, at 12,219, 3,108 and 2,964 violations in its first three passes, and 63% of them were end-of-line rules on M2 in a block of cells left of the centre, so its cells are now padded by two sites in global placement and one in detailed placement. The passing runs went as below, with ``NUM_CORES`` 8 and two routers at once. The reduced queues' earlier run at ``919a65c``, with pins on every track, was killed by the kernel for lack of memory 40% into its first pass with 1,202 violations, and the registers' run with pins on every track gave 8,499 and 1,312 violations in its first two passes, as at ``9f7a478``, and was stopped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Violations after each pass of detailed routing
+     - Detailed routing
+     - Router peak
+     - Hold buffers at clock tree synthesis
+   * - Queues at reduced depths
+     - 6,019, 688, 370, 13, 0
+     - 28 min
+     - 10.4 GB
+     - 27
+   * - Registers
+     - 8,251, 1,039, 644, 17, 0
+     - 30 min
+     - 11.4 GB
+     - 9
+   * - Scheduler at reduced depths
+     - 11,645, 2,546, 2,335, 75, 1, 1, 0
+     - 32 min
+     - 9.7 GB
+     - 54
+
+The units below have not passed layout. A floorplan setting in ``syn/config.mk`` is not a make dependency, so a unit's layout steps must be cleaned before a changed setting takes effect. The detailed router took 6.1 GB for the timing engine (14,062 cells) and up to 12.8 GB for the tag table at 25% utilization, so two routers of that size do not fit in 24 GB beside other work. The memory given below is the router's own figure at its last progress line.
 
 .. list-table::
    :header-rows: 1
@@ -978,16 +1004,7 @@ The units below have not passed layout. A floorplan setting in ``syn/config.mk``
      - State
    * - Tag table
      - ``make pnr-port_tags``
-     - 27,803 cells. At 40% utilization it was stopped in the first pass of detailed routing with 5,029 violations. At 25% utilization (14,900 µm² core) the router went from 10,945 to 1,709 and 1,278 violations in its first three passes and had not finished. At 35% (10,643 µm² core) with every cell padded by two sites in global placement and one in detailed placement, global routing had no overflow, and the run was stopped unfinished 30% into the first detailed routing pass with 2,243 violations and 7.9 GB resident. After global routing its worst setup slack at WC was -0.01 ps, on the combinational path from ``rb_fill_i[7]`` to ``ct_walk_o[28]``, which has 1,250 ps of the period between the input and output budgets.
-   * - Queues at reduced depths
-     - ``make pnr-txq_reduced``
-     - 20,956 cells and 2,628 pins at 35% utilization (8,788 µm² core), with pins on all four edges. Clock tree synthesis found no setup violation and met hold with 22 buffers. The first run was stopped in global routing. The second, at ``9f7a478``, finished global routing with no overflow and no setup or hold violation after repair. Its router was 20% into the first pass with no violation after 27 minutes of that pass, at 5.4 GB, when it was stopped.
-   * - Scheduler at reduced depths
-     - ``make pnr-sched_reduced``
-     - 20,529 cells and 2,823 pins. At 40% utilization (5,884 µm² core) clock tree synthesis met hold with 16 buffers. Global routing needed three extra iterations to clear its overflow and left M2 and M3 49% and 47% used, where the port arbiter passed with 42% and 36%. The router was stopped 70% into its first pass with 5,526 violations, at 5.5 GB. ``syn/config.mk`` now gives the unit 35% (6,711 µm² core). A run at 35% was taken to global routing only. Clock tree synthesis met hold with 37 buffers, and global routing left M2 and M3 45% and 43% used and no setup or hold violation after repair. It needed six extra iterations to clear its overflow, and the overflow left after the fifth was one gcell at the right edge of the die, among the wires of the input pins (``rd_addr_i``, ``wr_addr_i``, ``wr_older_i``), so the pins crowd that edge. Detailed routing of that run with four threads, stopped at the end of the session, left 12,730 violations after the first pass, 3,455 after the second and 3,445 at 70% of the third, at up to 8.3 GB.
-   * - Registers
-     - ``make pnr-regs``
-     - 24,666 cells and 5,306 pins at 35% utilization (9,048 µm² core). Clock tree synthesis met hold with 8 buffers, and global routing had no overflow and no setup or hold violation after repair. The router was stopped 80% into its first pass with 5,035 violations, at 8.4 GB. A second run from global routing with four threads, stopped at the end of the session, left 8,499 violations after the first pass, 1,312 after the second and 1,046 at 60% of the third, at up to 10.3 GB.
+     - 27,803 cells. At 40% utilization it was stopped in the first pass of detailed routing with 5,029 violations. At 25% utilization (14,900 µm² core) the router went from 10,945 to 1,709 and 1,278 violations in its first three passes and had not finished. At 35% (10,643 µm² core) with every cell padded by two sites in global placement and one in detailed placement, global routing had no overflow, and the run was stopped unfinished 30% into the first detailed routing pass with 2,243 violations and 7.9 GB resident. After global routing its worst setup slack at WC was -0.01 ps, on the combinational path from ``rb_fill_i[7]`` to ``ct_walk_o[28]``, which has 1,250 ps of the period between the input and output budgets. A fourth floorplan at ``919a65c`` left the 35% core and spread the cells instead of padding them (placement density 0.05 above the lower bound, a target of 0.44). It was taken to global routing only: 38 hold buffers at clock tree synthesis, no overflow and no extra iteration, M2 and M3 45.7% and 43.0% used, the busiest tile just below the centre where the compare and pick logic meets, and a WC setup slack of -3.60 ps on ``rb_fill_i[21]`` to ``ct_walk_o[14]``, which needs 1,253.4 ps against the 1,249.8 ps between the two port budgets.
    * - Write data path
      - ``make pnr-wrdata``
      - 23,230 cells, 4,698 pins and 22 register-file macros (nine ``fakeregfile_64x64`` for the buffer, thirteen ``fakeregfile_32x46`` for the in-flight queue) at 25% utilization. The core is 25,051 µm² (166 µm die), of which the macros with their 6 x 3 µm halos take 11,589 µm² and the standard cells 2,892 µm². Clock tree synthesis found 1,114 endpoints with hold violations, the worst at the macros' write data pins, and met hold with 6,645 buffers, which added 7% to the cell area. Global routing needed three extra iterations to clear its overflow, and its repair added 365 hold buffers. The router was 20% into its first pass with no violation when it reached 9.6 GB and was stopped. The core is more than eight times the area of the standard cells, and the clock tree and the router's memory grow with the core, so a smaller core is the next floorplan to try.
