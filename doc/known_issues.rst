@@ -28,8 +28,8 @@ Layout
      - Item
      - Reason
    * - K4
-     - ``make pnr`` has not passed on the write data path and the tag table
-     - Every other unit of ``PNR_UNITS`` has passed the layout checks (README, Layout), the reduced queues, the reduced scheduler and the registers among them at ``919a65c``. The tag table has had three floorplans without finishing detailed routing, at best 1,278 violations after its third pass at 25% utilization. A fourth floorplan, with its cells spread over a 35% core, was taken to global routing only, with no overflow but -3.6 ps of setup slack at WC on the combinational path from ``rb_fill_i[21]`` to ``ct_walk_o[14]``, which needs 1,253.4 ps of the 1,249.8 ps that the port budgets leave. That path needs a register on ``ct_walk_o`` or a written budget. WRDATA_STATE The large build is timed by ``make synth`` but not laid out whole.
+     - ``make pnr`` has not passed on the tag table
+     - Every other unit of ``PNR_UNITS`` has passed the layout checks (README, Layout), the reduced queues, the reduced scheduler and the registers among them at ``919a65c`` and the write data path at ``32c2669``, whose RTL for that unit is that of ``919a65c``. The tag table has had three floorplans without finishing detailed routing, at best 1,278 violations after its third pass at 25% utilization. A fourth floorplan, with its cells spread over a 35% core, was taken to global routing only, with no overflow but -3.6 ps of setup slack at WC on the combinational path from ``rb_fill_i[21]`` to ``ct_walk_o[14]``, which needs 1,253.4 ps of the 1,249.8 ps that the port budgets leave. That path needs a register on ``ct_walk_o`` or a written budget. The large build is timed by ``make synth`` but not laid out whole.
 
 Failing tests
 -------------

@@ -302,8 +302,8 @@ Layout
      - Passed. Setup +666.7 / +1,138.6 ps, hold +50.8 / +37.7 ps
    * - Write data path
      - ``make pnr-wrdata``
-     - ``9f7a478``
-     - Not passed. Stopped 20% into the first pass of detailed routing with no violation, when the router had reached 9.6 GB
+     - ``32c2669``, whose write data path is that of ``919a65c``
+     - Passed. Setup +399.1 / +845.3 ps, hold +60.0 / +8.7 ps
 
 A revision is the one laid out, or for runs made before revisions were noted, the commit that recorded the run. The refresh engine's RTL changed after ``a5e38ef`` only in the reset value of one status flop.
 
@@ -321,7 +321,7 @@ Each line is given with its reason in Known issues. The expected failures of ``m
      - Summary
    * - K4
      - layout miss
-     - ``make pnr`` has not passed on the tag table and the write data path
+     - ``make pnr`` has not passed on the tag table
    * - K32
      - target miss
      - An idle read misses its latency target when a REFPB of another bank issues in the cycle of its AR handshake

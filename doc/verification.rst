@@ -968,7 +968,7 @@ The port arbiter, the refresh engine and the sequencer were laid out again on th
 
 Units with wide ports (``ydm_pin_bound`` in ``syn/config.mk``) place a pin on every routing track of M4 and M6 on the left and right edges and of M5 and M7 on the top and bottom, where the placer's default is every second track of M4 and M5. Their dies are then sized by their cells at 30% to 40% utilization. Sized by their pins at the default spacing, the R sequencer and the read return path needed 4% to 12%, and the clock tree and the router's memory grew with the die. The R sequencer passed at 35% with its 4,550 pins on all four edges and a router peak of 4.8 GB, where at 6% the router ran out of memory at 10.5 GB and at 4% the clock tree was too long for hold on the inputs. The PHY interface passed at 40% with its 1,332 pins on all four edges, 827 of them on the bottom edge. The read return path passed at 25% with a 6 x 3 µm halo on its eight register-file macros, after an 8 x 4 µm halo at 30% left the macro placer no room for the cells. Its router peaked at 5.7 GB.
 
-The reduced queues, the reduced scheduler and the registers passed at ``919a65c``, after their routers had stalled or been stopped in earlier runs. Their earlier runs showed two causes, read from the global-route congestion and from the router's DRC reports, which ``DETAILED_ROUTE_ARGS`` had the router write after every pass (``-drc_report_iter_step 1``). The first was the pins. With a pin on every track of M4 and M6, the 1,636 pins on the reduced scheduler's right edge needed 21 horizontal tracks in every 0.57 µm gcell, which is the whole derated capacity of an edge gcell, so global routing overflowed there. The registers had up to 1,736 pins on one edge. These units now place their pins on every second track (``ydm_pin_tracks_*`` in ``syn/config.mk``). The second was cell density. With the pin change the reduced scheduler's router still stalled, at 12,219, 3,108 and 2,964 violations in its first three passes, and 63% of them were end-of-line rules on M2 in a block of cells left of the centre, so its cells are now padded by two sites in global placement and one in detailed placement. The passing runs went as below, with ``NUM_CORES`` 8 and two routers at once. The reduced queues' earlier run at ``919a65c``, with pins on every track, was killed by the kernel for lack of memory 40% into its first pass with 1,202 violations, and the registers' run with pins on every track gave 8,499 and 1,312 violations in its first two passes, as at ``9f7a478``, and was stopped.
+The reduced queues, the reduced scheduler and the registers passed at ``919a65c``, and the write data path at ``32c2669``, whose write data path and the package types it uses are those of ``919a65c``, after their routers had stalled or been stopped in earlier runs. Their earlier runs showed two causes, read from the global-route congestion and from the router's DRC reports, which ``DETAILED_ROUTE_ARGS`` had the router write after every pass (``-drc_report_iter_step 1``). The first was the pins. With a pin on every track of M4 and M6, the 1,636 pins on the reduced scheduler's right edge needed 21 horizontal tracks in every 0.57 µm gcell, which is the whole derated capacity of an edge gcell, so global routing overflowed there. The registers had up to 1,736 pins on one edge. These units now place their pins on every second track (``ydm_pin_tracks_*`` in ``syn/config.mk``). The second was cell density. With the pin change the reduced scheduler's router still stalled, at 12,219, 3,108 and 2,964 violations in its first three passes, and 63% of them were end-of-line rules on M2 in a block of cells left of the centre, so its cells are now padded by two sites in global placement and one in detailed placement. The write data path now has a 40% core (15,641 µm², a 133.2 µm die, where 25% gave 25,051 µm²) with 4 x 2 µm macro halos, which cut the hold buffers at clock tree synthesis from 6,645 to 2,964, and its pins also take every second track. The passing runs went as below, with ``NUM_CORES`` 8 and at most two routers at once. The reduced queues' earlier run at ``919a65c``, with pins on every track, was killed by the kernel for lack of memory 40% into its first pass with 1,202 violations, and the registers' run with pins on every track gave 8,499 and 1,312 violations in its first two passes, as at ``9f7a478``, and was stopped.
 
 .. list-table::
    :header-rows: 1
@@ -993,8 +993,13 @@ The reduced queues, the reduced scheduler and the registers passed at ``919a65c`
      - 32 min
      - 9.7 GB
      - 54
+   * - Write data path
+     - 7,642, 906, 571, 5, 2, 2, 0
+     - 14 min
+     - 12.2 GB
+     - 2,964
 
-The units below have not passed layout. A floorplan setting in ``syn/config.mk`` is not a make dependency, so a unit's layout steps must be cleaned before a changed setting takes effect. The detailed router took 6.1 GB for the timing engine (14,062 cells) and up to 12.8 GB for the tag table at 25% utilization, so two routers of that size do not fit in 24 GB beside other work. The memory given below is the router's own figure at its last progress line.
+The unit below has not passed layout. A floorplan setting in ``syn/config.mk`` is not a make dependency, so a unit's layout steps must be cleaned before a changed setting takes effect. The detailed router took 6.1 GB for the timing engine (14,062 cells) and up to 12.8 GB for the tag table at 25% utilization, so two routers of that size do not fit in 24 GB beside other work. The memory given below is the router's own figure at its last progress line.
 
 .. list-table::
    :header-rows: 1
@@ -1005,9 +1010,6 @@ The units below have not passed layout. A floorplan setting in ``syn/config.mk``
    * - Tag table
      - ``make pnr-port_tags``
      - 27,803 cells. At 40% utilization it was stopped in the first pass of detailed routing with 5,029 violations. At 25% utilization (14,900 µm² core) the router went from 10,945 to 1,709 and 1,278 violations in its first three passes and had not finished. At 35% (10,643 µm² core) with every cell padded by two sites in global placement and one in detailed placement, global routing had no overflow, and the run was stopped unfinished 30% into the first detailed routing pass with 2,243 violations and 7.9 GB resident. After global routing its worst setup slack at WC was -0.01 ps, on the combinational path from ``rb_fill_i[7]`` to ``ct_walk_o[28]``, which has 1,250 ps of the period between the input and output budgets. A fourth floorplan at ``919a65c`` left the 35% core and spread the cells instead of padding them (placement density 0.05 above the lower bound, a target of 0.44). It was taken to global routing only: 38 hold buffers at clock tree synthesis, no overflow and no extra iteration, M2 and M3 45.7% and 43.0% used, the busiest tile just below the centre where the compare and pick logic meets, and a WC setup slack of -3.60 ps on ``rb_fill_i[21]`` to ``ct_walk_o[14]``, which needs 1,253.4 ps against the 1,249.8 ps between the two port budgets.
-   * - Write data path
-     - ``make pnr-wrdata``
-     - 23,230 cells, 4,698 pins and 22 register-file macros (nine ``fakeregfile_64x64`` for the buffer, thirteen ``fakeregfile_32x46`` for the in-flight queue) at 25% utilization. The core is 25,051 µm² (166 µm die), of which the macros with their 6 x 3 µm halos take 11,589 µm² and the standard cells 2,892 µm². Clock tree synthesis found 1,114 endpoints with hold violations, the worst at the macros' write data pins, and met hold with 6,645 buffers, which added 7% to the cell area. Global routing needed three extra iterations to clear its overflow, and its repair added 365 hold buffers. The router was 20% into its first pass with no violation when it reached 9.6 GB and was stopped. The core is more than eight times the area of the standard cells, and the clock tree and the router's memory grow with the core, so a smaller core is the next floorplan to try.
 
 Gate-level check
 ----------------
