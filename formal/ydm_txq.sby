@@ -27,13 +27,13 @@ wait: smtbmc yices
 bug: smtbmc yices
 
 [script]
-order: read_slang -I include -G TASK=0 --top ydm_txq_fv ydm_pkg.sv ydm_age_matrix.sv ydm_txq_rowhit.sv ydm_txq_rd.sv ydm_txq_wr.sv ydm_txq_urg.sv ydm_txq_ins.sv ydm_txq.sv ydm_txq_fv.sv
-stage: read_slang -I include -G TASK=3 --top ydm_txq_fv ydm_pkg.sv ydm_age_matrix.sv ydm_txq_rowhit.sv ydm_txq_rd.sv ydm_txq_wr.sv ydm_txq_urg.sv ydm_txq_ins.sv ydm_txq.sv ydm_txq_fv.sv
-depend: read_slang -I include -G TASK=5 --top ydm_txq_fv ydm_pkg.sv ydm_age_matrix.sv ydm_txq_rowhit.sv ydm_txq_rd.sv ydm_txq_wr.sv ydm_txq_urg.sv ydm_txq_ins.sv ydm_txq.sv ydm_txq_fv.sv
-data: read_slang -I include -G TASK=1 --top ydm_txq_fv ydm_pkg.sv ydm_age_matrix.sv ydm_txq_rowhit.sv ydm_txq_rd.sv ydm_txq_wr.sv ydm_txq_urg.sv ydm_txq_ins.sv ydm_txq.sv ydm_txq_fv.sv
-drain: read_slang -I include -G TASK=4 --top ydm_txq_fv ydm_pkg.sv ydm_age_matrix.sv ydm_txq_rowhit.sv ydm_txq_rd.sv ydm_txq_wr.sv ydm_txq_urg.sv ydm_txq_ins.sv ydm_txq.sv ydm_txq_fv.sv
-wait: read_slang -I include -G TASK=2 --top ydm_txq_fv ydm_pkg.sv ydm_age_matrix.sv ydm_txq_rowhit.sv ydm_txq_rd.sv ydm_txq_wr.sv ydm_txq_urg.sv ydm_txq_ins.sv ydm_txq.sv ydm_txq_fv.sv
-bug: read_slang -I include -G TASK=6 --top ydm_txq_fv ydm_pkg.sv ydm_age_matrix.sv ydm_txq_rowhit.sv ydm_txq_rd.sv ydm_txq_wr.sv ydm_txq_urg.sv ydm_txq_ins_bug.sv ydm_txq.sv ydm_txq_fv.sv
+order: read_slang -I include -G TASK=0 --top ydm_txq_fv ydm_pkg.sv ydm_age_matrix.sv ydm_txq_rowhit.sv ydm_txq_rd.sv ydm_txq_wr.sv ydm_txq_urg.sv ydm_ecc_cache_window.sv ydm_txq_ins.sv ydm_txq.sv ydm_txq_fv.sv
+stage: read_slang -I include -G TASK=3 --top ydm_txq_fv ydm_pkg.sv ydm_age_matrix.sv ydm_txq_rowhit.sv ydm_txq_rd.sv ydm_txq_wr.sv ydm_txq_urg.sv ydm_ecc_cache_window.sv ydm_txq_ins.sv ydm_txq.sv ydm_txq_fv.sv
+depend: read_slang -I include -G TASK=5 --top ydm_txq_fv ydm_pkg.sv ydm_age_matrix.sv ydm_txq_rowhit.sv ydm_txq_rd.sv ydm_txq_wr.sv ydm_txq_urg.sv ydm_ecc_cache_window.sv ydm_txq_ins.sv ydm_txq.sv ydm_txq_fv.sv
+data: read_slang -I include -G TASK=1 --top ydm_txq_fv ydm_pkg.sv ydm_age_matrix.sv ydm_txq_rowhit.sv ydm_txq_rd.sv ydm_txq_wr.sv ydm_txq_urg.sv ydm_ecc_cache_window.sv ydm_txq_ins.sv ydm_txq.sv ydm_txq_fv.sv
+drain: read_slang -I include -G TASK=4 --top ydm_txq_fv ydm_pkg.sv ydm_age_matrix.sv ydm_txq_rowhit.sv ydm_txq_rd.sv ydm_txq_wr.sv ydm_txq_urg.sv ydm_ecc_cache_window.sv ydm_txq_ins.sv ydm_txq.sv ydm_txq_fv.sv
+wait: read_slang -I include -G TASK=2 --top ydm_txq_fv ydm_pkg.sv ydm_age_matrix.sv ydm_txq_rowhit.sv ydm_txq_rd.sv ydm_txq_wr.sv ydm_txq_urg.sv ydm_ecc_cache_window.sv ydm_txq_ins.sv ydm_txq.sv ydm_txq_fv.sv
+bug: read_slang -I include -G TASK=6 --top ydm_txq_fv ydm_pkg.sv ydm_age_matrix.sv ydm_txq_rowhit.sv ydm_txq_rd.sv ydm_txq_wr.sv ydm_txq_urg.sv ydm_ecc_cache_window.sv ydm_txq_ins_bug.sv ydm_txq.sv ydm_txq_fv.sv
 prep -top ydm_txq_fv
 
 [files]
@@ -44,6 +44,7 @@ include/ydm_assert.svh ../rtl/include/ydm_assert.svh
 ../rtl/chan/ydm_txq_rd.sv
 ../rtl/chan/ydm_txq_wr.sv
 ../rtl/chan/ydm_txq_urg.sv
+../rtl/chan/ydm_ecc_cache_window.sv
 ~bug: ../rtl/chan/ydm_txq_ins.sv
 bug: ../build/formal/ydm_txq_ins_bug.sv
 ../rtl/chan/ydm_txq.sv

@@ -102,6 +102,7 @@ module ydm_txq_fv
       .slot_i         (slot_i),
       .rd_pick_valid_i(rd_pick_valid_i),
       .rd_pick_idx_i  (rd_pick_idx_i),
+      .rd_pick_check_i(1'b0),
       .wr_pick_valid_i(wr_pick_valid_i),
       .wr_pick_idx_i  (wr_pick_idx_i),
       .rd_valid_o     (rd_valid),
@@ -131,7 +132,20 @@ module ydm_txq_fv
       .fwd_req_owner_o(fwd_req_owner),
       .fwd_req_ready_i(fwd_req_ready_i),
       .fwd_done_i     (fwd_done_i),
-      .fwd_done_slot_i(fwd_done_slot)
+      .fwd_done_slot_i(fwd_done_slot),
+      .ecc_en_i       (1'b0),
+      .ecc_group_o    (),
+      .ecc_hit_i      (1'b0),
+      .ecc_line_i     ('0),
+      .ecc_free_i     (1'b0),
+      .ecc_alloc_i    ('0),
+      .ecc_prev_i     ('0),
+      .ecc_evict_i    (1'b0),
+      .ecc_victim_i   ('0),
+      .rd_checked_o   (),
+      .rd_ecc_line_o  (),
+      .rd_own_check_o (),
+      .rd_need_o      ()
   );
 
   // decisions of insertion stage 2, read for bookkeeping only

@@ -24,6 +24,7 @@ module ydm_txq
     input slot_cmd_t [1:0] slot_i,
     input logic rd_pick_valid_i,
     input logic [RDQ_W-1:0] rd_pick_idx_i,
+    input logic rd_pick_check_i,
     input logic wr_pick_valid_i,
     input logic [WRQ_W-1:0] wr_pick_idx_i,
     output logic [RDQ_DEPTH-1:0] rd_valid_o,
@@ -54,7 +55,22 @@ module ydm_txq
     output rb_owner_t fwd_req_owner_o,
     input logic fwd_req_ready_i,
     input logic fwd_done_i,
-    input logic [WRQ_W-1:0] fwd_done_slot_i
+    input logic [WRQ_W-1:0] fwd_done_slot_i,
+
+    // inline ecc read side
+    input logic ecc_en_i,
+    output ecc_group_t ecc_group_o,
+    input logic ecc_hit_i,
+    input logic [ECC_LINE_W-1:0] ecc_line_i,
+    input logic ecc_free_i,
+    input ecc_alloc_t ecc_alloc_i,
+    input ecc_alloc_t ecc_prev_i,
+    input logic ecc_evict_i,
+    input logic [ECC_LINE_W-1:0] ecc_victim_i,
+    output logic [RDQ_DEPTH-1:0] rd_checked_o,
+    output logic [RDQ_DEPTH-1:0][ECC_LINE_W-1:0] rd_ecc_line_o,
+    output logic [RDQ_DEPTH-1:0] rd_own_check_o,
+    output logic [RDQ_DEPTH-1:0][ECC_WORDS-1:0] rd_need_o
 );
 
   localparam int unsigned AGE_W = $bits(sched_cfg_i.age_cap);
@@ -92,6 +108,13 @@ module ydm_txq
   logic new_hit;
   logic [AGE_W-1:0] new_deadline;
   logic new_urgent;
+  logic new_checked;
+  logic [ECC_LINE_W-1:0] new_ecc_line;
+
+  // only a data rd takes a read out of the queue
+  logic rd_data_pick;
+
+  assign rd_data_pick = rd_pick_valid_i && !rd_pick_check_i;
 
   // insertion pipeline
   ydm_txq_ins #(
@@ -145,6 +168,14 @@ module ydm_txq
       .new_hit_o      (new_hit),
       .new_deadline_o (new_deadline),
       .new_urgent_o   (new_urgent),
+      .ecc_en_i       (ecc_en_i),
+      .ecc_group_o    (ecc_group_o),
+      .ecc_hit_i      (ecc_hit_i),
+      .ecc_line_i     (ecc_line_i),
+      .ecc_alloc_i    (ecc_alloc_i),
+      .ecc_prev_i     (ecc_prev_i),
+      .new_checked_o  (new_checked),
+      .new_ecc_line_o (new_ecc_line),
       .ins_s1_valid_o (ins_s1_valid_o),
       .ins_s1_port_o  (ins_s1_port_o),
       .wb_we_o        (wb_we_o),
@@ -176,8 +207,17 @@ module ydm_txq
       .alloc_hold_idx_i(latest_idx),
       .alloc_deadline_i(new_deadline),
       .alloc_urgent_i  (new_urgent),
+      .ecc_en_i        (ecc_en_i),
+      .alloc_checked_i (new_checked),
+      .alloc_line_i    (new_ecc_line),
+      .alloc_need_i    (new_mask),
+      .cache_alloc_i   (ecc_alloc_i),
+      .cache_evict_i   (ecc_evict_i),
+      .cache_victim_i  (ecc_victim_i),
+      .line_free_i     (ecc_free_i),
       .pick_valid_i    (rd_pick_valid_i),
       .pick_idx_i      (rd_pick_idx_i),
+      .pick_check_i    (rd_pick_check_i),
       .wr_pick_valid_i (wr_pick_valid_i),
       .wr_pick_idx_i   (wr_pick_idx_i),
       .valid_o         (rd_valid_o),
@@ -191,7 +231,11 @@ module ydm_txq
       .hold_o          (rd_hold),
       .hold_idx_o      (rd_hold_idx),
       .age_urgent_o    (rd_age_urgent),
-      .free_o          (rd_free)
+      .free_o          (rd_free),
+      .checked_o       (rd_checked_o),
+      .line_o          (rd_ecc_line_o),
+      .own_check_o     (rd_own_check_o),
+      .need_o          (rd_need_o)
   );
 
   // write queue
@@ -224,7 +268,7 @@ module ydm_txq
       .pin_idx_i       (latest_idx),
       .unpin_i         (fwd_done_i),
       .unpin_idx_i     (fwd_done_slot_i),
-      .rd_pick_valid_i (rd_pick_valid_i),
+      .rd_pick_valid_i (rd_data_pick),
       .rd_pick_idx_i   (rd_pick_idx_i),
       .pick_valid_i    (wr_pick_valid_i),
       .pick_idx_i      (wr_pick_idx_i),
@@ -323,7 +367,7 @@ module ydm_txq
       rd_new_q <= '0;
       wr_new_q <= '0;
     end else begin
-      rd_gone_q <= rd_pick_valid_i;
+      rd_gone_q <= rd_data_pick;
       rd_gone_idx_q <= rd_pick_idx_i;
       wr_gone_q <= wr_pick_valid_i;
       wr_gone_idx_q <= wr_pick_idx_i;
@@ -433,7 +477,7 @@ module ydm_txq
       wr_keep_prev_q  <= '0;
     end else begin
       rd_valid_prev_q <= rd_valid_o;
-      rd_keep_prev_q  <= rd_valid_o & ~(rd_pick_valid_i ? RDQ_DEPTH'(1) << rd_pick_idx_i : '0);
+      rd_keep_prev_q  <= rd_valid_o & ~(rd_data_pick ? RDQ_DEPTH'(1) << rd_pick_idx_i : '0);
       wr_valid_prev_q <= wr_valid_o;
       wr_keep_prev_q  <= wr_valid_o & ~(wr_pick_valid_i ? WRQ_DEPTH'(1) << wr_pick_idx_i : '0);
     end

@@ -62,6 +62,16 @@ module ydm_txq_ins
     output logic [AGE_W-1:0] new_deadline_o,
     output logic new_urgent_o,
 
+    // ecc cache lookup of a read, and its line through the insertion window
+    input logic ecc_en_i,
+    output ecc_group_t ecc_group_o,
+    input logic ecc_hit_i,
+    input logic [ECC_LINE_W-1:0] ecc_line_i,
+    input ecc_alloc_t ecc_alloc_i,
+    input ecc_alloc_t ecc_prev_i,
+    output logic new_checked_o,
+    output logic [ECC_LINE_W-1:0] new_ecc_line_o,
+
     // write data buffer
     output logic ins_s1_valid_o,
     output logic [PORT_W-1:0] ins_s1_port_o,
@@ -84,6 +94,8 @@ module ydm_txq_ins
   logic s2_ahead_same_q;
   logic s2_ahead_cover_q;
   logic s2_hit_q;
+  logic s2_ecc_hit_q;
+  logic [ECC_LINE_W-1:0] s2_ecc_line_q;
 
   // what stage 2 did in the previous cycle
   logic prev_rd_alloc_q;
@@ -130,6 +142,8 @@ module ydm_txq_ins
       s2_ahead_same_q <= 1'b0;
       s2_ahead_cover_q <= 1'b0;
       s2_hit_q <= 1'b0;
+      s2_ecc_hit_q <= 1'b0;
+      s2_ecc_line_q <= '0;
     end else begin
       s2_valid_q <= ins_valid_i;
       if (ins_valid_i) begin
@@ -140,9 +154,14 @@ module ydm_txq_ins
         s2_ahead_same_q <= ahead_same;
         s2_ahead_cover_q <= ahead_cover;
         s2_hit_q <= s1_hit[0];
+        s2_ecc_hit_q <= ecc_en_i && s1_rd && ecc_hit_i;
+        s2_ecc_line_q <= ecc_en_i ? ecc_line_i : '0;
       end
     end
   end
+
+  // the cache tags are compared beside the queue cams
+  assign ecc_group_o = ecc_group_of(ins_i.addr);
 
   assign ins_s1_valid_o = s1_wr;
   assign ins_s1_port_o  = ins_i.port;
@@ -297,6 +316,26 @@ module ydm_txq_ins
   assign new_deadline_o = now_q + age_cap_i;
   assign new_urgent_o = age_cap_i == '0;
   assign now_o = now_q;
+
+  // A check rd on the slots in this cycle or the last one retagged a line after the stage 1
+  // compare, so the lookup is brought up to date before the entry is written.
+  logic ecc_window_hit;
+  logic [ECC_LINE_W-1:0] ecc_window_line;
+
+  ydm_ecc_cache_window u_ecc_window (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .group_i     (ecc_group_of(s2_q.addr)),
+      .hit_i       (s2_ecc_hit_q),
+      .line_i      (s2_ecc_line_q),
+      .alloc_prev_i(ecc_prev_i),
+      .alloc_i     (ecc_alloc_i),
+      .hit_o       (ecc_window_hit),
+      .line_o      (ecc_window_line)
+  );
+
+  assign new_checked_o = ecc_en_i && s2_rd && ecc_window_hit;
+  assign new_ecc_line_o = new_checked_o ? ecc_window_line : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -30,9 +30,20 @@ module ydm_txq_rd
     input logic [AGE_W-1:0] alloc_deadline_i,
     input logic alloc_urgent_i,
 
-    // picks
+    // inline ecc, the new entry's cache line and the cache's broadcasts
+    input logic ecc_en_i,
+    input logic alloc_checked_i,
+    input logic [ECC_LINE_W-1:0] alloc_line_i,
+    input logic [PIECE_BYTES-1:0] alloc_need_i,
+    input ecc_alloc_t cache_alloc_i,
+    input logic cache_evict_i,
+    input logic [ECC_LINE_W-1:0] cache_victim_i,
+    input logic line_free_i,
+
+    // picks, a check rd keeps its entry
     input logic pick_valid_i,
     input logic [IDX_W-1:0] pick_idx_i,
+    input logic pick_check_i,
     input logic wr_pick_valid_i,
     input logic [WR_IDX_W-1:0] wr_pick_idx_i,
 
@@ -48,8 +59,14 @@ module ydm_txq_rd
     output logic [DEPTH-1:0] hold_o,
     output logic [DEPTH-1:0][WR_IDX_W-1:0] hold_idx_o,
     output logic [DEPTH-1:0] age_urgent_o,
-    output logic [DEPTH-1:0] free_o
+    output logic [DEPTH-1:0] free_o,
+    output logic [DEPTH-1:0] checked_o,
+    output logic [DEPTH-1:0][ECC_LINE_W-1:0] line_o,
+    output logic [DEPTH-1:0] own_check_o,
+    output logic [DEPTH-1:0][ECC_WORDS-1:0] need_o
 );
+
+  localparam int unsigned WORD_BYTES = PIECE_BYTES / ECC_WORDS;
 
   logic [DEPTH-1:0] rd_valid_q;
   dram_addr_t [DEPTH-1:0] rd_addr_q;
@@ -61,9 +78,17 @@ module ydm_txq_rd
   logic [DEPTH-1:0][AGE_W-1:0] rd_deadline_q;
   logic [DEPTH-1:0] rd_age_urgent_q;
   logic [IDX_W:0] rd_count_q;
+  logic [DEPTH-1:0] rd_check_ready_q;
+  logic [DEPTH-1:0][ECC_LINE_W-1:0] rd_line_q;
+  logic [DEPTH-1:0] rd_own_check_q;
+  logic [DEPTH-1:0][ECC_WORDS-1:0] rd_need_q;
 
+  logic data_pick;
+  logic [ECC_WORDS-1:0] alloc_need_words;
   logic [DEPTH-1:0] alloc_onehot;
   logic [DEPTH-1:0] pick_onehot;
+  logic [DEPTH-1:0] line_fetched;
+  logic [DEPTH-1:0] line_evicted;
   logic [DEPTH-1:0] release_hold;
   logic [DEPTH-1:0] hit_next;
   logic wr_picked_q;
@@ -80,6 +105,13 @@ module ydm_txq_rd
     end
   end
 
+  assign data_pick = pick_valid_i && !pick_check_i;
+
+  // a word is needed when the read needs any of its bytes
+  for (genvar word = 0; word < ECC_WORDS; word++) begin : g_need
+    assign alloc_need_words[word] = ecc_en_i && (|alloc_need_i[word*WORD_BYTES+:WORD_BYTES]);
+  end
+
   // decode
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_decode
     assign alloc_onehot[entry] = alloc_i && (alloc_idx_i == IDX_W'(entry));
@@ -88,6 +120,11 @@ module ydm_txq_rd
         && ((wr_pick_valid_i && (rd_hold_idx_q[entry] == wr_pick_idx_i))
         || (wr_picked_q && (rd_hold_idx_q[entry] == wr_picked_idx_q)));
     assign match_o[entry] = rd_valid_q[entry] && (rd_addr_q[entry] == cam_addr_i);
+    assign line_fetched[entry] = rd_valid_q[entry] && cache_alloc_i.valid && (ecc_group_of(
+        rd_addr_q[entry]
+    ) == cache_alloc_i.group);
+    assign line_evicted[entry] = cache_evict_i && rd_check_ready_q[entry]
+        && (rd_line_q[entry] == cache_victim_i);
   end
 
   // row hits follow the issued slots
@@ -113,6 +150,10 @@ module ydm_txq_rd
         rd_hold_idx_q[entry] <= '0;
         rd_deadline_q[entry] <= '0;
         rd_age_urgent_q[entry] <= 1'b0;
+        rd_check_ready_q[entry] <= 1'b0;
+        rd_line_q[entry] <= '0;
+        rd_own_check_q[entry] <= 1'b0;
+        rd_need_q[entry] <= '0;
       end else if (alloc_onehot[entry]) begin
         rd_valid_q[entry] <= 1'b1;
         rd_addr_q[entry] <= alloc_addr_i;
@@ -123,9 +164,28 @@ module ydm_txq_rd
         rd_hold_idx_q[entry] <= alloc_hold_idx_i;
         rd_deadline_q[entry] <= alloc_deadline_i;
         rd_age_urgent_q[entry] <= alloc_urgent_i;
+        rd_check_ready_q[entry] <= alloc_checked_i;
+        rd_line_q[entry] <= alloc_line_i;
+        rd_own_check_q[entry] <= 1'b0;
+        rd_need_q[entry] <= alloc_need_words;
       end else begin
-        if (pick_onehot[entry]) begin
+        if (pick_onehot[entry] && pick_check_i) begin
+          rd_own_check_q[entry] <= 1'b1;
+        end
+
+        // A check rd on the slots gives its line to every read of its group, and a line it
+        // takes from another group is lost by the reads that held it.
+        if (pick_onehot[entry] && !pick_check_i) begin
           rd_valid_q[entry] <= 1'b0;
+          rd_check_ready_q[entry] <= 1'b0;
+          rd_line_q[entry] <= '0;
+          rd_own_check_q[entry] <= 1'b0;
+          rd_need_q[entry] <= '0;
+        end else if (line_fetched[entry]) begin
+          rd_check_ready_q[entry] <= 1'b1;
+          rd_line_q[entry] <= cache_alloc_i.line;
+        end else if (line_evicted[entry]) begin
+          rd_check_ready_q[entry] <= 1'b0;
         end
         rd_hit_q[entry] <= hit_next[entry];
         if (release_hold[entry]) begin
@@ -141,9 +201,9 @@ module ydm_txq_rd
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_count_q <= '0;
-    end else if (alloc_i && !pick_valid_i) begin
+    end else if (alloc_i && !data_pick) begin
       rd_count_q <= rd_count_q + 1'b1;
-    end else if (!alloc_i && pick_valid_i) begin
+    end else if (!alloc_i && data_pick) begin
       rd_count_q <= rd_count_q - 1'b1;
     end
   end
@@ -165,7 +225,8 @@ module ydm_txq_rd
 
   // outputs
   assign valid_o = rd_valid_q;
-  assign ready_o = rd_valid_q & ~rd_hold_q;
+  // without its check bytes an entry needs a free line for its check rd
+  assign ready_o = rd_valid_q & ~rd_hold_q & (rd_check_ready_q | {DEPTH{!ecc_en_i || line_free_i}});
   assign hit_o = rd_valid_q & rd_hit_q;
   assign addr_o = rd_addr_q;
   assign owner_o = rd_owner_q;
@@ -175,6 +236,10 @@ module ydm_txq_rd
   assign hold_idx_o = rd_hold_idx_q;
   assign age_urgent_o = rd_valid_q & rd_age_urgent_q;
   assign free_o = ~rd_valid_q;
+  assign checked_o = rd_valid_q & rd_check_ready_q;
+  assign line_o = rd_line_q;
+  assign own_check_o = rd_valid_q & rd_own_check_q;
+  assign need_o = rd_need_q;
 
   // checks
   if (2 ** IDX_W > DEPTH) begin : g_idx_check
@@ -184,5 +249,13 @@ module ydm_txq_rd
   `YDM_ASSERT(alloc_free_a, (alloc_onehot & rd_valid_q) == '0)
   `YDM_ASSERT(pick_valid_a, (pick_onehot & ~rd_valid_q) == '0)
   `YDM_ASSERT(count_matches_a, rd_count_q == ($countones(rd_valid_q)))
+  `YDM_ASSERT(
+      check_pick_needed_a,
+      pick_valid_i && pick_check_i |-> ecc_en_i && !rd_check_ready_q[pick_idx_i] && line_free_i)
+  `YDM_ASSERT(data_pick_checked_a, data_pick && ecc_en_i |-> rd_check_ready_q[pick_idx_i])
+  `YDM_ASSERT(
+      ecc_off_state_a,
+      !ecc_en_i |-> (rd_check_ready_q == '0) && (rd_line_q == '0) && (rd_own_check_q == '0) && (rd_need_q == '0))
+  `YDM_ASSERT(fetch_evict_apart_a, (line_fetched & line_evicted) == '0)
 
 endmodule

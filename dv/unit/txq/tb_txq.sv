@@ -66,6 +66,34 @@ module tb_txq
 
   assign age_stop_i = 1'b0;
 
+  // inline ecc is off in this bench
+  logic rd_pick_check_i;
+  logic ecc_en_i;
+  logic ecc_hit_i;
+  logic [ECC_LINE_W-1:0] ecc_line_i;
+  logic ecc_free_i;
+  ecc_alloc_t ecc_alloc_i;
+  ecc_alloc_t ecc_prev_i;
+  logic ecc_evict_i;
+  logic [ECC_LINE_W-1:0] ecc_victim_i;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ecc_group_t ecc_group_o;
+  logic [RDQ_DEPTH-1:0] rd_checked_o;
+  logic [RDQ_DEPTH-1:0][ECC_LINE_W-1:0] rd_ecc_line_o;
+  logic [RDQ_DEPTH-1:0] rd_own_check_o;
+  logic [RDQ_DEPTH-1:0][ECC_WORDS-1:0] rd_need_o;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rd_pick_check_i = 1'b0;
+  assign ecc_en_i = 1'b0;
+  assign ecc_hit_i = 1'b0;
+  assign ecc_line_i = '0;
+  assign ecc_free_i = 1'b0;
+  assign ecc_alloc_i = '0;
+  assign ecc_prev_i = '0;
+  assign ecc_evict_i = 1'b0;
+  assign ecc_victim_i = '0;
+
   ydm_txq #(
       .RDQ_DEPTH(RDQ_DEPTH),
       .WRQ_DEPTH(WRQ_DEPTH)

@@ -17,6 +17,7 @@ SOURCES = [RTL / name for name in (
     "chan/ydm_txq_rd.sv",
     "chan/ydm_txq_wr.sv",
     "chan/ydm_txq_urg.sv",
+    "chan/ydm_ecc_cache_window.sv",
     "chan/ydm_txq_ins.sv",
     "chan/ydm_txq.sv",
 )] + [HERE / "tb_txq.sv"]
