@@ -23,6 +23,11 @@ module ydm_sched
     input rb_owner_t [RDQ_DEPTH-1:0] rd_owner_i,
     input logic [RDQ_DEPTH-1:0][SEQ_W-1:0] rd_seq_i,
     input logic [RDQ_DEPTH-1:0][RDQ_DEPTH-1:0] rd_older_i,
+    input logic ecc_en_i,
+    input logic [RDQ_DEPTH-1:0] rd_checked_i,
+    input logic [RDQ_DEPTH-1:0][ECC_LINE_W-1:0] rd_ecc_line_i,
+    input logic [RDQ_DEPTH-1:0] rd_own_check_i,
+    input logic [RDQ_DEPTH-1:0][ECC_WORDS-1:0] rd_need_i,
     input logic [WRQ_DEPTH-1:0] wr_valid_i,
     input logic [WRQ_DEPTH-1:0] wr_ready_i,
     input logic [WRQ_DEPTH-1:0] wr_hit_i,
@@ -66,9 +71,11 @@ module ydm_sched
     /* verilator lint_on UNUSEDSIGNAL */
     output logic rd_pick_valid_o,
     output logic [RDQ_W-1:0] rd_pick_idx_o,
+    output logic rd_pick_check_o,
     output logic wr_pick_valid_o,
     output logic [WRQ_W-1:0] wr_pick_idx_o,
     output slot_cmd_t [1:0] slot_o,
+    output ecc_slot_t [1:0] ecc_slot_o,
     output logic [NUM_BANKS-1:0] hit_pending_o
 );
 
@@ -296,6 +303,7 @@ module ydm_sched
   logic [WRQ_W-1:0] wr_cas_idx;
   dram_addr_t rd_cas_addr, rd_act_addr, wr_cas_addr, wr_act_addr;
   rb_owner_t rd_cas_owner;
+  ecc_slot_t rd_cas_ecc, wr_cas_ecc;
   logic rd_act_urgent, wr_act_urgent;
   logic [RDQ_DEPTH-1:0] rd_oldest_q;
   logic [WRQ_DEPTH-1:0] wr_oldest_q;
@@ -317,6 +325,11 @@ module ydm_sched
       .rd_act_alt_q_i  (rd_act_alt_q),
       .rd_urgent_q_i   (rd_urgent_q),
       .rd_oldest_q_i   (rd_oldest_q),
+      .ecc_en_i        (ecc_en_i),
+      .rd_checked_i    (rd_checked_i),
+      .rd_ecc_line_i   (rd_ecc_line_i),
+      .rd_own_check_i  (rd_own_check_i),
+      .rd_need_i       (rd_need_i),
       .wr_valid_i      (wr_valid_i),
       .wr_ready_i      (wr_ready_i),
       .wr_hit_i        (wr_hit_i),
@@ -342,6 +355,7 @@ module ydm_sched
       .rd_cas_idx_o    (rd_cas_idx),
       .rd_cas_addr_o   (rd_cas_addr),
       .rd_cas_owner_o  (rd_cas_owner),
+      .rd_cas_ecc_o    (rd_cas_ecc),
       .wr_cas_valid_o  (wr_cas_valid),
       .wr_cas_idx_o    (wr_cas_idx),
       .wr_cas_addr_o   (wr_cas_addr),
@@ -352,6 +366,9 @@ module ydm_sched
       .wr_act_addr_o   (wr_act_addr),
       .wr_act_urgent_o (wr_act_urgent)
   );
+
+  // writes issue data wrs only
+  assign wr_cas_ecc = '0;
 
   // activate candidates registered by stage 1, for the fast activate
   logic queue_act;
@@ -404,9 +421,11 @@ module ydm_sched
       .rd_cas_valid_i  (rd_cas_valid),
       .rd_cas_addr_i   (rd_cas_addr),
       .rd_cas_owner_i  (rd_cas_owner),
+      .rd_cas_ecc_i    (rd_cas_ecc),
       .wr_cas_valid_i  (wr_cas_valid),
       .wr_cas_addr_i   (wr_cas_addr),
       .wr_cas_idx_i    (wr_cas_idx),
+      .wr_cas_ecc_i    (wr_cas_ecc),
       .rd_act_valid_i  (rd_act_valid),
       .rd_act_urgent_i (rd_act_urgent),
       .rd_act_addr_i   (rd_act_addr),
@@ -418,6 +437,7 @@ module ydm_sched
       .pre_close_i     (pre_close_q),
       .cas_valid_o     (cas_valid),
       .slot_o          (slot_o),
+      .ecc_slot_o      (ecc_slot_o),
       .act_bank_o      (slot_act_bank),
       .act_for_write_o (slot_act_write),
       .pre_bank_o      (slot_pre_bank),
@@ -457,6 +477,7 @@ module ydm_sched
   // picks
   assign rd_pick_valid_o = cas_valid && !write_mode;
   assign rd_pick_idx_o   = rd_cas_idx;
+  assign rd_pick_check_o = rd_pick_valid_o && rd_cas_ecc.check;
   assign wr_pick_valid_o = cas_valid && write_mode;
   assign wr_pick_idx_o   = wr_cas_idx;
 
@@ -498,7 +519,18 @@ module ydm_sched
   end
 
   // checks
+`ifdef YDM_ASSERT_ON
+  logic rd_on_slots;
+
+  assign rd_on_slots = (slot_o[0].cmd.valid && (slot_o[0].cmd.cmd == CMD_RD)) ||
+      (slot_o[1].cmd.valid && (slot_o[1].cmd.cmd == CMD_RD));
+`endif
+
   `YDM_ASSERT(one_pick_a, !(rd_pick_valid_o && wr_pick_valid_o))
+  // Stage 2 reads the ecc bits of the entries as they are. No read is picked while a rd is on
+  // the slots, so those bits already hold the line broadcast of every check rd issued.
+  `YDM_ASSERT(rd_pick_after_broadcast_a, rd_pick_valid_o |-> !rd_on_slots)
+  `YDM_ASSERT(ecc_off_slots_a, !ecc_en_i |-> (ecc_slot_o == '0))
   `YDM_ASSERT(
       rd_pick_ready_a,
       rd_pick_valid_o |-> (rd_valid_i[rd_pick_idx_o] && rd_ready_i[rd_pick_idx_o] && rd_hit_i[rd_pick_idx_o]))

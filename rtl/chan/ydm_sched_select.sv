@@ -21,6 +21,11 @@ module ydm_sched_select
     input logic [RDQ_DEPTH-1:0] rd_act_alt_q_i,
     input logic [RDQ_DEPTH-1:0] rd_urgent_q_i,
     input logic [RDQ_DEPTH-1:0] rd_oldest_q_i,
+    input logic ecc_en_i,
+    input logic [RDQ_DEPTH-1:0] rd_checked_i,
+    input logic [RDQ_DEPTH-1:0][ECC_LINE_W-1:0] rd_ecc_line_i,
+    input logic [RDQ_DEPTH-1:0] rd_own_check_i,
+    input logic [RDQ_DEPTH-1:0][ECC_WORDS-1:0] rd_need_i,
     input logic [WRQ_DEPTH-1:0] wr_valid_i,
     input logic [WRQ_DEPTH-1:0] wr_ready_i,
     input logic [WRQ_DEPTH-1:0] wr_hit_i,
@@ -46,6 +51,7 @@ module ydm_sched_select
     output logic [RDQ_W-1:0] rd_cas_idx_o,
     output dram_addr_t rd_cas_addr_o,
     output rb_owner_t rd_cas_owner_o,
+    output ecc_slot_t rd_cas_ecc_o,
     output logic wr_cas_valid_o,
     output logic [WRQ_W-1:0] wr_cas_idx_o,
     output dram_addr_t wr_cas_addr_o,
@@ -171,6 +177,39 @@ module ydm_sched_select
     for (int i = 0; i < WRQ_DEPTH; i++) begin
       wr_cas_addr |= wr_cas_onehot[i] ? wr_addr_i[i] : '0;
       wr_act_addr |= wr_act_onehot[i] ? wr_addr_i[i] : '0;
+    end
+  end
+
+  // A picked read without its check bytes issues a check rd and stays queued. The entry bits
+  // are read here and not from stage 1, so a check rd of the group decided two cycles ago
+  // already turns this pick into a data rd.
+  logic rd_cas_checked, rd_cas_own;
+  logic [ECC_LINE_W-1:0] rd_cas_line;
+  logic [ ECC_WORDS-1:0] rd_cas_need;
+
+  always_comb begin
+    rd_cas_checked = 1'b0;
+    rd_cas_own = 1'b0;
+    rd_cas_line = '0;
+    rd_cas_need = '0;
+    for (int i = 0; i < RDQ_DEPTH; i++) begin
+      rd_cas_checked |= rd_cas_onehot[i] && rd_checked_i[i];
+      rd_cas_own |= rd_cas_onehot[i] && rd_own_check_i[i];
+      rd_cas_line |= rd_cas_onehot[i] ? rd_ecc_line_i[i] : '0;
+      rd_cas_need |= rd_cas_onehot[i] ? rd_need_i[i] : '0;
+    end
+  end
+
+  always_comb begin
+    rd_cas_ecc_o = '0;
+    if (ecc_en_i && rd_cas_valid) begin
+      if (rd_cas_checked) begin
+        rd_cas_ecc_o.hit  = !rd_cas_own;
+        rd_cas_ecc_o.line = rd_cas_line;
+        rd_cas_ecc_o.need = rd_cas_need;
+      end else begin
+        rd_cas_ecc_o.check = 1'b1;
+      end
     end
   end
 

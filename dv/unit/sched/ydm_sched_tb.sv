@@ -95,6 +95,11 @@ module ydm_sched_tb
       .rd_owner_i     (rd_owner_i),
       .rd_seq_i       (rd_seq_i),
       .rd_older_i     (rd_older_i),
+      .ecc_en_i       (1'b0),
+      .rd_checked_i   ('0),
+      .rd_ecc_line_i  ('0),
+      .rd_own_check_i ('0),
+      .rd_need_i      ('0),
       .wr_valid_i     (wr_valid_i),
       .wr_ready_i     (wr_ready_i),
       .wr_hit_i       (wr_hit_i),
@@ -135,6 +140,11 @@ module ydm_sched_tb
       .refresh_cfg_i  ('0),
       .rd_pick_valid_o(rd_pick_valid_o),
       .rd_pick_idx_o  (rd_pick_idx_o),
+      // inline ecc is off in this bench
+      /* verilator lint_off PINCONNECTEMPTY */
+      .rd_pick_check_o(),
+      .ecc_slot_o     (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .wr_pick_valid_o(wr_pick_valid_o),
       .wr_pick_idx_o  (wr_pick_idx_o),
       .slot_o         (slot_o),
