@@ -122,6 +122,25 @@ module ydm_channel
   slot_cmd_t [1:0]           slot;
   logic [NUM_BANKS-1:0]      hit_pending;
 
+  // inline ecc on the read queue
+  logic                                     ecc_en;
+  logic                                     rd_pick_check;
+  ecc_slot_t [1:0]                          ecc_slot;
+  ecc_group_t                               ecc_lookup_group;
+  logic                                     ecc_lookup_hit;
+  logic [ECC_LINE_W-1:0]                    ecc_lookup_line;
+  logic                                     ecc_line_free;
+  ecc_alloc_t                               ecc_alloc;
+  ecc_alloc_t                               ecc_alloc_prev;
+  logic                                     ecc_evict;
+  logic [ECC_LINE_W-1:0]                    ecc_evict_line;
+  logic [RDQ_DEPTH-1:0]                     rd_checked;
+  logic [RDQ_DEPTH-1:0][ECC_LINE_W-1:0]     rd_ecc_line;
+  logic [RDQ_DEPTH-1:0]                     rd_own_check;
+  logic [RDQ_DEPTH-1:0][ECC_WORDS-1:0]      rd_need;
+
+  assign ecc_en = cfg_i.map.ecc_en;
+
   // insertion into the write data buffer
   logic                      ins_s1_valid;
   logic [PORT_W-1:0]         ins_s1_port;
@@ -306,6 +325,7 @@ module ydm_channel
     .slot_i         (slot),
     .rd_pick_valid_i(rd_pick_valid),
     .rd_pick_idx_i  (rd_pick_idx),
+    .rd_pick_check_i(rd_pick_check),
     .wr_pick_valid_i(wr_pick_valid),
     .wr_pick_idx_i  (wr_pick_idx),
     .rd_valid_o     (rd_valid),
@@ -336,7 +356,20 @@ module ydm_channel
     .fwd_req_owner_o(fwd_req_owner),
     .fwd_req_ready_i(fwd_req_ready),
     .fwd_done_i     (fwd_done),
-    .fwd_done_slot_i(fwd_done_slot)
+    .fwd_done_slot_i(fwd_done_slot),
+    .ecc_en_i       (ecc_en),
+    .ecc_group_o    (ecc_lookup_group),
+    .ecc_hit_i      (ecc_lookup_hit),
+    .ecc_line_i     (ecc_lookup_line),
+    .ecc_free_i     (ecc_line_free),
+    .ecc_alloc_i    (ecc_alloc),
+    .ecc_prev_i     (ecc_alloc_prev),
+    .ecc_evict_i    (ecc_evict),
+    .ecc_victim_i   (ecc_evict_line),
+    .rd_checked_o   (rd_checked),
+    .rd_ecc_line_o  (rd_ecc_line),
+    .rd_own_check_o (rd_own_check),
+    .rd_need_o      (rd_need)
   );
 
   ydm_sched #(
@@ -355,6 +388,11 @@ module ydm_channel
     .rd_owner_i     (rd_owner),
     .rd_seq_i       (rd_seq),
     .rd_older_i     (rd_older),
+    .ecc_en_i       (ecc_en),
+    .rd_checked_i   (rd_checked),
+    .rd_ecc_line_i  (rd_ecc_line),
+    .rd_own_check_i (rd_own_check),
+    .rd_need_i      (rd_need),
     .wr_valid_i     (wr_valid),
     .wr_ready_i     (wr_ready),
     .wr_hit_i       (wr_hit),
@@ -395,9 +433,11 @@ module ydm_channel
     .refresh_cfg_i  (cfg_i.refresh),
     .rd_pick_valid_o(rd_pick_valid),
     .rd_pick_idx_o  (rd_pick_idx),
+    .rd_pick_check_o(rd_pick_check),
     .wr_pick_valid_o(wr_pick_valid),
     .wr_pick_idx_o  (wr_pick_idx),
     .slot_o         (slot),
+    .ecc_slot_o     (ecc_slot),
     .hit_pending_o  (hit_pending)
   );
 
@@ -507,12 +547,8 @@ module ydm_channel
   end
 
   // inline ecc read side
-  // The queues and the scheduler issue no check rd or check wr yet, so every slot
-  // reaches the phy interface as a data rd or data wr with no cache line.
-  ecc_slot_t [1:0]           ecc_slot;
   ecc_slot_t [1:0]           ecc_slot_phy;
   ecc_wr_t                   ecc_wr;
-  logic                      ecc_en;
   logic                      ecc_retire;
   logic                      ecc_fill;
   logic [PIECE_W-1:0]        ecc_fill_data;
@@ -525,16 +561,14 @@ module ydm_channel
   logic [ECC_WORD_W-1:0]     ecc_check;
   ecc_event_t                ecc_event;
 
-  assign ecc_en   = cfg_i.map.ecc_en;
-  assign ecc_slot = '0;
-  assign ecc_wr   = '0;
+  assign ecc_wr = '0;
 
   ydm_ecc_read u_ecc_read (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .enable_i      (ecc_en),
     .flush_i       (seq_start_i && (seq_entry_i == SEQ_INIT)),
-    .lookup_group_i('0),
+    .lookup_group_i(ecc_lookup_group),
     .slot_i        (slot),
     .ecc_slot_i    (ecc_slot),
     .ecc_slot_o    (ecc_slot_phy),
@@ -548,16 +582,13 @@ module ydm_channel
     .line_i        (ecc_line),
     .read_word_i   (ecc_read_word),
     .check_o       (ecc_check),
-    // insertion lookups and line broadcasts belong to the read queue
-    /* verilator lint_off PINCONNECTEMPTY */
-    .lookup_hit_o  (),
-    .lookup_line_o (),
-    .alloc_ready_o (),
-    .alloc_o       (),
-    .alloc_prev_o  (),
-    .evict_o       (),
-    .evict_line_o  ()
-    /* verilator lint_on PINCONNECTEMPTY */
+    .lookup_hit_o  (ecc_lookup_hit),
+    .lookup_line_o (ecc_lookup_line),
+    .alloc_ready_o (ecc_line_free),
+    .alloc_o       (ecc_alloc),
+    .alloc_prev_o  (ecc_alloc_prev),
+    .evict_o       (ecc_evict),
+    .evict_line_o  (ecc_evict_line)
   );
 
   ydm_phy_if u_phy_if (
@@ -699,5 +730,34 @@ module ydm_channel
   assign ecc_log_o           = ecc_event.log;
   assign ecc_log_entry_o     = ecc_event.entry;
   assign ecc_uncorrectable_o = ecc_event.uncorrectable != '0;
+
+  // checks
+`ifdef YDM_ASSERT_ON
+  // A read has its check bytes exactly when its group holds a cache line, and then it names
+  // that line. No check rd is therefore issued for a group that holds a line.
+  logic [RDQ_DEPTH-1:0] ecc_line_wrong;
+
+  always_comb begin
+    for (int read = 0; read < RDQ_DEPTH; read++) begin
+      logic held;
+      logic [ECC_LINE_W-1:0] held_line;
+      held = 1'b0;
+      held_line = '0;
+      for (int line = 0; line < ECC_LINES; line++) begin
+        if (u_ecc_read.u_cache.valid_q[line]
+            && (u_ecc_read.u_cache.tag_q[line] == ecc_group_of(rd_addr[read]))) begin
+          held = 1'b1;
+          held_line = ECC_LINE_W'(line);
+        end
+      end
+      ecc_line_wrong[read] = rd_valid[read] && ((rd_checked[read] != held)
+          || (held && (rd_ecc_line[read] != held_line)));
+    end
+  end
+`endif
+
+  `YDM_ASSERT(ecc_line_held_a, !ecc_en || (ecc_line_wrong == '0))
+  `YDM_ASSERT(check_rd_unheld_a,
+              !(u_ecc_read.u_cache.check_rd_i && u_ecc_read.u_cache.check_held))
 
 endmodule
