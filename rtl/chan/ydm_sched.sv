@@ -546,6 +546,7 @@ module ydm_sched
   ) u_progress (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .ecc_en_i          (ecc_en_i),
       .sched_cfg_i       (sched_cfg_i),
       .tset_i            (tset_i),
       .refresh_cfg_i     (refresh_cfg_i),

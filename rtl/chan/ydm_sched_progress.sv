@@ -11,6 +11,7 @@ module ydm_sched_progress
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic ecc_en_i,
     // only the fields that the bounds name are read
     /* verilator lint_off UNUSEDSIGNAL */
     input sched_cfg_t sched_cfg_i,
@@ -188,9 +189,15 @@ module ydm_sched_progress
   assign maint_counted = maint_gnt_i && (refresh_counted ||
       (maint_cmd_i.cmd inside {CMD_MRR, CMD_MRW, CMD_MPC}));
 
+  // with inline ecc the entry's own extra cas and its wait for a cache line or its fill
+  logic [19:0] ecc_extra;
+
+  assign ecc_extra = ecc_en_i ? 20'(tset_i.rl) + 20'(3) * 20'(piece_cycles) +
+      20'(tset_i.t_ccd_l) + 20'd8 : '0;
+
   assign progress_bound = (20'(sched_cfg_i.min_batch) + 20'd3) * 20'(tset_i.t_rc) +
       20'(tset_i.t_rcd) + 20'(tset_i.wl) + 20'(tset_i.t_wr) + 20'(tset_i.t_rtw) +
-      20'(tset_i.t_wtr_l) + 20'(4) * 20'(piece_cycles) + 20'd16;
+      20'(tset_i.t_wtr_l) + 20'(4) * 20'(piece_cycles) + 20'd16 + ecc_extra;
   assign urgent_bound = urgent_extra_q + progress_bound;
 
   logic traffic_counted;
