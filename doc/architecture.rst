@@ -217,7 +217,7 @@ Every column has odd weight, so two flipped bits give an even syndrome that is n
 ECC cache
 ---------
 
-``ydm_ecc_cache`` keeps the check pieces of up to 16 ECC groups of one channel, fully associative. A line has a valid bit, a tag (``ecc_group_t``: bank, row and column bits 5:3), a pin count and the 64 check bytes of the group. The channel instantiates it inside ``ydm_ecc_read`` (ECC read side, below). The read queue does not use ``ydm_ecc_cache_window`` yet, so ``make lint`` and ``make elab`` check it as a top of its own.
+``ydm_ecc_cache`` keeps the check pieces of up to 16 ECC groups of one channel, fully associative. A line has a valid bit, a tag (``ecc_group_t``: bank, row and column bits 5:3), a pin count and the 64 check bytes of the group. The channel instantiates it inside ``ydm_ecc_read`` (ECC read side, below), and insertion stage 2 of the queues instantiates ``ydm_ecc_cache_window``.
 
 Insertion stage 1 compares the piece's group with the 16 tags and registers the hit and the line for stage 2. A check RD retags a line at the end of its cycle, so the lookup misses the check RDs of its own cycle and of the stage 2 cycle. The queue entries follow the broadcasts from the cycle after stage 2, and stage 2 corrects its registered result with ``ydm_ecc_cache_window``. It applies the allocation of the previous cycle (``alloc_prev_o``) and then that of the current cycle (``alloc_o``). An allocation of the piece's group gives a hit on the new line, and an allocation of the piece's line to another group drops the hit. A check RD retags exactly one line, so the result equals a lookup of the tags at the end of the stage 2 cycle.
 
@@ -279,6 +279,15 @@ A flush (``flush_i``) empties the cache at the start of every initialization. It
      - The 8 check bytes of the last read, from the cycle after it
 
 At most one RD issues per cycle. ``MAX_READS`` (64, the depth of the in-order FIFO) sets the width of the pin counts. The tag compares, the victim choice and ``alloc_o`` are combinational from the command slot register and the cache's own registers. The victim is the oldest unpinned line of a 16-entry age matrix. Assertions check that no group is held by two lines, that a hit names a valid line, that a new allocation takes an unpinned line and that pin counts never underflow or pass ``MAX_READS``.
+
+Read queue and check RDs
+------------------------
+
+With ``ECC_EN`` set, every read entry holds four more fields: check-ready, its cache line, a flag that it has issued a check RD of its own, and the words it needs (word ``i`` when any byte ``8i`` to ``8i + 7`` of its byte-need mask is set). Insertion stage 1 of ``ydm_txq_ins`` sends the piece's group to the cache beside the queue CAMs, from the registered grant, and registers the hit and the line. Stage 2 resolves them through ``ydm_ecc_cache_window`` and writes them into the new entry. From the next cycle the entry follows the broadcasts of ``ydm_txq_rd``. A check RD on the slots sets check-ready and the new line in every read of its group, and the line it takes from another group clears check-ready in every read that names that line. A queued read therefore has check-ready exactly when its group holds a line, and then names it (``ecc_line_held_a`` in the channel).
+
+A read without check-ready is ready only while the cache has an unpinned line (``alloc_ready_o``), and this is folded into ``rd_ready_o``, so the mode, batch, row and progress rules treat the check RD as an ordinary CAS of the entry. Stage 2 of the scheduler decides the kind of RD from the picked entry's current check-ready bit, not from the stage 1 copy. The check RD goes to column ``{3'b111, c[5:3]}`` of the same bank and row, and its entry stays queued. A data RD carries the entry's line, its needed words and the hit flag (no check RD of its own), and frees the entry. ``rd_pick_valid_o`` is raised for both kinds and ``rd_pick_check_o`` marks a check RD, so the queue frees an entry, counts it and clears WAR bits only on a data RD.
+
+Stage 2 masks every CAS candidate in the cycle after a CAS, so no read is picked while a RD is on the slots (``rd_pick_after_broadcast_a``). The entry bits that stage 2 reads then already hold the broadcast of every check RD issued, and the cache's pin counts already hold every RD issued, so a picked read of a group just fetched issues its data RD and ``alloc_ready_o`` needs no correction for a check RD on the slots. Three signals are added to the paths of stage 2. The free-line flag enters each read's ready bit, beside the other candidate terms. The check-ready bit, the line and the needed words are selected by the pick's one-hot vector, beside the address. A 2:1 multiplexer on the column follows the pick.
 
 ECC read side
 -------------

@@ -139,6 +139,9 @@ The hardest units have testbenches of their own, each with an independent Python
    * - ECC read side
      - ``dv/unit/ecc_read``
      - The Python codec of the ECC unit tests and a device of 24 ECC groups whose check bytes are mostly valid and sometimes one or two bits off or poisoned. The test plays the scheduler and the PHY with data RDs carrying random one- and two-bit errors, check RDs, check WRs, MRRs and cache flushes, at ratios 16, 8 and 4. Every data RD is decoded against the check bytes that the device holds at its issue, and each return line, its owner, data, error bit and error events are compared with the model, as are the ECC counters after random snapshot and clear pulses. With ECC off, random ECC fields on the slots must leave the return lines unchanged and in the cycle of their last read data.
+   * - Read queue with ECC
+     - ``dv/unit/ecc_rdq``
+     - The queues and ``ydm_ecc_read`` together, with the test as scheduler and in-order FIFO. Every cycle, each queued read must have check-ready exactly when the model's tags hold its group, and then name that line, and every data RD must carry it. Directed cases put a read in insertion while a check RD of another group takes its line, and a second read of a group in each cycle around that group's check RD. Random reads of 24 groups follow, and a run with ECC off.
 
 Top-level tests
 ---------------
@@ -292,6 +295,8 @@ Top-level tests
      - Random mixed traffic with backpressure for 10,000 cycles on the small build and 5,000 on the large build at one operating point, after a switch to it, with scheduler settings drawn from the seed: ``AGE_CAP`` of 64 or 4,095 or a log-uniform draw between them (by the seed modulo 3), both watermarks, ``MIN_BATCH``, ``PAGE_POLICY``, ``FAST_ACT_EN`` and the page timeouts. Six runs on the small build cover points 0 to 3, and three on the large build cover ratios 16, 8 and 4. Each is checked by the reference model, the progress audit and the cycle watchdog.
    * - ``test_target_*``
      - The performance targets, measured on the large build. ``test_target_random`` programs the scheduler settings that the specification recommends for bandwidth and names them in its report. It also reports the share of ACT opportunities used and, per channel from the command log, the ACTs, the CAS commands, the ACTs whose row was closed before any CAS, the turnarounds and the refreshes, and it checks that every master offers an AR or an AW in at least 95% of the window cycles, so that the stimulus does not hold the rate down. ``test_target_idle_latency`` holds every sample to RL + 14 cycles. Samples that meet a per-bank refresh at its postpone limit are reported separately and held to RL + 14 + tPBR2PBR + tRFCpb, and a maintenance command in the cycle of the AR handshake is recorded with its sample but earns no allowance
+   * - ``test_ecc_queue_groups``, ``test_ecc_queue_thrash``, ``test_ecc_queue_idle_latency``
+     - Reads with ECC on, over device content that holds valid codewords everywhere, so that no write or zero fill is needed. Two ports read 12 whole groups, which must take one check RD each. Two ports read 400 single pieces of 48 groups, three of them read back to back, which must return OKAY and the stored data while lines are replaced. Idle reads are held to RL + 15 cycles when their group is cached and to RL + 15 + max(tCCD_L, P) when it is not
 
 Progress audit
 ~~~~~~~~~~~~~~
@@ -333,6 +338,16 @@ Figures measured by the tests below on the stated build, with the seeds of the s
      - R beats per cycle of ports 1 to 5, port 0 idle and port 0 stalled with 64 reads held
      - at least 90% of the first
      - 4.0 and 4.0 (every channel's data bus full)
+   * - ``test_ecc_queue_idle_latency``
+     - small
+     - AR handshake to first R beat of idle reads with ECC on, RL 12 and tCCD_L 4, over 23 samples with the group cached and 22 without
+     - RL + 15 (cached group) and RL + 15 + max(tCCD_L, P) (check RD first)
+     - 27 and 31 cycles in every sample
+   * - ``test_ecc_queue_thrash``
+     - small
+     - Check RDs for 400 one-piece reads of 48 groups, three of them read back to back
+     - between the groups and the data RDs
+     - 110 check RDs, 35 groups fetched more than once
    * - ``test_update_mid_switch``
      - small and large
      - Update grant after the end of the switch, for a request in the drain, precharge, mode-register, frequency and load steps
