@@ -32,6 +32,7 @@ module ydm_sched
     input logic [WRQ_DEPTH-1:0][SEQ_W-1:0] wr_seq_i,
     input logic [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_older_i,
     input logic [WRQ_DEPTH-1:0] wr_cas_block_i,
+    input logic [WRQ_DEPTH-1:0] wr_check_i,
     input logic [RDQ_W:0] rd_count_i,
     input logic [WRQ_W:0] wr_count_i,
     input logic fast_valid_i,
@@ -69,6 +70,7 @@ module ydm_sched
     output logic wr_pick_valid_o,
     output logic [WRQ_W-1:0] wr_pick_idx_o,
     output slot_cmd_t [1:0] slot_o,
+    output ecc_slot_t [1:0] ecc_slot_o,
     output logic [NUM_BANKS-1:0] hit_pending_o
 );
 
@@ -294,6 +296,7 @@ module ydm_sched
   logic rd_cas_valid, wr_cas_valid, rd_act_valid, wr_act_valid;
   logic [RDQ_W-1:0] rd_cas_idx;
   logic [WRQ_W-1:0] wr_cas_idx;
+  logic wr_cas_check;
   dram_addr_t rd_cas_addr, rd_act_addr, wr_cas_addr, wr_act_addr;
   rb_owner_t rd_cas_owner;
   logic rd_act_urgent, wr_act_urgent;
@@ -323,6 +326,7 @@ module ydm_sched
       .wr_addr_i       (wr_addr_i),
       .wr_older_i      (wr_older_i),
       .wr_cas_block_i  (wr_cas_block_i),
+      .wr_check_i      (wr_check_i),
       .wr_cas_q_i      (wr_cas_q),
       .wr_act_q_i      (wr_act_q),
       .wr_act_alt_q_i  (wr_act_alt_q),
@@ -345,6 +349,7 @@ module ydm_sched
       .wr_cas_valid_o  (wr_cas_valid),
       .wr_cas_idx_o    (wr_cas_idx),
       .wr_cas_addr_o   (wr_cas_addr),
+      .wr_cas_check_o  (wr_cas_check),
       .rd_act_valid_o  (rd_act_valid),
       .rd_act_addr_o   (rd_act_addr),
       .rd_act_urgent_o (rd_act_urgent),
@@ -407,6 +412,7 @@ module ydm_sched
       .wr_cas_valid_i  (wr_cas_valid),
       .wr_cas_addr_i   (wr_cas_addr),
       .wr_cas_idx_i    (wr_cas_idx),
+      .wr_cas_check_i  (wr_cas_check),
       .rd_act_valid_i  (rd_act_valid),
       .rd_act_urgent_i (rd_act_urgent),
       .rd_act_addr_i   (rd_act_addr),
@@ -418,6 +424,7 @@ module ydm_sched
       .pre_close_i     (pre_close_q),
       .cas_valid_o     (cas_valid),
       .slot_o          (slot_o),
+      .ecc_slot_o      (ecc_slot_o),
       .act_bank_o      (slot_act_bank),
       .act_for_write_o (slot_act_write),
       .pre_bank_o      (slot_pre_bank),

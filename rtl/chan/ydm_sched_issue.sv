@@ -52,6 +52,7 @@ module ydm_sched_issue
     input logic wr_cas_valid_i,
     input dram_addr_t wr_cas_addr_i,
     input logic [WRQ_W-1:0] wr_cas_idx_i,
+    input logic wr_cas_check_i,
     input logic rd_act_valid_i,
     input logic rd_act_urgent_i,
     input dram_addr_t rd_act_addr_i,
@@ -65,6 +66,7 @@ module ydm_sched_issue
     // issue
     output logic cas_valid_o,
     output slot_cmd_t [1:0] slot_o,
+    output ecc_slot_t [1:0] ecc_slot_o,
     output logic [NUM_BANKS-1:0] act_bank_o,
     output logic act_for_write_o,
     output logic [NUM_BANKS-1:0] pre_bank_o,
@@ -113,6 +115,7 @@ module ydm_sched_issue
   logic prev_cas_q, prev_act_q, prev_pre_q, prev_any_q, prev_global_q;
   logic [NUM_BANKS-1:0] prev_close_q, prev_bank_act_q, prev_bank_cas_q;
   slot_cmd_t [SLOTS-1:0] slot_d, slot_q;
+  ecc_slot_t [SLOTS-1:0] ecc_slot_d, ecc_slot_q;
 
   // timing check of a sequencer or maintenance command, which reads bank and type only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -265,6 +268,7 @@ module ydm_sched_issue
   dram_addr_t cas_addr, act_addr;
   logic [BANK_W-1:0] cas_bank;
   slot_cmd_t maint_slot, seq_slot, cas_slot, act_slot, pre_slot;
+  ecc_slot_t cas_ecc;
 
   assign cas_write = write_mode_i;
   assign cas_addr = cas_write ? wr_cas_addr_i : rd_cas_addr_i;
@@ -326,8 +330,14 @@ module ydm_sched_issue
     seq_slot   = passed_cmd(seq_cmd_i);
     maint_slot = passed_cmd(maint_cmd_i);
     cas_slot   = bank_cmd(cas_write ? CMD_WR : CMD_RD, cas_addr);
+    cas_ecc = '0;
     if (cas_write) begin
       cas_slot.slot = WRQ_IDX_W'(wr_cas_idx_i);
+      // a check WR goes to the group's check piece, column 56 + (c >> 3)
+      if (wr_cas_check_i) begin
+        cas_slot.cmd.col = {ECC_COLHI_W'('1), cas_addr.col[COL_W-1-:ECC_COLHI_W]};
+        cas_ecc.check = 1'b1;
+      end
     end else begin
       cas_slot.owner = rd_cas_owner_i;
     end
@@ -343,6 +353,7 @@ module ydm_sched_issue
 
   always_comb begin
     slot_d = '0;
+    ecc_slot_d = '0;
     used   = '0;
     if (seq_ok) begin
       slot_d[0] = seq_slot;
@@ -359,6 +370,7 @@ module ydm_sched_issue
       end
       if (cas_valid) begin
         slot_d[used[0]] = cas_slot;
+        ecc_slot_d[used[0]] = cas_ecc;
         used = used + 1'b1;
       end
       if (place_act) begin
@@ -426,6 +438,7 @@ module ydm_sched_issue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_q          <= '0;
+      ecc_slot_q      <= '0;
       prev_cas_q      <= 1'b0;
       prev_act_q      <= 1'b0;
       prev_pre_q      <= 1'b0;
@@ -442,6 +455,7 @@ module ydm_sched_issue
       pre_urgent_q    <= 1'b0;
     end else begin
       slot_q          <= slot_d;
+      ecc_slot_q      <= ecc_slot_d;
       prev_cas_q      <= prev_cas_d;
       prev_act_q      <= prev_act_d;
       prev_pre_q      <= prev_pre_d;
@@ -460,6 +474,7 @@ module ydm_sched_issue
   end
 
   assign slot_o = slot_q;
+  assign ecc_slot_o = ecc_slot_q;
   assign act_bank_o = act_bank_q;
   assign act_for_write_o = act_for_write_q;
   assign pre_bank_o = pre_bank_q;

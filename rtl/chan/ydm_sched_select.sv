@@ -27,6 +27,7 @@ module ydm_sched_select
     input dram_addr_t [WRQ_DEPTH-1:0] wr_addr_i,
     input logic [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_older_i,
     input logic [WRQ_DEPTH-1:0] wr_cas_block_i,
+    input logic [WRQ_DEPTH-1:0] wr_check_i,
     input logic [WRQ_DEPTH-1:0] wr_cas_q_i,
     input logic [WRQ_DEPTH-1:0] wr_act_q_i,
     input logic [WRQ_DEPTH-1:0] wr_act_alt_q_i,
@@ -49,6 +50,7 @@ module ydm_sched_select
     output logic wr_cas_valid_o,
     output logic [WRQ_W-1:0] wr_cas_idx_o,
     output dram_addr_t wr_cas_addr_o,
+    output logic wr_cas_check_o,
     output logic rd_act_valid_o,
     output dram_addr_t rd_act_addr_o,
     output logic rd_act_urgent_o,
@@ -156,6 +158,7 @@ module ydm_sched_select
   // picked addresses
   dram_addr_t rd_cas_addr, rd_act_addr, wr_cas_addr, wr_act_addr;
   rb_owner_t rd_cas_owner;
+  logic wr_cas_check;
 
   always_comb begin
     rd_cas_addr  = '0;
@@ -168,8 +171,10 @@ module ydm_sched_select
     end
     wr_cas_addr = '0;
     wr_act_addr = '0;
+    wr_cas_check = 1'b0;
     for (int i = 0; i < WRQ_DEPTH; i++) begin
       wr_cas_addr |= wr_cas_onehot[i] ? wr_addr_i[i] : '0;
+      wr_cas_check |= wr_cas_onehot[i] && wr_check_i[i];
       wr_act_addr |= wr_act_onehot[i] ? wr_addr_i[i] : '0;
     end
   end
@@ -183,6 +188,7 @@ module ydm_sched_select
   assign rd_cas_owner_o  = rd_cas_owner;
   assign wr_cas_valid_o  = wr_cas_valid;
   assign wr_cas_addr_o   = wr_cas_addr;
+  assign wr_cas_check_o  = wr_cas_check;
   assign rd_act_valid_o  = rd_act_valid;
   assign rd_act_addr_o   = rd_act_addr;
   assign wr_act_valid_o  = wr_act_valid;

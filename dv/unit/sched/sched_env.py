@@ -450,7 +450,7 @@ class Harness:
                      "rd_owner_i", "rd_seq_i", "rd_older_i", "wr_valid_i", "wr_ready_i",
                      "wr_hit_i", "wr_urgent_i", "wr_held_on_i", "wr_addr_i", "wr_seq_i",
                      "wr_older_i",
-                     "wr_cas_block_i", "rd_count_i", "wr_count_i", "fast_valid_i",
+                     "wr_cas_block_i", "wr_check_i", "rd_count_i", "wr_count_i", "fast_valid_i",
                      "fast_addr_i", "bank_block_i", "maint_req_i", "maint_cmd_i",
                      "maint_urgent_i", "seq_cmd_req_i", "seq_cmd_i", "hold_i", "drain_i",
                      "upd_hold_i", "seq_busy_i", "power_i"):

@@ -32,6 +32,7 @@ module ydm_sched_tb
     input  logic        [ WRQ_DEPTH-1:0][    SEQ_W-1:0] wr_seq_i,
     input  logic        [ WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_older_i,
     input  logic        [ WRQ_DEPTH-1:0]                wr_cas_block_i,
+    input  logic        [ WRQ_DEPTH-1:0]                wr_check_i,
     input  logic        [       RDQ_W:0]                rd_count_i,
     input  logic        [       WRQ_W:0]                wr_count_i,
     input  logic                                        fast_valid_i,
@@ -51,6 +52,7 @@ module ydm_sched_tb
     output logic                                        wr_pick_valid_o,
     output logic        [     WRQ_W-1:0]                wr_pick_idx_o,
     output slot_cmd_t   [           1:0]                slot_o,
+    output ecc_slot_t   [           1:0]                ecc_slot_o,
     output logic        [ NUM_BANKS-1:0]                hit_pending_o,
     output logic        [ NUM_BANKS-1:0]                bank_open_o,
     output logic        [ NUM_BANKS-1:0][    ROW_W-1:0] bank_row_o,
@@ -104,6 +106,7 @@ module ydm_sched_tb
       .wr_seq_i       (wr_seq_i),
       .wr_older_i     (wr_older_i),
       .wr_cas_block_i (wr_cas_block_i),
+      .wr_check_i     (wr_check_i),
       .rd_count_i     (rd_count_i),
       .wr_count_i     (wr_count_i),
       .fast_valid_i   (fast_valid_i),
@@ -138,6 +141,7 @@ module ydm_sched_tb
       .wr_pick_valid_o(wr_pick_valid_o),
       .wr_pick_idx_o  (wr_pick_idx_o),
       .slot_o         (slot_o),
+      .ecc_slot_o     (ecc_slot_o),
       .hit_pending_o  (hit_pending_o)
   );
 
