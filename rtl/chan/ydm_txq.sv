@@ -11,6 +11,8 @@ module ydm_txq
     input logic clk_i,
     input logic rst_ni,
     input logic age_stop_i,
+    input logic ecc_en_i,
+    input logic ecc_wr_ready_i,
     // only the age cap is used here
     /* verilator lint_off UNUSEDSIGNAL */
     input sched_cfg_t sched_cfg_i,
@@ -43,11 +45,14 @@ module ydm_txq
     output logic [WRQ_DEPTH-1:0][SEQ_W-1:0] wr_seq_o,
     output logic [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_older_o,
     output logic [WRQ_DEPTH-1:0] wr_cas_block_o,
+    output logic [WRQ_DEPTH-1:0] wr_check_o,
+    output logic [WRQ_DEPTH-1:0] wr_gather_o,
     output logic [RDQ_W:0] rd_count_o,
     output logic [WRQ_W:0] wr_count_o,
     output logic ins_s1_valid_o,
     output logic [PORT_W-1:0] ins_s1_port_o,
     output logic wb_we_o,
+    output logic wb_merge_o,
     output logic [WRQ_W-1:0] wb_slot_o,
     output logic fwd_req_valid_o,
     output logic [WRQ_W-1:0] fwd_req_slot_o,
@@ -71,6 +76,9 @@ module ydm_txq
   logic rd_alloc_hold;
   logic [WRQ_DEPTH-1:0] wr_match;
   logic [WRQ_DEPTH-1:0] wr_cover;
+  logic [WRQ_DEPTH-1:0] wr_group;
+  logic [WRQ_DEPTH-1:0] wr_alloc_group;
+  logic [WRQ_DEPTH-1:0] wr_keep;
   logic [WRQ_DEPTH-1:0] wr_latest;
   logic [WRQ_DEPTH-1:0] wr_pinned;
   logic [WRQ_DEPTH-1:0] wr_pin_full;
@@ -103,6 +111,7 @@ module ydm_txq
       .rst_ni         (rst_ni),
       .age_cap_i      (sched_cfg_i.age_cap),
       .age_stop_i     (age_stop_i),
+      .ecc_en_i       (ecc_en_i),
       .ins_valid_i    (ins_valid_i),
       .ins_i          (ins_i),
       .rdq_ok_o       (rdq_ok_o),
@@ -125,6 +134,8 @@ module ydm_txq
       .wr_valid_i     (wr_valid_o),
       .wr_match_i     (wr_match),
       .wr_cover_i     (wr_cover),
+      .wr_group_i     (wr_group),
+      .wr_check_i     (wr_check_o),
       .wr_latest_i    (wr_latest),
       .wr_pinned_i    (wr_pinned),
       .wr_pin_full_i  (wr_pin_full),
@@ -135,6 +146,8 @@ module ydm_txq
       .wr_alloc_idx_o (wr_alloc_idx),
       .wr_war_o       (wr_alloc_war),
       .wr_waw_o       (wr_alloc_waw),
+      .wr_group_o     (wr_alloc_group),
+      .wr_keep_o      (wr_keep),
       .wr_merge_o     (wr_merge),
       .wr_pin_o       (wr_pin),
       .latest_idx_o   (latest_idx),
@@ -164,6 +177,7 @@ module ydm_txq
       .rst_ni          (rst_ni),
       .now_i           (now),
       .slot_i          (slot_i),
+      .ecc_en_i        (ecc_en_i),
       .cam_addr_i      (ins_i.addr),
       .match_o         (rd_match),
       .alloc_i         (rd_alloc),
@@ -180,6 +194,7 @@ module ydm_txq
       .pick_idx_i      (rd_pick_idx_i),
       .wr_pick_valid_i (wr_pick_valid_i),
       .wr_pick_idx_i   (wr_pick_idx_i),
+      .wr_gone_i       (wr_gather_o),
       .valid_o         (rd_valid_o),
       .ready_o         (rd_ready_o),
       .hit_o           (rd_hit_o),
@@ -204,10 +219,14 @@ module ydm_txq
       .rst_ni          (rst_ni),
       .now_i           (now),
       .slot_i          (slot_i),
+      .ecc_en_i        (ecc_en_i),
+      .ecc_wr_ready_i  (ecc_wr_ready_i),
+      .urgent_i        (wr_urgent_o),
       .cam_addr_i      (ins_i.addr),
       .cam_need_i      (ins_i.mask),
       .match_o         (wr_match),
       .cover_o         (wr_cover),
+      .group_o         (wr_group),
       .alloc_i         (wr_alloc),
       .alloc_idx_i     (wr_alloc_idx),
       .alloc_addr_i    (new_addr),
@@ -218,6 +237,10 @@ module ydm_txq
       .alloc_waw_i     (wr_alloc_waw),
       .alloc_deadline_i(new_deadline),
       .alloc_urgent_i  (new_urgent),
+      .alloc_group_i   (wr_alloc_group),
+      .alloc_fill_i    (1'b0),
+      .fill_done_i     (1'b0),
+      .fill_done_idx_i ('0),
       .merge_i         (wr_merge),
       .merge_idx_i     (latest_idx),
       .pin_i           (wr_pin),
@@ -228,6 +251,7 @@ module ydm_txq
       .rd_pick_idx_i   (rd_pick_idx_i),
       .pick_valid_i    (wr_pick_valid_i),
       .pick_idx_i      (wr_pick_idx_i),
+      .keep_i          (wr_keep),
       .valid_o         (wr_valid_o),
       .ready_o         (wr_ready_o),
       .hit_o           (wr_hit_o),
@@ -241,8 +265,12 @@ module ydm_txq
       .free_o          (wr_free),
       .war_o           (wr_war),
       .waw_o           (wr_waw),
-      .age_urgent_o    (wr_age_urgent)
+      .age_urgent_o    (wr_age_urgent),
+      .check_o         (wr_check_o),
+      .gather_o        (wr_gather_o)
   );
+
+  assign wb_merge_o = wr_merge;
 
   // urgency
   ydm_txq_urg #(
@@ -309,8 +337,7 @@ module ydm_txq
   // last cycle's picks and allocations
   logic rd_gone_q;
   logic [RDQ_W-1:0] rd_gone_idx_q;
-  logic wr_gone_q;
-  logic [WRQ_W-1:0] wr_gone_idx_q;
+  logic [WRQ_DEPTH-1:0] wr_gone_q;
   logic [RDQ_DEPTH-1:0] rd_new_q;
   logic [WRQ_DEPTH-1:0] wr_new_q;
 
@@ -318,19 +345,18 @@ module ydm_txq
     if (!rst_ni) begin
       rd_gone_q <= 1'b0;
       rd_gone_idx_q <= '0;
-      wr_gone_q <= 1'b0;
-      wr_gone_idx_q <= '0;
       rd_new_q <= '0;
       wr_new_q <= '0;
     end else begin
       rd_gone_q <= rd_pick_valid_i;
       rd_gone_idx_q <= rd_pick_idx_i;
-      wr_gone_q <= wr_pick_valid_i;
-      wr_gone_idx_q <= wr_pick_idx_i;
       rd_new_q <= rd_alloc ? RDQ_DEPTH'(1) << rd_alloc_idx : '0;
       wr_new_q <= wr_alloc ? WRQ_DEPTH'(1) << wr_alloc_idx : '0;
     end
   end
+
+  // entries freed in the last cycle, by a pick or by the check WR that carried them
+  assign wr_gone_q = wr_gather_o;
 
   // Every dependency names a valid, older entry to the same address. The only exception is
   // an entry allocated in the last cycle that names the entry picked in that cycle, and that
@@ -358,14 +384,14 @@ module ydm_txq
       end
       for (int other = 0; other < WRQ_DEPTH; other++) begin
         if (wr_valid_o[write] && wr_waw[write][other] && !wr_valid_o[other]
-            && !(wr_new_q[write] && wr_gone_q && wr_gone_idx_q == WRQ_W'(other))) begin
+            && !(wr_new_q[write] && wr_gone_q[other])) begin
           waw_stale_bad[write] = 1'b1;
         end
       end
     end
     for (int read = 0; read < RDQ_DEPTH; read++) begin
       if (rd_hold[read] && !wr_valid_o[rd_hold_idx[read]]
-          && !(rd_new_q[read] && wr_gone_q && wr_gone_idx_q == rd_hold_idx[read])) begin
+          && !((rd_new_q[read] || ecc_en_i) && wr_gone_q[rd_hold_idx[read]])) begin
         hold_stale_bad[read] = 1'b1;
       end
       if (rd_hold[read] && wr_valid_o[rd_hold_idx[read]]
@@ -375,6 +401,11 @@ module ydm_txq
       end
     end
   end
+
+  // a check-pending write that waits for a data WR of its group or for payload room
+  logic [WRQ_DEPTH-1:0] wr_check_wait;
+
+  assign wr_check_wait = wr_check_o & (u_wr.wr_wait_q | {WRQ_DEPTH{!ecc_wr_ready_i}});
 
   // an entry held back only by such a stale bit
   logic [RDQ_DEPTH-1:0] rd_stale;
@@ -435,7 +466,7 @@ module ydm_txq
       rd_valid_prev_q <= rd_valid_o;
       rd_keep_prev_q  <= rd_valid_o & ~(rd_pick_valid_i ? RDQ_DEPTH'(1) << rd_pick_idx_i : '0);
       wr_valid_prev_q <= wr_valid_o;
-      wr_keep_prev_q  <= wr_valid_o & ~(wr_pick_valid_i ? WRQ_DEPTH'(1) << wr_pick_idx_i : '0);
+      wr_keep_prev_q  <= wr_valid_o & ~u_wr.gather;
     end
   end
 
@@ -548,7 +579,7 @@ module ydm_txq
   `YDM_ASSERT(latest_youngest_a, latest_old == '0)
   `YDM_ASSERT(
       oldest_free_a,
-      ((rd_oldest & ~rd_ready_o & ~rd_stale) == '0) && ((wr_oldest & ~wr_ready_o & ~wr_pinned & ~wr_stale) == '0))
+      ((rd_oldest & ~rd_ready_o & ~rd_stale) == '0) && ((wr_oldest & ~wr_ready_o & ~wr_pinned & ~wr_stale & ~wr_check_wait) == '0))
   `YDM_ASSERT(
       piece_once_a,
       (32'(rd_alloc) + 32'(wr_alloc) + 32'(wr_merge) + 32'(wr_pin)) == 32'(u_ins.s2_valid_q))

@@ -13,6 +13,7 @@ module ydm_txq_ins
     input logic rst_ni,
     input logic [AGE_W-1:0] age_cap_i,
     input logic age_stop_i,
+    input logic ecc_en_i,
     input logic ins_valid_i,
     input ins_req_t ins_i,
     output logic rdq_ok_o,
@@ -39,6 +40,8 @@ module ydm_txq_ins
     input logic [WRQ_DEPTH-1:0] wr_valid_i,
     input logic [WRQ_DEPTH-1:0] wr_match_i,
     input logic [WRQ_DEPTH-1:0] wr_cover_i,
+    input logic [WRQ_DEPTH-1:0] wr_group_i,
+    input logic [WRQ_DEPTH-1:0] wr_check_i,
     input logic [WRQ_DEPTH-1:0] wr_latest_i,
     input logic [WRQ_DEPTH-1:0] wr_pinned_i,
     input logic [WRQ_DEPTH-1:0] wr_pin_full_i,
@@ -49,6 +52,8 @@ module ydm_txq_ins
     output logic [WRQ_W-1:0] wr_alloc_idx_o,
     output logic [RDQ_DEPTH-1:0] wr_war_o,
     output logic [WRQ_DEPTH-1:0] wr_waw_o,
+    output logic [WRQ_DEPTH-1:0] wr_group_o,
+    output logic [WRQ_DEPTH-1:0] wr_keep_o,
     output logic wr_merge_o,
     output logic wr_pin_o,
     output logic [WRQ_W-1:0] latest_idx_o,
@@ -80,6 +85,8 @@ module ydm_txq_ins
   /* verilator lint_on UNUSEDSIGNAL */
   logic [WRQ_DEPTH-1:0] s2_wr_match_q;
   logic [WRQ_DEPTH-1:0] s2_wr_cover_q;
+  logic [WRQ_DEPTH-1:0] s2_wr_group_q;
+  logic s2_ahead_group_q;
   logic [RDQ_DEPTH-1:0] s2_rd_match_q;
   logic s2_ahead_same_q;
   logic s2_ahead_cover_q;
@@ -103,6 +110,7 @@ module ydm_txq_ins
   logic [0:0] s1_hit;
   logic ahead_same;
   logic ahead_cover;
+  logic ahead_group;
 
   assign s1_rd = ins_valid_i && !ins_i.is_write;
   assign s1_wr = ins_valid_i && ins_i.is_write;
@@ -110,6 +118,7 @@ module ydm_txq_ins
   assign s1_open_hit[0] = bank_open_i[s1_bank] && (bank_row_i[s1_bank] == ins_i.addr.row);
   assign ahead_same = s2_valid_q && (s2_q.addr == ins_i.addr);
   assign ahead_cover = (ins_i.mask & ~s2_q.mask) == '0;
+  assign ahead_group = ecc_en_i && s2_valid_q && (ecc_group_of(s2_q.addr) == ecc_group_of(ins_i.addr));
 
   ydm_txq_rowhit #(
       .DEPTH(1)
@@ -126,6 +135,8 @@ module ydm_txq_ins
       s2_q <= '0;
       s2_wr_match_q <= '0;
       s2_wr_cover_q <= '0;
+      s2_wr_group_q <= '0;
+      s2_ahead_group_q <= 1'b0;
       s2_rd_match_q <= '0;
       s2_ahead_same_q <= 1'b0;
       s2_ahead_cover_q <= 1'b0;
@@ -136,6 +147,8 @@ module ydm_txq_ins
         s2_q <= ins_i;
         s2_wr_match_q <= wr_match_i;
         s2_wr_cover_q <= wr_cover_i;
+        s2_wr_group_q <= wr_group_i;
+        s2_ahead_group_q <= ahead_group;
         s2_rd_match_q <= rd_match_i;
         s2_ahead_same_q <= ahead_same;
         s2_ahead_cover_q <= ahead_cover;
@@ -156,6 +169,7 @@ module ydm_txq_ins
   logic [WRQ_DEPTH-1:0] wr_pick_onehot;
   logic [RDQ_DEPTH-1:0] rd_ahead;
   logic [WRQ_DEPTH-1:0] wr_ahead;
+  logic [WRQ_DEPTH-1:0] wr_ahead_group;
   logic [RDQ_DEPTH-1:0] rd_match;
   logic [WRQ_DEPTH-1:0] latest;
   logic [WRQ_W-1:0] latest_idx;
@@ -180,6 +194,8 @@ module ydm_txq_ins
   for (genvar write = 0; write < WRQ_DEPTH; write++) begin : g_wr_decode
     assign wr_pick_onehot[write] = wr_pick_valid_i && (wr_pick_idx_i == WRQ_W'(write));
     assign wr_ahead[write] = s2_ahead_same_q && prev_wr_alloc_q && (prev_wr_idx_q == WRQ_W'(write));
+    assign wr_ahead_group[write] = s2_ahead_group_q && prev_wr_alloc_q
+        && (prev_wr_idx_q == WRQ_W'(write));
   end
 
   // the piece ahead may have made a new entry to the same address
@@ -207,7 +223,7 @@ module ydm_txq_ins
 
   assign refused = |(latest & (wr_refuse_i | ~block_ahead_q));
   assign merge_ok = s2_wr && has_latest && full_mask && !(|(latest & wr_pinned_i)) && !(|rd_match)
-      && !refused;
+      && !refused && !(|(latest & wr_check_i));
   assign fwd_ok = s2_rd && has_latest && covered && !(|(latest & wr_pin_full_i)) && fwd_req_ready_i
       && !refused;
 
@@ -246,6 +262,10 @@ module ydm_txq_ins
   assign wr_alloc_idx_o = wr_free_idx;
   assign wr_war_o = rd_match;
   assign wr_waw_o = latest;
+  assign wr_group_o = s2_wr ? ((s2_wr_group_q | wr_ahead_group) & wr_valid_i) : '0;
+
+  // a write that a read pins or holds in this cycle stays out of this cycle's check WR
+  assign wr_keep_o = s2_rd ? latest : '0;
   assign wr_merge_o = s2_wr && merge;
   assign wr_pin_o = fwd;
   assign latest_idx_o = latest_idx;

@@ -13,6 +13,7 @@ module ydm_txq_rd
     input logic rst_ni,
     input logic [AGE_W-1:0] now_i,
     input slot_cmd_t [1:0] slot_i,
+    input logic ecc_en_i,
 
     // insertion stage 1 compare
     input dram_addr_t cam_addr_i,
@@ -35,6 +36,7 @@ module ydm_txq_rd
     input logic [IDX_W-1:0] pick_idx_i,
     input logic wr_pick_valid_i,
     input logic [WR_IDX_W-1:0] wr_pick_idx_i,
+    input logic [WR_DEPTH-1:0] wr_gone_i,
 
     // entry state
     output logic [DEPTH-1:0] valid_o,
@@ -84,9 +86,10 @@ module ydm_txq_rd
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_decode
     assign alloc_onehot[entry] = alloc_i && (alloc_idx_i == IDX_W'(entry));
     assign pick_onehot[entry] = pick_valid_i && (pick_idx_i == IDX_W'(entry));
-    assign release_hold[entry] = rd_hold_q[entry]
-        && ((wr_pick_valid_i && (rd_hold_idx_q[entry] == wr_pick_idx_i))
-        || (wr_picked_q && (rd_hold_idx_q[entry] == wr_picked_idx_q)));
+    // with ecc on a write has issued once the check WR that carries it has issued
+    assign release_hold[entry] = rd_hold_q[entry] && (ecc_en_i ? wr_gone_i[rd_hold_idx_q[entry]]
+        : ((wr_pick_valid_i && (rd_hold_idx_q[entry] == wr_pick_idx_i))
+        || (wr_picked_q && (rd_hold_idx_q[entry] == wr_picked_idx_q))));
     assign match_o[entry] = rd_valid_q[entry] && (rd_addr_q[entry] == cam_addr_i);
   end
 

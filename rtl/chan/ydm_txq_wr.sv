@@ -14,12 +14,16 @@ module ydm_txq_wr
     input logic rst_ni,
     input logic [AGE_W-1:0] now_i,
     input slot_cmd_t [1:0] slot_i,
+    input logic ecc_en_i,
+    input logic ecc_wr_ready_i,
+    input logic [DEPTH-1:0] urgent_i,
 
     // insertion stage 1 compare
     input dram_addr_t cam_addr_i,
     input logic [PIECE_BYTES-1:0] cam_need_i,
     output logic [DEPTH-1:0] match_o,
     output logic [DEPTH-1:0] cover_o,
+    output logic [DEPTH-1:0] group_o,
 
     // insertion stage 2 write
     input logic alloc_i,
@@ -32,6 +36,10 @@ module ydm_txq_wr
     input logic [DEPTH-1:0] alloc_waw_i,
     input logic [AGE_W-1:0] alloc_deadline_i,
     input logic alloc_urgent_i,
+    input logic [DEPTH-1:0] alloc_group_i,
+    input logic alloc_fill_i,
+    input logic fill_done_i,
+    input logic [IDX_W-1:0] fill_done_idx_i,
     input logic merge_i,
     input logic [IDX_W-1:0] merge_idx_i,
     input logic pin_i,
@@ -44,6 +52,7 @@ module ydm_txq_wr
     input logic [RD_IDX_W-1:0] rd_pick_idx_i,
     input logic pick_valid_i,
     input logic [IDX_W-1:0] pick_idx_i,
+    input logic [DEPTH-1:0] keep_i,
 
     // entry state
     output logic [DEPTH-1:0] valid_o,
@@ -59,7 +68,9 @@ module ydm_txq_wr
     output logic [DEPTH-1:0] free_o,
     output logic [DEPTH-1:0][RD_DEPTH-1:0] war_o,
     output logic [DEPTH-1:0][DEPTH-1:0] waw_o,
-    output logic [DEPTH-1:0] age_urgent_o
+    output logic [DEPTH-1:0] age_urgent_o,
+    output logic [DEPTH-1:0] check_o,
+    output logic [DEPTH-1:0] gather_o
 );
 
   // the testbench reads these four arrays by name
@@ -78,6 +89,13 @@ module ydm_txq_wr
   logic [DEPTH-1:0] wr_picked_q;
   logic [IDX_W:0] wr_count_q;
 
+  // inline ecc state, all zero with ecc off
+  logic [DEPTH-1:0] wr_sent_q;
+  logic [DEPTH-1:0] wr_fill_q;
+  logic [DEPTH-1:0][DEPTH-1:0] wr_group_q;
+  logic [DEPTH-1:0] wr_wait_q;
+  logic [DEPTH-1:0] gather_rest_q;
+
   logic [DEPTH-1:0] alloc_onehot;
   logic [DEPTH-1:0] merge_onehot;
   logic [DEPTH-1:0] pin_onehot;
@@ -90,6 +108,16 @@ module ydm_txq_wr
   logic [DEPTH-1:0] chained;
   logic [DEPTH-1:0] hit_next;
   logic [DEPTH-1:0] oldest;
+  logic [DEPTH-1:0] fill_done_onehot;
+  logic [DEPTH-1:0] base_ready;
+  logic [DEPTH-1:0] pick_check;
+  logic [DEPTH-1:0] pick_data;
+  logic [DEPTH-1:0] gather_members;
+  logic [DEPTH-1:0] gather;
+  logic [DEPTH-1:0] data_ready;
+  logic [DEPTH-1:0] wait_d;
+  logic check_pick;
+  logic pick_free;
 
   // decode
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_decode
@@ -99,9 +127,29 @@ module ydm_txq_wr
     assign unpin_onehot[entry] = unpin_i && (unpin_idx_i == IDX_W'(entry));
     assign pick_onehot[entry] = pick_valid_i && (pick_idx_i == IDX_W'(entry));
     assign chained[entry] = |wr_waw_q[entry];
+    assign fill_done_onehot[entry] = fill_done_i && (fill_done_idx_i == IDX_W'(entry));
     assign match_o[entry] = wr_valid_q[entry] && (wr_addr_q[entry] == cam_addr_i);
     assign cover_o[entry] = (cam_need_i & ~wr_mask_q[entry]) == '0;
+    assign group_o[entry] = ecc_en_i && wr_valid_q[entry]
+        && (ecc_group_of(wr_addr_q[entry]) == ecc_group_of(cam_addr_i));
   end
+
+  // A picked write with ECC on issues its data WR first and stays queued. Its next pick is the
+  // check WR, which frees every check-pending write of its group that insertion leaves alone.
+  assign pick_data  = ecc_en_i ? (pick_onehot & ~wr_sent_q) : '0;
+  assign pick_check = pick_onehot & wr_sent_q;
+  assign check_pick = |pick_check;
+  assign pick_free  = ecc_en_i ? check_pick : pick_valid_i;
+
+  always_comb begin
+    gather_members = '0;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      gather_members |= pick_check[entry] ? wr_group_q[entry] : '0;
+    end
+  end
+
+  assign gather = ecc_en_i ? (pick_check | (gather_members & wr_valid_q & wr_sent_q & ~pinned_o
+      & ~keep_i)) : pick_onehot;
 
   for (genvar read = 0; read < RD_DEPTH; read++) begin : g_rd_decode
     assign rd_pick_onehot[read]   = rd_pick_valid_i && (rd_pick_idx_i == RD_IDX_W'(read));
@@ -144,7 +192,7 @@ module ydm_txq_wr
         wr_deadline_q[entry] <= alloc_deadline_i;
         wr_age_urgent_q[entry] <= alloc_urgent_i;
       end else begin
-        if (pick_onehot[entry]) begin
+        if (gather[entry]) begin
           wr_valid_q[entry]  <= 1'b0;
           wr_latest_q[entry] <= 1'b0;
         end else if (alloc_i && alloc_waw_i[entry]) begin
@@ -155,10 +203,42 @@ module ydm_txq_wr
         end
         wr_hit_q[entry] <= hit_next[entry];
         wr_war_q[entry] <= wr_war_q[entry] & ~rd_pick_onehot & ~rd_picked_onehot;
-        wr_waw_q[entry] <= wr_waw_q[entry] & ~pick_onehot & ~wr_picked_q;
+        wr_waw_q[entry] <= wr_waw_q[entry] & ~gather & ~wr_picked_q;
         if (wr_valid_q[entry] && (now_i == wr_deadline_q[entry])) begin
           wr_age_urgent_q[entry] <= 1'b1;
         end
+      end
+    end
+
+    // check-pending and fill-pending bits
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wr_sent_q[entry] <= 1'b0;
+        wr_fill_q[entry] <= 1'b0;
+      end else if (alloc_onehot[entry]) begin
+        wr_sent_q[entry] <= 1'b0;
+        wr_fill_q[entry] <= alloc_fill_i;
+      end else begin
+        if (gather[entry]) begin
+          wr_sent_q[entry] <= 1'b0;
+        end else if (pick_data[entry]) begin
+          wr_sent_q[entry] <= 1'b1;
+        end
+        if (fill_done_onehot[entry]) begin
+          wr_fill_q[entry] <= 1'b0;
+        end
+      end
+    end
+
+    // A new entry takes its row and its column of the group matrix, so a freed entry leaves
+    // no stale bit behind once its slot is used again.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wr_group_q[entry] <= '0;
+      end else if (alloc_onehot[entry]) begin
+        wr_group_q[entry] <= alloc_group_i;
+      end else if (alloc_i) begin
+        wr_group_q[entry][alloc_idx_i] <= alloc_group_i[entry];
       end
     end
 
@@ -182,19 +262,56 @@ module ydm_txq_wr
       rd_picked_q <= 1'b0;
       rd_picked_idx_q <= '0;
     end else begin
-      wr_picked_q <= pick_onehot;
+      wr_picked_q <= gather;
       rd_picked_q <= rd_pick_valid_i;
       rd_picked_idx_q <= rd_pick_idx_i;
+    end
+  end
+
+  // The other entries that a check WR frees leave the count one cycle late, which only delays
+  // the room they give back.
+  logic [IDX_W:0] gather_rest_count;
+
+  always_comb begin
+    gather_rest_count = '0;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      gather_rest_count += (IDX_W + 1)'(gather_rest_q[entry]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_count_q <= '0;
-    end else if (alloc_i && !pick_valid_i) begin
-      wr_count_q <= wr_count_q + 1'b1;
-    end else if (!alloc_i && pick_valid_i) begin
-      wr_count_q <= wr_count_q - 1'b1;
+      gather_rest_q <= '0;
+    end else begin
+      gather_rest_q <= gather & ~pick_onehot;
+      if (alloc_i && !pick_free) begin
+        wr_count_q <= wr_count_q + 1'b1 - gather_rest_count;
+      end else if (!alloc_i && pick_free) begin
+        wr_count_q <= wr_count_q - 1'b1 - gather_rest_count;
+      end else begin
+        wr_count_q <= wr_count_q - gather_rest_count;
+      end
+    end
+  end
+
+  // Wait rule of the check WR, registered off the pick path. A check-pending write waits while
+  // a write of its group can still issue its data WR, unless a write it would carry is urgent.
+  always_comb begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      data_ready[entry] = base_ready[entry] && !wr_sent_q[entry] && !wr_fill_q[entry];
+    end
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      wait_d[entry] = ecc_en_i && ((wr_group_q[entry] & data_ready) != '0) && !urgent_i[entry]
+          && ((wr_group_q[entry] & wr_valid_q & wr_sent_q & urgent_i) == '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_wait_q <= '0;
+    end else begin
+      wr_wait_q <= wait_d;
     end
   end
 
@@ -215,8 +332,10 @@ module ydm_txq_wr
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_out
     assign pinned_o[entry] = wr_pins_q[entry] != '0;
     assign pin_full_o[entry] = &wr_pins_q[entry];
-    assign ready_o[entry] = wr_valid_q[entry] && (wr_war_q[entry] == '0) && !chained[entry]
+    assign base_ready[entry] = wr_valid_q[entry] && (wr_war_q[entry] == '0) && !chained[entry]
         && !pinned_o[entry];
+    assign ready_o[entry] = base_ready[entry] && !wr_fill_q[entry]
+        && !(wr_sent_q[entry] && (wr_wait_q[entry] || !ecc_wr_ready_i));
   end
 
   assign valid_o = wr_valid_q;
@@ -229,6 +348,8 @@ module ydm_txq_wr
   assign war_o = wr_war_q;
   assign waw_o = wr_waw_q;
   assign age_urgent_o = wr_valid_q & wr_age_urgent_q;
+  assign check_o = wr_valid_q & wr_sent_q;
+  assign gather_o = wr_picked_q;
 
   // checks
 `ifdef YDM_ASSERT_ON
@@ -238,6 +359,16 @@ module ydm_txq_wr
 
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_stale
     assign chained_stale[entry] = |(wr_waw_q[entry] & wr_picked_q);
+  end
+
+  logic [DEPTH-1:0][DEPTH-1:0] group_transposed;
+
+  always_comb begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      for (int other = 0; other < DEPTH; other++) begin
+        group_transposed[entry][other] = wr_group_q[other][entry];
+      end
+    end
   end
 
   always_comb begin
@@ -267,15 +398,23 @@ module ydm_txq_wr
   `YDM_ASSERT(chain_older_a, chain_bad == '0)
   `YDM_ASSERT(latest_valid_a, (wr_latest_q & ~wr_valid_q) == '0)
   `YDM_ASSERT(oldest_unchained_a, (oldest & chained & ~chained_stale) == '0)
-  `YDM_ASSERT(count_matches_a, wr_count_q == ($countones(wr_valid_q)))
+  `YDM_ASSERT(count_matches_a,
+              wr_count_q == ($countones(wr_valid_q) + $countones(gather_rest_q)))
   `YDM_ASSERT(alloc_free_a, (alloc_onehot & ~free_o) == '0)
   `YDM_ASSERT(alloc_or_merge_a, !(alloc_i && merge_i))
   `YDM_ASSERT(merge_full_a, !merge_i || (&alloc_mask_i))
   `YDM_ASSERT(merge_target_a,
-              (merge_onehot & ~(wr_valid_q & wr_latest_q & ~pinned_o & ~pick_onehot)) == '0)
+              (merge_onehot & ~(wr_valid_q & wr_latest_q & ~pinned_o & ~pick_onehot & ~wr_sent_q)) == '0)
   `YDM_ASSERT(pin_target_a, (pin_onehot & ~(wr_valid_q & ~pin_full_o & ~pick_onehot)) == '0)
   `YDM_ASSERT(unpin_target_a, (unpin_onehot & ~pinned_o) == '0)
   `YDM_ASSERT(pinned_valid_a, (pinned_o & ~wr_valid_q) == '0)
   `YDM_ASSERT(pick_ready_a, (pick_onehot & ~ready_o) == '0)
+  `YDM_ASSERT(gather_left_alone_a, (gather & ~pick_onehot & (pinned_o | keep_i)) == '0)
+  `YDM_ASSERT(gather_check_pending_a, (gather & ~pick_onehot & ~(wr_valid_q & wr_sent_q)) == '0)
+  `YDM_ASSERT(sent_unchained_a, (wr_sent_q & chained & ~chained_stale) == '0)
+  `YDM_ASSERT(sent_valid_a, (wr_sent_q & ~wr_valid_q) == '0)
+  `YDM_ASSERT(ecc_off_state_a, ecc_en_i || ((wr_sent_q == '0) && (wr_group_q == '0)
+                                            && (wr_wait_q == '0) && (gather_rest_q == '0)))
+  `YDM_ASSERT(group_symmetric_a, wr_group_q == group_transposed)
 
 endmodule

@@ -146,6 +146,8 @@ class TxqEnv:
         dut = self.dut
         self.pins.rst_ni.value = 0
         self.pins.sched_cfg_i.value = pack(SCHED_CFG, age_cap=self.age_cap)
+        dut.ecc_en_i.value = 0
+        dut.ecc_wr_ready_i.value = 1
         self.pins.ins_valid_i.value = 0
         self.pins.ins_i.value = 0
         self.pins.bank_open_i.value = 0
