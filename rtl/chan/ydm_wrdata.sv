@@ -19,6 +19,10 @@ module ydm_wrdata
     input logic wb_we_i,
     input logic [WRQ_W-1:0] wb_slot_i,
     input slot_cmd_t [1:0] slot_i,
+    input logic ecc_en_i,
+    input ecc_slot_t [1:0] ecc_slot_i,
+    input ecc_wr_t ecc_wr_i,
+    output wr_line_t stage_line_o,
     input logic wd_start_i,
     output logic phy_wrdata_valid_o,
     output logic [PHY_DATA_W-1:0] phy_wrdata_o,
@@ -58,6 +62,10 @@ module ydm_wrdata
   // write data buffer
   logic wr_fetch;
   logic [WRQ_W-1:0] wr_fetch_slot;
+  logic check_fetch;
+  logic check_fetch_q;
+  wr_line_t check_line_q;
+  wr_line_t fetched_line;
   logic fwd_read;
   logic buffer_re;
   logic [WRQ_W-1:0] buffer_raddr;
@@ -116,14 +124,50 @@ module ydm_wrdata
     end
   end
 
+  assign stage_line_o = stage_q;
+
   // write command fetch, at most one write per cycle
+  // A check WR takes its payload from the slots and does not read the buffer.
   always_comb begin
     wr_fetch = 1'b0;
     wr_fetch_slot = '0;
+    check_fetch = 1'b0;
     for (int k = 0; k < 2; k++) begin
       if (slot_i[k].cmd.valid && (slot_i[k].cmd.cmd == CMD_WR)) begin
-        wr_fetch = 1'b1;
-        wr_fetch_slot |= WRQ_W'(slot_i[k].slot);
+        if (ecc_en_i && ecc_slot_i[k].check) begin
+          check_fetch = 1'b1;
+        end else begin
+          wr_fetch = 1'b1;
+          wr_fetch_slot |= WRQ_W'(slot_i[k].slot);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_fetch_q <= 1'b0;
+    end else begin
+      check_fetch_q <= check_fetch;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (check_fetch) begin
+      check_line_q.data <= ecc_wr_i.data;
+      check_line_q.strb <= ecc_wr_i.enable;
+    end
+  end
+
+  // with ecc on a data WR writes every word it touches whole
+  always_comb begin
+    fetched_line = buffer_rdata;
+    if (check_fetch_q) begin
+      fetched_line = check_line_q;
+    end else if (ecc_en_i) begin
+      for (int w = 0; w < ECC_WORDS; w++) begin
+        fetched_line.strb[w*ECC_WORDS+:ECC_WORDS] = {ECC_WORDS{
+            |buffer_rdata.strb[w*ECC_WORDS+:ECC_WORDS]}};
       end
     end
   end
@@ -151,7 +195,7 @@ module ydm_wrdata
     if (!rst_ni) begin
       fetch_q <= 1'b0;
     end else begin
-      fetch_q <= wr_fetch;
+      fetch_q <= wr_fetch || check_fetch;
     end
   end
 
@@ -164,7 +208,7 @@ module ydm_wrdata
   assign bypass = fetch_q && flight_empty && !flight_read_q && (!out_full || wd_start_i);
   assign flight_push = fetch_q && !bypass;
   assign out_push = flight_read_q || bypass;
-  assign out_data_in = flight_read_q ? flight_rdata : buffer_rdata;
+  assign out_data_in = flight_read_q ? flight_rdata : fetched_line;
 
   // a ram read is issued only when its data will find room next cycle
   always_comb begin
@@ -201,7 +245,7 @@ module ydm_wrdata
       .rst_ni (rst_ni),
       .we_i   (flight_push),
       .waddr_i(flight_wptr_q[FLIGHT_W-1:0]),
-      .wdata_i(buffer_rdata),
+      .wdata_i(fetched_line),
       .re_i   (flight_read),
       .raddr_i(flight_rptr_q[FLIGHT_W-1:0]),
       .rdata_o(flight_rdata)
@@ -337,6 +381,11 @@ module ydm_wrdata
   assign wr_on_slot[0] = slot_i[0].cmd.valid && (slot_i[0].cmd.cmd == CMD_WR);
   assign wr_on_slot[1] = slot_i[1].cmd.valid && (slot_i[1].cmd.cmd == CMD_WR);
 
+  logic check_on_slot;
+
+  assign check_on_slot = (wr_on_slot[0] && ecc_slot_i[0].check)
+      || (wr_on_slot[1] && ecc_slot_i[1].check);
+
   `YDM_ASSERT_INIT(depth_valid_a, WRQ_DEPTH >= 2)
   `YDM_ASSERT(one_wr_per_cycle_a, !(&wr_on_slot))
   `YDM_ASSERT(start_with_data_a, wd_start_i |-> !out_empty)
@@ -352,5 +401,6 @@ module ydm_wrdata
               fwd_fill_valid_o && !fwd_fill_ready_i |=> fwd_fill_valid_o && $stable
               (fwd_fill_owner_o))
   `YDM_ASSERT_KNOWN(wrdata_valid_known_a, phy_wrdata_valid_o)
+  `YDM_ASSERT(off_no_check_a, !ecc_en_i |-> !check_on_slot)
 
 endmodule
