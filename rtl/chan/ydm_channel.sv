@@ -31,6 +31,7 @@ module ydm_channel
   output logic                                   ecc_log_o,
   output ecc_log_t                               ecc_log_entry_o,
   output logic                                   ecc_uncorrectable_o,
+  output logic                                   ecc_inject_done_o,
 
   // port streams
   input  logic                                   read_any_i,
@@ -111,6 +112,8 @@ module ydm_channel
   logic       [WRQ_DEPTH-1:0][SEQ_W-1:0]     wr_seq;
   logic       [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_older;
   logic       [WRQ_DEPTH-1:0]                wr_cas_block;
+  logic       [WRQ_DEPTH-1:0]                wr_check;
+  logic       [WRQ_DEPTH-1:0]                wr_gather;
   logic       [RDQ_W:0]                      rd_count;
   logic       [WRQ_W:0]                      wr_count;
 
@@ -126,7 +129,9 @@ module ydm_channel
   logic                      ins_s1_valid;
   logic [PORT_W-1:0]         ins_s1_port;
   logic                      wb_we;
+  logic                      wb_merge;
   logic [WRQ_W-1:0]          wb_slot;
+  wr_line_t                  stage_line;
   logic                      fwd_req_valid;
   logic [WRQ_W-1:0]          fwd_req_slot;
   rb_owner_t                 fwd_req_owner;
@@ -190,6 +195,14 @@ module ydm_channel
   rb_owner_t                 fwd_fill_owner;
   logic [PIECE_W-1:0]        fwd_fill_data;
   logic                      fwd_fill_ready;
+
+  // inline ecc, static enable
+  logic                      ecc_en;
+  ecc_slot_t [1:0]           ecc_slot;
+  ecc_wr_t                   ecc_wr;
+  logic                      ecc_wr_ready;
+
+  assign ecc_en = cfg_i.map.ecc_en;
 
   logic chan_idle;
   logic req_pending;
@@ -296,6 +309,8 @@ module ydm_channel
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .age_stop_i     (traffic_stop),
+    .ecc_en_i       (ecc_en),
+    .ecc_wr_ready_i (ecc_wr_ready),
     .sched_cfg_i    (cfg_i.sched),
     .ins_valid_i    (ins_valid),
     .ins_i          (ins),
@@ -325,11 +340,14 @@ module ydm_channel
     .wr_seq_o       (wr_seq),
     .wr_older_o     (wr_older),
     .wr_cas_block_o (wr_cas_block),
+    .wr_check_o     (wr_check),
+    .wr_gather_o    (wr_gather),
     .rd_count_o     (rd_count),
     .wr_count_o     (wr_count),
     .ins_s1_valid_o (ins_s1_valid),
     .ins_s1_port_o  (ins_s1_port),
     .wb_we_o        (wb_we),
+    .wb_merge_o     (wb_merge),
     .wb_slot_o      (wb_slot),
     .fwd_req_valid_o(fwd_req_valid),
     .fwd_req_slot_o (fwd_req_slot),
@@ -364,6 +382,7 @@ module ydm_channel
     .wr_seq_i       (wr_seq),
     .wr_older_i     (wr_older),
     .wr_cas_block_i (wr_cas_block),
+    .wr_check_i     (wr_check),
     .rd_count_i     (rd_count),
     .wr_count_i     (wr_count),
     .fast_valid_i   (fast_valid),
@@ -398,6 +417,7 @@ module ydm_channel
     .wr_pick_valid_o(wr_pick_valid),
     .wr_pick_idx_o  (wr_pick_idx),
     .slot_o         (slot),
+    .ecc_slot_o     (ecc_slot),
     .hit_pending_o  (hit_pending)
   );
 
@@ -507,12 +527,7 @@ module ydm_channel
   end
 
   // inline ecc read side
-  // The queues and the scheduler issue no check rd or check wr yet, so every slot
-  // reaches the phy interface as a data rd or data wr with no cache line.
-  ecc_slot_t [1:0]           ecc_slot;
   ecc_slot_t [1:0]           ecc_slot_phy;
-  ecc_wr_t                   ecc_wr;
-  logic                      ecc_en;
   logic                      ecc_retire;
   logic                      ecc_fill;
   logic [PIECE_W-1:0]        ecc_fill_data;
@@ -525,9 +540,6 @@ module ydm_channel
   logic [ECC_WORD_W-1:0]     ecc_check;
   ecc_event_t                ecc_event;
 
-  assign ecc_en   = cfg_i.map.ecc_en;
-  assign ecc_slot = '0;
-  assign ecc_wr   = '0;
 
   ydm_ecc_read u_ecc_read (
     .clk_i         (clk_i),
@@ -569,10 +581,7 @@ module ydm_channel
     .ecc_en_i          (ecc_en),
     .ecc_slot_i        (ecc_slot_phy),
     .ecc_wr_i          (ecc_wr),
-    // check wrs are not issued yet, so nothing waits on the payload fifo
-    /* verilator lint_off PINCONNECTEMPTY */
-    .ecc_wr_ready_o    (),
-    /* verilator lint_on PINCONNECTEMPTY */
+    .ecc_wr_ready_o    (ecc_wr_ready),
     .phy_cmd_o         (phy_cmd_o),
     .wd_start_o        (wd_start),
     .phy_rddata_valid_i(phy_rddata_valid_i),
@@ -654,6 +663,10 @@ module ydm_channel
     .wb_we_i           (wb_we),
     .wb_slot_i         (wb_slot),
     .slot_i            (slot),
+    .ecc_en_i          (ecc_en),
+    .ecc_slot_i        (ecc_slot),
+    .ecc_wr_i          (ecc_wr),
+    .stage_line_o      (stage_line),
     .wd_start_i        (wd_start),
     .phy_wrdata_valid_o(phy_wrdata_valid_o),
     .phy_wrdata_o      (phy_wrdata_o),
@@ -685,6 +698,32 @@ module ydm_channel
     .refresh_debt_i (refresh_debt),
     .upd_ack_i      (phy_upd_ack_o || phy_retrain_ack_o),
     .counters_o     (counters_o)
+  );
+
+  // check bytes of the queued writes and the check wr payload
+  // The zero fill runs before init_done rises, so its check wrs never take the injection.
+  ydm_ecc_wcheck #(
+    .CHANNEL_INDEX(CHANNEL_INDEX),
+    .WRQ_DEPTH    (WRQ_DEPTH)
+  ) u_ecc_wcheck (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .enable_i      (ecc_en),
+    .inject_i      (cfg_i.ecc.inject),
+    .inject_allow_i(status_o.init_done),
+    .inject_done_o (ecc_inject_done_o),
+    .wb_we_i       (wb_we),
+    .wb_merge_i    (wb_merge),
+    .wb_slot_i     (wb_slot),
+    .stage_line_i  (stage_line),
+    .poison_set_i  (1'b0),
+    .poison_slot_i ('0),
+    .poison_words_i('0),
+    .slot_i        (slot),
+    .ecc_slot_i    (ecc_slot),
+    .gather_i      (wr_gather),
+    .addr_i        (wr_addr),
+    .ecc_wr_o      (ecc_wr)
   );
 
   ydm_ecc_counters u_ecc_counters (

@@ -96,9 +96,6 @@ module ydm_top
   logic           [NUM_CHANNELS-1:0]       ecc_log;
   ecc_log_t       [NUM_CHANNELS-1:0]       ecc_log_entry;
 
-  // no channel writes check bytes yet
-  assign ecc_inject_done = '0;
-
   ydm_regs #(
     .NUM_CHANNELS(NUM_CHANNELS),
     .NUM_PORTS   (NUM_PORTS),
@@ -333,6 +330,7 @@ module ydm_top
       .ecc_log_o         (ecc_log[c]),
       .ecc_log_entry_o   (ecc_log_entry[c]),
       .ecc_uncorrectable_o(ecc_uncorrectable[c]),
+      .ecc_inject_done_o (ecc_inject_done[c]),
       .read_any_i        (read_any),
       .read_soon_i       (read_soon[c]),
       .rd_req_valid_i    (rd_req_valid),
