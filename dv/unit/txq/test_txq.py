@@ -26,3 +26,8 @@ SOURCES = [RTL / name for name in (
 def test_txq(rdq_depth, wrq_depth):
     run(f"txq_{rdq_depth}x{wrq_depth}", "tb_txq", "txq_tb", sources=SOURCES,
         parameters={"RDQ_DEPTH": rdq_depth, "WRQ_DEPTH": wrq_depth}, test_dir=HERE)
+
+
+def test_txq_ecc():
+    run("txq_ecc_32x24", "tb_txq", "txq_ecc_tests", sources=SOURCES,
+        parameters={"RDQ_DEPTH": 32, "WRQ_DEPTH": 24}, test_dir=HERE)
