@@ -227,3 +227,46 @@ async def check_wr_waits_for_group(dut):
     dut.ecc_wr_ready_i.value = 1
     await ReadOnly()
     assert bit(dut.wr_ready_o.value, other)
+
+
+@cocotb.test()
+async def dr27_urgent_check_wr_does_not_wait(dut):
+    """W has issued its data WR and becomes urgent by age while a younger write W' of its
+    group is ready for its data WR. W's check WR waits for W' only until W is urgent, and then
+    carries W alone."""
+    drv = Driver(dut)
+    await drv.start()
+    age_cap = 24
+    dut.sched_cfg_i.value = pack(SCHED_CFG, age_cap=age_cap)
+    drv.insert(True, A0)
+    await drv.cycle()
+    await settle(drv)
+    w = drv.write_index(A0)
+    drv.pick_write(w)
+    await drv.cycle()
+    drv.insert(True, A2)
+    await drv.cycle()
+    await settle(drv)
+    young = drv.write_index(A2)
+    waited = 0
+    urgent_for = 0
+    while True:
+        await ReadOnly()
+        urgent = int(dut.wr_urgent_o.value)
+        ready = int(dut.wr_ready_o.value)
+        assert (ready >> young) & 1 and not (urgent >> young) & 1, \
+            "W' is not a ready, non-urgent write"
+        if (ready >> w) & 1:
+            break
+        urgent_for += (urgent >> w) & 1
+        assert urgent_for < 2, "the urgent W still waits for W'"
+        assert waited < 4 * age_cap, "W never became ready"
+        waited += 1
+        await FallingEdge(dut.clk_i)
+    assert (urgent >> w) & 1, "W's check WR did not wait for W' before W was urgent"
+    await FallingEdge(dut.clk_i)
+    drv.pick_write(w)
+    await drv.cycle()
+    await ReadOnly()
+    assert int(dut.wr_gather_o.value) == 1 << w, "W's check WR carried the unissued W'"
+    assert (int(dut.wr_valid_o.value) >> young) & 1
