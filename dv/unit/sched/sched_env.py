@@ -63,6 +63,9 @@ PHY_W = 49
 OWNER_W = 15
 SLOT_W = PHY_W + OWNER_W + 6
 ADDR_W = 28
+# ecc slot fields: check, fill, hit, line (4), need (8), check first
+ECC_SLOT_W = 15
+CHECK_COLUMN = 56
 
 
 def pack(fields, values):
@@ -309,6 +312,9 @@ class Entry:
         self.hit = False
         self.tag = None
         self.issued = None
+        # a write with inline ECC issues a data WR, then the check WR of its group
+        self.ecc = False
+        self.check = False
 
     def age(self, cycle):
         return cycle - self.born
@@ -508,6 +514,9 @@ class Harness:
             self.put(f"{prefix}_hit_i", hit)
             self.put(f"{prefix}_urgent_i", urgent)
             self.put(f"{prefix}_count_i", queue.count())
+            if prefix == "wr":
+                self.put("wr_check_i", sum(1 << index for index, entry in queue.entries.items()
+                                           if entry.check))
             if queue.dirty:
                 queue.dirty = False
                 addr = seqs = owners = older = 0
@@ -578,6 +587,7 @@ class Harness:
         traffic_kinds = [c for c in commands if c.name in ("RD", "WR", "ACT")]
         if traffic_kinds and self.hold_prev:
             self.fail(f"traffic {traffic_kinds} issued under hold")
+        ecc_slots = int(dut.ecc_slot_o.value)
         for want in expected:
             match = [c for c in commands if c.name == want[0]]
             if not match:
@@ -585,8 +595,13 @@ class Harness:
                 continue
             got = match[0]
             entry = want[1]
-            if got.bank != entry.bank or got.row != entry.row or got.col != entry.col:
+            check = len(want) > 2 and want[2]
+            col = CHECK_COLUMN + (entry.col >> 3) if check else entry.col
+            if got.bank != entry.bank or got.row != entry.row or got.col != col:
                 self.fail(f"{want[0]} address mismatch")
+            position = commands.index(got)
+            if bool((ecc_slots >> (position * ECC_SLOT_W + ECC_SLOT_W - 1)) & 1) != check:
+                self.fail(f"{want[0]} check bit of the ECC slot differs from the pick")
             if want[0] == "RD" and got.owner != entry.owner:
                 self.fail("RD owner mismatch")
             if want[0] == "WR" and got.slot != entry.index:
@@ -650,9 +665,20 @@ class Harness:
                     self.fail(f"{prefix} pick of an entry that is not ready or not a hit")
                 if prefix == "wr" and (self.wr_cas_block >> index) & 1:
                     self.fail("write pick of the blocked write")
-                queue.remove(index, cycle)
-                entry.issued = cycle + 1
-                self.expect_slot.append(("RD" if prefix == "rd" else "WR", entry))
+                check = prefix == "wr" and entry.check
+                if prefix == "wr" and entry.ecc and not entry.check:
+                    entry.check = True
+                    entry.data_issued = cycle + 1
+                else:
+                    queue.remove(index, cycle)
+                    entry.issued = cycle + 1
+                if check:
+                    # the check WR frees every check-pending write of the group
+                    group = (entry.bank, entry.row, entry.col >> 3)
+                    for other in [i for i, e in queue.entries.items()
+                                  if e.check and (e.bank, e.row, e.col >> 3) == group]:
+                        queue.remove(other, cycle).issued = cycle + 1
+                self.expect_slot.append(("RD" if prefix == "rd" else "WR", entry, check))
                 self.cas_log.append((cycle + 1, entry))
         if int(dut.rd_pick_valid_o.value) and int(dut.wr_pick_valid_o.value):
             self.fail("two picks in one cycle")

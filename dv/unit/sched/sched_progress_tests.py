@@ -458,3 +458,35 @@ async def dr23_refilling_write_queue_keeps_the_change(dut):
                 f"read to bank {read.bank} issued {waited} cycles after its ACT, bound {bound}"
     await drain_all(h, 3000)
     h.assert_clean()
+
+
+@cocotb.test()
+async def dr27_urgent_check_wr_behind_urgent_hits(dut):
+    """DR27: the oldest urgent write W has issued its data WR, a young ready write W' of its
+    ECC group is not urgent, and twenty urgent row hits wait in other banks. The queue offers
+    W's check WR as ready because W is urgent, so the check WR issues within the bound, to
+    column 56 + (c >> 3) with the check bit of its ECC slot, and carries W alone."""
+    h = Harness(dut, seed=227, sched={"age_cap": 4000, "page_policy": PAGE_OPEN})
+    await h.start(watchdog_cycles=4000)
+    write = h.add("wr", 3, 10, 8)
+    write.ecc = True
+    write.check = True
+    write.forced_urgent = True
+    young = h.add("wr", 3, 10, 9)
+    young.ecc = True
+    hits = []
+    for k in range(20):
+        hit = h.add("wr", 4 + k % 4, 7, k)
+        hit.forced_urgent = True
+        hits.append(hit)
+    start = h.cycle
+    await until_issued(h, [write], urgent_bound(h) + 40)
+    assert write.issued is not None, "the urgent write's check WR did not issue"
+    assert write.issued - start <= urgent_bound(h), \
+        f"check WR after {write.issued - start} cycles, bound {urgent_bound(h)}"
+    checks = [c for cyc, c in h.issued if c.name == "WR" and c.col >= 56]
+    assert [(c.bank, c.col) for c in checks][:1] == [(3, 57)], f"check WRs {checks}"
+    assert young.issued is None or young.issued > write.issued, \
+        "W' was freed by a check WR before W's"
+    await drain_all(h, 3000)
+    h.assert_clean()
