@@ -174,11 +174,13 @@ module ydm_ecc_wcheck
   assign inject_done_o = inject;
 
   // checks
+`ifdef YDM_ASSERT_ON
   logic [LANES-1:0] lane_twice;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_check
     assign lane_twice[lane] = !$onehot0(lane_select[lane]);
   end
+`endif
 
   `YDM_ASSERT(one_write_per_lane_a, lane_twice == '0)
   `YDM_ASSERT(carries_a_write_a, check_wr |-> (gather_i != '0))
