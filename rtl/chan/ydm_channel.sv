@@ -412,6 +412,7 @@ module ydm_channel
     .stop_i         (traffic_stop),
     .refresh_debt_i (refresh_debt),
     .refresh_cfg_i  (cfg_i.refresh),
+    .ecc_en_i       (ecc_en),
     .rd_pick_valid_o(rd_pick_valid),
     .rd_pick_idx_o  (rd_pick_idx),
     .wr_pick_valid_o(wr_pick_valid),

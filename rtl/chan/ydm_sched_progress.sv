@@ -20,6 +20,7 @@ module ydm_sched_progress
     input slot_cmd_t [1:0] slot_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [7:0] refresh_debt_i,
+    input logic ecc_en_i,
     input logic maint_urgent_i,
     input logic maint_gnt_i,
     input logic hold_i,
@@ -188,9 +189,11 @@ module ydm_sched_progress
   assign maint_counted = maint_gnt_i && (refresh_counted ||
       (maint_cmd_i.cmd inside {CMD_MRR, CMD_MRW, CMD_MPC}));
 
+  // with inline ECC an entry issues one more CAS and can wait for a cache line or its fill
   assign progress_bound = (20'(sched_cfg_i.min_batch) + 20'd3) * 20'(tset_i.t_rc) +
       20'(tset_i.t_rcd) + 20'(tset_i.wl) + 20'(tset_i.t_wr) + 20'(tset_i.t_rtw) +
-      20'(tset_i.t_wtr_l) + 20'(4) * 20'(piece_cycles) + 20'd16;
+      20'(tset_i.t_wtr_l) + 20'(4) * 20'(piece_cycles) + 20'd16 +
+      (ecc_en_i ? 20'(tset_i.rl) + 20'(3) * 20'(piece_cycles) + 20'(tset_i.t_ccd_l) + 20'd8 : '0);
   assign urgent_bound = urgent_extra_q + progress_bound;
 
   logic traffic_counted;

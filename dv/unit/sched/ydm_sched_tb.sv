@@ -136,6 +136,7 @@ module ydm_sched_tb
       .stop_i         (hold_i || upd_hold_i),
       .refresh_debt_i ('0),
       .refresh_cfg_i  ('0),
+      .ecc_en_i       (1'b0),
       .rd_pick_valid_o(rd_pick_valid_o),
       .rd_pick_idx_o  (rd_pick_idx_o),
       .wr_pick_valid_o(wr_pick_valid_o),
