@@ -384,7 +384,7 @@ module ydm_txq
       end
       for (int other = 0; other < WRQ_DEPTH; other++) begin
         if (wr_valid_o[write] && wr_waw[write][other] && !wr_valid_o[other]
-            && !(wr_new_q[write] && wr_gone_q[other])) begin
+            && !((wr_new_q[write] || ecc_en_i) && wr_gone_q[other])) begin
           waw_stale_bad[write] = 1'b1;
         end
       end

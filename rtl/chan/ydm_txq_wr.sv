@@ -118,6 +118,7 @@ module ydm_txq_wr
   logic [DEPTH-1:0] wait_d;
   logic check_pick;
   logic pick_free;
+  logic [DEPTH-1:0] pick_free_onehot;
 
   // decode
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_decode
@@ -140,6 +141,10 @@ module ydm_txq_wr
   assign pick_check = pick_onehot & wr_sent_q;
   assign check_pick = |pick_check;
   assign pick_free  = ecc_en_i ? check_pick : pick_valid_i;
+
+  // Chains on the other writes of a check WR clear a cycle later from the registered gather,
+  // which keeps the group matrix off the path from the pick to every chain bit.
+  assign pick_free_onehot = ecc_en_i ? pick_check : pick_onehot;
 
   always_comb begin
     gather_members = '0;
@@ -203,7 +208,7 @@ module ydm_txq_wr
         end
         wr_hit_q[entry] <= hit_next[entry];
         wr_war_q[entry] <= wr_war_q[entry] & ~rd_pick_onehot & ~rd_picked_onehot;
-        wr_waw_q[entry] <= wr_waw_q[entry] & ~gather & ~wr_picked_q;
+        wr_waw_q[entry] <= wr_waw_q[entry] & ~pick_free_onehot & ~wr_picked_q;
         if (wr_valid_q[entry] && (now_i == wr_deadline_q[entry])) begin
           wr_age_urgent_q[entry] <= 1'b1;
         end
