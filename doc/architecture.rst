@@ -71,6 +71,9 @@ Hierarchy
    * - ``ydm_ecc_read_check``
      - one per channel, in ``ydm_phy_if``
      - Decode stage of read data (two ``ydm_ecc_dec``), error bit and error events
+   * - ``ydm_ecc_wcheck``
+     - one per channel
+     - Encode stage and check bytes of the write slots, check WR payload and injection
    * - ``ydm_counters``
      - one per channel
      - Performance counters and snapshot
@@ -171,7 +174,7 @@ An idle read would lose its fast-path ACT to any refresh issued in the few cycle
 Inline ECC codec
 ----------------
 
-The codec is used only with inline ECC. The decoder sits in the decode stage of the read side (ECC read side, below), and no build instantiates the encoder yet. ``ydm_ecc_enc`` computes the eight check bytes of a piece and ``ydm_ecc_dec`` checks and corrects one 256-bit beat of four words. Both take the H matrix from ``ydm_ecc_pkg``, where it is written out as a table of 64 columns. Check bit r of a word is the XOR of the 26 data bits whose column has bit r set. The poison bit of the encoder and the stored check bit of the decoder enter the same tree, so every check and syndrome bit is a tree of 27 inputs and five levels of two-input XOR. The tree is built from the covered bits listed in ``ECC_TAPS``, because a tree over the masked 64-bit word keeps six levels after its constant inputs are removed. Mapped by Yosys without ABC, the longest decoder path runs through 25 simple gates from a data bit to the result flops (syndrome, column compare, status).
+The codec is used only with inline ECC. The decoder sits in the decode stage of the read side and the encoder in the encode stage of the write side (ECC read side and ECC write side, below). ``ydm_ecc_enc`` computes the eight check bytes of a piece and ``ydm_ecc_dec`` checks and corrects one 256-bit beat of four words. Both take the H matrix from ``ydm_ecc_pkg``, where it is written out as a table of 64 columns. Check bit r of a word is the XOR of the 26 data bits whose column has bit r set. The poison bit of the encoder and the stored check bit of the decoder enter the same tree, so every check and syndrome bit is a tree of 27 inputs and five levels of two-input XOR. The tree is built from the covered bits listed in ``ECC_TAPS``, because a tree over the masked 64-bit word keeps six levels after its constant inputs are removed. Mapped by Yosys without ABC, the longest decoder path runs through 25 simple gates from a data bit to the result flops (syndrome, column compare, status).
 
 The encoder inverts the low seven bits of the check byte of a word whose poison input is set. The stored check byte of a poisoned word is then the encoded byte XOR ``8'h7F``, and that word decodes as uncorrectable whatever its data, also with one more flipped bit. ``REGISTERED`` selects where the check bytes appear. With 1 (the default) they are registered and follow the data by one cycle, which is the encode stage after insertion stage 2 and in the merge step. With 0 the encoder is only the XOR trees and the enclosing stage registers their result.
 
@@ -313,6 +316,19 @@ Every piece lasts at least two cycles on the data bus, so the check bytes of a d
 The decode stage (``ydm_ecc_read_check``) takes the assembled piece in the cycle of its last read data, decodes its eight words against the eight check bytes with two beat decoders (``ydm_ecc_dec``), and registers the result, so the return buffer write and the cut-through see the line one cycle later than with ECC off. With ECC off both decoders are bypassed combinationally and add no cycle. Corrected data goes on to the return line. A needed word that decodes as uncorrectable (the poison pattern included) sets the error bit of the line, ``rb_fill_error_o`` of the channel, which travels with the fill owner to the ports. The owner port's tag table raises that tag's response to ``SLVERR``, the same field that carries ``DECERR`` for an out-of-range piece, so the R sequencer sends ``SLVERR`` on every beat of the piece, read out or cut through. A check RD's data goes to the cache only and never to a return line. MRR data is not decoded.
 
 The decode stage also forms the channel's error events in the cycle of the return line: the numbers of needed words corrected and uncorrectable, and a log request with the piece address, the first word in error (the lowest uncorrectable word, otherwise the lowest corrected word), its syndrome, its class and the fill flag. Together with the issue events (check RD, data RD with the cache-hit flag, check WR) they form ``ecc_event_t``. ``ydm_ecc_counters`` registers the events and keeps the five live counters, which follow SNAPSHOT and COUNTER_CLEAR as ``ydm_counters`` does. The register block keeps the first-error log of every channel and sets ``IRQ_STATUS.ECC_UNCORRECTABLE`` from the channels' uncorrectable events.
+
+ECC write side
+--------------
+
+With ``ECC_EN`` set, the pick of a write entry issues its data WR, and the entry stays queued with its check-pending bit set. Its next pick issues the check WR of its group, at column ``{3'b111, col[5:3]}`` of the same bank and row, and frees every entry that the check WR carries. The queue shows the two states as one entry to the scheduler, so the batch, mode, row and progress rules count a check WR as an ordinary WR of that entry. ``wr_check_o`` tells the scheduler which CAS the entry issues, and ``ydm_sched_issue`` sets the column and the check flag of the ECC slot.
+
+Each write entry has a row of the group matrix, which marks the other entries of its ECC group (bank, row and column bits 5:3). Insertion stage 1 compares the group beside the address CAM, and stage 2 adds the piece ahead of it, as it does for the address. A new entry writes its own row and its column in every other row, so a freed entry leaves no stale bit once its slot is reused.
+
+The check WR carries its gather vector: the picked entry and every check-pending entry of its group, less any entry that is pinned or that insertion stage 2 pins or holds in the same cycle (DR25). Those stay check-pending and issue a check WR of their own later. The gather vector clears the valid bits at the end of the pick cycle and is registered. The registered vector frees the slots one cycle later, releases the reads held on the carried writes and clears the chains on them, and the count drops for the carried entries other than the picked one, so ``wr_count_o`` may exceed the valid entries for one cycle. A write whose data WR has issued takes no merge. A check-pending entry is not ready while ``ecc_wr_ready_o`` of the PHY interface is low, and while another entry of its group is ready for its data WR, unless the entry or a check-pending entry of its group is urgent (DR27). That wait bit is registered from the queue state, so it follows the urgency with one cycle of delay. A fill-pending bit per entry (clear until fills are built) makes an entry not ready.
+
+``ydm_ecc_wcheck`` holds, per write slot, eight check bytes, eight word-written bits and eight poison bits. The encode stage (``ydm_ecc_enc``, registered) takes the staging line as the write data buffer writes it in insertion stage 2 and writes the check bytes of the words that the piece writes whole one cycle later. A new entry replaces the written bits, and a merge adds its whole words to them. Every data WR reaches the device at least three cycles after its insertion and its check WR one pick later, so the check bytes are in place before any check WR can carry the entry (``gathered_encoded_a``).
+
+In the cycle that the check WR is on the slots, the registered gather vector selects one entry per 8-byte lane, at lane ``col[2:0]`` of the entry (``one_write_per_lane_a``). The lane carries the entry's check bytes, with ``8'h7F`` XORed into a poisoned word, and the enable of its written words. While ``ECC_INJECT.ARM`` names the channel and the channel's ``INIT_DONE`` is set, the injection inverts ``BIT_A``, and ``BIT_B`` with ``TWO_BITS``, in every enabled byte, and ``inject_done_o`` tells the register block to clear ``ARM``. The zero fill runs before ``INIT_DONE`` rises, so its check WRs are never corrupted. The payload goes to the PHY interface's check WR FIFO and, registered, to the write data buffer. The buffer sends it instead of a slot read, with the enables as strobes, and does not read the buffer for a check WR. With ECC on, the buffer widens the strobes of a data WR to whole words.
 
 Verification access
 -------------------
