@@ -324,9 +324,9 @@ With ``ECC_EN`` set, the pick of a write entry issues its data WR, and the entry
 
 Each write entry has a row of the group matrix, which marks the other entries of its ECC group (bank, row and column bits 5:3). Insertion stage 1 compares the group beside the address CAM, and stage 2 adds the piece ahead of it, as it does for the address. A new entry writes its own row and its column in every other row, so a freed entry leaves no stale bit once its slot is reused.
 
-The check WR carries its gather vector: the picked entry and every check-pending entry of its group, less any entry that is pinned or that insertion stage 2 pins or holds in the same cycle (DR25). Those stay check-pending and issue a check WR of their own later. The gather vector clears the valid bits at the end of the pick cycle and is registered. The registered vector frees the slots one cycle later, releases the reads held on the carried writes and clears the chains on them, and the count drops for the carried entries other than the picked one, so ``wr_count_o`` may exceed the valid entries for one cycle. A write whose data WR has issued takes no merge. A check-pending entry is not ready while ``ecc_wr_ready_o`` of the PHY interface is low, and while another entry of its group is ready for its data WR, unless the entry or a check-pending entry of its group is urgent (DR27). That wait bit is registered from the queue state, so it follows the urgency with one cycle of delay. A fill-pending bit per entry (clear until fills are built) makes an entry not ready.
+The check WR carries its gather vector: the picked entry and every check-pending entry of its group, less any entry that is pinned or that insertion stage 2 pins or holds in the same cycle (DR25). Those stay check-pending and issue a check WR of their own later. The gather vector clears the valid bits at the end of the pick cycle and is registered. The registered vector frees the slots one cycle later, releases the reads held on the carried writes and clears the chains on them, and the count drops for the carried entries other than the picked one only then, so ``wr_count_o`` may exceed the valid entries for one cycle. A write whose data WR has issued takes no merge. A check-pending entry is not ready while ``ecc_wr_ready_o`` of the PHY interface is low, and while another entry of its group is ready for its data WR, unless the entry or a check-pending entry of its group is urgent (DR27). That wait bit is registered from the queue state, so it follows the urgency with one cycle of delay. A fill-pending bit per entry (clear until fills are built) makes an entry not ready.
 
-``ydm_ecc_wcheck`` holds, per write slot, eight check bytes, eight word-written bits and eight poison bits. The encode stage (``ydm_ecc_enc``, registered) takes the staging line as the write data buffer writes it in insertion stage 2 and writes the check bytes of the words that the piece writes whole one cycle later. A new entry replaces the written bits, and a merge adds its whole words to them. Every data WR reaches the device at least three cycles after its insertion and its check WR one pick later, so the check bytes are in place before any check WR can carry the entry (``gathered_encoded_a``).
+``ydm_ecc_wcheck`` holds, per write slot, eight check bytes, eight word-written bits and eight poison bits. The encode stage (``ydm_ecc_enc``, registered) takes the staging line as the write data buffer writes it in insertion stage 2 and writes the check bytes of the words that the piece writes whole one cycle later. A new entry replaces the written bits, and a merge adds its whole words to them. An entry can issue its data WR two cycles after insertion stage 2 at the earliest and be carried by a check WR only after that, so its check bytes are in place in time (``gathered_encoded_a``).
 
 In the cycle that the check WR is on the slots, the registered gather vector selects one entry per 8-byte lane, at lane ``col[2:0]`` of the entry (``one_write_per_lane_a``). The lane carries the entry's check bytes, with ``8'h7F`` XORed into a poisoned word, and the enable of its written words. While ``ECC_INJECT.ARM`` names the channel and the channel's ``INIT_DONE`` is set, the injection inverts ``BIT_A``, and ``BIT_B`` with ``TWO_BITS``, in every enabled byte, and ``inject_done_o`` tells the register block to clear ``ARM``. The zero fill runs before ``INIT_DONE`` rises, so its check WRs are never corrupted. The payload goes to the PHY interface's check WR FIFO and, registered, to the write data buffer. The buffer sends it instead of a slot read, with the enables as strobes, and does not read the buffer for a check WR. With ECC on, the buffer widens the strobes of a data WR to whole words.
 
