@@ -37,6 +37,7 @@ module ydm_sched
     input logic [WRQ_DEPTH-1:0][SEQ_W-1:0] wr_seq_i,
     input logic [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_older_i,
     input logic [WRQ_DEPTH-1:0] wr_cas_block_i,
+    input logic [WRQ_DEPTH-1:0] wr_check_i,
     input logic [RDQ_W:0] rd_count_i,
     input logic [WRQ_W:0] wr_count_i,
     input logic fast_valid_i,
@@ -68,6 +69,7 @@ module ydm_sched
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [7:0] refresh_debt_i,
     input refresh_cfg_t refresh_cfg_i,
+    input logic ecc_en_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic rd_pick_valid_o,
     output logic [RDQ_W-1:0] rd_pick_idx_o,
@@ -301,6 +303,7 @@ module ydm_sched
   logic rd_cas_valid, wr_cas_valid, rd_act_valid, wr_act_valid;
   logic [RDQ_W-1:0] rd_cas_idx;
   logic [WRQ_W-1:0] wr_cas_idx;
+  logic wr_cas_check;
   dram_addr_t rd_cas_addr, rd_act_addr, wr_cas_addr, wr_act_addr;
   rb_owner_t rd_cas_owner;
   ecc_slot_t rd_cas_ecc, wr_cas_ecc;
@@ -336,6 +339,7 @@ module ydm_sched
       .wr_addr_i       (wr_addr_i),
       .wr_older_i      (wr_older_i),
       .wr_cas_block_i  (wr_cas_block_i),
+      .wr_check_i      (wr_check_i),
       .wr_cas_q_i      (wr_cas_q),
       .wr_act_q_i      (wr_act_q),
       .wr_act_alt_q_i  (wr_act_alt_q),
@@ -359,6 +363,7 @@ module ydm_sched
       .wr_cas_valid_o  (wr_cas_valid),
       .wr_cas_idx_o    (wr_cas_idx),
       .wr_cas_addr_o   (wr_cas_addr),
+      .wr_cas_check_o  (wr_cas_check),
       .rd_act_valid_o  (rd_act_valid),
       .rd_act_addr_o   (rd_act_addr),
       .rd_act_urgent_o (rd_act_urgent),
@@ -367,8 +372,11 @@ module ydm_sched
       .wr_act_urgent_o (wr_act_urgent)
   );
 
-  // writes issue data wrs only
-  assign wr_cas_ecc = '0;
+  // a check wr carries its group's check bytes only, the payload comes from the write side
+  always_comb begin
+    wr_cas_ecc = '0;
+    wr_cas_ecc.check = wr_cas_check;
+  end
 
   // activate candidates registered by stage 1, for the fast activate
   logic queue_act;
@@ -553,6 +561,7 @@ module ydm_sched
       .maint_cmd_i       (maint_cmd_i),
       .slot_i            (slot_o),
       .refresh_debt_i    (refresh_debt_i),
+      .ecc_en_i          (ecc_en_i),
       .maint_urgent_i    (maint_urgent_i),
       .maint_gnt_i       (maint_gnt_o),
       .hold_i            (hold_i),
