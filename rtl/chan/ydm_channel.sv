@@ -215,13 +215,9 @@ module ydm_channel
   logic [PIECE_W-1:0]        fwd_fill_data;
   logic                      fwd_fill_ready;
 
-  // inline ecc, static enable
-  logic                      ecc_en;
-  ecc_slot_t [1:0]           ecc_slot;
+  // inline ecc write side
   ecc_wr_t                   ecc_wr;
   logic                      ecc_wr_ready;
-
-  assign ecc_en = cfg_i.map.ecc_en;
 
   logic chan_idle;
   logic req_pending;
@@ -375,7 +371,6 @@ module ydm_channel
     .fwd_req_ready_i(fwd_req_ready),
     .fwd_done_i     (fwd_done),
     .fwd_done_slot_i(fwd_done_slot),
-    .ecc_en_i       (ecc_en),
     .ecc_group_o    (ecc_lookup_group),
     .ecc_hit_i      (ecc_lookup_hit),
     .ecc_line_i     (ecc_lookup_line),
@@ -450,7 +445,6 @@ module ydm_channel
     .stop_i         (traffic_stop),
     .refresh_debt_i (refresh_debt),
     .refresh_cfg_i  (cfg_i.refresh),
-    .ecc_en_i       (ecc_en),
     .rd_pick_valid_o(rd_pick_valid),
     .rd_pick_idx_o  (rd_pick_idx),
     .rd_pick_check_o(rd_pick_check),

@@ -69,7 +69,6 @@ module ydm_sched
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [7:0] refresh_debt_i,
     input refresh_cfg_t refresh_cfg_i,
-    input logic ecc_en_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic rd_pick_valid_o,
     output logic [RDQ_W-1:0] rd_pick_idx_o,
@@ -561,7 +560,6 @@ module ydm_sched
       .maint_cmd_i       (maint_cmd_i),
       .slot_i            (slot_o),
       .refresh_debt_i    (refresh_debt_i),
-      .ecc_en_i          (ecc_en_i),
       .maint_urgent_i    (maint_urgent_i),
       .maint_gnt_i       (maint_gnt_o),
       .hold_i            (hold_i),

@@ -21,7 +21,6 @@ module ydm_sched_progress
     input slot_cmd_t [1:0] slot_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [7:0] refresh_debt_i,
-    input logic ecc_en_i,
     input logic maint_urgent_i,
     input logic maint_gnt_i,
     input logic hold_i,

@@ -63,7 +63,6 @@ module ydm_txq
     input logic [WRQ_W-1:0] fwd_done_slot_i,
 
     // inline ecc read side
-    input logic ecc_en_i,
     output ecc_group_t ecc_group_o,
     input logic ecc_hit_i,
     input logic [ECC_LINE_W-1:0] ecc_line_i,
@@ -181,7 +180,6 @@ module ydm_txq
       .new_hit_o      (new_hit),
       .new_deadline_o (new_deadline),
       .new_urgent_o   (new_urgent),
-      .ecc_en_i       (ecc_en_i),
       .ecc_group_o    (ecc_group_o),
       .ecc_hit_i      (ecc_hit_i),
       .ecc_line_i     (ecc_line_i),
@@ -221,7 +219,6 @@ module ydm_txq
       .alloc_hold_idx_i(latest_idx),
       .alloc_deadline_i(new_deadline),
       .alloc_urgent_i  (new_urgent),
-      .ecc_en_i        (ecc_en_i),
       .alloc_checked_i (new_checked),
       .alloc_line_i    (new_ecc_line),
       .alloc_need_i    (new_mask),

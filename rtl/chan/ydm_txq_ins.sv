@@ -68,7 +68,6 @@ module ydm_txq_ins
     output logic new_urgent_o,
 
     // ecc cache lookup of a read, and its line through the insertion window
-    input logic ecc_en_i,
     output ecc_group_t ecc_group_o,
     input logic ecc_hit_i,
     input logic [ECC_LINE_W-1:0] ecc_line_i,

@@ -32,7 +32,6 @@ module ydm_txq_rd
     input logic alloc_urgent_i,
 
     // inline ecc, the new entry's cache line and the cache's broadcasts
-    input logic ecc_en_i,
     input logic alloc_checked_i,
     input logic [ECC_LINE_W-1:0] alloc_line_i,
     input logic [PIECE_BYTES-1:0] alloc_need_i,
