@@ -459,7 +459,7 @@ class Harness:
                      "wr_cas_block_i", "wr_check_i", "rd_count_i", "wr_count_i", "fast_valid_i",
                      "fast_addr_i", "bank_block_i", "maint_req_i", "maint_cmd_i",
                      "maint_urgent_i", "seq_cmd_req_i", "seq_cmd_i", "hold_i", "drain_i",
-                     "upd_hold_i", "seq_busy_i", "power_i"):
+                     "upd_hold_i", "seq_busy_i", "power_i", "ecc_en_i"):
             getattr(dut, name).value = 0
 
     # traffic
@@ -515,6 +515,9 @@ class Harness:
             self.put(f"{prefix}_urgent_i", urgent)
             self.put(f"{prefix}_count_i", queue.count())
             if prefix == "wr":
+                # ecc is on once a case queues a write with its check pending
+                if any(entry.ecc for entry in queue.entries.values()):
+                    self.put("ecc_en_i", 1)
                 self.put("wr_check_i", sum(1 << index for index, entry in queue.entries.items()
                                            if entry.check))
             if queue.dirty:

@@ -33,6 +33,7 @@ module ydm_sched_tb
     input  logic        [ WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_older_i,
     input  logic        [ WRQ_DEPTH-1:0]                wr_cas_block_i,
     input  logic        [ WRQ_DEPTH-1:0]                wr_check_i,
+    input  logic                                        ecc_en_i,
     input  logic        [       RDQ_W:0]                rd_count_i,
     input  logic        [       WRQ_W:0]                wr_count_i,
     input  logic                                        fast_valid_i,
@@ -97,8 +98,8 @@ module ydm_sched_tb
       .rd_owner_i     (rd_owner_i),
       .rd_seq_i       (rd_seq_i),
       .rd_older_i     (rd_older_i),
-      .ecc_en_i       (1'b0),
-      .rd_checked_i   ('0),
+      .ecc_en_i       (ecc_en_i),
+      .rd_checked_i   ('1),
       .rd_ecc_line_i  ('0),
       .rd_own_check_i ('0),
       .rd_need_i      ('0),
@@ -141,13 +142,11 @@ module ydm_sched_tb
       .stop_i         (hold_i || upd_hold_i),
       .refresh_debt_i ('0),
       .refresh_cfg_i  ('0),
-      .ecc_en_i       (1'b0),
       .rd_pick_valid_o(rd_pick_valid_o),
       .rd_pick_idx_o  (rd_pick_idx_o),
-      // inline ecc is off in this bench
+      // the bench models no cache, so no read issues a check RD
       /* verilator lint_off PINCONNECTEMPTY */
       .rd_pick_check_o(),
-      .ecc_slot_o     (),
       /* verilator lint_on PINCONNECTEMPTY */
       .wr_pick_valid_o(wr_pick_valid_o),
       .wr_pick_idx_o  (wr_pick_idx_o),

@@ -71,9 +71,8 @@ module tb_txq
 
   assign age_stop_i = 1'b0;
 
-  // inline ecc is off in this bench
+  // no cache in this bench, every read pick is a data RD
   logic rd_pick_check_i;
-  logic ecc_en_i;
   logic ecc_hit_i;
   logic [ECC_LINE_W-1:0] ecc_line_i;
   logic ecc_free_i;
@@ -90,10 +89,9 @@ module tb_txq
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign rd_pick_check_i = 1'b0;
-  assign ecc_en_i = 1'b0;
   assign ecc_hit_i = 1'b0;
   assign ecc_line_i = '0;
-  assign ecc_free_i = 1'b0;
+  assign ecc_free_i = 1'b1;
   assign ecc_alloc_i = '0;
   assign ecc_prev_i = '0;
   assign ecc_evict_i = 1'b0;
