@@ -18,6 +18,9 @@ module ydm_port_arb
     input logic [NUM_PORTS-1:0] wr_req_valid_i,
     input wr_piece_t [NUM_PORTS-1:0] wr_req_i,
     output logic [NUM_PORTS-1:0] wr_gnt_o,
+    input logic zero_valid_i,
+    input dram_addr_t zero_addr_i,
+    output logic zero_gnt_o,
     input logic intake_block_i,
     input logic rdq_ok_i,
     input logic wrq_ok_i,
@@ -145,6 +148,18 @@ module ydm_port_arb
   assign rb_alloc_o = rd_won;
   assign rb_alloc_port_o = win_port;
 
+  // zero fill piece, granted only while the port streams are blocked
+  ins_req_t zero_ins;
+
+  assign zero_gnt_o = zero_valid_i && wrq_ok_i;
+
+  always_comb begin
+    zero_ins = '0;
+    zero_ins.is_write = 1'b1;
+    zero_ins.addr = zero_addr_i;
+    zero_ins.mask = '1;
+  end
+
   // registered grant
   always_comb begin
     ins_d          = '0;
@@ -171,6 +186,10 @@ module ydm_port_arb
       ins_valid_q <= rd_won || wr_won;
       if (rd_won || wr_won) begin
         ins_q <= ins_d;
+      end
+      if (zero_gnt_o) begin
+        ins_valid_q <= 1'b1;
+        ins_q       <= zero_ins;
       end
     end
   end
@@ -231,6 +250,7 @@ module ydm_port_arb
   `YDM_ASSERT(rd_gnt_valid_a, (rd_gnt_o & ~present[NUM_PORTS-1:0]) == '0)
   `YDM_ASSERT(wr_gnt_valid_a, (wr_gnt_o & ~present[NUM_REQ-1:NUM_PORTS]) == '0)
   `YDM_ASSERT(gnt_progress_a, (|eligible) |-> (|gnt))
+  `YDM_ASSERT(zero_alone_a, zero_valid_i |-> !(rd_won || wr_won))
   `YDM_ASSERT_KNOWN(gnt_known_a, {rd_gnt_o, wr_gnt_o})
   for (genvar r = 0; r < NUM_REQ; r++) begin : g_aged_order
     `YDM_ASSERT(aged_first_a, gnt[r] |-> ((top & aged_before_q[r]) == '0))
