@@ -16,6 +16,7 @@ module ydm_wrdata
     input wr_line_t [NUM_PORTS-1:0] wr_line_i,
     input logic ins_s1_valid_i,
     input logic [PORT_W-1:0] ins_s1_port_i,
+    input logic ins_s1_zero_i,
     input logic wb_we_i,
     input logic [WRQ_W-1:0] wb_slot_i,
     input slot_cmd_t [1:0] slot_i,
@@ -101,10 +102,12 @@ module ydm_wrdata
   logic fwd_done_q;
   logic [WRQ_W-1:0] fwd_done_slot_q;
 
-  // insertion stage 2
+  // insertion stage 2, a piece of the zero fill takes no staging line
+  localparam wr_line_t ZERO_LINE = '{data: '0, strb: '1};
+
   always_ff @(posedge clk_i) begin
     if (ins_s1_valid_i) begin
-      stage_q <= wr_line_i[ins_s1_port_i];
+      stage_q <= ins_s1_zero_i ? ZERO_LINE : wr_line_i[ins_s1_port_i];
     end
   end
 

@@ -200,6 +200,7 @@ module ydm_datapath_harness
       .wr_line_i         (wr_line),
       .ins_s1_valid_i    (ins_s1_valid_i),
       .ins_s1_port_i     (ins_s1_port_i),
+      .ins_s1_zero_i     (1'b0),
       .wb_we_i           (wb_we_i),
       .wb_slot_i         (wb_slot_i),
       .slot_i            (slot),
