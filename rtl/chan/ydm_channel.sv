@@ -93,6 +93,14 @@ module ydm_channel
   logic                      fast_valid;
   dram_addr_t                fast_addr;
 
+  // zero fill at initialization
+  logic                      zero_valid;
+  dram_addr_t                zero_addr;
+  logic                      zero_gnt;
+  logic                      zero_s1_q;
+  logic                      zero_busy;
+  logic                      seq_busy;
+
   // queue state seen by the scheduler
   logic       [RDQ_DEPTH-1:0]                rd_valid;
   logic       [RDQ_DEPTH-1:0]                rd_ready;
@@ -205,7 +213,7 @@ module ydm_channel
     end
   end
 
-  assign req_pending = rd_pending || wr_pending;
+  assign req_pending = rd_pending || wr_pending || zero_busy;
 
   // A read is seen from its AR handshake (cycle 0) through the split (cycle 1) to the arbiter.
   // In cycle 0 only the handshake of any port is known, because the address map at the top is
@@ -229,7 +237,7 @@ module ydm_channel
   assign traffic_stop = seq_bus_own || sched_hold || upd_hold;
 
   // no maintenance command may reach the device before it is initialized
-  assign refresh_quiet = (seq_bus_own && !refresh_open) || !status_o.init_done;
+  assign refresh_quiet = (seq_bus_own && !refresh_open) || !seq_status.init_done;
 
   assign chan_idle = (rd_count == '0) && (wr_count == '0) && !ins_valid;
   assign empty_o = chan_idle && phy_idle;
@@ -275,7 +283,10 @@ module ydm_channel
     .wr_req_valid_i (wr_req_valid_i),
     .wr_req_i       (wr_req_i),
     .wr_gnt_o       (wr_gnt_o),
-    .intake_block_i (intake_block || span_stop_q),
+    .zero_valid_i   (zero_valid && !span_stop_q),
+    .zero_addr_i    (zero_addr),
+    .zero_gnt_o     (zero_gnt),
+    .intake_block_i (intake_block || span_stop_q || zero_busy),
     .rdq_ok_i       (rdq_ok),
     .wrq_ok_i       (wrq_ok),
     .rb_line_ok_i   (rb_line_ok),
@@ -437,7 +448,7 @@ module ydm_channel
     .bank_open_i   (bank_open),
     .chan_idle_i   (chan_idle),
     .read_near_i   (read_near),
-    .init_done_i   (status_o.init_done),
+    .init_done_i   (seq_status.init_done),
     .power_i       (power),
     .seq_busy_i    (refresh_quiet),
     .pd_wait_i     (pd_wait),
@@ -470,7 +481,7 @@ module ydm_channel
     .entry_i         (seq_entry_i),
     .point_i         (seq_point_i),
     .join_release_i  (join_release_i),
-    .busy_o          (seq_busy_o),
+    .busy_o          (seq_busy),
     .bus_own_o       (seq_bus_own),
     .join_o          (seq_join_o),
     .refresh_open_o  (refresh_open),
@@ -501,8 +512,35 @@ module ydm_channel
     .status_o        (seq_status)
   );
 
+  // The zero fill belongs to initialization, so the coordinator sees the channel busy and
+  // INIT_DONE stays low until the fill's last check WR has issued. Refresh runs meanwhile.
+  ydm_ecc_zero u_ecc_zero (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .enable_i    (cfg_i.map.ecc_en),
+    .init_rows_i (cfg_i.ecc.init_rows),
+    .init_start_i(seq_start_i && (seq_entry_i == SEQ_INIT)),
+    .seq_busy_i  (seq_busy),
+    .wr_empty_i  (wr_count == '0),
+    .req_valid_o (zero_valid),
+    .req_addr_o  (zero_addr),
+    .req_gnt_i   (zero_gnt),
+    .busy_o      (zero_busy)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zero_s1_q <= 1'b0;
+    end else begin
+      zero_s1_q <= zero_gnt;
+    end
+  end
+
+  assign seq_busy_o = seq_busy || zero_busy;
+
   always_comb begin
     status_o = seq_status;
+    status_o.init_done = seq_status.init_done && !zero_busy;
     status_o.ref_limit_low = refresh_limit_low;
   end
 
@@ -594,7 +632,7 @@ module ydm_channel
     .ecc_event_o       (ecc_event),
     .mrr_valid_o       (mrr_valid),
     .mrr_data_o        (mrr_data),
-    .seq_busy_i        (seq_busy_o),
+    .seq_busy_i        (seq_busy),
     .power_i           (power),
     .bank_open_i       (bank_open),
     .timing_idle_i     (timing_idle),
@@ -651,6 +689,7 @@ module ydm_channel
     .wr_line_i         (wr_line_i),
     .ins_s1_valid_i    (ins_s1_valid),
     .ins_s1_port_i     (ins_s1_port),
+    .ins_s1_zero_i     (zero_s1_q),
     .wb_we_i           (wb_we),
     .wb_slot_i         (wb_slot),
     .slot_i            (slot),
