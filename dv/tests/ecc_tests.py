@@ -336,6 +336,73 @@ class EccStaticSettings(EccTest):
 
 
 @pyuvm.test()
+class EccZeroFill(EccTest):
+    """The zero fill of two rows runs after the initialization sequence and writes every data
+    and check piece of those rows (checked at bring-up). Every channel's INIT_DONE reads 0
+    until its last check WR has issued and 1 soon after, and STATUS.CFG_STATE falls only once
+    every channel has done so. Refresh continues during the fill, and the fill's check WRs
+    are gathered, so the fill issues fewer check WRs than data WRs."""
+
+    init_rows = 2
+    settle = 24
+
+    async def bring_up(self):
+        env = self.env
+        apb = env.apb
+        clock = env.phys[0]
+        channels = self.cfg.num_channels
+        await require_ecc_registers(env)
+        await env.configure(initialize_now=False)
+        await apb.write("CTRL", self.cfg.regmap["CTRL"].pack(init=1,
+                                                             switch_point=self.cfg.init_point))
+        polls = []
+        while True:
+            start = clock.cycle
+            cfg_state = (await apb.read_fields("STATUS"))["cfg_state"]
+            done = [(await apb.read_fields(f"CHAN_STATUS{c}"))["init_done"]
+                    for c in range(channels)]
+            polls.append((start, clock.cycle, cfg_state, done))
+            if not cfg_state:
+                break
+            assert clock.cycle < 40_000, "the configuration state did not end"
+        self.check_zero_fill()
+        self.line_map = self.line()
+
+        ends = []
+        for channel, log in enumerate(env.commands):
+            writes = [cycle for cycle, _, cmd in log if cmd.name == "WR"]
+            assert writes, f"channel {channel}: no fill WR"
+            first, last = writes[0], writes[-1]
+            ends.append(last)
+            refreshes = [cycle for cycle, _, cmd in log if cmd.name in ("REFPB", "REFAB")
+                         and first < cycle < last]
+            assert refreshes, f"channel {channel}: no refresh during the fill"
+            data, check = split_commands(env, [0] * channels)
+            data_wrs = sum(n for key, n in data.items() if key[0] == "WR" and key[1] == channel)
+            check_wrs = sum(n for key, n in check.items() if key[0] == "WR" and key[1] == channel)
+            assert data_wrs == self.init_rows * 16 * 56, f"channel {channel}: {data_wrs} data WRs"
+            assert self.init_rows * 16 * 7 <= check_wrs < data_wrs, \
+                f"channel {channel}: {check_wrs} check WRs for {data_wrs} data WRs"
+            for begin, end, _, done in polls:
+                if done[channel]:
+                    assert end > last, f"channel {channel}: INIT_DONE read 1 in cycles " \
+                                       f"{begin} to {end}, before its last fill WR in {last}"
+                elif begin > last + self.settle:
+                    raise AssertionError(f"channel {channel}: INIT_DONE still 0 in cycle "
+                                         f"{begin}, its last fill WR was in {last}")
+            self.logger.info(f"channel {channel}: fill WRs from cycle {first} to {last}, "
+                             f"{data_wrs} data and {check_wrs} check WRs, "
+                             f"{len(refreshes)} refreshes")
+        for begin, end, cfg_state, _ in polls:
+            if not cfg_state:
+                assert end > max(ends), f"CFG_STATE read 0 in cycles {begin} to {end}, " \
+                                        f"before the last fill WR in {max(ends)}"
+
+    async def body(self):
+        pass
+
+
+@pyuvm.test()
 class EccColumnDecerr(EccTest):
     """Under a map that leaves column bits 5:3 where ECC off has them, pieces mapped to
     columns 56 to 63 answer DECERR: reads return zero data on their beats, a write burst

@@ -2,8 +2,8 @@ import pytest
 
 from top_runner import run_top
 
-NOT_BUILT = pytest.mark.xfail(reason="K93: inline ECC is only partly built, and the zero "
-                                     "fill, the ECC logs and counters and the ECC data path "
+NOT_BUILT = pytest.mark.xfail(reason="K93: inline ECC is only partly built, and the check "
+                                     "WRs, the ECC logs and counters and the ECC data path "
                                      "are missing", strict=True)
 
 
@@ -13,6 +13,12 @@ def test_ecc_reset_values():
 
 def test_ecc_static_settings():
     run_top("EccStaticSettings", "small", "ecc_tests")
+
+
+@NOT_BUILT
+@pytest.mark.parametrize("build", ["small", "large"])
+def test_ecc_zero_fill(build):
+    run_top("EccZeroFill", build, "ecc_tests")
 
 
 @NOT_BUILT
