@@ -15,7 +15,6 @@ def test_ecc_static_settings():
     run_top("EccStaticSettings", "small", "ecc_tests")
 
 
-@NOT_BUILT
 @pytest.mark.parametrize("build", ["small", "large"])
 def test_ecc_zero_fill(build):
     run_top("EccZeroFill", build, "ecc_tests")
