@@ -189,8 +189,19 @@ class EccTest(YdmTest):
         await require_ecc_registers(self.env)
         await super().bring_up()
         if self.ecc_on:
+            await self.fill_data_landed()
             self.check_zero_fill()
         self.line_map = self.line()
+
+    async def fill_data_landed(self, limit=200):
+        """INIT_DONE rises when the last check WR issues, and its data reaches the device WL
+        cycles later."""
+        for _ in range(limit):
+            if not any(device.writes_in_flight() for device in self.env.devices):
+                return
+            await self.env.clocks(1)
+        raise AssertionError(f"write data of the fill still in flight {limit} cycles after "
+                             f"the configuration state ended")
 
     def check_zero_fill(self):
         for channel, device in enumerate(self.env.devices):
@@ -365,6 +376,7 @@ class EccZeroFill(EccTest):
             if not cfg_state:
                 break
             assert clock.cycle < 40_000, "the configuration state did not end"
+        await self.fill_data_landed()
         self.check_zero_fill()
         self.line_map = self.line()
 
