@@ -415,6 +415,52 @@ class EccZeroFill(EccTest):
 
 
 @pyuvm.test()
+class EccZeroFillReset(EccTest):
+    """Reset asserted in the middle of the zero fill. The next initialization fills every
+    data piece of the rows again, with one check WR per group, before the configuration state
+    ends, and the devices hold the zero fill afterwards."""
+
+    init_rows = 1
+    cut = 300
+
+    async def bring_up(self):
+        env = self.env
+        apb = env.apb
+        channels = self.cfg.num_channels
+        await require_ecc_registers(env)
+        await env.configure(initialize_now=False)
+        await apb.write("CTRL", self.cfg.regmap["CTRL"].pack(init=1,
+                                                             switch_point=self.cfg.init_point))
+        requested = env.cycle
+        while min(sum(cmd.name == "WR" for _, _, cmd in log) for log in env.commands) < self.cut:
+            assert env.cycle - requested < 20_000, "the zero fill did not start"
+            await env.clocks(1)
+        assert (await apb.read_fields("STATUS"))["cfg_state"]
+        for channel in range(channels):
+            assert not (await apb.read_fields(f"CHAN_STATUS{channel}"))["init_done"]
+
+        await env.reset()
+        since = marks(env)
+        await env.configure()
+        await self.fill_data_landed()
+        self.check_zero_fill()
+        self.line_map = self.line()
+        data, check = split_commands(env, since)
+        for channel in range(channels):
+            counts = Counter()
+            for (name, chan, *_), n in (data + check).items():
+                if chan == channel:
+                    counts[name] += n
+            assert sum(n for key, n in data.items() if key[1] == channel) \
+                == self.init_rows * 16 * 56, f"channel {channel}: {dict(counts)}"
+            assert sum(n for key, n in check.items() if key[1] == channel) \
+                >= self.init_rows * 16 * 7, f"channel {channel}: {dict(counts)}"
+
+    async def body(self):
+        pass
+
+
+@pyuvm.test()
 class EccColumnDecerr(EccTest):
     """Under a map that leaves column bits 5:3 where ECC off has them, pieces mapped to
     columns 56 to 63 answer DECERR: reads return zero data on their beats, a write burst

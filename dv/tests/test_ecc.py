@@ -20,6 +20,10 @@ def test_ecc_zero_fill(build):
     run_top("EccZeroFill", build, "ecc_tests")
 
 
+def test_ecc_zero_fill_reset():
+    run_top("EccZeroFillReset", "small", "ecc_tests")
+
+
 @NOT_BUILT
 def test_ecc_column_decerr():
     run_top("EccColumnDecerr", "small", "ecc_tests")
