@@ -77,6 +77,9 @@ Hierarchy
    * - ``ydm_ecc_counters``
      - one per channel
      - ECC counters and snapshot
+   * - ``ydm_ecc_zero``
+     - one per channel
+     - Zero fill of the programmed rows after each initialization with ECC on
    * - ``ydm_regs``, ``ydm_opctl``
      - 1 each
      - APB4 register block (word layouts of its registers in ``ydm_regs_pkg``), global coordinator of initialization, switches and drain
@@ -313,6 +316,17 @@ Every piece lasts at least two cycles on the data bus, so the check bytes of a d
 The decode stage (``ydm_ecc_read_check``) takes the assembled piece in the cycle of its last read data, decodes its eight words against the eight check bytes with two beat decoders (``ydm_ecc_dec``), and registers the result, so the return buffer write and the cut-through see the line one cycle later than with ECC off. With ECC off both decoders are bypassed combinationally and add no cycle. Corrected data goes on to the return line. A needed word that decodes as uncorrectable (the poison pattern included) sets the error bit of the line, ``rb_fill_error_o`` of the channel, which travels with the fill owner to the ports. The owner port's tag table raises that tag's response to ``SLVERR``, the same field that carries ``DECERR`` for an out-of-range piece, so the R sequencer sends ``SLVERR`` on every beat of the piece, read out or cut through. A check RD's data goes to the cache only and never to a return line. MRR data is not decoded.
 
 The decode stage also forms the channel's error events in the cycle of the return line: the numbers of needed words corrected and uncorrectable, and a log request with the piece address, the first word in error (the lowest uncorrectable word, otherwise the lowest corrected word), its syndrome, its class and the fill flag. Together with the issue events (check RD, data RD with the cache-hit flag, check WR) they form ``ecc_event_t``. ``ydm_ecc_counters`` registers the events and keeps the five live counters, which follow SNAPSHOT and COUNTER_CLEAR as ``ydm_counters`` does. The register block keeps the first-error log of every channel and sets ``IRQ_STATUS.ECC_UNCORRECTABLE`` from the channels' uncorrectable events.
+
+ECC zero fill
+-------------
+
+``ydm_ecc_zero`` arms at the coordinator's start of an initialization when ``ECC_EN`` is set and ``INIT_ROWS`` is not zero, and takes the number of rows then, limited to 2^18. Once the channel's sequencer is no longer busy it presents one write piece per cycle to the port arbiter. The arbiter grants it whenever the write queue has room and registers it as a write with a full mask, port 0 and QoS 0. The channel registers the grant beside the arbiter's, and the write data buffer takes a zero line with every strobe set instead of a port's staging line in insertion stage 2. The piece then follows the ordinary write path, so the encode stage, the check-pending state and the check WR treat it as any other full write. It takes no port quota and no port is told of it, so no B response is sent.
+
+The order runs the column bits 2:0 fastest, then the bank group, the bank, the column bits 5:3 and the row. The eight pieces of a group therefore arrive back to back and share one check WR, and neighbouring groups lie in different bank groups and banks, so up to six groups (three in the small build) are written in parallel. The data bus carries nine CASes per group. A fill of two rows on the small build at the top point issued its 1,792 data WRs and 224 check WRs in 4,202 cycles, 35 refreshes included.
+
+While the fill runs, the channel blocks the port streams at its arbiter, keeps the sequencer's idle timers from starting a power-down, and reports itself busy to the coordinator, so ``STATUS.CFG_STATE`` falls only after every channel's fill. ``CHAN_STATUS.INIT_DONE`` is the sequencer's flag with the fill's busy flag cleared, and the refresh engine and the PHY update arbiter see the sequencer's own flags, so refresh runs and updates are granted during the fill. The check WR injection is allowed only while ``INIT_DONE`` is set, which keeps it off the fill's check WRs. After the last grant the fill waits two cycles for the pieces still in insertion, because the write queue counts an entry only after stage 2, and ends when the write queue is empty. With ECC on an entry leaves the queue only when its check WR issues, so ``INIT_DONE`` rises a few cycles after the last check WR.
+
+The arbiter loads its grant register from the fill's piece through one 2:1 multiplexer behind the port winner's, which adds one multiplexer level to the grant path into insertion stage 1. With ``ECC_EN`` clear the fill never arms, and every added gate holds its ECC-off value.
 
 Verification access
 -------------------

@@ -139,6 +139,9 @@ The hardest units have testbenches of their own, each with an independent Python
    * - ECC read side
      - ``dv/unit/ecc_read``
      - The Python codec of the ECC unit tests and a device of 24 ECC groups whose check bytes are mostly valid and sometimes one or two bits off or poisoned. The test plays the scheduler and the PHY with data RDs carrying random one- and two-bit errors, check RDs, check WRs, MRRs and cache flushes, at ratios 16, 8 and 4. Every data RD is decoded against the check bytes that the device holds at its issue, and each return line, its owner, data, error bit and error events are compared with the model, as are the ECC counters after random snapshot and clear pulses. With ECC off, random ECC fields on the slots must leave the return lines unchanged and in the cycle of their last read data.
+   * - ECC zero fill
+     - ``dv/unit/ecc_zero``
+     - The fill stream through the port arbiter, with a stand-in write queue that holds each piece in the two insertion stages before it counts, frees pieces at random, in bursts of eight and after long stalls, and empties itself before the last piece of one fill. Every piece must be a full write to the next location of the fill order, and the fill must end in the cycle after the last piece has left the queue. A port write waiting during the fill is granted only after it, ECC off or zero rows start no fill, and row counts above 2^18 are limited.
 
 Top-level tests
 ---------------
