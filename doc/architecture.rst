@@ -322,7 +322,7 @@ ECC zero fill
 
 ``ydm_ecc_zero`` arms at the coordinator's start of an initialization when ``ECC_EN`` is set and ``INIT_ROWS`` is not zero, and takes the number of rows then, limited to 2^18. Once the channel's sequencer is no longer busy it presents one write piece per cycle to the port arbiter. The arbiter grants it whenever the write queue has room and registers it as a write with a full mask, port 0 and QoS 0. The channel registers the grant beside the arbiter's, and the write data buffer takes a zero line with every strobe set instead of a port's staging line in insertion stage 2. The piece then follows the ordinary write path, so the encode stage, the check-pending state and the check WR treat it as any other full write. It takes no port quota and no port is told of it, so no B response is sent.
 
-The order runs the column bits 2:0 fastest, then the bank group, the bank, the column bits 5:3 and the row. The eight pieces of a group therefore arrive back to back and share one check WR, and neighbouring groups lie in different bank groups and banks, so up to six groups (three in the small build) are written in parallel. The data bus carries nine CASes per group. A fill of two rows on the small build at the top point issued its 1,792 data WRs and 224 check WRs in 4,202 cycles, 35 refreshes included.
+The order runs the column bits 2:0 fastest, then the bank group, the bank, the column bits 5:3 and the row. The eight pieces of a group therefore arrive back to back and share one check WR, and neighbouring groups lie in different bank groups and banks, so up to six groups (three in the small build) are written in parallel. The data bus carries nine CASes per group. A fill of two rows on the small build at point 0 issued its 1,792 data WRs and 224 check WRs in 4,202 cycles, 35 refreshes included.
 
 While the fill runs, the channel blocks the port streams at its arbiter, keeps the sequencer's idle timers from starting a power-down, and reports itself busy to the coordinator, so ``STATUS.CFG_STATE`` falls only after every channel's fill. ``CHAN_STATUS.INIT_DONE`` is the sequencer's flag with the fill's busy flag cleared, and the refresh engine and the PHY update arbiter see the sequencer's own flags, so refresh runs and updates are granted during the fill. The check WR injection is allowed only while ``INIT_DONE`` is set, which keeps it off the fill's check WRs. After the last grant the fill waits two cycles for the pieces still in insertion, because the write queue counts an entry only after stage 2, and ends when the write queue is empty. With ECC on an entry leaves the queue only when its check WR issues, so ``INIT_DONE`` rises a few cycles after the last check WR.
 
