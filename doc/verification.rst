@@ -483,6 +483,9 @@ The tests must reach each of these. The queue unit test also asserts that it hit
    * - CP16
      - A temperature read that skips the data of an earlier mode-register read still in flight (a sequence's or an earlier temperature read's)
      - refresh unit test, ``test_temp_reads_overlap``
+   * - CP17
+     - A refresh granted while the zero fill of inline ECC initialization has pieces queued
+     - ``test_ecc_zero_fill``
 
 Coverage
 --------

@@ -11,7 +11,9 @@ module ydm_channel_cover
     input logic seq_busy_i,
     input logic [WRQ_W:0] wr_count_i,
     input logic at_limit_i,
-    input logic phy_upd_req_i
+    input logic phy_upd_req_i,
+    input logic zero_busy_i,
+    input logic maint_gnt_i
 );
 
   // a switch runs from its start until the sequencer's busy flag falls
@@ -39,6 +41,9 @@ module ydm_channel_cover
   update_mid_switch_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
       switch_q && phy_upd_req_i);
 
+  zero_fill_refresh_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      zero_busy_i && (wr_count_i != '0) && maint_gnt_i);
+
 endmodule
 
 bind ydm_channel ydm_channel_cover #(
@@ -51,5 +56,7 @@ bind ydm_channel ydm_channel_cover #(
     .seq_busy_i        (seq_busy_o),
     .wr_count_i        (wr_count),
     .at_limit_i        (u_refresh.limit),
-    .phy_upd_req_i     (phy_upd_req_i)
+    .phy_upd_req_i     (phy_upd_req_i),
+    .zero_busy_i       (zero_busy),
+    .maint_gnt_i       (maint_gnt)
 );
