@@ -781,6 +781,7 @@ class EccInjection(EccTest):
         inject = self.cfg.regmap["ECC_INJECT"]
         await env.apb.write("ECC_INJECT", inject.pack(arm=1, channel=0, bit_a=3))
         await initialize(env.apb, self.cfg)
+        await self.fill_data_landed()
         self.check_zero_fill()
         self.line_map = self.line()
         assert (await env.apb.read_fields("ECC_INJECT"))["arm"], "the zero fill cleared ARM"
