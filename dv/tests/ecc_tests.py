@@ -358,12 +358,19 @@ class EccZeroFill(EccTest):
     settle = 24
 
     async def bring_up(self):
+        await require_ecc_registers(self.env)
+        await self.env.configure(initialize_now=False)
+        await self.watched_fill()
+        self.line_map = self.line()
+
+    async def watched_fill(self):
+        """Request initialization, poll the status registers until the configuration state
+        ends, and check the fill's commands and the status reads against each other."""
         env = self.env
         apb = env.apb
         clock = env.phys[0]
         channels = self.cfg.num_channels
-        await require_ecc_registers(env)
-        await env.configure(initialize_now=False)
+        since = marks(env)
         await apb.write("CTRL", self.cfg.regmap["CTRL"].pack(init=1,
                                                              switch_point=self.cfg.init_point))
         polls = []
@@ -378,18 +385,17 @@ class EccZeroFill(EccTest):
             assert clock.cycle < 40_000, "the configuration state did not end"
         await self.fill_data_landed()
         self.check_zero_fill()
-        self.line_map = self.line()
 
         ends = []
         for channel, log in enumerate(env.commands):
-            writes = [cycle for cycle, _, cmd in log if cmd.name == "WR"]
+            writes = [cycle for cycle, _, cmd in log[since[channel]:] if cmd.name == "WR"]
             assert writes, f"channel {channel}: no fill WR"
             first, last = writes[0], writes[-1]
             ends.append(last)
             refreshes = [cycle for cycle, _, cmd in log if cmd.name in ("REFPB", "REFAB")
                          and first < cycle < last]
             assert refreshes, f"channel {channel}: no refresh during the fill"
-            data, check = split_commands(env, [0] * channels)
+            data, check = split_commands(env, since)
             data_wrs = sum(n for key, n in data.items() if key[0] == "WR" and key[1] == channel)
             check_wrs = sum(n for key, n in check.items() if key[0] == "WR" and key[1] == channel)
             assert data_wrs == self.init_rows * 16 * 56, f"channel {channel}: {data_wrs} data WRs"
@@ -412,6 +418,22 @@ class EccZeroFill(EccTest):
 
     async def body(self):
         pass
+
+
+@pyuvm.test()
+class EccZeroFillAgain(EccZeroFill):
+    """After a drain to the configuration state, a second initialization runs the zero fill
+    again, and INIT_DONE reads 0 from its start until the fill's last check WR."""
+
+    init_rows = 1
+
+    async def body(self):
+        apb = self.env.apb
+        await apb.write("CTRL", self.cfg.regmap["CTRL"].pack(drain=1))
+        await wait_config_state(apb, 1)
+        assert (await apb.read_fields("CHAN_STATUS0"))["init_done"]
+        await self.watched_fill()
+        assert not (await apb.read_fields("STATUS"))["cfg_state"]
 
 
 @pyuvm.test()

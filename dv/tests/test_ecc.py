@@ -20,6 +20,10 @@ def test_ecc_zero_fill(build):
     run_top("EccZeroFill", build, "ecc_tests")
 
 
+def test_ecc_zero_fill_again():
+    run_top("EccZeroFillAgain", "small", "ecc_tests")
+
+
 def test_ecc_zero_fill_reset():
     run_top("EccZeroFillReset", "small", "ecc_tests")
 
