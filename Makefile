@@ -6,7 +6,7 @@ MUTANT_JOBS ?= 2
 TEST_STAMP  := $(BUILD_DIR)/sim/suite.done
 
 # units that neither build instantiates yet, checked on their own
-UNIT_TOPS   := ydm_ecc_cache_window ydm_ecc_enc
+UNIT_TOPS   := ydm_ecc_cache_window
 
 .PHONY: all lint test elab coverage mutants model formal clean
 
