@@ -538,7 +538,7 @@ module ydm_channel
   ydm_ecc_zero u_ecc_zero (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .enable_i    (cfg_i.map.ecc_en),
+    .enable_i    (ecc_en),
     .init_rows_i (cfg_i.ecc.init_rows),
     .init_start_i(seq_start_i && (seq_entry_i == SEQ_INIT)),
     .seq_busy_i  (seq_busy),
