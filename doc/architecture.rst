@@ -80,6 +80,9 @@ Hierarchy
    * - ``ydm_ecc_counters``
      - one per channel
      - ECC counters and snapshot
+   * - ``ydm_ecc_zero``
+     - one per channel
+     - Zero fill of the programmed rows after each initialization with ECC on
    * - ``ydm_regs``, ``ydm_opctl``
      - 1 each
      - APB4 register block (word layouts of its registers in ``ydm_regs_pkg``), global coordinator of initialization, switches and drain
@@ -338,6 +341,17 @@ The check WR carries its gather vector: the picked entry and every check-pending
 ``ydm_ecc_wcheck`` holds, per write slot, eight check bytes, eight word-written bits and eight poison bits. The encode stage (``ydm_ecc_enc``, registered) takes the staging line as the write data buffer writes it in insertion stage 2 and writes the check bytes of the words that the piece writes whole one cycle later. A new entry replaces the written bits, and a merge adds its whole words to them. An entry can issue its data WR two cycles after insertion stage 2 at the earliest and be carried by a check WR only after that, so its check bytes are in place in time (``gathered_encoded_a``).
 
 In the cycle that the check WR is on the slots, the registered gather vector selects one entry per 8-byte lane, at lane ``col[2:0]`` of the entry (``one_write_per_lane_a``). The lane carries the entry's check bytes, with ``8'h7F`` XORed into a poisoned word, and the enable of its written words. While ``ECC_INJECT.ARM`` names the channel and the channel's ``INIT_DONE`` is set, the injection inverts ``BIT_A``, and ``BIT_B`` with ``TWO_BITS``, in every enabled byte, and ``inject_done_o`` tells the register block to clear ``ARM``. The zero fill runs before ``INIT_DONE`` rises, so its check WRs are never corrupted. The payload goes to the PHY interface's check WR FIFO and, registered, to the write data buffer. The buffer sends it instead of a slot read, with the enables as strobes, and does not read the buffer for a check WR. With ECC on, the buffer widens the strobes of a data WR to whole words.
+
+ECC zero fill
+-------------
+
+``ydm_ecc_zero`` arms at the coordinator's start of an initialization when ``ECC_EN`` is set and ``INIT_ROWS`` is not zero, and takes the number of rows then, limited to 2^18. Once the channel's sequencer is no longer busy it presents one write piece per cycle to the port arbiter. The arbiter grants it whenever the write queue has room and registers it as a write with a full mask, port 0 and QoS 0. The channel registers the grant beside the arbiter's, and the write data buffer takes a zero line with every strobe set instead of a port's staging line in insertion stage 2. The piece then follows the ordinary write path, so the encode stage, the check-pending state and the check WR treat it as any other full write. It takes no port quota and no port is told of it, so no B response is sent.
+
+The order runs the column bits 2:0 fastest, then the bank group, the bank, the column bits 5:3 and the row. The eight pieces of a group therefore arrive back to back and share one check WR, and neighbouring groups lie in different bank groups and banks, so up to six groups (three in the small build) are written in parallel. The data bus carries nine CASes per group. A fill of two rows on the small build at point 0 issued its 1,792 data WRs and 224 check WRs in 4,202 cycles, 35 refreshes included.
+
+While the fill runs, the channel blocks the port streams at its arbiter, keeps the sequencer's idle timers from starting a power-down, and reports itself busy to the coordinator, so ``STATUS.CFG_STATE`` falls only after every channel's fill. ``CHAN_STATUS.INIT_DONE`` is the sequencer's flag with the fill's busy flag cleared, and the refresh engine and the PHY update arbiter see the sequencer's own flags, so refresh runs and updates are granted during the fill. The check WR injection is allowed only while ``INIT_DONE`` is set, which keeps it off the fill's check WRs. After the last grant the fill waits two cycles for the pieces still in insertion, because the write queue counts an entry only after stage 2, and ends when the write queue is empty. With ECC on an entry leaves the queue only when its check WR issues, so ``INIT_DONE`` rises a few cycles after the last check WR.
+
+The arbiter loads its grant register from the fill's piece through one 2:1 multiplexer behind the port winner's, which adds one multiplexer level to the grant path into insertion stage 1. With ``ECC_EN`` clear the fill never arms, and every added gate holds its ECC-off value.
 
 Verification access
 -------------------

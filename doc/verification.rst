@@ -142,6 +142,9 @@ The hardest units have testbenches of their own, each with an independent Python
    * - Read queue with ECC
      - ``dv/unit/ecc_rdq``
      - The queues and ``ydm_ecc_read`` together, with the test as scheduler and in-order FIFO. Every cycle, each queued read must have check-ready exactly when the model's tags hold its group, and then name that line, and every data RD must carry it. Directed cases put a read in insertion while a check RD of another group takes its line, and a second read of a group in each cycle around that group's check RD. Random reads of 24 groups follow, and a run with ECC off.
+   * - ECC zero fill
+     - ``dv/unit/ecc_zero``
+     - The fill stream through the port arbiter, with a stand-in write queue that holds each piece in the two insertion stages before it counts, frees pieces at random, in bursts of eight and after long stalls, and empties itself before the last piece of one fill. Every piece must be a full write to the next location of the fill order, and the fill must end in the cycle after the last piece has left the queue. A port write waiting during the fill is granted only after it, ECC off or zero rows start no fill, and row counts above 2^18 are limited.
 
 Top-level tests
 ---------------
@@ -495,6 +498,9 @@ The tests must reach each of these. The queue unit test also asserts that it hit
    * - CP16
      - A temperature read that skips the data of an earlier mode-register read still in flight (a sequence's or an earlier temperature read's)
      - refresh unit test, ``test_temp_reads_overlap``
+   * - CP17
+     - A refresh granted while the zero fill of inline ECC initialization has pieces queued
+     - ``test_ecc_zero_fill``
 
 Coverage
 --------

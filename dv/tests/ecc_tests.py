@@ -189,8 +189,19 @@ class EccTest(YdmTest):
         await require_ecc_registers(self.env)
         await super().bring_up()
         if self.ecc_on:
+            await self.fill_data_landed()
             self.check_zero_fill()
         self.line_map = self.line()
+
+    async def fill_data_landed(self, limit=200):
+        """INIT_DONE rises when the last check WR issues, and its data reaches the device WL
+        cycles later."""
+        for _ in range(limit):
+            if not any(device.writes_in_flight() for device in self.env.devices):
+                return
+            await self.env.clocks(1)
+        raise AssertionError(f"write data of the fill still in flight {limit} cycles after "
+                             f"the configuration state ended")
 
     def check_zero_fill(self):
         for channel, device in enumerate(self.env.devices):
@@ -333,6 +344,142 @@ class EccStaticSettings(EccTest):
         await initialize(apb, self.cfg)
         for name in ECC_STATIC:
             await locked(name)
+
+
+@pyuvm.test()
+class EccZeroFill(EccTest):
+    """The zero fill of two rows runs after the initialization sequence and writes every data
+    and check piece of those rows (checked at bring-up). Every channel's INIT_DONE reads 0
+    until its last check WR has issued and 1 soon after, and STATUS.CFG_STATE falls only once
+    every channel has done so. Refresh continues during the fill, and the fill's check WRs
+    are gathered, so the fill issues fewer check WRs than data WRs."""
+
+    init_rows = 2
+    settle = 24
+
+    async def bring_up(self):
+        await require_ecc_registers(self.env)
+        await self.env.configure(initialize_now=False)
+        await self.watched_fill()
+        self.line_map = self.line()
+
+    async def watched_fill(self):
+        """Request initialization, poll the status registers until the configuration state
+        ends, and check the fill's commands and the status reads against each other."""
+        env = self.env
+        apb = env.apb
+        clock = env.phys[0]
+        channels = self.cfg.num_channels
+        since = marks(env)
+        await apb.write("CTRL", self.cfg.regmap["CTRL"].pack(init=1,
+                                                             switch_point=self.cfg.init_point))
+        polls = []
+        while True:
+            start = clock.cycle
+            cfg_state = (await apb.read_fields("STATUS"))["cfg_state"]
+            done = [(await apb.read_fields(f"CHAN_STATUS{c}"))["init_done"]
+                    for c in range(channels)]
+            polls.append((start, clock.cycle, cfg_state, done))
+            if not cfg_state:
+                break
+            assert clock.cycle < 40_000, "the configuration state did not end"
+        await self.fill_data_landed()
+        self.check_zero_fill()
+
+        ends = []
+        for channel, log in enumerate(env.commands):
+            writes = [cycle for cycle, _, cmd in log[since[channel]:] if cmd.name == "WR"]
+            assert writes, f"channel {channel}: no fill WR"
+            first, last = writes[0], writes[-1]
+            ends.append(last)
+            refreshes = [cycle for cycle, _, cmd in log if cmd.name in ("REFPB", "REFAB")
+                         and first < cycle < last]
+            assert refreshes, f"channel {channel}: no refresh during the fill"
+            data, check = split_commands(env, since)
+            data_wrs = sum(n for key, n in data.items() if key[0] == "WR" and key[1] == channel)
+            check_wrs = sum(n for key, n in check.items() if key[0] == "WR" and key[1] == channel)
+            assert data_wrs == self.init_rows * 16 * 56, f"channel {channel}: {data_wrs} data WRs"
+            assert self.init_rows * 16 * 7 <= check_wrs < data_wrs, \
+                f"channel {channel}: {check_wrs} check WRs for {data_wrs} data WRs"
+            for begin, end, _, done in polls:
+                if done[channel]:
+                    assert end > last, f"channel {channel}: INIT_DONE read 1 in cycles " \
+                                       f"{begin} to {end}, before its last fill WR in {last}"
+                elif begin > last + self.settle:
+                    raise AssertionError(f"channel {channel}: INIT_DONE still 0 in cycle "
+                                         f"{begin}, its last fill WR was in {last}")
+            self.logger.info(f"channel {channel}: fill WRs from cycle {first} to {last}, "
+                             f"{data_wrs} data and {check_wrs} check WRs, "
+                             f"{len(refreshes)} refreshes")
+        for begin, end, cfg_state, _ in polls:
+            if not cfg_state:
+                assert end > max(ends), f"CFG_STATE read 0 in cycles {begin} to {end}, " \
+                                        f"before the last fill WR in {max(ends)}"
+
+    async def body(self):
+        pass
+
+
+@pyuvm.test()
+class EccZeroFillAgain(EccZeroFill):
+    """After a drain to the configuration state, a second initialization runs the zero fill
+    again, and INIT_DONE reads 0 from its start until the fill's last check WR."""
+
+    init_rows = 1
+
+    async def body(self):
+        apb = self.env.apb
+        await apb.write("CTRL", self.cfg.regmap["CTRL"].pack(drain=1))
+        await wait_config_state(apb, 1)
+        assert (await apb.read_fields("CHAN_STATUS0"))["init_done"]
+        await self.watched_fill()
+        assert not (await apb.read_fields("STATUS"))["cfg_state"]
+
+
+@pyuvm.test()
+class EccZeroFillReset(EccTest):
+    """Reset asserted in the middle of the zero fill. The next initialization fills every
+    data piece of the rows again, with one check WR per group, before the configuration state
+    ends, and the devices hold the zero fill afterwards."""
+
+    init_rows = 1
+    cut = 300
+
+    async def bring_up(self):
+        env = self.env
+        apb = env.apb
+        channels = self.cfg.num_channels
+        await require_ecc_registers(env)
+        await env.configure(initialize_now=False)
+        await apb.write("CTRL", self.cfg.regmap["CTRL"].pack(init=1,
+                                                             switch_point=self.cfg.init_point))
+        requested = env.cycle
+        while min(sum(cmd.name == "WR" for _, _, cmd in log) for log in env.commands) < self.cut:
+            assert env.cycle - requested < 20_000, "the zero fill did not start"
+            await env.clocks(1)
+        assert (await apb.read_fields("STATUS"))["cfg_state"]
+        for channel in range(channels):
+            assert not (await apb.read_fields(f"CHAN_STATUS{channel}"))["init_done"]
+
+        await env.reset()
+        since = marks(env)
+        await env.configure()
+        await self.fill_data_landed()
+        self.check_zero_fill()
+        self.line_map = self.line()
+        data, check = split_commands(env, since)
+        for channel in range(channels):
+            counts = Counter()
+            for (name, chan, *_), n in (data + check).items():
+                if chan == channel:
+                    counts[name] += n
+            assert sum(n for key, n in data.items() if key[1] == channel) \
+                == self.init_rows * 16 * 56, f"channel {channel}: {dict(counts)}"
+            assert sum(n for key, n in check.items() if key[1] == channel) \
+                >= self.init_rows * 16 * 7, f"channel {channel}: {dict(counts)}"
+
+    async def body(self):
+        pass
 
 
 @pyuvm.test()
@@ -656,6 +803,7 @@ class EccInjection(EccTest):
         inject = self.cfg.regmap["ECC_INJECT"]
         await env.apb.write("ECC_INJECT", inject.pack(arm=1, channel=0, bit_a=3))
         await initialize(env.apb, self.cfg)
+        await self.fill_data_landed()
         self.check_zero_fill()
         self.line_map = self.line()
         assert (await env.apb.read_fields("ECC_INJECT"))["arm"], "the zero fill cleared ARM"
