@@ -111,10 +111,10 @@ The hardest units have testbenches of their own, each with an independent Python
      - Independent splitter and address map, a fake channel with random grant and fill latency, and fills that carry the ECC error bit at random in one test
    * - Queues and hazard tracker
      - ``dv/unit/txq``
-     - Insertion-table model, in-order specification memory and device memory, consistency check every 7 cycles
+     - Insertion-table model, in-order specification memory and device memory, consistency check every 7 cycles. With ECC on, directed cases only (``txq_ecc_tests.py``): the DR25 and DR27 sequences, the check WR wait rule and the payload room
    * - Scheduler and timing engine
      - ``dv/unit/sched``
-     - Queue stand-in, an independent device timing checker and a per-bank model of the adaptive page timeout
+     - Queue stand-in, an independent device timing checker and a per-bank model of the adaptive page timeout. The stand-in can hold check-pending writes, whose check WR must reach column ``56 + (c >> 3)`` with the check bit of its ECC slot
    * - Channel data path
      - ``dv/unit/datapath``
      - Cycle model of the PHY interface, write data path and return buffer, and of the arbiter
@@ -139,6 +139,9 @@ The hardest units have testbenches of their own, each with an independent Python
    * - ECC read side
      - ``dv/unit/ecc_read``
      - The Python codec of the ECC unit tests and a device of 24 ECC groups whose check bytes are mostly valid and sometimes one or two bits off or poisoned. The test plays the scheduler and the PHY with data RDs carrying random one- and two-bit errors, check RDs, check WRs, MRRs and cache flushes, at ratios 16, 8 and 4. Every data RD is decoded against the check bytes that the device holds at its issue, and each return line, its owner, data, error bit and error events are compared with the model, as are the ECC counters after random snapshot and clear pulses. With ECC off, random ECC fields on the slots must leave the return lines unchanged and in the cycle of their last read data.
+   * - ECC check bytes of writes
+     - ``dv/unit/ecc_wcheck``
+     - The code of the ECC model and a store of check bytes, written words and poisoned words per slot. Lines with whole, empty and partial words, merges and poison are gathered by check WRs of up to eight writes with and without an armed injection, and every enabled byte and the injection flag are compared with the model
 
 Top-level tests
 ---------------
