@@ -111,10 +111,10 @@ The hardest units have testbenches of their own, each with an independent Python
      - Independent splitter and address map, a fake channel with random grant and fill latency, and fills that carry the ECC error bit at random in one test
    * - Queues and hazard tracker
      - ``dv/unit/txq``
-     - Insertion-table model, in-order specification memory and device memory, consistency check every 7 cycles
+     - Insertion-table model, in-order specification memory and device memory, consistency check every 7 cycles. With ECC on, directed cases only (``txq_ecc_tests.py``): the DR25 and DR27 sequences, the check WR wait rule and the payload room
    * - Scheduler and timing engine
      - ``dv/unit/sched``
-     - Queue stand-in, an independent device timing checker and a per-bank model of the adaptive page timeout
+     - Queue stand-in, an independent device timing checker and a per-bank model of the adaptive page timeout. The stand-in can hold check-pending writes, whose check WR must reach column ``56 + (c >> 3)`` with the check bit of its ECC slot
    * - Channel data path
      - ``dv/unit/datapath``
      - Cycle model of the PHY interface, write data path and return buffer, and of the arbiter
@@ -145,6 +145,9 @@ The hardest units have testbenches of their own, each with an independent Python
    * - ECC zero fill
      - ``dv/unit/ecc_zero``
      - The fill stream through the port arbiter, with a stand-in write queue that holds each piece in the two insertion stages before it counts, frees pieces at random, in bursts of eight and after long stalls, and empties itself before the last piece of one fill. Every piece must be a full write to the next location of the fill order, and the fill must end in the cycle after the last piece has left the queue. A port write waiting during the fill is granted only after it, ECC off or zero rows start no fill, and row counts above 2^18 are limited.
+   * - ECC check bytes of writes
+     - ``dv/unit/ecc_wcheck``
+     - The code of the ECC model and a store of check bytes, written words and poisoned words per slot. Lines with whole, empty and partial words, merges and poison are gathered by check WRs of up to eight writes with and without an armed injection, and every enabled byte and the injection flag are compared with the model
 
 Top-level tests
 ---------------
