@@ -295,8 +295,8 @@ Top-level tests
      - Random mixed traffic with backpressure for 10,000 cycles on the small build and 5,000 on the large build at one operating point, after a switch to it, with scheduler settings drawn from the seed: ``AGE_CAP`` of 64 or 4,095 or a log-uniform draw between them (by the seed modulo 3), both watermarks, ``MIN_BATCH``, ``PAGE_POLICY``, ``FAST_ACT_EN`` and the page timeouts. Six runs on the small build cover points 0 to 3, and three on the large build cover ratios 16, 8 and 4. Each is checked by the reference model, the progress audit and the cycle watchdog.
    * - ``test_target_*``
      - The performance targets, measured on the large build. ``test_target_random`` programs the scheduler settings that the specification recommends for bandwidth and names them in its report. It also reports the share of ACT opportunities used and, per channel from the command log, the ACTs, the CAS commands, the ACTs whose row was closed before any CAS, the turnarounds and the refreshes, and it checks that every master offers an AR or an AW in at least 95% of the window cycles, so that the stimulus does not hold the rate down. ``test_target_idle_latency`` holds every sample to RL + 14 cycles. Samples that meet a per-bank refresh at its postpone limit are reported separately and held to RL + 14 + tPBR2PBR + tRFCpb, and a maintenance command in the cycle of the AR handshake is recorded with its sample but earns no allowance
-   * - ``test_ecc_queue_groups``, ``test_ecc_queue_thrash``, ``test_ecc_queue_idle_latency``
-     - Reads with ECC on, over device content that holds valid codewords everywhere, so that no write or zero fill is needed. Two ports read 12 whole groups, which must take one check RD each. Two ports read 400 single pieces of 48 groups, three of them read back to back, which must return OKAY and the stored data while lines are replaced. Idle reads are held to RL + 15 cycles when their group is cached and to RL + 15 + max(tCCD_L, P) when it is not
+   * - ``test_ecc_queue_groups[build]``, ``test_ecc_queue_thrash``, ``test_ecc_queue_idle_latency``
+     - Reads with ECC on, over device content that holds valid codewords everywhere, so that no write or zero fill is needed. Two ports read 12 whole groups over every channel of each build, which must take one check RD each. Two ports read 400 single pieces of 48 groups, three of them read back to back, which must return OKAY and the stored data while lines are replaced. Idle reads are held to RL + 15 cycles when their group is cached and to RL + 15 + max(tCCD_L, P) when it is not
 
 Progress audit
 ~~~~~~~~~~~~~~

@@ -58,20 +58,22 @@ class EccQueueTest(EccTest):
 @pyuvm.test()
 class EccQueueGroups(EccQueueTest):
     """Two ports read every piece of twelve ECC groups in random order, with bursts of one to
-    eight pieces. Every read returns OKAY and the stored data. Twelve groups fit the cache, so
-    each group takes exactly one check RD, and the counters agree with the device."""
+    eight pieces, over every channel of the build. Every read returns OKAY and the stored data.
+    Twelve groups fit the cache of a channel, so each group takes exactly one check RD, and the
+    counters agree with the device models."""
 
     groups = 12
 
     async def body(self):
         env = self.env
+        channels = self.cfg.num_channels
         groups = []
         for index in range(self.groups):
             bank, row, colhi = self.rng.randrange(16), self.rng.randrange(4), index % 7
-            groups.append((0, bank, row, colhi))
+            groups.append((self.rng.randrange(channels), bank, row, colhi))
         groups = sorted(set(groups))
-        pieces = [self.address(0, bank, row, 8 * colhi + low)
-                  for _, bank, row, colhi in groups for low in range(8)]
+        pieces = [self.address(channel, bank, row, 8 * colhi + low)
+                  for channel, bank, row, colhi in groups for low in range(8)]
         self.rng.shuffle(pieces)
         bursts = {0: [], 1: []}
         while pieces:
@@ -81,9 +83,11 @@ class EccQueueGroups(EccQueueTest):
                 bursts[port].append(read_item(piece_ax(address, port)))
             pieces = pieces[count:]
         since = marks(env)
-        before = await ecc_counters(env, 0)
+        before = [await ecc_counters(env, c) for c in range(channels)]
         await play(env, bursts)
-        change = delta(await ecc_counters(env, 0), before)
+        change = Counter()
+        for channel in range(channels):
+            change.update(delta(await ecc_counters(env, channel), before[channel]))
 
         data_rds, per_group = self.check_reads(env, since, groups)
         assert data_rds == 8 * len(groups), f"{data_rds} data RDs for {len(groups)} groups"

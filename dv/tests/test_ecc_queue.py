@@ -1,8 +1,11 @@
+import pytest
+
 from top_runner import run_top
 
 
-def test_ecc_queue_groups():
-    run_top("EccQueueGroups", "small", "ecc_queue_tests")
+@pytest.mark.parametrize("build", ["small", "large"])
+def test_ecc_queue_groups(build):
+    run_top("EccQueueGroups", build, "ecc_queue_tests")
 
 
 def test_ecc_queue_thrash():
