@@ -428,6 +428,11 @@ module ydm_txq
     assign rd_stale[read] = rd_hold[read] && !wr_valid_o[rd_hold_idx[read]];
   end
 
+  // with inline ecc a read may wait for a free cache line, which the progress bound covers
+  logic [RDQ_DEPTH-1:0] rd_line_wait;
+
+  assign rd_line_wait = rd_valid_o & ~rd_checked_o & {RDQ_DEPTH{ecc_en_i && !ecc_free_i}};
+
   for (genvar write = 0; write < WRQ_DEPTH; write++) begin : g_wr_stale
     assign wr_stale[write] = |(wr_war[write] & ~rd_valid_o) || |(wr_waw[write] & ~wr_valid_o);
   end
@@ -592,7 +597,7 @@ module ydm_txq
   `YDM_ASSERT(latest_youngest_a, latest_old == '0)
   `YDM_ASSERT(
       oldest_free_a,
-      ((rd_oldest & ~rd_ready_o & ~rd_stale) == '0) && ((wr_oldest & ~wr_ready_o & ~wr_pinned & ~wr_stale) == '0))
+      ((rd_oldest & ~rd_ready_o & ~rd_stale & ~rd_line_wait) == '0) && ((wr_oldest & ~wr_ready_o & ~wr_pinned & ~wr_stale) == '0))
   `YDM_ASSERT(
       piece_once_a,
       (32'(rd_alloc) + 32'(wr_alloc) + 32'(wr_merge) + 32'(wr_pin)) == 32'(u_ins.s2_valid_q))

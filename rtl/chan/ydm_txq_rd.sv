@@ -87,6 +87,7 @@ module ydm_txq_rd
   logic [ECC_WORDS-1:0] alloc_need_words;
   logic [DEPTH-1:0] alloc_onehot;
   logic [DEPTH-1:0] pick_onehot;
+  ecc_group_t [DEPTH-1:0] entry_group;
   logic [DEPTH-1:0] line_fetched;
   logic [DEPTH-1:0] line_evicted;
   logic [DEPTH-1:0] release_hold;
@@ -120,9 +121,9 @@ module ydm_txq_rd
         && ((wr_pick_valid_i && (rd_hold_idx_q[entry] == wr_pick_idx_i))
         || (wr_picked_q && (rd_hold_idx_q[entry] == wr_picked_idx_q)));
     assign match_o[entry] = rd_valid_q[entry] && (rd_addr_q[entry] == cam_addr_i);
-    assign line_fetched[entry] = rd_valid_q[entry] && cache_alloc_i.valid && (ecc_group_of(
-        rd_addr_q[entry]
-    ) == cache_alloc_i.group);
+    assign entry_group[entry] = ecc_group_of(rd_addr_q[entry]);
+    assign line_fetched[entry] = rd_valid_q[entry] && cache_alloc_i.valid
+        && (entry_group[entry] == cache_alloc_i.group);
     assign line_evicted[entry] = cache_evict_i && rd_check_ready_q[entry]
         && (rd_line_q[entry] == cache_victim_i);
   end
@@ -173,8 +174,9 @@ module ydm_txq_rd
           rd_own_check_q[entry] <= 1'b1;
         end
 
-        // A check rd on the slots gives its line to every read of its group, and a line it
-        // takes from another group is lost by the reads that held it.
+        // A data rd frees the entry. A check rd on the slots gives its line to every read of
+        // its group, and a line that it takes from another group is lost by the reads of that
+        // group.
         if (pick_onehot[entry] && !pick_check_i) begin
           rd_valid_q[entry] <= 1'b0;
           rd_check_ready_q[entry] <= 1'b0;
@@ -253,9 +255,8 @@ module ydm_txq_rd
       check_pick_needed_a,
       pick_valid_i && pick_check_i |-> ecc_en_i && !rd_check_ready_q[pick_idx_i] && line_free_i)
   `YDM_ASSERT(data_pick_checked_a, data_pick && ecc_en_i |-> rd_check_ready_q[pick_idx_i])
-  `YDM_ASSERT(
-      ecc_off_state_a,
-      !ecc_en_i |-> (rd_check_ready_q == '0) && (rd_line_q == '0) && (rd_own_check_q == '0) && (rd_need_q == '0))
+  `YDM_ASSERT(ecc_off_ready_a, !ecc_en_i |-> (rd_check_ready_q == '0) && (rd_line_q == '0))
+  `YDM_ASSERT(ecc_off_fields_a, !ecc_en_i |-> (rd_own_check_q == '0) && (rd_need_q == '0))
   `YDM_ASSERT(fetch_evict_apart_a, (line_fetched & line_evicted) == '0)
 
 endmodule
