@@ -141,7 +141,7 @@ The hardest units have testbenches of their own, each with an independent Python
      - The Python codec of the ECC unit tests and a device of 24 ECC groups whose check bytes are mostly valid and sometimes one or two bits off or poisoned. The test plays the scheduler and the PHY with data RDs carrying random one- and two-bit errors, check RDs, check WRs, MRRs and cache flushes, at ratios 16, 8 and 4. Every data RD is decoded against the check bytes that the device holds at its issue, and each return line, its owner, data, error bit and error events are compared with the model, as are the ECC counters after random snapshot and clear pulses. With ECC off, random ECC fields on the slots must leave the return lines unchanged and in the cycle of their last read data.
    * - Read queue with ECC
      - ``dv/unit/ecc_rdq``
-     - The queues and ``ydm_ecc_read`` together, with the test as scheduler and in-order FIFO. Every cycle, each queued read must have check-ready exactly when the model's tags hold its group, and then name that line, and every data RD must carry it. Directed cases put a read in insertion while a check RD of another group takes its line, and a second read of a group in each cycle around that group's check RD. Random reads of 24 groups follow, and a run with ECC off.
+     - The queues and ``ydm_ecc_read`` together, with the test as scheduler and in-order FIFO. Every cycle, each queued read must have check-ready exactly when the model's tags hold its group, and then name that line, and every data RD must carry it. Directed cases put a read in insertion while a check RD of another group takes its line, and a second read of a group in each cycle around that group's check RD, and a read that waits while RDs in flight pin all 16 lines. Random reads of 24 groups follow, and a run with ECC off.
 
 Top-level tests
 ---------------

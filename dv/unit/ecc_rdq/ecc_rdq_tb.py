@@ -55,6 +55,7 @@ class Bench:
         self.removes = {}
         self.inflight = deque()
         self.last_pick = None
+        self.hold_retire = False
         self.stats = Counter()
 
     async def start(self):
@@ -151,7 +152,7 @@ class Bench:
 
         # head of the in-order fifo
         self.idle()
-        if self.inflight and self.inflight[0][0] <= cycle:
+        if self.inflight and self.inflight[0][0] <= cycle and not self.hold_retire:
             _, line, check = self.inflight.popleft()
             dut.retire.value = 1
             dut.retire_line.value = line
@@ -293,6 +294,44 @@ async def fetched_in_window(dut):
         assert both[0]["line"] == both[1]["line"]
         await bench.drain()
         assert bench.stats["check_rds"] == before + 1, f"offset {offset}: a second check rd"
+    dut._log.info(dict(bench.stats))
+
+
+@cocotb.test()
+async def lines_all_pinned(dut):
+    """The in-order FIFO holds the RDs of all 16 lines. A read of another group is then not
+    ready, while a read of a cached group still issues its data RD. Once an RD leaves the FIFO,
+    the waiting read issues its check RD."""
+    bench = Bench(dut, seed=7)
+    await bench.start()
+    bench.hold_retire = True
+    groups = [(b, 2, 1) for b in range(LINES)]
+    for bank, row, colhi in groups:
+        await bench.step(insert=((bank, row, colhi << 3), FULL))
+        await bench.settle(3)
+        entry = bench.entries()[0]
+        await bench.step(choose=lambda entries: (entry["index"], True))
+        await bench.step()
+        await bench.step(choose=lambda entries: (entry["index"], False))
+        await bench.step()
+    assert bench.stats["check_rds"] == LINES and not int(dut.alloc_ready.value)
+    late = (4, 9, 6)
+    cached = groups[3]
+    await bench.step(insert=((late[0], late[1], late[2] << 3), FULL))
+    await bench.step(insert=((cached[0], cached[1], (cached[2] << 3) | 5), FULL))
+    await bench.settle(3)
+    for _ in range(20):
+        entries = bench.entries()
+        waiting = next(e for e in entries if group_of(e["addr"]) == late)
+        assert not waiting["ready"] and not waiting["checked"]
+        await bench.step()
+    hit = next(e for e in bench.entries() if group_of(e["addr"]) == cached)
+    assert hit["ready"] and hit["checked"]
+    await bench.step(choose=lambda entries: (hit["index"], False))
+    await bench.settle(2)
+    bench.hold_retire = False
+    await bench.drain()
+    assert bench.stats["check_rds"] == LINES + 1, dict(bench.stats)
     dut._log.info(dict(bench.stats))
 
 
