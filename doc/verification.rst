@@ -114,7 +114,7 @@ The hardest units have testbenches of their own, each with an independent Python
      - Insertion-table model, in-order specification memory and device memory, consistency check every 7 cycles
    * - Scheduler and timing engine
      - ``dv/unit/sched``
-     - Queue stand-in, an independent device timing checker and a per-bank model of the adaptive page timeout
+     - Queue stand-in, an independent device timing checker and a per-bank model of the adaptive page timeout. With inline ECC on, the stand-in also keeps the reads' check-ready bits and plays the cache, and every RD's kind, column and ECC fields are checked against it
    * - Channel data path
      - ``dv/unit/datapath``
      - Cycle model of the PHY interface, write data path and return buffer, and of the arbiter

@@ -63,6 +63,11 @@ PHY_W = 49
 OWNER_W = 15
 SLOT_W = PHY_W + OWNER_W + 6
 ADDR_W = 28
+# ecc_slot_t: check, fill, hit, line, need
+ECC_SLOT_FIELDS = [("check", 1), ("fill", 1), ("hit", 1), ("line", 4), ("need", 8)]
+ECC_SLOT_W = 15
+ECC_LINES = 16
+CHECK_COLUMN = 56
 
 
 def pack(fields, values):
@@ -309,6 +314,12 @@ class Entry:
         self.hit = False
         self.tag = None
         self.issued = None
+        # inline ecc: check bytes in the cache, their line, a check RD of its own, words needed
+        self.checked = False
+        self.line = 0
+        self.own_check = False
+        self.need = 0xFF
+        self.fetched = None
 
     def age(self, cycle):
         return cycle - self.born
@@ -418,6 +429,12 @@ class Harness:
         # last ACT that may have been for each queue, and the first CAS of the current mode
         self.last_act_for = {"RD": NEVER, "WR": NEVER}
         self.mode_start = 0
+        # inline ecc, the harness plays the cache: group to line, lines handed out in turn
+        self.ecc = False
+        self.cache = {}
+        self.next_line = 0
+        self.check_rds = 0
+        self.data_after_check = 0
 
     # setup
     async def start(self, watchdog_cycles):
@@ -453,7 +470,8 @@ class Harness:
                      "wr_cas_block_i", "rd_count_i", "wr_count_i", "fast_valid_i",
                      "fast_addr_i", "bank_block_i", "maint_req_i", "maint_cmd_i",
                      "maint_urgent_i", "seq_cmd_req_i", "seq_cmd_i", "hold_i", "drain_i",
-                     "upd_hold_i", "seq_busy_i", "power_i"):
+                     "upd_hold_i", "seq_busy_i", "power_i", "ecc_en_i", "rd_checked_i",
+                     "rd_ecc_line_i", "rd_own_check_i", "rd_need_i"):
             getattr(dut, name).value = 0
 
     # traffic
@@ -472,7 +490,15 @@ class Harness:
         queue.insert(entry, self.cycle)
         self.added[kind] += 1
         entry.hit = self.open[bank] and self.row[bank] == row
+        if self.ecc and kind == "rd":
+            line = self.cache.get(self.group_of(entry))
+            entry.checked = line is not None
+            entry.line = line or 0
         return entry
+
+    @staticmethod
+    def group_of(entry):
+        return entry.bank, entry.row, entry.col >> 3
 
     def urgent(self, entry):
         return entry.forced_urgent or entry.age(self.cycle) >= self.sched["age_cap"]
@@ -522,6 +548,18 @@ class Harness:
                 self.put(f"{prefix}_older_i", older)
                 if prefix == "rd":
                     self.put("rd_owner_i", owners)
+        if self.ecc:
+            checked = lines = own = need = 0
+            for index, entry in self.rdq.entries.items():
+                checked |= int(entry.checked) << index
+                lines |= entry.line << (4 * index)
+                own |= int(entry.own_check) << index
+                need |= entry.need << (8 * index)
+            self.put("ecc_en_i", 1)
+            self.put("rd_checked_i", checked)
+            self.put("rd_ecc_line_i", lines)
+            self.put("rd_own_check_i", own)
+            self.put("rd_need_i", need)
         dut = self.dut
         self.wr_cas_block = self.wr_cas_block_forced
         if self.wrq.entries and self.rng.random() < self.wr_cas_block_rate:
@@ -563,6 +601,15 @@ class Harness:
             elif position == 0 and (slots >> SLOT_W) & (1 << (SLOT_W - 1)):
                 self.fail("slot 1 used while slot 0 is empty")
 
+        ecc_slots = int(dut.ecc_slot_o.value)
+        ecc_fields = []
+        for position in range(2):
+            word = (ecc_slots >> (position * ECC_SLOT_W)) & ((1 << ECC_SLOT_W) - 1)
+            ecc_fields.append(unpack(ECC_SLOT_FIELDS, word))
+            command = Command((slots >> (position * SLOT_W)) & ((1 << SLOT_W) - 1))
+            if word and not (self.ecc and command.valid and command.name == "RD"):
+                self.fail(f"ECC fields {ecc_fields[-1]} with {command} in slot {position}")
+
         # commands of this cycle against the device rules and the expected picks
         expected = self.expect_slot
         self.expect_slot = []
@@ -585,7 +632,19 @@ class Harness:
                 continue
             got = match[0]
             entry = want[1]
-            if got.bank != entry.bank or got.row != entry.row or got.col != entry.col:
+            column = entry.col
+            if want[0] == "RD" and self.ecc:
+                ecc = ecc_fields[commands.index(got)]
+                check = want[2]
+                column = CHECK_COLUMN + (entry.col >> 3) if check else entry.col
+                if check and ecc != {"check": 1, "fill": 0, "hit": 0, "line": 0, "need": 0}:
+                    self.fail(f"check RD with ECC fields {ecc}")
+                if not check and ecc != {"check": 0, "fill": 0, "hit": int(not entry.own_check),
+                                         "line": entry.line, "need": entry.need}:
+                    self.fail(f"data RD with ECC fields {ecc}, entry line {entry.line}")
+                if check:
+                    self.fetch(self.group_of(entry))
+            if got.bank != entry.bank or got.row != entry.row or got.col != column:
                 self.fail(f"{want[0]} address mismatch")
             if want[0] == "RD" and got.owner != entry.owner:
                 self.fail("RD owner mismatch")
@@ -650,9 +709,21 @@ class Harness:
                     self.fail(f"{prefix} pick of an entry that is not ready or not a hit")
                 if prefix == "wr" and (self.wr_cas_block >> index) & 1:
                     self.fail("write pick of the blocked write")
+                check = prefix == "rd" and self.ecc and not entry.checked
+                if prefix == "rd" and int(dut.rd_pick_check_o.value) != int(check):
+                    self.fail(f"read pick of entry {index} with check-ready {entry.checked} "
+                              f"gave rd_pick_check_o {int(dut.rd_pick_check_o.value)}")
+                if check:
+                    # the entry stays queued for its data RD
+                    entry.own_check = True
+                    self.expect_slot.append(("RD", entry, True))
+                    continue
+                if prefix == "rd" and self.ecc and entry.fetched is not None \
+                        and cycle - entry.fetched <= 4:
+                    self.data_after_check += 1
                 queue.remove(index, cycle)
                 entry.issued = cycle + 1
-                self.expect_slot.append(("RD" if prefix == "rd" else "WR", entry))
+                self.expect_slot.append(("RD" if prefix == "rd" else "WR", entry, False))
                 self.cas_log.append((cycle + 1, entry))
         if int(dut.rd_pick_valid_o.value) and int(dut.wr_pick_valid_o.value):
             self.fail("two picks in one cycle")
@@ -677,6 +748,26 @@ class Harness:
         for queue in (self.rdq, self.wrq):
             for entry in queue.entries.values():
                 entry.hit = self.open[entry.bank] and self.row[entry.bank] == entry.row
+
+    def fetch(self, group):
+        """A check RD on the slots: the group takes the next line, and the reads of the group
+        that held it before lose it, as the read queue's broadcasts do at the end of the cycle."""
+        if group in self.cache:
+            self.fail(f"check RD of group {group}, which holds line {self.cache[group]}")
+        line = self.next_line
+        self.next_line = (self.next_line + 1) % ECC_LINES
+        for other, held in list(self.cache.items()):
+            if held == line:
+                del self.cache[other]
+        self.cache[group] = line
+        self.check_rds += 1
+        for entry in self.rdq.entries.values():
+            if self.group_of(entry) == group:
+                entry.checked = True
+                entry.line = line
+                entry.fetched = self.cycle
+            elif entry.checked and entry.line == line:
+                entry.checked = False
 
     def act_queues(self, command):
         """Queues for which an ACT may have been issued, from the entries that hit its row."""

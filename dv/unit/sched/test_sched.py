@@ -24,7 +24,8 @@ BATCH_AGAINST_READ = ("dr16_batch_against_oldest_read", "dr16_batch_against_olde
 
 def test_sched():
     others = "|".join(SLOW_BURSTS + BATCH_AGAINST_READ + (ACTIVATE_SHARE,))
-    run("sched", "ydm_sched_tb", ["sched_tests", "sched_page_tests", "sched_progress_tests"],
+    run("sched", "ydm_sched_tb", ["sched_tests", "sched_page_tests", "sched_progress_tests",
+                                   "sched_ecc_tests"],
         sources=SOURCES, test_dir=HERE,
         extra_env={"COCOTB_TEST_FILTER": rf"^(?!.*({others})).*$"})
 
