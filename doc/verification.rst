@@ -114,7 +114,11 @@ The hardest units have testbenches of their own, each with an independent Python
      - Insertion-table model, in-order specification memory and device memory, consistency check every 7 cycles. With ECC on, directed cases only (``txq_ecc_tests.py``): the DR25 and DR27 sequences, the check WR wait rule and the payload room
    * - Scheduler and timing engine
      - ``dv/unit/sched``
+<<<<<<< HEAD
      - Queue stand-in, an independent device timing checker and a per-bank model of the adaptive page timeout. The stand-in can hold check-pending writes, whose check WR must reach column ``56 + (c >> 3)`` with the check bit of its ECC slot
+=======
+     - Queue stand-in, an independent device timing checker and a per-bank model of the adaptive page timeout. With inline ECC on, the stand-in also keeps the reads' check-ready bits and plays the cache, and every RD's kind, column and ECC fields are checked against it
+>>>>>>> 867790b5e291f17205ec2c09cfeb563e55dd1775
    * - Channel data path
      - ``dv/unit/datapath``
      - Cycle model of the PHY interface, write data path and return buffer, and of the arbiter
@@ -141,6 +145,7 @@ The hardest units have testbenches of their own, each with an independent Python
      - The Python codec of the ECC unit tests and a device of 24 ECC groups whose check bytes are mostly valid and sometimes one or two bits off or poisoned. The test plays the scheduler and the PHY with data RDs carrying random one- and two-bit errors, check RDs, check WRs, MRRs and cache flushes, at ratios 16, 8 and 4. Every data RD is decoded against the check bytes that the device holds at its issue, and each return line, its owner, data, error bit and error events are compared with the model, as are the ECC counters after random snapshot and clear pulses. With ECC off, random ECC fields on the slots must leave the return lines unchanged and in the cycle of their last read data.
    * - Read queue with ECC
      - ``dv/unit/ecc_rdq``
+<<<<<<< HEAD
      - The queues and ``ydm_ecc_read`` together, with the test as scheduler and in-order FIFO. Every cycle, each queued read must have check-ready exactly when the model's tags hold its group, and then name that line, and every data RD must carry it. Directed cases put a read in insertion while a check RD of another group takes its line, and a second read of a group in each cycle around that group's check RD. Random reads of 24 groups follow, and a run with ECC off.
    * - ECC zero fill
      - ``dv/unit/ecc_zero``
@@ -148,6 +153,9 @@ The hardest units have testbenches of their own, each with an independent Python
    * - ECC check bytes of writes
      - ``dv/unit/ecc_wcheck``
      - The code of the ECC model and a store of check bytes, written words and poisoned words per slot. Lines with whole, empty and partial words, merges and poison are gathered by check WRs of up to eight writes with and without an armed injection, and every enabled byte and the injection flag are compared with the model
+=======
+     - The queues and ``ydm_ecc_read`` together, with the test as scheduler and in-order FIFO. Every cycle, each queued read must have check-ready exactly when the model's tags hold its group, and then name that line, and every data RD must carry it. Directed cases put a read in insertion while a check RD of another group takes its line, and a second read of a group in each cycle around that group's check RD, and a read that waits while RDs in flight pin all 16 lines. Random reads of 24 groups follow, and a run with ECC off.
+>>>>>>> 867790b5e291f17205ec2c09cfeb563e55dd1775
 
 Top-level tests
 ---------------
@@ -301,8 +309,8 @@ Top-level tests
      - Random mixed traffic with backpressure for 10,000 cycles on the small build and 5,000 on the large build at one operating point, after a switch to it, with scheduler settings drawn from the seed: ``AGE_CAP`` of 64 or 4,095 or a log-uniform draw between them (by the seed modulo 3), both watermarks, ``MIN_BATCH``, ``PAGE_POLICY``, ``FAST_ACT_EN`` and the page timeouts. Six runs on the small build cover points 0 to 3, and three on the large build cover ratios 16, 8 and 4. Each is checked by the reference model, the progress audit and the cycle watchdog.
    * - ``test_target_*``
      - The performance targets, measured on the large build. ``test_target_random`` programs the scheduler settings that the specification recommends for bandwidth and names them in its report. It also reports the share of ACT opportunities used and, per channel from the command log, the ACTs, the CAS commands, the ACTs whose row was closed before any CAS, the turnarounds and the refreshes, and it checks that every master offers an AR or an AW in at least 95% of the window cycles, so that the stimulus does not hold the rate down. ``test_target_idle_latency`` holds every sample to RL + 14 cycles. Samples that meet a per-bank refresh at its postpone limit are reported separately and held to RL + 14 + tPBR2PBR + tRFCpb, and a maintenance command in the cycle of the AR handshake is recorded with its sample but earns no allowance
-   * - ``test_ecc_queue_groups``, ``test_ecc_queue_thrash``, ``test_ecc_queue_idle_latency``
-     - Reads with ECC on, over device content that holds valid codewords everywhere, so that no write or zero fill is needed. Two ports read 12 whole groups, which must take one check RD each. Two ports read 400 single pieces of 48 groups, three of them read back to back, which must return OKAY and the stored data while lines are replaced. Idle reads are held to RL + 15 cycles when their group is cached and to RL + 15 + max(tCCD_L, P) when it is not
+   * - ``test_ecc_queue_groups[build]``, ``test_ecc_queue_thrash``, ``test_ecc_queue_idle_latency``
+     - Reads with ECC on, over device content that holds valid codewords everywhere, so that no write or zero fill is needed. Two ports read 12 whole groups over every channel of each build, which must take one check RD each. Two ports read 400 single pieces of 48 groups, three of them read back to back, which must return OKAY and the stored data while lines are replaced. Idle reads are held to RL + 15 cycles when their group is cached and to RL + 15 + max(tCCD_L, P) when it is not
 
 Progress audit
 ~~~~~~~~~~~~~~

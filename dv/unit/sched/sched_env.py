@@ -63,8 +63,10 @@ PHY_W = 49
 OWNER_W = 15
 SLOT_W = PHY_W + OWNER_W + 6
 ADDR_W = 28
-# ecc slot fields: check, fill, hit, line (4), need (8), check first
+# ecc_slot_t: check, fill, hit, line, need
+ECC_SLOT_FIELDS = [("check", 1), ("fill", 1), ("hit", 1), ("line", 4), ("need", 8)]
 ECC_SLOT_W = 15
+ECC_LINES = 16
 CHECK_COLUMN = 56
 
 
@@ -315,6 +317,12 @@ class Entry:
         # a write with inline ECC issues a data WR, then the check WR of its group
         self.ecc = False
         self.check = False
+        # inline ecc: check bytes in the cache, their line, a check RD of its own, words needed
+        self.checked = False
+        self.line = 0
+        self.own_check = False
+        self.need = 0xFF
+        self.fetched = None
 
     def age(self, cycle):
         return cycle - self.born
@@ -424,6 +432,12 @@ class Harness:
         # last ACT that may have been for each queue, and the first CAS of the current mode
         self.last_act_for = {"RD": NEVER, "WR": NEVER}
         self.mode_start = 0
+        # inline ecc, the harness plays the cache: group to line, lines handed out in turn
+        self.ecc = False
+        self.cache = {}
+        self.next_line = 0
+        self.check_rds = 0
+        self.data_after_check = 0
 
     # setup
     async def start(self, watchdog_cycles):
@@ -459,7 +473,8 @@ class Harness:
                      "wr_cas_block_i", "wr_check_i", "rd_count_i", "wr_count_i", "fast_valid_i",
                      "fast_addr_i", "bank_block_i", "maint_req_i", "maint_cmd_i",
                      "maint_urgent_i", "seq_cmd_req_i", "seq_cmd_i", "hold_i", "drain_i",
-                     "upd_hold_i", "seq_busy_i", "power_i", "ecc_en_i"):
+                     "upd_hold_i", "seq_busy_i", "power_i", "ecc_en_i", "rd_checked_i",
+                     "rd_ecc_line_i", "rd_own_check_i", "rd_need_i"):
             getattr(dut, name).value = 0
 
     # traffic
@@ -478,7 +493,15 @@ class Harness:
         queue.insert(entry, self.cycle)
         self.added[kind] += 1
         entry.hit = self.open[bank] and self.row[bank] == row
+        if self.ecc and kind == "rd":
+            line = self.cache.get(self.group_of(entry))
+            entry.checked = line is not None
+            entry.line = line or 0
         return entry
+
+    @staticmethod
+    def group_of(entry):
+        return entry.bank, entry.row, entry.col >> 3
 
     def urgent(self, entry):
         return entry.forced_urgent or entry.age(self.cycle) >= self.sched["age_cap"]
@@ -534,6 +557,18 @@ class Harness:
                 self.put(f"{prefix}_older_i", older)
                 if prefix == "rd":
                     self.put("rd_owner_i", owners)
+        if self.ecc:
+            checked = lines = own = need = 0
+            for index, entry in self.rdq.entries.items():
+                checked |= int(entry.checked) << index
+                lines |= entry.line << (4 * index)
+                own |= int(entry.own_check) << index
+                need |= entry.need << (8 * index)
+            self.put("ecc_en_i", 1)
+            self.put("rd_checked_i", checked)
+            self.put("rd_ecc_line_i", lines)
+            self.put("rd_own_check_i", own)
+            self.put("rd_need_i", need)
         dut = self.dut
         self.wr_cas_block = self.wr_cas_block_forced
         if self.wrq.entries and self.rng.random() < self.wr_cas_block_rate:
@@ -575,6 +610,17 @@ class Harness:
             elif position == 0 and (slots >> SLOT_W) & (1 << (SLOT_W - 1)):
                 self.fail("slot 1 used while slot 0 is empty")
 
+        ecc_slots = int(dut.ecc_slot_o.value)
+        ecc_fields = []
+        for position in range(2):
+            word = (ecc_slots >> (position * ECC_SLOT_W)) & ((1 << ECC_SLOT_W) - 1)
+            ecc_fields.append(unpack(ECC_SLOT_FIELDS, word))
+            command = Command((slots >> (position * SLOT_W)) & ((1 << SLOT_W) - 1))
+            check_wr = command.valid and command.name == "WR" and ecc_fields[-1] == {
+                "check": 1, "fill": 0, "hit": 0, "line": 0, "need": 0}
+            if word and not (self.ecc and command.valid and command.name == "RD") and not check_wr:
+                self.fail(f"ECC fields {ecc_fields[-1]} with {command} in slot {position}")
+
         # commands of this cycle against the device rules and the expected picks
         expected = self.expect_slot
         self.expect_slot = []
@@ -598,9 +644,20 @@ class Harness:
                 continue
             got = match[0]
             entry = want[1]
-            check = len(want) > 2 and want[2]
-            col = CHECK_COLUMN + (entry.col >> 3) if check else entry.col
-            if got.bank != entry.bank or got.row != entry.row or got.col != col:
+            column = entry.col
+            check = want[2]
+            if want[0] == "RD" and self.ecc:
+                ecc = ecc_fields[commands.index(got)]
+                if check and ecc != {"check": 1, "fill": 0, "hit": 0, "line": 0, "need": 0}:
+                    self.fail(f"check RD with ECC fields {ecc}")
+                if not check and ecc != {"check": 0, "fill": 0, "hit": int(not entry.own_check),
+                                         "line": entry.line, "need": entry.need}:
+                    self.fail(f"data RD with ECC fields {ecc}, entry line {entry.line}")
+                if check:
+                    self.fetch(self.group_of(entry))
+            if check:
+                column = CHECK_COLUMN + (entry.col >> 3)
+            if got.bank != entry.bank or got.row != entry.row or got.col != column:
                 self.fail(f"{want[0]} address mismatch")
             position = commands.index(got)
             if bool((ecc_slots >> (position * ECC_SLOT_W + ECC_SLOT_W - 1)) & 1) != check:
@@ -668,20 +725,36 @@ class Harness:
                     self.fail(f"{prefix} pick of an entry that is not ready or not a hit")
                 if prefix == "wr" and (self.wr_cas_block >> index) & 1:
                     self.fail("write pick of the blocked write")
-                check = prefix == "wr" and entry.check
-                if prefix == "wr" and entry.ecc and not entry.check:
-                    entry.check = True
-                    entry.data_issued = cycle + 1
-                else:
+                if prefix == "rd":
+                    check = self.ecc and not entry.checked
+                    if int(dut.rd_pick_check_o.value) != int(check):
+                        self.fail(f"read pick of entry {index} with check-ready {entry.checked} "
+                                  f"gave rd_pick_check_o {int(dut.rd_pick_check_o.value)}")
+                    if check:
+                        # the entry stays queued for its data RD
+                        entry.own_check = True
+                        self.expect_slot.append(("RD", entry, True))
+                        continue
+                    if self.ecc and entry.fetched is not None and cycle - entry.fetched <= 4:
+                        self.data_after_check += 1
                     queue.remove(index, cycle)
                     entry.issued = cycle + 1
-                if check:
-                    # the check WR frees every check-pending write of the group
-                    group = (entry.bank, entry.row, entry.col >> 3)
-                    for other in [i for i, e in queue.entries.items()
-                                  if e.check and (e.bank, e.row, e.col >> 3) == group]:
-                        queue.remove(other, cycle).issued = cycle + 1
-                self.expect_slot.append(("RD" if prefix == "rd" else "WR", entry, check))
+                    self.expect_slot.append(("RD", entry, False))
+                else:
+                    check = entry.check
+                    if entry.ecc and not entry.check:
+                        entry.check = True
+                        entry.data_issued = cycle + 1
+                    else:
+                        queue.remove(index, cycle)
+                        entry.issued = cycle + 1
+                    if check:
+                        # the check WR frees every check-pending write of the group
+                        group = (entry.bank, entry.row, entry.col >> 3)
+                        for other in [i for i, e in queue.entries.items()
+                                      if e.check and (e.bank, e.row, e.col >> 3) == group]:
+                            queue.remove(other, cycle).issued = cycle + 1
+                    self.expect_slot.append(("WR", entry, check))
                 self.cas_log.append((cycle + 1, entry))
         if int(dut.rd_pick_valid_o.value) and int(dut.wr_pick_valid_o.value):
             self.fail("two picks in one cycle")
@@ -706,6 +779,26 @@ class Harness:
         for queue in (self.rdq, self.wrq):
             for entry in queue.entries.values():
                 entry.hit = self.open[entry.bank] and self.row[entry.bank] == entry.row
+
+    def fetch(self, group):
+        """A check RD on the slots: the group takes the next line, and the reads of the group
+        that held it before lose it, as the read queue's broadcasts do at the end of the cycle."""
+        if group in self.cache:
+            self.fail(f"check RD of group {group}, which holds line {self.cache[group]}")
+        line = self.next_line
+        self.next_line = (self.next_line + 1) % ECC_LINES
+        for other, held in list(self.cache.items()):
+            if held == line:
+                del self.cache[other]
+        self.cache[group] = line
+        self.check_rds += 1
+        for entry in self.rdq.entries.values():
+            if self.group_of(entry) == group:
+                entry.checked = True
+                entry.line = line
+                entry.fetched = self.cycle
+            elif entry.checked and entry.line == line:
+                entry.checked = False
 
     def act_queues(self, command):
         """Queues for which an ACT may have been issued, from the entries that hit its row."""
