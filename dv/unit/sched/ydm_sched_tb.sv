@@ -154,7 +154,6 @@ module ydm_sched_tb
       .wr_pick_valid_o(wr_pick_valid_o),
       .wr_pick_idx_o  (wr_pick_idx_o),
       .slot_o         (slot_o),
-      .ecc_slot_o     (ecc_slot_o),
       .hit_pending_o  (hit_pending_o)
   );
 
