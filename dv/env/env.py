@@ -17,6 +17,7 @@ from env.monitor import AxiPortsMonitor, read_int
 from env.scoreboard import Scoreboard
 from model.consistency import check_when_quiet
 from model.device import DeviceModel
+from model.ecc_commands import EccCommandCheck
 from model.phy import PhyModel
 from model.refresh_debt import RefreshDebt, debt_bound
 
@@ -90,6 +91,9 @@ class YdmEnv(uvm_env):
                 self.debts.append(RefreshDebt(
                     device, settings.postpone_limit,
                     settings.field_value("REF_CTRL", "pullin_limit"), bound=bound, slack=slack))
+        self.ecc_checks = []
+        if settings.ecc_enabled:
+            self.ecc_checks = [EccCommandCheck(device) for device in self.devices]
         self.commands = [[] for _ in range(settings.num_channels)]
         for channel, phy in enumerate(self.phys):
             phy.listeners.append(self._recorder(channel))
@@ -285,6 +289,9 @@ class YdmEnv(uvm_env):
         await FallingEdge(self.dut.clk_i)
         for device, phy in zip(self.devices, self.phys):
             device.check_end(phy.cycle)
+        for check in self.ecc_checks:
+            figures = check.check(write_queue_empty=consistency)
+            self.logger.info(f"channel {check.channel}: inline ECC command rules: {figures}")
         for channel, debt in enumerate(self.debts):
             if debt.debt is None and self.devices[channel]._initialized:
                 self.fail(f"channel {channel}: the refresh debt was never counted, no REFAB "

@@ -53,7 +53,9 @@ of the active set, shifted right by the derating that the device has reported: a
 device's own limits. The controller's debt against its postpone limit is counted by a
 watcher (model.refresh_debt). ``watchers`` are called with ``advance(cycle)`` at every
 advance, ``command(cycle, cmd)`` after every command, ``init_done(cycle)`` at the end of
-initialization and ``reset(cycle)`` at its start and at a controller reset.
+initialization and ``reset(cycle)`` at its start and at a controller reset. A watcher with
+``write_done(cycle, key, enabled)`` is also called when the data of a WR is complete, with the
+64-bit mask of the bytes it wrote.
 """
 
 from collections import Counter, deque
@@ -606,11 +608,16 @@ class DeviceModel:
                 piece = bytearray(self.peek(*burst.key))
                 self.memory[burst.key] = piece
             written = self.written.get(burst.key, 0)
+            enabled = 0
             for i in range(64):
                 if not burst.mask[i]:
                     piece[i] = burst.data[i]
-                    written |= 1 << i
-            self.written[burst.key] = written
+                    enabled |= 1 << i
+            self.written[burst.key] = written | enabled
+            for watcher in self.watchers:
+                hook = getattr(watcher, "write_done", None)
+                if hook is not None:
+                    hook(cycle, burst.key, enabled)
 
     def read_data_due(self, cycle):
         self.advance(cycle)
