@@ -9,11 +9,15 @@ from model.refresh_debt import urgent_threshold
 
 def oldest_urgent_bound(cfg, point):
     """The specification's B: cycles within which the oldest urgent entry of a channel
-    issues, with no hold, sequence or forced refresh in the interval."""
+    issues, with no hold, sequence or forced refresh in the interval. With inline ECC on it
+    is B_E, which holds for the entry's last CAS."""
     timing = cfg.timing[point]
     batch = cfg.field_value("SCHED_WM", "min_batch")
-    return ((batch + 3) * timing.t_rc + timing.t_rcd + timing.wl + timing.t_wr + timing.t_rtw
-            + timing.t_wtr_l + 4 * timing.n + 16)
+    bound = ((batch + 3) * timing.t_rc + timing.t_rcd + timing.wl + timing.t_wr + timing.t_rtw
+             + timing.t_wtr_l + 4 * timing.n + 16)
+    if cfg.ecc_enabled:
+        bound += timing.rl + 3 * timing.n + timing.t_ccd_l + 8
+    return bound
 
 
 def stretch_events(env, channel, urgent_from, cost):
@@ -159,8 +163,13 @@ class ProgressAudit:
         return sum(max(0, min(end, b) - max(start, a)) for a, b in self.pauses)
 
     def cas_cycles(self, channel, name):
-        """CAS cycles by (bank, row, col), the row from the bank's last ACT."""
+        """CAS cycles by (bank, row, col), the row from the bank's last ACT. With inline ECC
+        on, a write has issued when the check WR that carries it has issued."""
         found = defaultdict(list)
+        if name == "WR" and self.env.ecc_checks:
+            for key, pairs in self.env.ecc_checks[channel].carried.items():
+                found[key] = [check for _, check in pairs]
+            return found
         open_row = [None] * 16
         for cycle, _, command in self.env.commands[channel]:
             if command.name == "ACT":
