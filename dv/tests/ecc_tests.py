@@ -162,16 +162,27 @@ def marks(env):
 class EccTest(YdmTest):
     """Base of the tests with inline ECC on: the recommended map, a zero fill of `init_rows`
     rows, never-written locations that decode as uncorrectable, and a check of the zero fill
-    at the device models after initialization."""
+    at the device models after initialization.
+
+    With `preset_codes` the devices start with zero data and zero check bytes everywhere,
+    which is a valid code, and nothing is filled. Traffic tests use it to spread over every
+    row without the cycles of a large zero fill."""
 
     init_rows = 1
     ecc_on = True
+    preset_codes = False
 
     def line(self):
         return RECOMMENDED[self.build]
 
     def settings(self):
-        unwritten = ecc.uncorrectable_content(seed=self.seed)
+        if self.preset_codes:
+            self.init_rows = 0
+
+            def unwritten(channel, bank, row, col):
+                return bytes(64)
+        else:
+            unwritten = ecc.uncorrectable_content(seed=self.seed)
         rows = self.init_rows if self.ecc_on else 0
 
         def initial(channel, bank, row, col):
@@ -671,6 +682,7 @@ class EccInjection(EccTest):
                  (self.address(0, 7, 0, 33), dict(bit_a=4, bit_b=4, two_bits=1), 0)]
         for address, fields, flipped in cases:
             key = self.key_of(address)
+            env.ecc_checks[0].syndromes.add(flipped)
             await apb.write("ECC_INJECT", inject.pack(arm=1, channel=0, **fields))
             await self.write_pieces([address])
             await env.write_queues_empty()

@@ -64,3 +64,54 @@ def test_ecc_poison_chain():
 @NOT_BUILT
 def test_ecc_group_traffic():
     run_top("EccGroupTraffic", "small", "ecc_tests")
+
+
+@NOT_BUILT
+@pytest.mark.parametrize("hold", ["drain", "hold"])
+def test_ecc_switch(hold):
+    run_top(f"EccSwitch{hold.capitalize()}", "small", "ecc_flow_tests")
+
+
+@NOT_BUILT
+def test_ecc_refresh_limit():
+    run_top("EccRefreshLimit", "small", "ecc_flow_tests")
+
+
+@NOT_BUILT
+def test_ecc_update_mid_stream():
+    run_top("EccUpdateMidStream", "small", "ecc_flow_tests")
+
+
+@NOT_BUILT
+def test_ecc_reset_pending():
+    run_top("EccResetPending", "small", "ecc_flow_tests")
+
+
+@NOT_BUILT
+def test_ecc_fill_states():
+    run_top("EccFillStates", "small", "ecc_flow_tests")
+
+
+@NOT_BUILT
+def test_ecc_gather_race():
+    run_top("EccGatherRace", "small", "ecc_flow_tests")
+
+
+@NOT_BUILT
+def test_ecc_fill_errors():
+    run_top("EccFillErrors", "small", "ecc_flow_tests")
+
+
+@NOT_BUILT
+def test_ecc_read_window():
+    run_top("EccReadWindow", "small", "ecc_flow_tests")
+
+
+@NOT_BUILT
+def test_ecc_random_traffic():
+    run_top("EccRandomTraffic", "large", "ecc_flow_tests")
+
+
+@NOT_BUILT
+def test_ecc_progress():
+    run_top("EccProgress", "small", "ecc_flow_tests")

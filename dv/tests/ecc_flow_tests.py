@@ -1,0 +1,611 @@
+import random
+from collections import defaultdict
+
+import cocotb
+import pyuvm
+
+from env.config import Program
+from env.sequences import play, read_item, write_item
+from model import ecc
+from model.burst import Ax
+from model.refresh_debt import urgent_threshold
+from ops_tests import switch
+from progress_audit import forced_refresh_cycles
+from progress_tests import ProgressTest
+
+from ecc_tests import EccTest, delta, ecc_counters, piece_ax
+
+
+def write_cycles(check):
+    """Data WR cycles of every piece seen by an ECC command check, carried or not."""
+    found = defaultdict(list)
+    for key, pairs in check.carried.items():
+        found[key] += [data for data, _ in pairs]
+    for key in check.pending_pieces():
+        found[key].append(check.pieces[key].pending.cycle)
+    for cycles in found.values():
+        cycles.sort()
+    return found
+
+
+def pending_at(check, cycle, fill_keys, banks=None):
+    """Writes whose check WR was still to issue in `cycle`, and fills of the pieces
+    `fill_keys` whose data RD had issued while their write's data WR had not."""
+    def wanted(key):
+        return banks is None or key[0] in banks
+
+    waiting = 0
+    for key, pairs in check.carried.items():
+        if wanted(key):
+            waiting += sum(1 for data, carried in pairs if data < cycle < carried)
+    for key in check.pending_pieces():
+        if wanted(key) and check.pieces[key].pending.cycle < cycle:
+            waiting += 1
+    writes = write_cycles(check)
+    fills = 0
+    for read in check.data_reads:
+        key = (read.bank, read.row, read.col)
+        if key not in fill_keys or not wanted(key) or read.cycle >= cycle:
+            continue
+        later = [data for data in writes.get(key, []) if data > read.cycle]
+        if not later or later[0] > cycle:
+            fills += 1
+    return waiting, fills
+
+
+class EccFlowTest(EccTest):
+    """Mixed traffic on channel 0 that keeps check WRs and fills pending: whole-piece writes
+    and reads of the pieces of ECC groups 0 to 3 of `banks`, and 4-byte writes, each of
+    which needs a fill, to groups 4 to 6. Only the fills read the partly written pieces
+    until the end, when every one of them is read back."""
+
+    banks = (1, 6, 11)
+
+    def build_pieces(self):
+        self.full_pieces = [self.address(0, bank, 0, col)
+                            for bank in self.banks for col in range(32)]
+        self.partial_pieces = [self.address(0, bank, 0, col)
+                               for bank in self.banks for col in range(32, 56)]
+        self.fill_keys = {self.key_of(a)[1:] for a in self.partial_pieces}
+
+    def item(self, rng):
+        burst_id = rng.randrange(4)
+        roll = rng.random()
+        if roll < 0.35:
+            return write_item(rng, Ax(id=burst_id, addr=rng.choice(self.full_pieces), len=1,
+                                      size=5))
+        if roll < 0.6:
+            address = rng.choice(self.partial_pieces) + 4 * rng.randrange(16)
+            return write_item(rng, Ax(id=burst_id, addr=address, len=0, size=2))
+        return read_item(Ax(id=burst_id, addr=rng.choice(self.full_pieces), len=1, size=5))
+
+    def stream(self, rng):
+        while self.running:
+            yield self.item(rng)
+
+    def start_traffic(self):
+        self.running = True
+        per_port = {port: self.stream(random.Random(self.rng.random()))
+                    for port in range(self.cfg.num_ports)}
+        return cocotb.start_soon(play(self.env, per_port))
+
+    async def stop_traffic(self, traffic):
+        self.running = False
+        await traffic
+        await self.env.write_queues_empty()
+        await self.read_pieces(self.partial_pieces)
+
+    def pending(self, cycle, banks=None):
+        return pending_at(self.env.ecc_checks[0], cycle, self.fill_keys, banks)
+
+    async def wait_pending(self, limit=4000):
+        """Wait for a cycle in which channel 0 has a write waiting for its check WR and a
+        fill waiting for its merge."""
+        start = self.env.cycle
+        while self.env.cycle - start < limit:
+            waiting, fills = self.pending(self.env.cycle)
+            if waiting and fills:
+                return waiting, fills
+            await self.env.clocks(2)
+        raise AssertionError(f"no cycle in {limit} with a check WR and a fill pending")
+
+    async def no_errors(self):
+        change = await ecc_counters(self.env, 0)
+        assert change["ecc_corrected"] == 0 and change["ecc_uncorrectable"] == 0, change
+
+
+class EccSwitch(EccFlowTest):
+    """A switch to point 1 requested while check WRs and fills are pending, under traffic
+    that goes on at the new point."""
+
+    hold = False
+
+    def settings(self):
+        settings = super().settings()
+        if self.hold:
+            settings.program = Program.build(switch="switch_hold")
+        return settings
+
+    async def body(self):
+        env = self.env
+        self.build_pieces()
+        traffic = self.start_traffic()
+        await env.clocks(200)
+        before = await self.wait_pending()
+        requested, done = await switch(env, 1)
+        await env.clocks(600)
+        await self.stop_traffic(traffic)
+        frequency = env.phys[0].freq_log[-1]["request"]
+        across = self.pending(frequency)
+        self.logger.info(f"switch requested in cycle {requested} with {before} (check WRs, "
+                         f"fills) pending, frequency request in cycle {frequency} with "
+                         f"{across}, switch done in cycle {done}")
+        if self.hold:
+            assert across != (0, 0), "the held queues kept no check WR or fill across the " \
+                                     "switch"
+        else:
+            assert across == (0, 0), f"{across} (check WRs, fills) still pending after the " \
+                                     f"drain"
+        await self.no_errors()
+
+
+@pyuvm.test()
+class EccSwitchDrain(EccSwitch):
+    """A switch whose sequence drains the queues, requested with check WRs and fills
+    pending. Every check WR and every fill's write has issued by the frequency request."""
+
+
+@pyuvm.test()
+class EccSwitchHold(EccSwitch):
+    """A switch whose sequence holds the queues, requested with check WRs and fills
+    pending. Some of them stay pending across the frequency change and issue at point 1."""
+
+    hold = True
+
+
+@pyuvm.test()
+class EccRefreshLimit(EccFlowTest):
+    """The mixed traffic on one bank at a postpone limit of 8 with no pull-in, so the bank's
+    refresh is postponed until it cannot be any longer and cuts into writes waiting for
+    their check WR and fills waiting for their merge. The debt check holds the postpone
+    limit throughout."""
+
+    banks = (3,)
+    stream_cycles = 4000
+
+    def settings(self):
+        settings = super().settings()
+        settings.fields["REF_CTRL"] = {"enable": 1, "per_bank": 1, "postpone_limit": 8,
+                                       "pullin_limit": 0}
+        return settings
+
+    async def body(self):
+        env = self.env
+        self.build_pieces()
+        start = env.cycle
+        traffic = self.start_traffic()
+        await env.clocks(self.stream_cycles)
+        end = env.cycle
+        await self.stop_traffic(traffic)
+        forced = set(forced_refresh_cycles(env, 0, urgent_threshold(self.cfg)))
+        rows = []
+        for cycle, _, cmd in env.commands[0]:
+            if cmd.name == "REFPB" and cmd.bank == 3 and start < cycle < end:
+                rows.append((cycle, cycle in forced, self.pending(cycle, banks={3})))
+        self.logger.info(f"refreshes of bank 3 in the stream (cycle, forced, (check WRs, "
+                         f"fills)): {rows}")
+        assert any(is_forced for _, is_forced, _ in rows), \
+            "no refresh of bank 3 was forced at the postpone limit"
+        assert any(waiting for _, _, (waiting, _) in rows), \
+            "no refresh of bank 3 issued with a write of the bank waiting for its check WR"
+        assert any(fills for _, _, (_, fills) in rows), \
+            "no refresh of bank 3 issued with a fill of the bank waiting for its merge"
+        await self.no_errors()
+
+
+@pyuvm.test()
+class EccUpdateMidStream(EccFlowTest):
+    """A PHY update requested while check WRs and fills are pending. The acknowledge waits
+    for the commands already issued, the queued check WRs and fills issue after it, and
+    no command is issued while it is high."""
+
+    async def body(self):
+        env = self.env
+        phy = env.phys[0]
+        self.build_pieces()
+        traffic = self.start_traffic()
+        await env.clocks(200)
+        before = await self.wait_pending()
+        grants = len(phy.grant_log)
+        phy.request("update", 200)
+        for _ in range(4000):
+            if len(phy.grant_log) > grants:
+                break
+            await env.clocks(4)
+        else:
+            raise AssertionError("the PHY update was not granted")
+        await env.clocks(600)
+        await self.stop_traffic(traffic)
+        grant = phy.grant_log[grants]
+        held = self.pending(grant["grant"])
+        self.logger.info(f"update requested with {before} (check WRs, fills) pending, "
+                         f"acknowledged in cycle {grant['grant']} with {held}")
+        assert held != (0, 0), "no check WR or fill was pending across the update"
+        await self.no_errors()
+
+
+@pyuvm.test()
+class EccResetPending(EccFlowTest):
+    """Reset asserted while check WRs and fills are pending. The next initialization
+    zero-fills the rows again, so every data and check piece of the filled rows holds zero,
+    and traffic after it reads back with no ECC error."""
+
+    # written bytes are undefined after a reset, which the consistency check cannot express
+    consistency = False
+    max_cycles = 80_000
+
+    async def body(self):
+        env = self.env
+        self.build_pieces()
+        self.running = True
+        rng = random.Random(self.rng.random())
+        tasks = env.launch({port: [self.item(rng) for _ in range(60)]
+                            for port in range(self.cfg.num_ports)})
+        await env.clocks(200)
+        before = await self.wait_pending()
+        for task in tasks:
+            if not task.done():
+                task.cancel()
+        await env.reset()
+        await env.configure()
+        self.logger.info(f"reset with {before} (check WRs, fills) pending")
+
+        for device in env.devices:
+            wrong = [(bank, row, col) for bank in range(16) for row in range(self.init_rows)
+                     for col in range(ecc.LAST_CHECK_COLUMN + 1)
+                     if device.peek(bank, row, col) != bytes(64)]
+            assert not wrong, f"channel {device.channel}: pieces not zero after the zero " \
+                              f"fill that followed the reset: {wrong[:6]}"
+        assert await env.apb.read("ECC_LOG_INFO0") == 0
+        await self.no_errors()
+
+        traffic = self.start_traffic()
+        await env.clocks(1500)
+        await self.stop_traffic(traffic)
+        await self.read_pieces(self.full_pieces)
+        await self.no_errors()
+        device = env.devices[0]
+        for bank in self.banks:
+            for col in range(ecc.DATA_COLUMNS):
+                piece = device.peek(bank, 0, col)
+                check_col, _ = ecc.check_location(col)
+                checks = ecc.checks_of(device.peek(bank, 0, check_col), col)
+                status = ecc.piece_status(piece, checks)
+                assert status == ecc.CLEAN, f"bank {bank} col {col}: {status} after traffic"
+
+
+class EccStates(EccTest):
+    """Base of the tests that sweep the arrival of reads and writes across the commands of
+    earlier writes to the same pieces."""
+
+    def arrivals(self):
+        seen = defaultdict(list)
+
+        def listen(event):
+            if event.kind in ("ar", "aw"):
+                seen[event.fields["ax"].addr & ~63].append((event.kind, event.port,
+                                                            event.cycle))
+        self.env.monitor.listeners.append(listen)
+        return seen
+
+    def commands_of(self, address):
+        """(data WR, check WR) cycle pairs and data RD cycles of the piece at `address`."""
+        check = self.env.ecc_checks[0]
+        key = self.key_of(address)[1:]
+        pairs = list(check.carried.get(key, []))
+        reads = [r.cycle for r in check.data_reads if (r.bank, r.row, r.col) == key]
+        return pairs, reads
+
+
+def state_of(cycle, start, pairs, window=6):
+    """Where a request arriving in `cycle` finds the first write to its piece issued from
+    `start`: before its data WR, between its data WR and its check WR, at its check WR
+    (within `window` cycles), or after it."""
+    after = [(data, check) for data, check in pairs if check >= start]
+    if not after:
+        return "unknown"
+    data, check = after[0]
+    if abs(cycle - check) <= window:
+        return "at check WR"
+    if cycle < data:
+        return "before data WR"
+    if cycle < check:
+        return "check pending"
+    return "after"
+
+
+@pyuvm.test()
+class EccFillStates(EccStates):
+    """A 4-byte write to a fresh piece, which needs a fill, and a read of the whole piece
+    from the other port after 0 to 72 cycles, so that reads arrive while the fill is
+    pending, after the data WR with the check WR pending, and as the check WR issues. Then
+    chains of partial writes to one piece, to one word and to different words, with reads
+    between them. The reference model checks every read."""
+
+    async def body(self):
+        env = self.env
+        seen = self.arrivals()
+        states = defaultdict(int)
+        for index, delay in enumerate(range(0, 75, 3)):
+            address = self.address(0, index % 16, 0, 30 + index)
+            start = env.cycle
+            write = env.launch({0: [write_item(self.rng, Ax(
+                id=0, addr=address + 8 * (index % 8) + 2, len=0, size=2))]})
+            await env.clocks(delay)
+            read = env.launch({1: [read_item(piece_ax(address, 1))]})
+            for task in write + read:
+                await task
+            await env.write_queues_empty()
+            pairs, _ = self.commands_of(address)
+            ar = [cycle for kind, _, cycle in seen[address] if kind == "ar"][-1]
+            states[state_of(ar, start, pairs)] += 1
+        self.logger.info(f"reads by the state of the partial write they met: {dict(states)}")
+        for state in ("before data WR", "check pending", "at check WR"):
+            assert states[state], f"no read arrived {state}: {dict(states)}"
+
+        chain = self.address(0, 9, 0, 45)
+        items = []
+        for offset in (2, 3, 9, 22, 40, 63, 0, 5):
+            items.append(write_item(self.rng, Ax(id=0, addr=chain + offset, len=0, size=0)))
+        reads = [read_item(Ax(id=1, addr=chain + 8 * (k % 8), len=0, size=3))
+                 for k in range(12)]
+        start = env.cycle
+        await play(env, {0: items, 1: reads})
+        await env.write_queues_empty()
+        await self.read_pieces([chain], port=1)
+        pairs, _ = self.commands_of(chain)
+        assert any(data > start for data, _ in pairs), "the chain wrote nothing to its piece"
+
+
+@pyuvm.test()
+class EccGatherRace(EccStates):
+    """Whole-piece writes to the eight pieces of an ECC group, then, 0 to 60 cycles later,
+    reads of two of the pieces, a whole write to one and a 4-byte write to another from the
+    other port, so that reads and writes of the group arrive while its check WR gathers
+    and issues. A fresh group is used for every delay. The reference model checks every
+    read, and the watchdog fails a hang."""
+
+    async def body(self):
+        env = self.env
+        seen = self.arrivals()
+        states = defaultdict(int)
+        for index, delay in enumerate(range(0, 64, 4)):
+            bank, group = index % 16, index // 16
+            pieces = [self.address(0, bank, 0, 8 * group + k) for k in range(8)]
+            start = env.cycle
+            first = env.launch({0: [write_item(self.rng, piece_ax(a, 0)) for a in pieces]})
+            await env.clocks(delay)
+            second = env.launch({1: [read_item(piece_ax(pieces[3], 1)),
+                                     write_item(self.rng, piece_ax(pieces[5], 1)),
+                                     read_item(piece_ax(pieces[5], 1)),
+                                     write_item(self.rng, Ax(id=1, addr=pieces[6] + 12, len=0,
+                                                             size=2)),
+                                     read_item(piece_ax(pieces[0], 1))]})
+            for task in first + second:
+                await task
+            await env.write_queues_empty()
+            for target in (pieces[3], pieces[5], pieces[0]):
+                pairs, _ = self.commands_of(target)
+                for kind, port, cycle in seen[target]:
+                    if port == 1 and cycle >= start:
+                        states[(kind, state_of(cycle, start, pairs))] += 1
+        await self.read_pieces([self.address(0, i % 16, 0, 8 * (i // 16) + k)
+                                for i in range(16) for k in range(8)], port=1)
+        self.logger.info(f"requests by the state of the group's first write: {dict(states)}")
+        assert states[("ar", "at check WR")], f"no read arrived at a check WR: {dict(states)}"
+        assert states[("aw", "at check WR")] or states[("aw", "check pending")], \
+            f"no write arrived with a check WR of its group pending: {dict(states)}"
+
+
+@pyuvm.test()
+class EccFillErrors(EccTest):
+    """Errors under fills and reads, each in its own piece, written whole before: a data
+    bit and a check bit under a fill are corrected and merged, two check bits under a fill
+    poison the word, two data bits in a word that the fill does not need are not reported
+    until a read needs the word, and two check bits under a read give SLVERR. The counters,
+    the log (first error a fill) and the interrupt follow."""
+
+    async def body(self):
+        env = self.env
+        apb = env.apb
+        model = env.scoreboard.model
+        device = env.devices[0]
+        names = ("data_fill", "check_fill", "double_fill", "unneeded", "double_read")
+        addresses = {name: self.address(0, 2 + k, 0, 11 + 9 * k)
+                     for k, name in enumerate(names)}
+        await self.write_pieces(list(addresses.values()))
+        await env.write_queues_empty()
+        await apb.write("IRQ_ENABLE", self.cfg.regmap["IRQ_ENABLE"].pack(ecc_uncorrectable=1))
+
+        def key(name):
+            return self.key_of(addresses[name])
+
+        def check_flip(name, word, bits):
+            _, bank, row, col = key(name)
+            check_col, base = ecc.check_location(col)
+            device.flip(bank, row, check_col, [8 * (base + word) + b for b in bits])
+
+        device.flip(*key("data_fill")[1:], [64 * 2 + 29])
+        check_flip("check_fill", 5, [6])
+        check_flip("double_fill", 1, [0, 4])
+        device.flip(*key("unneeded")[1:], [64 * 6 + 1, 64 * 6 + 60])
+        check_flip("double_read", 7, [2, 3])
+        for name, word in (("double_fill", 1), ("unneeded", 6), ("double_read", 7)):
+            model.error_words[model.map.to_device(addresses[name])] = 1 << word
+        env.poisoned.add((0, *key("double_fill")[1:], 1))
+        env.tolerated |= {(0, *key("unneeded")[1:], 6), (0, *key("double_read")[1:], 7)}
+        before = await ecc_counters(env, 0)
+
+        def narrow(name, word):
+            return write_item(self.rng, Ax(id=0, addr=addresses[name] + 8 * word + 4, len=0,
+                                           size=2))
+
+        await play(env, {0: [narrow("data_fill", 2)]})
+        await env.write_queues_empty()
+        await play(env, {0: [narrow("check_fill", 5), narrow("double_fill", 1),
+                             narrow("unneeded", 0)]})
+        await env.write_queues_empty()
+        change = delta(await ecc_counters(env, 0), before)
+        assert (change["ecc_corrected"], change["ecc_uncorrectable"]) == (2, 1), change
+        log = await apb.read_fields("ECC_LOG_INFO0")
+        assert log["valid"] and log["overflow"] and log["fill"] and not log["uncorrectable"]
+        assert (log["word"], log["syndrome"]) == (2, ecc.COLUMNS[29]), log
+        where = await apb.read_fields("ECC_LOG_ADDR0")
+        _, bank, row, col = key("data_fill")
+        assert (where["bg"] * 4 + where["ba"], where["row"], where["col"]) == (bank, row, col)
+        assert (await apb.read_fields("IRQ_STATUS"))["ecc_uncorrectable"]
+        _, bank, row, col = key("double_fill")
+        check_col, base = ecc.check_location(col)
+        stored = ecc.words(device.peek(bank, row, col))[1]
+        assert device.peek(bank, row, check_col)[base + 1] == ecc.poison(stored), \
+            "the word that the fill found uncorrectable was not poisoned"
+
+        reads = [Ax(id=1, addr=addresses["data_fill"], len=1, size=5),
+                 Ax(id=1, addr=addresses["check_fill"], len=1, size=5),
+                 Ax(id=1, addr=addresses["double_fill"] + 8, len=0, size=3),
+                 Ax(id=1, addr=addresses["unneeded"], len=0, size=3),
+                 Ax(id=1, addr=addresses["unneeded"] + 48, len=0, size=3),
+                 Ax(id=1, addr=addresses["double_read"], len=1, size=5)]
+        await play(env, {1: [read_item(ax) for ax in reads]})
+        change = delta(await ecc_counters(env, 0), before)
+        assert (change["ecc_corrected"], change["ecc_uncorrectable"]) == (2, 4), change
+        assert model.stats["read_pieces_with_errors"] == 3
+
+
+@pyuvm.test()
+class EccReadWindow(EccTest):
+    """Back-to-back reads of the eight pieces of one ECC group from one port, while the
+    other port reads one piece of each of 20 other groups, so that the group's reads are in
+    insertion while check RDs take and replace lines. Every group holds distinct data, so a
+    read decoded against another group's line reports errors. Three rounds."""
+
+    async def body(self):
+        env = self.env
+        target = [self.address(0, 0, 0, k) for k in range(8)]
+        others = [self.address(0, 1 + i % 15, 0, 8 * (i // 15) + i % 8) for i in range(20)]
+        await self.write_pieces(target + others)
+        await env.write_queues_empty()
+        before = await ecc_counters(env, 0)
+        for _ in range(3):
+            await play(env, {0: [read_item(piece_ax(a, 0)) for a in target],
+                             1: [read_item(piece_ax(a, 1)) for a in others]})
+        change = delta(await ecc_counters(env, 0), before)
+        assert change["ecc_corrected"] == 0 and change["ecc_uncorrectable"] == 0, change
+        stats = env.ecc_checks[0].check()
+        self.logger.info(f"read window: {change['ecc_check_rds']} check RDs, "
+                         f"{change['ecc_cache_hits']} cache hits, checker {stats}")
+        assert stats["evicting_check_rd"] > 0, "no check RD replaced a line"
+
+
+@pyuvm.test()
+class EccRandomTraffic(EccTest):
+    """Every port sends uniform random 64-byte accesses over the memory below MAP_SIZE, two
+    reads per write, at point 0 with the scheduler settings recommended for bandwidth. The
+    test reports each channel's data-bus utilization and its check RDs per data RD and
+    check WRs per data WR. No target is set for them."""
+
+    preset_codes = True
+    max_cycles = 40_000
+    warmup = 500
+    window = 3000
+    recommended = {"SCHED_AGE": {"age_cap": 2048},
+                   "SCHED_WM": {"wr_high_wm": 46, "wr_low_wm": 30, "min_batch": 8},
+                   "SCHED_PAGE": {"page_policy": 2, "fast_act_en": 1}}
+
+    def settings(self):
+        settings = super().settings()
+        if self.build == "large":
+            for register, values in self.recommended.items():
+                settings.fields.setdefault(register, {}).update(values)
+        return settings
+
+    async def body(self):
+        env = self.env
+        size = self.line_map[6] << 20
+        self.running = True
+
+        def stream(rng):
+            index = 0
+            while self.running:
+                ax = Ax(id=index % 16, addr=rng.randrange(size // 64) * 64, len=1, size=5)
+                yield write_item(rng, ax) if index % 3 == 2 else read_item(ax)
+                index += 1
+        per_port = {port: stream(random.Random(self.rng.random()))
+                    for port in range(self.cfg.num_ports)}
+        traffic = cocotb.start_soon(play(env, per_port))
+        await env.clocks(self.warmup)
+        before = [await ecc_counters(env, c) for c in range(self.cfg.num_channels)]
+        await env.clocks(self.window)
+        after = [await ecc_counters(env, c) for c in range(self.cfg.num_channels)]
+        self.running = False
+        await traffic
+
+        figures = []
+        for channel in range(self.cfg.num_channels):
+            change = delta(after[channel], before[channel])
+            data_rds = change["rd_cas"] - change["ecc_check_rds"]
+            data_wrs = change["wr_cas"] - change["ecc_check_wrs"]
+            assert data_rds > 0 and data_wrs > 0, change
+            assert change["ecc_corrected"] == 0 and change["ecc_uncorrectable"] == 0, change
+            figures.append({"channel": channel,
+                            "utilization": round(change["busy"] / change["cycles"], 4),
+                            "check_rd_per_data_rd": round(change["ecc_check_rds"] / data_rds, 4),
+                            "check_wr_per_data_wr": round(change["ecc_check_wrs"] / data_wrs, 4)})
+        self.logger.info(f"random traffic with ECC: {figures}")
+        env.record(f"test_ecc_random_{self.build}", channels=figures, window=self.window,
+                   build=self.build)
+
+
+@pyuvm.test()
+class EccProgress(ProgressTest, EccTest):
+    """Reads, whole writes and 4-byte writes on fresh pieces from every port for 5,000
+    cycles, with an age cap of 128. Every tracked write must have its check WR within the
+    bound of the specification with B replaced by B_E, counted from the cycle by which it is
+    the oldest urgent entry, and every request is held to the aging bound."""
+
+    preset_codes = True
+    stall_limit = 8000
+
+    def fresh(self, rng, channel=0, banks=range(16)):
+        while True:
+            key = (channel, rng.choice(list(banks)), rng.randrange(1, 1 << 12),
+                   rng.randrange(ecc.DATA_COLUMNS))
+            if key not in self.used:
+                self.used.add(key)
+                return self.address(*key)
+
+    def stream(self, rng):
+        index = 0
+        while self.running:
+            index += 1
+            if index % 5 == 0:
+                address = self.fresh(rng) + 8 * rng.randrange(8) + 2
+                yield write_item(rng, Ax(id=index % 8, addr=address, len=0, size=2))
+            else:
+                ax = Ax(id=index % 8, addr=self.fresh(rng), len=1, size=5)
+                yield read_item(ax) if rng.random() < 0.6 else write_item(rng, ax)
+
+    async def body(self):
+        env = self.env
+        self.setup_audit()
+        self.running = True
+        per_port = {port: self.stream(random.Random(self.rng.random()))
+                    for port in range(self.cfg.num_ports)}
+        traffic = cocotb.start_soon(play(env, per_port))
+        await env.clocks(5000)
+        self.running = False
+        await traffic
+        bound = self.bound()
+        figures = self.check(bound)
+        self.logger.info(f"progress with ECC, B_E {bound}: {figures}")
+        assert figures["tracked_writes"] > 0
