@@ -330,7 +330,8 @@ class EccFillStates(EccStates):
     from the other port after 0 to 72 cycles, so that reads arrive while the fill is
     pending, after the data WR with the check WR pending, and as the check WR issues. Then
     chains of partial writes to one piece, to one word and to different words, with reads
-    between them. The reference model checks every read."""
+    between them, joined by an unaligned burst, a strobed write and a narrow INCR burst. The
+    reference model checks every read."""
 
     async def body(self):
         env = self.env
@@ -359,10 +360,14 @@ class EccFillStates(EccStates):
             items.append(write_item(self.rng, Ax(id=0, addr=chain + offset, len=0, size=0)))
         reads = [read_item(Ax(id=1, addr=chain + 8 * (k % 8), len=0, size=3))
                  for k in range(12)]
+        # an unaligned burst over two pieces and a strobed whole-piece write join the chain
+        items.append(write_item(self.rng, Ax(id=0, addr=chain - 64 + 36, len=1, size=5)))
+        items.append(write_item(self.rng, piece_ax(chain, 0), strobe_density=0.5))
+        items.append(write_item(self.rng, Ax(id=0, addr=chain + 1, len=5, size=2)))
         start = env.cycle
         await play(env, {0: items, 1: reads})
         await env.write_queues_empty()
-        await self.read_pieces([chain], port=1)
+        await self.read_pieces([chain - 64, chain], port=1)
         pairs, _ = self.commands_of(chain)
         assert any(data > start for data, _ in pairs), "the chain wrote nothing to its piece"
 
@@ -609,3 +614,58 @@ class EccProgress(ProgressTest, EccTest):
         figures = self.check(bound)
         self.logger.info(f"progress with ECC, B_E {bound}: {figures}")
         assert figures["tracked_writes"] > 0
+
+
+@pyuvm.test()
+class EccIdleLatency(EccTest):
+    """Idle reads to closed banks, each to an ECC group not yet read and then to another
+    piece of the same group once its bank has closed again. From the AR handshake to the
+    first R beat a read whose group is cached takes at most RL + 15 cycles and one whose
+    group is not at most RL + 15 + max(tCCD_L, P). A sample with a refresh or maintenance
+    command between the handshake and the first beat is reported and not held to the
+    bound."""
+
+    samples = 12
+
+    async def body(self):
+        env = self.env
+        timing = self.cfg.timing[self.cfg.init_point]
+        bounds = {"miss": timing.rl + 15 + max(timing.t_ccd_l, timing.n),
+                  "hit": timing.rl + 15}
+        agent = env.agent(0)
+        firsts = {}
+
+        def watch(event):
+            if event.kind == "ar" and event.port == 0:
+                firsts[event.fields["ax"].addr] = [event.cycle, None]
+            elif event.kind == "r" and event.port == 0:
+                for entry in firsts.values():
+                    if entry[1] is None:
+                        entry[1] = event.cycle
+        env.monitor.listeners.append(watch)
+
+        rows = []
+        for sample in range(self.samples):
+            bank = (5 * sample) % 16
+            group = sample % 7
+            for case, col in (("miss", 8 * group + 1), ("hit", 8 * group + 6)):
+                address = self.address(0, bank, 0, col)
+                await env.clocks(300)
+                closed = env.devices[0].open_row[bank] is None
+                await agent.read(Ax(id=1, addr=address, len=1, size=5))
+                ar, first = firsts.pop(address)
+                busy = [str(cmd) for cycle, _, cmd in env.commands[0]
+                        if ar - 1 <= cycle <= first
+                        and cmd.name in ("REFPB", "REFAB", "PREA", "MRR", "MPC")]
+                rows.append({"case": case, "bank": bank, "latency": first - ar,
+                             "closed": closed, "maintenance": busy})
+        held = [row for row in rows if row["closed"] and not row["maintenance"]]
+        late = [row for row in held if row["latency"] > bounds[row["case"]]]
+        for case in bounds:
+            seen = [row["latency"] for row in held if row["case"] == case]
+            assert seen, f"no {case} sample to a closed bank without maintenance"
+            self.logger.info(f"idle read latency, group {case}: {min(seen)} to {max(seen)} "
+                             f"cycles in {len(seen)} samples, bound {bounds[case]}")
+        self.logger.info(f"samples not held to the bound: "
+                         f"{[row for row in rows if row not in held]}")
+        assert not late, f"idle reads past the bound {bounds}: {late}"

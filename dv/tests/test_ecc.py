@@ -115,3 +115,8 @@ def test_ecc_random_traffic():
 @NOT_BUILT
 def test_ecc_progress():
     run_top("EccProgress", "small", "ecc_flow_tests")
+
+
+@NOT_BUILT
+def test_ecc_idle_latency():
+    run_top("EccIdleLatency", "small", "ecc_flow_tests")
