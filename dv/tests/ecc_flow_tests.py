@@ -622,8 +622,8 @@ class EccIdleLatency(EccTest):
     piece of the same group once its bank has closed again. From the AR handshake to the
     first R beat a read whose group is cached takes at most RL + 15 cycles and one whose
     group is not at most RL + 15 + max(tCCD_L, P). A sample with a refresh or maintenance
-    command between the handshake and the first beat is reported and not held to the
-    bound."""
+    command between the handshake and the first beat, or with a refresh of its bank still
+    in progress at the handshake, is reported and not held to the bound."""
 
     samples = 12
 
@@ -654,9 +654,13 @@ class EccIdleLatency(EccTest):
                 closed = env.devices[0].open_row[bank] is None
                 await agent.read(Ax(id=1, addr=address, len=1, size=5))
                 ar, first = firsts.pop(address)
-                busy = [str(cmd) for cycle, _, cmd in env.commands[0]
-                        if ar - 1 <= cycle <= first
+                log = env.commands[0]
+                busy = [str(cmd) for cycle, _, cmd in log if ar - 1 <= cycle <= first
                         and cmd.name in ("REFPB", "REFAB", "PREA", "MRR", "MPC")]
+                busy += [f"{cmd} in progress" for cycle, _, cmd in log
+                         if 0 < ar - cycle < timing.t_rfcab
+                         and (cmd.name == "REFAB" or (cmd.name == "REFPB"
+                                                      and cmd.bank == bank))]
                 rows.append({"case": case, "bank": bank, "latency": first - ar,
                              "closed": closed, "maintenance": busy})
         held = [row for row in rows if row["closed"] and not row["maintenance"]]
