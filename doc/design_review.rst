@@ -206,24 +206,24 @@ The inline ECC plan (code and layout, data and check WRs with gathered check WRs
      - Read R of group G is in insertion stage 1 and hits cache line 5, which has no RD in flight. In the same cycle a check RD of group H takes line 5, and R enters with line 5 and is decoded against H's check bytes: a false SLVERR, or a wrong bit flipped under OKAY. In a stream, a second read of G in insertion while the first one's check RD issues misses both the tag compare and the broadcast, issues another check RD, and two lines hold G, of which a check WR may update only one.
      - data corruption
      - Insertion stage 2 takes the check RDs of the same and the previous cycle into account, as it does the picks. A hit on a reallocated line is dropped, a piece whose group was fetched in that window takes the new line, and a check RD whose group already holds a line uses it.
-     - top-level test of back-to-back reads of one group under cache thrash, and an assertion that no two lines hold one group
+     - ``test_ecc_read_window`` and ``test_ecc_cache_thrash`` (the ECC command check fails a second check RD of a group that no replacement can have evicted), and an assertion that no two lines hold one group
    * - DR25
      - Writes W0 and W1 of group G have issued their data WRs. A read of W1's piece in insertion stage 2 pins W1 for a forward while the check WR through W0 gathers W1. Both entries are freed, a new write takes W1's slot and the forward copies the wrong data. Had the read entered held on W1, or a write chained behind it, the dependency would never clear and the channel would hang.
      - data corruption, hang
      - The gather vector is the issue set. A pin or hold decided in the same cycle takes its write out of the gather, and insertion stage 2 and the clearing one cycle later use the registered gather vector.
-     - queue unit case of this sequence, and a top-level test of reads and writes to one group arriving while its check WR issues
+     - queue unit case of this sequence, and ``test_ecc_gather_race``
    * - DR26
      - Word 3 of piece A has a double-bit error. The fill of partial write W finds it and the merge poisons word 3. A read of word 3 is forwarded from W without decode and gets corrupt bytes with OKAY. The fill of a second partial write is forwarded from W, and its merge encodes the corrupt word with valid check bytes.
      - silent data corruption
      - Each write entry keeps a poison bit per word, set by a fill that finds or receives a poisoned word and cleared only by a write of the whole word. A forward that copies a poisoned word gives the read SLVERR, and a fill that receives one poisons the word again.
-     - top-level test of an injected double-bit error under a chain of partial writes and forwarded reads
+     - ``test_ecc_poison_chain``, and ``test_ecc_fill_errors`` for the poison pattern written by a fill
    * - DR27
      - The oldest urgent entry W has issued its data WR in group G. A younger ready write of G waits behind twenty urgent row hits elsewhere, and W's check WR waits for it, so W misses its bound while it holds write mode and every read stops.
      - starvation
      - A check WR does not wait for its group when one of the writes it carries is urgent, and the stated bound counts the extra CAS (``B_E``).
-     - ``urgent_bound_a`` with ECC on under random traffic, and a scheduler unit case of this sequence
+     - ``urgent_bound_a`` with ECC on under random traffic, ``test_ecc_progress`` (every tracked write's check WR within B_E), and a scheduler unit case of this sequence
    * - DR28
      - With ECC on, a CPU writes 4 bytes into a line that was never written. The fill reads random data and check bytes, finds an uncorrectable error and poisons the word, so the next read gets SLVERR. A device model that returns zeros for unwritten locations hides this, because zero data with zero check bytes is a codeword.
      - false errors
      - Initialization with ECC on zero-fills ``ECC_INIT.INIT_ROWS`` rows of every bank through the ordinary write path before the configuration state ends. The device model returns data that is not a codeword from locations never written.
-     - top-level tests with ECC on run after the zero fill, and a test of a partial write outside the filled range that shows the stated error
+     - every top-level test with ECC on runs after the zero fill and checks it at the devices, ``test_ecc_reset_pending`` checks the fill after a reset, and ``test_ecc_partial_writes`` shows the stated error for a partial write outside the filled range

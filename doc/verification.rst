@@ -35,6 +35,9 @@ The top-level testbench (``dv/tb/ydm_tb.sv``) wraps ``ydm_top`` for either build
    * - Consistency check
      - ``dv/model/consistency.py``
      - Applies every queued write in arrival order to a copy of the device memory and compares the result with the reference model
+   * - ECC command check
+     - ``dv/model/ecc_commands.py``
+     - One per channel with inline ECC on. The rules of the specification's "Writes", "Reads" and "Commands at the PHY" on the command stream and the write masks (Inline ECC checks)
 
 The consistency check follows the flushing method of *Formal Verification of Pipelined Processors: Term-Level Flushing* and the completion functions of *Systematic Verification of Pipelined Microprocessors: Completion Functions*. The queued writes are the partially completed instructions. Completing them in arrival order must give the state of the sequential specification machine, which is the reference model. It reads only the names listed in ``doc/architecture.rst`` under "Verification access". With inline ECC on, the device holds the old check bytes of a queued write, so the check waits until ``CHAN_STATUS.WRQ_EMPTY`` is set on every channel and then also requires every written word to carry its code, or the poison pattern where a test expects one.
 
@@ -292,13 +295,70 @@ Top-level tests
      - Random mixed traffic with backpressure for 10,000 cycles on the small build and 5,000 on the large build at one operating point, after a switch to it, with scheduler settings drawn from the seed: ``AGE_CAP`` of 64 or 4,095 or a log-uniform draw between them (by the seed modulo 3), both watermarks, ``MIN_BATCH``, ``PAGE_POLICY``, ``FAST_ACT_EN`` and the page timeouts. Six runs on the small build cover points 0 to 3, and three on the large build cover ratios 16, 8 and 4. Each is checked by the reference model, the progress audit and the cycle watchdog.
    * - ``test_target_*``
      - The performance targets, measured on the large build. ``test_target_random`` programs the scheduler settings that the specification recommends for bandwidth and names them in its report. It also reports the share of ACT opportunities used and, per channel from the command log, the ACTs, the CAS commands, the ACTs whose row was closed before any CAS, the turnarounds and the refreshes, and it checks that every master offers an AR or an AW in at least 95% of the window cycles, so that the stimulus does not hold the rate down. ``test_target_idle_latency`` holds every sample to RL + 14 cycles. Samples that meet a per-bank refresh at its postpone limit are reported separately and held to RL + 14 + tPBR2PBR + tRFCpb, and a maintenance command in the cycle of the AR handshake is recorded with its sample but earns no allowance
+   * - ``test_ecc_reset_values``, ``test_ecc_static_settings``
+     - With ``ECC_EN`` at 0 the ECC registers read their reset values, initialization writes nothing, a piece at column 60 is ordinary memory and the ECC counters, logs and interrupt stay at zero. ECC_CTRL, ECC_FILL and ECC_INIT take writes only in the configuration state, ECC_INJECT at any time.
+   * - ``test_ecc_column_decerr``, ``test_ecc_column_placement[build]``
+     - Pieces mapped to columns 56 to 63 answer DECERR and reach no column. Under the recommended map every data CAS reaches the column that ``COL_POS`` and ``COLHI_POS`` give and every check CAS column ``56 + (c >> 3)`` of the same bank and row.
+   * - ``test_ecc_sequential``
+     - One port writes and reads 16 whole ECC groups in address order. One check RD per group, the check CASes at the device equal to ``ECC_CHECK_RDS`` and ``ECC_CHECK_WRS``, and the data CASes to ``RD_CAS`` and ``WR_CAS`` less them. Utilization and the check ratios are reported.
+   * - ``test_ecc_random_traffic``
+     - Six ports of the large build send uniform random 64-byte accesses, two reads per write, over the whole memory at point 0 with the scheduler settings recommended for bandwidth. The devices start with zero data and check bytes (a valid code) and nothing is filled. Each channel's utilization and check ratios over 3,000 cycles are written to ``build/results/test_ecc_random_large.json``. No target is set.
+   * - ``test_ecc_single_bit``, ``test_ecc_double_bit``
+     - A data bit and a check bit flipped at the device read back corrected with OKAY, and two bits of one word give SLVERR on every beat of the piece and zero data, while a narrow read of another word answers OKAY. Counters, log, OVERFLOW, the interrupt and its clear are checked, and corrected data is not written back.
+   * - ``test_ecc_fill_errors``
+     - Errors under fills, each in its own piece: a data bit and a check bit are corrected and merged, two check bits poison the word (poison pattern at the device), and two data bits in a word that the fill does not need are not reported until a read needs the word. Two check bits under a read give SLVERR. The counters, the log (first error a fill) and the interrupt are checked.
+   * - ``test_ecc_partial_writes``
+     - Narrow writes inside the filled rows, some behind a whole write to the same piece, read back merged. A narrow write outside the filled rows poisons its word, which answers SLVERR and is logged as a fill until a write of the whole word (DR28).
+   * - ``test_ecc_fill_states``
+     - A 4-byte write to a fresh piece and a read of the piece from the other port 0 to 72 cycles later. Reads must arrive before the data WR, with the check WR pending, and within 6 cycles of the check WR. Then chains of 1-byte writes to one piece with an unaligned burst, a strobed write and a narrow INCR burst, and reads between them.
+   * - ``test_ecc_poison_chain``
+     - A word with two flipped bits is written in part twice with reads between. The first fill poisons the word and the second, from the device or forwarded, poisons it again, so every read of the word answers SLVERR until a write of the whole word (DR26).
+   * - ``test_ecc_gather_race``
+     - Whole writes to the eight pieces of a group, then reads, a whole write and a 4-byte write to its pieces from the other port 0 to 60 cycles later, a fresh group per delay. Reads must arrive within 6 cycles of the group's check WR and writes with it pending (DR25).
+   * - ``test_ecc_group_traffic``
+     - Two ports send random reads and writes, full and narrow, to the pieces of three groups with backpressure. No word decodes with an error and check RDs and check WRs are counted.
+   * - ``test_ecc_cache_thrash``, ``test_ecc_read_window``
+     - Reads of 24 groups, twice, and back-to-back reads of one group's eight pieces beside reads of 20 other groups, in three rounds. Every group holds distinct data, so a read decoded against another group's line reports an error. The second pass of the thrash must miss at least 8 groups, and the window test must see a check RD replace a line (DR24).
+   * - ``test_ecc_switch[drain]``, ``test_ecc_switch[hold]``
+     - A switch to point 1 requested in a cycle with check WRs and fills pending under mixed traffic that goes on at the new point. With drain nothing is pending at the frequency request, and with hold something is.
+   * - ``test_ecc_refresh_limit``
+     - Mixed traffic on one bank at a postpone limit of 8 with no pull-in. A refresh of the bank must be forced at the limit, and refreshes of the bank must issue with a write waiting for its check WR and with a fill waiting for its merge.
+   * - ``test_ecc_update_mid_stream``
+     - A PHY update requested with check WRs and fills pending, and still something pending at its acknowledge.
+   * - ``test_ecc_reset_pending``
+     - Reset asserted with check WRs and fills pending. After the next initialization every data and check piece of the filled rows holds zero, the log is empty and traffic reads back with no ECC error and a clean code in every piece.
+   * - ``test_ecc_injection``
+     - One injected check bit gives corrected reads, two give SLVERR, and ``BIT_B`` equal to ``BIT_A`` corrupts nothing. ARM clears at the check WR, and an injection armed before initialization survives the zero fill.
+   * - ``test_ecc_idle_latency``
+     - Idle reads to closed banks take at most RL + 15 cycles to the first R beat when the group is cached and RL + 15 + max(tCCD_L, P) when it is not. Samples with a refresh or maintenance command in the way are reported and not held to the bound.
+   * - ``test_ecc_progress``
+     - Reads, whole writes and 4-byte writes on fresh pieces for 5,000 cycles with an age cap of 128. The progress audit holds every tracked write's check WR to B_E (DR27).
 
 Progress audit
 ~~~~~~~~~~~~~~
 
 The ``test_progress_*`` tests check the forward-progress bound of the specification (B + S, "Forward progress bound") from the port handshakes and the command log. A piece is tracked when no other piece of the test uses its 64-byte block, so its RD or WR is the only one to that block. A write has arrived by its B handshake, so it is urgent by that cycle plus ``AGE_CAP`` and the pauses of the command bus since then. It is the oldest urgent entry by the later of that cycle and the last departure of every piece whose address handshake came before its B, and its WR must follow within B + S. A write with such a piece whose departure cannot be seen is not checked this way. Every tracked write is also held to the weaker deadline of one B per entry that may be queued ahead of it, which needs no departures. S counts the cycles of PHY holds and held switches, tRPab + tRFCab for every temperature read and calibration command, and for every refresh issued with the debt from the command log at or above the urgent threshold less one, tRPab + tRFCab and the cycles since the debt reached that level, in which its request can have waited. The threshold is taken at its lowest over the timing sets and the derating table of the test. A refresh forced at a bank's own deadline with less debt is not recognized, because the specification does not state that deadline, so a test that meets one can fail where the specification allows the wait. The arrival of a read cannot be seen at the ports, so reads are held to the aging bound below, from their AR handshake.
 
+With inline ECC on, B is replaced by B_E of the specification's "Scheduling and bounds with ECC" (432 cycles with the top point's test set and the reset values), and a write has issued when the check WR that carries it has issued, which the ECC command check below reports. A read has issued at its data RD, which is the only RD to its block's column.
+
 Every top-level test holds every read and write to the aging bound of the specification (Scheduler, "Aging bound"), in ``dv/env/aging.py`` at the end of the test. A read must send its first R beat within (n + 1) * R + S + X cycles of its AR handshake, and a write must send B within 4 * (``AGE_LIMIT`` + 2 * ``NUM_PORTS`` + D + 8) + 4 + S + X cycles of the later of its AW handshake and its last W beat. The settings are followed from the APB writes, each at the largest value it held during the wait, and the timing values are the largest of the sets that the device models ran. S is summed over every channel. It holds the cycles from the rise of every PHY update or retraining request to the fall of its acknowledge, the cycles from PDE to tXP after PDX and from the PREA before SRE to tXSR after SRX, tRPab + tRFCab for every temperature read, calibration command, all-bank fallback and refresh counted as forced as above, and the cycles in which the counted debt was at the urgent threshold less one. X counts the cycles of the port's own R or B valid and, when L is not 0, of R held back on any port. A switch counts in X from the APB write of ``CTRL.SWITCH`` to the first ``STATUS`` read that shows ``SWITCH_BUSY`` clear, or to 8 cycles after the switch program's instructions that follow the frequency handshake, whichever comes first. The specification counts a hold from the cycle in which the request is taken, which cannot be seen at the ports, so the drain before the acknowledge and any wait before the request is taken are counted as well. ``test_aging_hold_span`` checks these spans on scripted request records. A port with ``AGE_LIMIT`` 0 during a wait has no bound, and requests dropped by a reset are not checked. The bound charges B for every queue entry, so with the test settings it is tens of thousands of cycles and more, far above the waits that the tests see, and a test's cycle watchdog stops a starved request first in most tests. The check is therefore a limit on starvation, as the specification says, and the largest wait and the smallest margin of every test are written to its log.
+
+Inline ECC checks
+~~~~~~~~~~~~~~~~~
+
+Every top-level test with ``ECC_EN`` set attaches an ECC command check (``dv/model/ecc_commands.py``) to each device model. It sees every command, the byte mask of every WR once its data has arrived, the stored check bytes after each check WR, and the cache flushes at reset and at the start of every initialization. A CAS to column piece 56 to 62 is a check CAS of the group ``col - 56`` of its bank and row, and any other column below 56 is a data CAS. At the end of the test, and whenever a test asks, it fails on the first of these rules that was broken:
+
+* no RD or WR reaches column piece 63;
+* a data WR enables whole words;
+* a check WR enables at least one check byte, and exactly the check bytes of the words written by the data WR of every piece of its group whose data WR has issued since that piece's last check WR, so it carries every such write and none other;
+* per group the WRs start with a data WR and never hold two check WRs in a row, and per piece a data WR and the check WR that carries it alternate;
+* every check byte that a check WR writes is the code of the word as the device holds it, or the poison pattern, or the code XOR a syndrome that the test injects;
+* no data RD of a piece issues between its data WR and the check WR that carries it;
+* a data RD follows a check RD of its group since the last cache flush;
+* a second check RD of a group since the flush follows a check RD issued with 16 groups fetched since the flush, which is the only one that can replace a line, so reads of at most 16 groups issue exactly one check RD per group;
+* once the write queues are empty at the end of the test, every data WR has its check WR.
+
+The choice among replaceable lines is free, so the check cannot tell which group lost its line and accepts a second check RD of any group after a replacement. ``dv/model/test_ecc_commands.py`` runs the check on scripted command streams and shows that it fails each rule. The consistency check then compares the check bytes of every written word with its data once the write queues are empty.
 
 Results
 -------
