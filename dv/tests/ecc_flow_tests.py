@@ -572,6 +572,69 @@ class EccRandomTraffic(EccTest):
 
 
 @pyuvm.test()
+class EccSequentialStream(EccTest):
+    """One port streams sequential 64-byte reads to channel 0, and then sequential 64-byte
+    writes, under the recommended map with refresh running. The test reports the
+    channel's data-bus utilization and its check RDs per data RD and check WRs per data WR
+    over a window of each stream. No target is set for them."""
+
+    preset_codes = True
+    max_cycles = 40_000
+    warmup = 500
+    window = 3000
+
+    def piece_address(self, index):
+        # every piece address bit but the channel bits, so the stream stays on channel 0
+        channel_bits = self.line_map[0][:(self.cfg.num_channels - 1).bit_length()]
+        piece = 0
+        for bit in range(34):
+            if bit in channel_bits:
+                continue
+            piece |= (index & 1) << bit
+            index >>= 1
+        return piece << 6
+
+    async def measure(self, write):
+        env = self.env
+        agent = env.agent(0)
+        agent.driver.limit = 64
+        self.running = True
+
+        def stream(rng):
+            index = self.next_index
+            while self.running:
+                ax = Ax(id=index % 8, addr=self.piece_address(index), len=1, size=5)
+                yield write_item(rng, ax) if write else read_item(ax)
+                index += 1
+            self.next_index = index
+        traffic = cocotb.start_soon(play(env, {0: stream(random.Random(self.rng.random()))}))
+        await env.clocks(self.warmup)
+        before = await ecc_counters(env, 0)
+        await env.clocks(self.window)
+        change = delta(await ecc_counters(env, 0), before)
+        self.running = False
+        await traffic
+        await env.write_queues_empty()
+        cas, checks = ("wr_cas", "ecc_check_wrs") if write else ("rd_cas", "ecc_check_rds")
+        data = change[cas] - change[checks]
+        assert data > 0, change
+        assert change["ecc_corrected"] == 0 and change["ecc_uncorrectable"] == 0, change
+        return {"utilization": round(change["busy"] / change["cycles"], 4),
+                "check_per_data": round(change[checks] / data, 4),
+                "refreshes": change["refreshes"]}
+
+    async def body(self):
+        self.next_index = 0
+        figures = {"read": await self.measure(write=False)}
+        figures["write"] = await self.measure(write=True)
+        self.logger.info(f"sequential streams with ECC: {figures}")
+        for name, values in figures.items():
+            assert values["refreshes"] > 0, f"no refresh in the {name} window"
+        self.env.record(f"test_ecc_sequential_stream_{self.build}", window=self.window,
+                        build=self.build, **figures)
+
+
+@pyuvm.test()
 class EccProgress(ProgressTest, EccTest):
     """Reads, whole writes and 4-byte writes on fresh pieces from every port for 5,000
     cycles, with an age cap of 128. Every tracked write must have its check WR within the
