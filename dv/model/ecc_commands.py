@@ -205,9 +205,11 @@ class EccCommandCheck:
         if state.pending is not None:
             self._fail(cas, f"second data WR of the piece before the check WR that carries "
                             f"the first ({state.pending})")
-        state.pending = cas
-        state.words = words
         self.groups.setdefault(cas.group, []).append("D")
+        # a data WR that writes no word has no check bytes to wait for
+        if words:
+            state.pending = cas
+            state.words = words
 
     def _check_wr(self, cas):
         self.stats["check_wr"] += 1
