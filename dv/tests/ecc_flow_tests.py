@@ -307,21 +307,25 @@ class EccStates(EccTest):
         return pairs, reads
 
 
-def state_of(cycle, start, pairs, window=6):
-    """Where a request arriving in `cycle` finds the first write to its piece issued from
-    `start`: before its data WR, between its data WR and its check WR, at its check WR
-    (within `window` cycles), or after it."""
+def states_of(cycle, start, pairs, window=6):
+    """Where a request whose address handshake is in `cycle` finds the first write to its
+    piece issued from `start`: before its data WR, between its data WR and its check WR,
+    within `window` cycles of its check WR (which can hold as well as one of the others),
+    or after the check WR."""
     after = [(data, check) for data, check in pairs if check >= start]
     if not after:
-        return "unknown"
+        return {"unknown"}
     data, check = after[0]
+    found = set()
     if abs(cycle - check) <= window:
-        return "at check WR"
+        found.add("at check WR")
     if cycle < data:
-        return "before data WR"
-    if cycle < check:
-        return "check pending"
-    return "after"
+        found.add("before data WR")
+    elif cycle < check:
+        found.add("check pending")
+    else:
+        found.add("after")
+    return found
 
 
 @pyuvm.test()
@@ -349,7 +353,8 @@ class EccFillStates(EccStates):
             await env.write_queues_empty()
             pairs, _ = self.commands_of(address)
             ar = [cycle for kind, _, cycle in seen[address] if kind == "ar"][-1]
-            states[state_of(ar, start, pairs)] += 1
+            for state in states_of(ar, start, pairs):
+                states[state] += 1
         self.logger.info(f"reads by the state of the partial write they met: {dict(states)}")
         for state in ("before data WR", "check pending", "at check WR"):
             assert states[state], f"no read arrived {state}: {dict(states)}"
@@ -403,7 +408,8 @@ class EccGatherRace(EccStates):
                 pairs, _ = self.commands_of(target)
                 for kind, port, cycle in seen[target]:
                     if port == 1 and cycle >= start:
-                        states[(kind, state_of(cycle, start, pairs))] += 1
+                        for state in states_of(cycle, start, pairs):
+                            states[(kind, state)] += 1
         await self.read_pieces([self.address(0, i % 16, 0, 8 * (i // 16) + k)
                                 for i in range(16) for k in range(8)], port=1)
         self.logger.info(f"requests by the state of the group's first write: {dict(states)}")
