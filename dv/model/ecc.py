@@ -191,6 +191,23 @@ def uncorrectable_content(seed=0, inner=None):
     return content
 
 
+def codeword_content(seed=0):
+    """A function (channel, bank, row, col) -> 64 bytes for a device that holds valid codes
+    everywhere: seeded data in the data columns and the code of that data in the check
+    columns."""
+    inner = seeded_content(seed)
+
+    def content(channel, bank, row, col):
+        if not is_check_column(col) or col > LAST_CHECK_COLUMN:
+            return inner(channel, bank, row, col)
+        out = bytearray(PIECE_BYTES)
+        for offset in range(PIECE_BYTES):
+            data_col, word = data_location(col, offset)
+            out[offset] = encode(words(inner(channel, bank, row, data_col))[word])
+        return bytes(out)
+    return content
+
+
 def seeded_content(seed=0):
     """A pseudo-random 64-byte pattern per location, fixed by `seed`."""
     def content(channel, bank, row, col):

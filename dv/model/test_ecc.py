@@ -161,3 +161,13 @@ def test_uncorrectable_content():
         check_col, base = ecc.check_location(col)
         checks = content(0, bank, row, check_col)[base:base + 8]
         assert all(r.uncorrectable for r in ecc.decode_piece(data, checks))
+
+
+def test_codeword_content_decodes_clean():
+    content = ecc.codeword_content(seed=5)
+    for col in (0, 13, 55):
+        check_col, _ = ecc.check_location(col)
+        piece = content(0, 3, 7, col)
+        checks = ecc.checks_of(content(0, 3, 7, check_col), col)
+        assert ecc.piece_status(piece, checks) == ecc.CLEAN
+    assert content(0, 3, 7, 1) != content(0, 3, 8, 1)

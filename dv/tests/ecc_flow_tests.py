@@ -497,15 +497,16 @@ class EccFillErrors(EccTest):
 class EccReadWindow(EccTest):
     """Back-to-back reads of the eight pieces of one ECC group from one port, while the
     other port reads one piece of each of 20 other groups, so that the group's reads are in
-    insertion while check RDs take and replace lines. Every group holds distinct data, so a
-    read decoded against another group's line reports errors. Three rounds."""
+    insertion while check RDs take and replace lines. The devices hold distinct seeded data
+    and its code, so a read decoded against another group's line reports errors. Three
+    rounds."""
+
+    preset_codes = True
 
     async def body(self):
         env = self.env
         target = [self.address(0, 0, 0, k) for k in range(8)]
         others = [self.address(0, 1 + i % 15, 0, 8 * (i // 15) + i % 8) for i in range(20)]
-        await self.write_pieces(target + others)
-        await env.write_queues_empty()
         before = await ecc_counters(env, 0)
         for _ in range(3):
             await play(env, {0: [read_item(piece_ax(a, 0)) for a in target],
@@ -694,6 +695,7 @@ class EccIdleLatency(EccTest):
     command between the handshake and the first beat, or with a refresh of its bank still
     in progress at the handshake, is reported and not held to the bound."""
 
+    preset_codes = True
     samples = 12
 
     async def body(self):

@@ -164,9 +164,9 @@ class EccTest(YdmTest):
     rows, never-written locations that decode as uncorrectable, and a check of the zero fill
     at the device models after initialization.
 
-    With `preset_codes` the devices start with zero data and zero check bytes everywhere,
-    which is a valid code, and nothing is filled. Traffic tests use it to spread over every
-    row without the cycles of a large zero fill."""
+    With `preset_codes` the devices start with seeded data and its code everywhere, and
+    nothing is filled. Tests use it to spread over every row without the cycles of a large
+    zero fill, or to read without writing first."""
 
     init_rows = 1
     ecc_on = True
@@ -178,9 +178,7 @@ class EccTest(YdmTest):
     def settings(self):
         if self.preset_codes:
             self.init_rows = 0
-
-            def unwritten(channel, bank, row, col):
-                return bytes(64)
+            unwritten = ecc.codeword_content(seed=self.seed)
         else:
             unwritten = ecc.uncorrectable_content(seed=self.seed)
         rows = self.init_rows if self.ecc_on else 0
