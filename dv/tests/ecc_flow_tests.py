@@ -5,6 +5,7 @@ import cocotb
 import pyuvm
 
 from env.config import Program
+from env.monitor import read_int
 from env.sequences import play, read_item, write_item
 from model import ecc
 from model.burst import Ax
@@ -744,3 +745,45 @@ class EccIdleLatency(EccTest):
         self.logger.info(f"samples not held to the bound: "
                          f"{[row for row in rows if row not in held]}")
         assert not late, f"idle reads past the bound {bounds}: {late}"
+
+
+@pyuvm.test()
+class EccIrqTiming(EccTest):
+    """Two data bits of one word are inverted at the device, and the piece is read with the
+    interrupt enabled. The read answers SLVERR with zero data, and irq_o rises within 8
+    cycles of the last cycle of read data of its data RD at the PHY."""
+
+    preset_codes = True
+
+    async def body(self):
+        env = self.env
+        model = env.scoreboard.model
+        address = self.address(0, 4, 9, 20)
+        key = self.key_of(address)
+        env.devices[0].flip(*key[1:], [64 * 5 + 3, 64 * 5 + 44])
+        model.error_words[model.map.to_device(address)] = 1 << 5
+        env.tolerated.add((0, *key[1:], 5))
+        await env.apb.write("IRQ_ENABLE",
+                            self.cfg.regmap["IRQ_ENABLE"].pack(ecc_uncorrectable=1))
+        rises = []
+
+        async def watch():
+            while not read_int(env.dut.irq_o):
+                await env.clocks(1)
+            rises.append(env.cycle)
+        cocotb.start_soon(watch())
+        await self.read_pieces([address])
+        await env.clocks(40)
+        reads = [r.cycle for r in env.ecc_checks[0].data_reads
+                 if (r.bank, r.row, r.col) == key[1:]]
+        assert len(reads) == 1, f"data RDs of the piece in cycles {reads}"
+        timing = env.devices[0].t
+        last_data = reads[0] + timing.rl + timing.n - 1
+        assert rises, "irq_o did not rise"
+        self.logger.info(f"data RD in cycle {reads[0]}, last read data in cycle {last_data}, "
+                         f"irq_o high in cycle {rises[0]}")
+        assert rises[0] <= last_data + 8, \
+            f"irq_o rose in cycle {rises[0]}, more than 8 cycles after the last read data " \
+            f"in cycle {last_data}"
+        change = await ecc_counters(env, 0)
+        assert change["ecc_uncorrectable"] == 1, change

@@ -125,3 +125,8 @@ def test_ecc_idle_latency():
 @NOT_BUILT
 def test_ecc_sequential_stream():
     run_top("EccSequentialStream", "large", "ecc_flow_tests")
+
+
+@NOT_BUILT
+def test_ecc_irq_timing():
+    run_top("EccIrqTiming", "small", "ecc_flow_tests")
