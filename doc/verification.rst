@@ -39,7 +39,7 @@ The top-level testbench (``dv/tb/ydm_tb.sv``) wraps ``ydm_top`` for either build
      - ``dv/model/ecc_commands.py``
      - One per channel with inline ECC on. The rules of the specification's "Writes", "Reads" and "Commands at the PHY" on the command stream and the write masks (Inline ECC checks)
 
-The consistency check follows the flushing method of *Formal Verification of Pipelined Processors: Term-Level Flushing* and the completion functions of *Systematic Verification of Pipelined Microprocessors: Completion Functions*. The queued writes are the partially completed instructions. Completing them in arrival order must give the state of the sequential specification machine, which is the reference model. It reads only the names listed in ``doc/architecture.rst`` under "Verification access". With inline ECC on, the device holds the old check bytes of a queued write, so the check waits until ``CHAN_STATUS.WRQ_EMPTY`` is set on every channel and then also requires every written word to carry its code, or the poison pattern where a test expects one.
+The consistency check follows the flushing method of *Formal Verification of Pipelined Processors: Term-Level Flushing* and the completion functions of *Systematic Verification of Pipelined Microprocessors: Completion Functions*. The queued writes are the partially completed instructions. Completing them in arrival order must give the state of the sequential specification machine, which is the reference model. It reads only the names listed in ``doc/architecture.rst`` under "Verification access". With inline ECC on, the device holds the old check bytes of a queued write, so the check waits until ``CHAN_STATUS.WRQ_EMPTY`` is set on every channel and then also requires every written word to carry its code, or the poison pattern where a test expects one. Words whose bits a test inverts at the device, or that it names as tolerated, are left out of both comparisons.
 
 Every test has a fixed seed and a cycle watchdog. The device model fails a test on the first forbidden command, and the reference model fails it on the first wrong byte, response or order. At the end of every test each accepted burst must have been answered exactly once.
 

@@ -16,8 +16,9 @@ word of an ECC group that holds a written data or check byte to be whole and con
 check byte, at the place the specification's layout gives, equals the code of its data.
 ``poisoned`` names the
 words (channel, bank, row, col, word) that may hold the poison pattern instead. Words with a
-bit flipped by ``DeviceModel.flip``, and the words named in ``tolerate``, are left out. Pieces
-in the check columns are not compared with the reference model.
+bit flipped by ``DeviceModel.flip``, and the words named in ``tolerate``, are left out of this
+check and of the comparison with the reference model. Pieces in the check columns are not
+compared with the reference model.
 
 The check is exact only when no write is between arbitration and the queue and no issued WR
 still has data to transfer. ``check`` raises NotQuiet otherwise, and ``check_when_quiet``
@@ -262,10 +263,14 @@ def ecc_mismatches(image, written, unwritten, poisoned=(), tolerate=()):
     return found
 
 
-def _matches(value, expected):
+def _matches(value, expected, ignore=0):
+    """`ignore` is a mask of byte offsets that are left out of the comparison."""
     if isinstance(expected, (bytes, bytearray, memoryview)):
-        return value == bytes(expected)
-    return value in expected
+        expected = (bytes(expected),)
+    if not ignore:
+        return value in expected
+    kept = [i for i in range(len(value)) if not (ignore >> i) & 1]
+    return any(all(value[i] == candidate[i] for i in kept) for candidate in expected)
 
 
 def check(dut, devices, ref_model, channel_map, extra_addresses=(), names=None,
@@ -283,6 +288,7 @@ def check(dut, devices, ref_model, channel_map, extra_addresses=(), names=None,
         result.entries += len(entries)
         completed = complete(device, entries)
         touched = set(device.memory) | set(completed)
+        left_out = {}
         for key in getattr(ref_model, "blocks", {}):
             if key[0] == channel:
                 touched.add(tuple(key[1:]))
@@ -300,12 +306,15 @@ def check(dut, devices, ref_model, channel_map, extra_addresses=(), names=None,
                 result.mismatches.append(f"channel {channel} bank {bank} row {row:#x} col "
                                          f"{col:#x} word {word}: {kind}")
             touched = {key for key in touched if not code.is_check_column(key[2])}
+            for bank, row, col, word in skip:
+                key = (bank, row, col)
+                left_out[key] = left_out.get(key, 0) | (0xFF << (8 * word))
         for key in sorted(touched):
             value = completed[key] if key in completed else device.peek(*key)
             addr = channel_map.to_addr(channel, *key)
             expected = ref_model.read_piece(addr)
             result.compared += 1
-            if not _matches(value, expected):
+            if not _matches(value, expected, left_out.get(key, 0)):
                 result.mismatches.append(
                     f"channel {channel} bank {key[0]} row {key[1]:#x} col {key[2]:#x} "
                     f"(address {addr:#x}): completed {value.hex()} is not an allowed value")

@@ -220,3 +220,25 @@ def test_address_map_with_colhi():
     # without ECC the same fields give the 1.0 map
     plain = AddressMap(num_channels=1, mem_size_mb=7 << 14)
     assert plain.to_device(piece << 6)[3] == 6 and plain.in_range(piece << 6)
+
+
+def test_flipped_words_left_out_of_the_data_comparison():
+    address_map = AddressMap(num_channels=1, ecc_en=1, colhi_pos=28, mem_size_mb=7 << 14)
+    image, written = group_image(2)
+    device = written_device(image, written)
+    reference = Reference(address_map, device)
+    reference.pieces[address_map.to_addr(0, BANK, ROW, 19)] = image[(BANK, ROW, 19)]
+    device.flip(BANK, ROW, 19, [64 * 4 + 3, 64 * 4 + 40])
+    check(None, [device], reference, address_map, accesses=[Access([])], ecc=True)
+
+    # a changed byte of another word still fails
+    piece = bytearray(device.memory[(BANK, ROW, 19)])
+    piece[2] ^= 1
+    device.memory[(BANK, ROW, 19)] = piece
+    with pytest.raises(ConsistencyError, match="col 0x13"):
+        check(None, [device], reference, address_map, accesses=[Access([])], ecc=True)
+    # without ECC nothing is left out
+    device.memory[(BANK, ROW, 19)][2] ^= 1
+    check(None, [device], reference, address_map, accesses=[Access([])], ecc=True)
+    with pytest.raises(ConsistencyError, match="col 0x13"):
+        check(None, [device], reference, address_map, accesses=[Access([])])
