@@ -269,8 +269,11 @@ def _matches(value, expected, ignore=0):
         expected = (bytes(expected),)
     if not ignore:
         return value in expected
-    kept = [i for i in range(len(value)) if not (ignore >> i) & 1]
-    return any(all(value[i] == candidate[i] for i in kept) for candidate in expected)
+    kept = ((1 << len(value)) - 1) & ~ignore
+    if hasattr(expected, "allows"):
+        return expected.allows(value, kept)
+    return any(all(value[i] == candidate[i] for i in range(len(value)) if (kept >> i) & 1)
+               for candidate in expected)
 
 
 def check(dut, devices, ref_model, channel_map, extra_addresses=(), names=None,

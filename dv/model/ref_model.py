@@ -854,6 +854,10 @@ class AllowedContents:
         self.block = block
 
     def __contains__(self, content):
+        return self.allows(content, FULL_MASK)
+
+    def allows(self, content, mask):
+        """Whether the bytes of `content` at the offsets of `mask` are allowed."""
         block = self.block
         must = 0
         allowed = 0
@@ -866,7 +870,7 @@ class AllowedContents:
             if write.t_b is not None or write.uid in floor:
                 must |= 1 << i
         observed = int.from_bytes(bytes(content), "little")
-        return not self.model._solve(block, FULL_MASK, observed, must, allowed).bad
+        return not self.model._solve(block, mask, observed, must, allowed).bad
 
 
 def _show(value, mask):
