@@ -307,6 +307,8 @@ Top-level tests
      - Six ports of the large build send uniform random 64-byte accesses, two reads per write, over the whole memory at point 0 with the scheduler settings recommended for bandwidth. The devices start with zero data and check bytes (a valid code) and nothing is filled. Each channel's utilization and check ratios over 3,000 cycles are written to ``build/results/test_ecc_random_large.json``. No target is set.
    * - ``test_ecc_single_bit``, ``test_ecc_double_bit``
      - A data bit and a check bit flipped at the device read back corrected with OKAY, and two bits of one word give SLVERR on every beat of the piece and zero data, while a narrow read of another word answers OKAY. Counters, log, OVERFLOW, the interrupt and its clear are checked, and corrected data is not written back.
+   * - ``test_ecc_irq_timing``
+     - Two data bits of a word inverted at the device of a preset code. The read answers SLVERR with zero data, and ``irq_o`` rises within 8 cycles of the last cycle of read data of the data RD at the PHY.
    * - ``test_ecc_fill_errors``
      - Errors under fills, each in its own piece: a data bit and a check bit are corrected and merged, two check bits poison the word (poison pattern at the device), and two data bits in a word that the fill does not need are not reported until a read needs the word. Two check bits under a read give SLVERR. The counters, the log (first error a fill) and the interrupt are checked.
    * - ``test_ecc_partial_writes``
@@ -320,7 +322,7 @@ Top-level tests
    * - ``test_ecc_group_traffic``
      - Two ports send random reads and writes, full and narrow, to the pieces of three groups with backpressure. No word decodes with an error and check RDs and check WRs are counted.
    * - ``test_ecc_cache_thrash``, ``test_ecc_read_window``
-     - Reads of 24 groups, twice, and back-to-back reads of one group's eight pieces beside reads of 20 other groups, in three rounds. Every group holds distinct data, so a read decoded against another group's line reports an error. The second pass of the thrash must miss at least 8 groups, and the window test must see a check RD replace a line (DR24).
+     - Reads of 24 written groups, twice, and, on devices that start with a valid code, back-to-back reads of one group's eight pieces beside reads of 20 other groups, in three rounds. Every group holds distinct data, so a read decoded against another group's line reports an error. The second pass of the thrash must miss at least 8 groups, and the window test must see a check RD replace a line (DR24).
    * - ``test_ecc_switch[drain]``, ``test_ecc_switch[hold]``
      - A switch to point 1 requested in a cycle with check WRs and fills pending under mixed traffic that goes on at the new point. With drain nothing is pending at the frequency request, and with hold something is.
    * - ``test_ecc_refresh_limit``
@@ -332,7 +334,7 @@ Top-level tests
    * - ``test_ecc_injection``
      - One injected check bit gives corrected reads, two give SLVERR, and ``BIT_B`` equal to ``BIT_A`` corrupts nothing. ARM clears at the check WR, and an injection armed before initialization survives the zero fill.
    * - ``test_ecc_idle_latency``
-     - Idle reads to closed banks take at most RL + 15 cycles to the first R beat when the group is cached and RL + 15 + max(tCCD_L, P) when it is not. Samples with a refresh or maintenance command in the way are reported and not held to the bound.
+     - On devices that start with a valid code, idle reads to closed banks take at most RL + 15 cycles to the first R beat when the group is cached and RL + 15 + max(tCCD_L, P) when it is not. Samples with a refresh or maintenance command in the way are reported and not held to the bound.
    * - ``test_ecc_progress``
      - Reads, whole writes and 4-byte writes on fresh pieces for 5,000 cycles with an age cap of 128. The progress audit holds every tracked write's check WR to B_E (DR27).
 
