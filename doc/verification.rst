@@ -302,9 +302,9 @@ Top-level tests
    * - ``test_ecc_sequential``
      - One port writes and reads 16 whole ECC groups in address order. One check RD per group, the check CASes at the device equal to ``ECC_CHECK_RDS`` and ``ECC_CHECK_WRS``, and the data CASes to ``RD_CAS`` and ``WR_CAS`` less them. Utilization and the check ratios are reported.
    * - ``test_ecc_sequential_stream``
-     - One port of the large build streams sequential 64-byte reads to channel 0, and then writes, under the recommended map with refresh running. The devices start with a valid code and nothing is filled. Utilization and check ratios over 3,000 cycles of each stream are written to ``build/results/test_ecc_sequential_stream_large.json``. No target is set.
+     - One port of the large build streams sequential 64-byte reads to channel 0, and then writes, under the recommended map with refresh running. The devices start with seeded data and its code, and nothing is filled. Utilization and check ratios over 3,000 cycles of each stream are written to ``build/results/test_ecc_sequential_stream_large.json``. No target is set.
    * - ``test_ecc_random_traffic``
-     - Six ports of the large build send uniform random 64-byte accesses, two reads per write, over the whole memory at point 0 with the scheduler settings recommended for bandwidth. The devices start with zero data and check bytes (a valid code) and nothing is filled. Each channel's utilization and check ratios over 3,000 cycles are written to ``build/results/test_ecc_random_large.json``. No target is set.
+     - Six ports of the large build send uniform random 64-byte accesses, two reads per write, over the whole memory at point 0 with the scheduler settings recommended for bandwidth. The devices start with seeded data and its code, and nothing is filled. Each channel's utilization and check ratios over 3,000 cycles are written to ``build/results/test_ecc_random_large.json``. No target is set.
    * - ``test_ecc_single_bit``, ``test_ecc_double_bit``
      - A data bit and a check bit flipped at the device read back corrected with OKAY, and two bits of one word give SLVERR on every beat of the piece and zero data, while a narrow read of another word answers OKAY. Counters, log, OVERFLOW, the interrupt and its clear are checked, and corrected data is not written back.
    * - ``test_ecc_irq_timing``
