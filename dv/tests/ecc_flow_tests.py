@@ -111,8 +111,8 @@ class EccFlowTest(EccTest):
         raise AssertionError(f"no cycle in {limit} with a check WR and a fill pending")
 
     async def no_errors(self):
-        change = await ecc_counters(self.env, 0)
-        assert change["ecc_corrected"] == 0 and change["ecc_uncorrectable"] == 0, change
+        counters = await ecc_counters(self.env, 0)
+        assert counters["ecc_corrected"] == 0 and counters["ecc_uncorrectable"] == 0, counters
 
 
 class EccSwitch(EccFlowTest):
@@ -785,5 +785,5 @@ class EccIrqTiming(EccTest):
         assert rises[0] <= last_data + 8, \
             f"irq_o rose in cycle {rises[0]}, more than 8 cycles after the last read data " \
             f"in cycle {last_data}"
-        change = await ecc_counters(env, 0)
-        assert change["ecc_uncorrectable"] == 1, change
+        counters = await ecc_counters(env, 0)
+        assert counters["ecc_uncorrectable"] == 1, counters
