@@ -292,6 +292,7 @@ class YdmEnv(uvm_env):
         for check in self.ecc_checks:
             figures = check.check(write_queue_empty=consistency)
             self.logger.info(f"channel {check.channel}: inline ECC command rules: {figures}")
+            await self.ecc_counters_agree(check)
         for channel, debt in enumerate(self.debts):
             if debt.debt is None and self.devices[channel]._initialized:
                 self.fail(f"channel {channel}: the refresh debt was never counted, no REFAB "
@@ -317,6 +318,32 @@ class YdmEnv(uvm_env):
             if reg.name.startswith(f"CNT{channel}_"):
                 words[reg.offset] = await self.apb.read(reg.offset)
         return regmap.counter_fields(channel, words)
+
+    async def ecc_counters_agree(self, check):
+        """With every read issued, the counters of a channel must agree with the RDs that
+        its ECC command check saw since the last reset."""
+        regmap = self.settings.regmap
+        channel = check.channel
+        await self.apb.write("CTRL", regmap["CTRL"].pack(snapshot=1))
+        await self.clocks(2)
+        words = {}
+        for reg in regmap:
+            if reg.name.startswith((f"CNT{channel}_", f"ECC_CNT{channel}_")):
+                words[reg.offset] = await self.apb.read(reg.offset)
+        counters = regmap.counter_fields(channel, words)
+        seen = check.since_reset
+        wrong = []
+        if counters["ecc_check_rds"] != seen["check_rd"]:
+            wrong.append(f"ECC_CHECK_RDS {counters['ecc_check_rds']}, check RDs issued "
+                         f"{seen['check_rd']}")
+        if counters["rd_cas"] != seen["check_rd"] + seen["data_rd"]:
+            wrong.append(f"RD_CAS {counters['rd_cas']}, RDs issued "
+                         f"{seen['check_rd'] + seen['data_rd']}")
+        if counters["ecc_check_rds"] + counters["ecc_cache_hits"] < seen["data_rd"]:
+            wrong.append(f"ECC_CHECK_RDS + ECC_CACHE_HITS {counters['ecc_check_rds']} + "
+                         f"{counters['ecc_cache_hits']} below the data RDs {seen['data_rd']}")
+        if wrong:
+            self.fail(f"channel {channel}: " + "; ".join(wrong))
 
     async def snapshot_counters(self):
         """SNAPSHOT once, then read the counters of every channel."""

@@ -94,6 +94,7 @@ class EccCommandCheck:
         self.history = []
         self.stats = {"data_rd": 0, "check_rd": 0, "data_wr": 0, "check_wr": 0,
                       "check_wr_pieces": 0, "evicting_check_rd": 0}
+        self.since_reset = dict(self.stats)
         self.carried = {}
         self.data_reads = []
         self._open_row = {}
@@ -121,7 +122,12 @@ class EccCommandCheck:
 
     def reset(self, cycle):
         self._open_row.clear()
+        self.since_reset = dict.fromkeys(self.since_reset, 0)
         self._flush(cycle, "reset")
+
+    def _count(self, name):
+        self.stats[name] += 1
+        self.since_reset[name] += 1
 
     def command(self, cycle, cmd):
         name = cmd.name
@@ -170,7 +176,7 @@ class EccCommandCheck:
     def _read(self, cas):
         group = cas.group
         if cas.check:
-            self.stats["check_rd"] += 1
+            self._count("check_rd")
             # lines are taken only by check RDs and freed only by a flush, so the cache
             # stays full once 16 groups have been fetched
             if group in self.fetched and self.fetched[group] == self._evictions:
@@ -179,11 +185,11 @@ class EccCommandCheck:
                                 f"{CACHE_LINES} lines full")
             elif len(self.fetched) >= CACHE_LINES:
                 self._evictions += 1
-                self.stats["evicting_check_rd"] += 1
+                self._count("evicting_check_rd")
             self.fetched[group] = self._evictions
             self.fetch_order.append((cas.cycle, group))
             return
-        self.stats["data_rd"] += 1
+        self._count("data_rd")
         if group not in self.fetched:
             self._fail(cas, f"data RD of group {group} with no check RD of the group since "
                             f"the cache was emptied")
@@ -196,7 +202,7 @@ class EccCommandCheck:
     # writes
 
     def _data_wr(self, cas):
-        self.stats["data_wr"] += 1
+        self._count("data_wr")
         words = whole_words(cas.enabled)
         if words is None:
             self._fail(cas, f"data WR mask {cas.enabled:#018x} enables part of a word")
@@ -212,7 +218,7 @@ class EccCommandCheck:
             state.words = words
 
     def _check_wr(self, cas):
-        self.stats["check_wr"] += 1
+        self._count("check_wr")
         bank, row, index = cas.group
         order = self.groups.setdefault(cas.group, [])
         if not order:
@@ -241,7 +247,7 @@ class EccCommandCheck:
                 self._fail(cas, f"col {col}: enables the check bytes of words "
                                 f"{enabled:#04x}, its data WR ({state.pending}) wrote words "
                                 f"{state.words:#04x}")
-            self.stats["check_wr_pieces"] += 1
+            self._count("check_wr_pieces")
             self.carried.setdefault((bank, row, col), []).append(
                 (state.pending.cycle, cas.cycle))
             state.carried.append(cas)
