@@ -362,7 +362,7 @@ Every top-level test with ``ECC_EN`` set attaches an ECC command check (``dv/mod
 * a second check RD of a group since the flush follows a check RD issued with 16 groups fetched since the flush, which is the only one that can replace a line, so reads of at most 16 groups issue exactly one check RD per group;
 * once the write queues are empty at the end of the test, every data WR has its check WR.
 
-The choice among replaceable lines is free, so the check cannot tell which group lost its line and accepts a second check RD of any group after a replacement. ``dv/model/test_ecc_commands.py`` runs the check on scripted command streams and shows that it fails each rule. The consistency check then compares the check bytes of every written word with its data once the write queues are empty.
+At the end of the test, with every read issued, a SNAPSHOT must show ``ECC_CHECK_RDS`` equal to the check RDs issued since the last reset, ``RD_CAS`` equal to all RDs, and ``ECC_CHECK_RDS + ECC_CACHE_HITS`` at least the data RDs. The choice among replaceable lines is free, so the check cannot tell which group lost its line and accepts a second check RD of any group after a replacement. ``dv/model/test_ecc_commands.py`` runs the check on scripted command streams and shows that it fails each rule. The consistency check then compares the check bytes of every written word with its data once the write queues are empty.
 
 Results
 -------
