@@ -318,7 +318,7 @@ Top-level tests
    * - ``test_ecc_poison_chain``
      - A word with two flipped bits is written in part twice with reads between. The first fill poisons the word and the second, from the device or forwarded, poisons it again, so every read of the word answers SLVERR until a write of the whole word (DR26).
    * - ``test_ecc_gather_race``
-     - Whole writes to the eight pieces of a group, then reads, a whole write and a 4-byte write to its pieces from the other port 0 to 60 cycles later, a fresh group per delay. Judged by the cycles of their address handshakes, some read must arrive within 6 cycles of the check WR of its piece's write, and some write with that check WR pending or within 6 cycles of it (DR25).
+     - Whole writes to the eight pieces of a group, then reads, a whole write and a 4-byte write to its pieces from the other port 0 to 60 cycles later, a fresh group per delay. Judged by the cycles of their address handshakes, some read and some write must arrive with the check WR of their piece's write pending or within 6 cycles of it (DR25).
    * - ``test_ecc_group_traffic``
      - Two ports send random reads and writes, full and narrow, to the pieces of three groups with backpressure. No word decodes with an error and check RDs and check WRs are counted.
    * - ``test_ecc_cache_thrash``, ``test_ecc_read_window``

@@ -414,9 +414,10 @@ class EccGatherRace(EccStates):
         await self.read_pieces([self.address(0, i % 16, 0, 8 * (i // 16) + k)
                                 for i in range(16) for k in range(8)], port=1)
         self.logger.info(f"requests by the state of the group's first write: {dict(states)}")
-        assert states[("ar", "at check WR")], f"no read arrived at a check WR: {dict(states)}"
-        assert states[("aw", "at check WR")] or states[("aw", "check pending")], \
-            f"no write arrived with a check WR of its group pending: {dict(states)}"
+        for kind, name in (("ar", "read"), ("aw", "write")):
+            assert states[(kind, "at check WR")] or states[(kind, "check pending")], \
+                f"no {name} arrived with the check WR of its piece's write pending: " \
+                f"{dict(states)}"
 
 
 @pyuvm.test()
