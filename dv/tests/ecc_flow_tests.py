@@ -259,6 +259,7 @@ class EccResetPending(EccFlowTest):
                 task.cancel()
         await env.reset()
         await env.configure()
+        await self.writes_landed()
         self.logger.info(f"reset with {before} (check WRs, fills) pending")
 
         for device in env.devices:

@@ -198,8 +198,18 @@ class EccTest(YdmTest):
         await require_ecc_registers(self.env)
         await super().bring_up()
         if self.ecc_on:
+            await self.writes_landed()
             self.check_zero_fill()
         self.line_map = self.line()
+
+    async def writes_landed(self, limit=64):
+        """Wait until the data of every issued WR has reached the device models. INIT_DONE
+        rises when the fill's last check WR issues, WL + P cycles before its data lands."""
+        for _ in range(limit):
+            if not any(device.writes_in_flight() for device in self.env.devices):
+                return
+            await self.env.clocks(1)
+        raise AssertionError(f"WR data still in flight {limit} cycles on")
 
     def check_zero_fill(self):
         for channel, device in enumerate(self.env.devices):
@@ -665,6 +675,7 @@ class EccInjection(EccTest):
         inject = self.cfg.regmap["ECC_INJECT"]
         await env.apb.write("ECC_INJECT", inject.pack(arm=1, channel=0, bit_a=3))
         await initialize(env.apb, self.cfg)
+        await self.writes_landed()
         self.check_zero_fill()
         self.line_map = self.line()
         assert (await env.apb.read_fields("ECC_INJECT"))["arm"], "the zero fill cleared ARM"
