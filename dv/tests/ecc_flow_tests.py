@@ -57,8 +57,8 @@ def pending_at(check, cycle, fill_keys, banks=None):
 class EccFlowTest(EccTest):
     """Mixed traffic on channel 0 that keeps check WRs and fills pending: whole-piece writes
     and reads of the pieces of ECC groups 0 to 3 of `banks`, and 4-byte writes, each of
-    which needs a fill, to groups 4 to 6. Only the fills read the partly written pieces
-    until the end, when every one of them is read back."""
+    which needs a fill, to groups 4 to 6, with light backpressure. Only the fills read the
+    partly written pieces until the end, when every one of them is read back."""
 
     banks = (1, 6, 11)
 
@@ -85,6 +85,7 @@ class EccFlowTest(EccTest):
             yield self.item(rng)
 
     def start_traffic(self):
+        self.env.backpressure(rready=0.1, bready=0.1, wgap=0.1)
         self.running = True
         per_port = {port: self.stream(random.Random(self.rng.random()))
                     for port in range(self.cfg.num_ports)}
