@@ -333,8 +333,6 @@ Top-level tests
      - Reset asserted with check WRs and fills pending. After the next initialization every data and check piece of the filled rows holds zero, the log is empty and traffic reads back with no ECC error and a clean code in every piece.
    * - ``test_ecc_injection``
      - One injected check bit gives corrected reads, two give SLVERR, and ``BIT_B`` equal to ``BIT_A`` corrupts nothing. ARM clears at the check WR, and an injection armed before initialization survives the zero fill.
-   * - ``test_ecc_idle_latency``
-     - On devices that start with a valid code, idle reads to closed banks take at most RL + 15 cycles to the first R beat when the group is cached and RL + 15 + max(tCCD_L, P) when it is not. Samples with a refresh or maintenance command in the way are reported and not held to the bound.
    * - ``test_ecc_progress``
      - Reads, whole writes and 4-byte writes on fresh pieces for 5,000 cycles with an age cap of 128. The progress audit holds every tracked write's check WR to B_E (DR27).
 

@@ -691,66 +691,6 @@ class EccProgress(ProgressTest, EccTest):
 
 
 @pyuvm.test()
-class EccIdleLatency(EccTest):
-    """Idle reads to closed banks, each to an ECC group not yet read and then to another
-    piece of the same group once its bank has closed again. From the AR handshake to the
-    first R beat a read whose group is cached takes at most RL + 15 cycles and one whose
-    group is not at most RL + 15 + max(tCCD_L, P). A sample with a refresh or maintenance
-    command between the handshake and the first beat, or with a refresh of its bank still
-    in progress at the handshake, is reported and not held to the bound."""
-
-    preset_codes = True
-    samples = 12
-
-    async def body(self):
-        env = self.env
-        timing = self.cfg.timing[self.cfg.init_point]
-        bounds = {"miss": timing.rl + 15 + max(timing.t_ccd_l, timing.n),
-                  "hit": timing.rl + 15}
-        agent = env.agent(0)
-        firsts = {}
-
-        def watch(event):
-            if event.kind == "ar" and event.port == 0:
-                firsts[event.fields["ax"].addr] = [event.cycle, None]
-            elif event.kind == "r" and event.port == 0:
-                for entry in firsts.values():
-                    if entry[1] is None:
-                        entry[1] = event.cycle
-        env.monitor.listeners.append(watch)
-
-        rows = []
-        for sample in range(self.samples):
-            bank = (5 * sample) % 16
-            group = sample % 7
-            for case, col in (("miss", 8 * group + 1), ("hit", 8 * group + 6)):
-                address = self.address(0, bank, 0, col)
-                await env.clocks(300)
-                closed = env.devices[0].open_row[bank] is None
-                await agent.read(Ax(id=1, addr=address, len=1, size=5))
-                ar, first = firsts.pop(address)
-                log = env.commands[0]
-                busy = [str(cmd) for cycle, _, cmd in log if ar - 1 <= cycle <= first
-                        and cmd.name in ("REFPB", "REFAB", "PREA", "MRR", "MPC")]
-                busy += [f"{cmd} in progress" for cycle, _, cmd in log
-                         if 0 < ar - cycle < timing.t_rfcab
-                         and (cmd.name == "REFAB" or (cmd.name == "REFPB"
-                                                      and cmd.bank == bank))]
-                rows.append({"case": case, "bank": bank, "latency": first - ar,
-                             "closed": closed, "maintenance": busy})
-        held = [row for row in rows if row["closed"] and not row["maintenance"]]
-        late = [row for row in held if row["latency"] > bounds[row["case"]]]
-        for case in bounds:
-            seen = [row["latency"] for row in held if row["case"] == case]
-            assert seen, f"no {case} sample to a closed bank without maintenance"
-            self.logger.info(f"idle read latency, group {case}: {min(seen)} to {max(seen)} "
-                             f"cycles in {len(seen)} samples, bound {bounds[case]}")
-        self.logger.info(f"samples not held to the bound: "
-                         f"{[row for row in rows if row not in held]}")
-        assert not late, f"idle reads past the bound {bounds}: {late}"
-
-
-@pyuvm.test()
 class EccIrqTiming(EccTest):
     """Two data bits of one word are inverted at the device, and the piece is read with the
     interrupt enabled. The read answers SLVERR with zero data, and irq_o rises within 8

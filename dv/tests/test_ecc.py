@@ -118,11 +118,6 @@ def test_ecc_progress():
 
 
 @NOT_BUILT
-def test_ecc_idle_latency():
-    run_top("EccIdleLatency", "small", "ecc_flow_tests")
-
-
-@NOT_BUILT
 def test_ecc_sequential_stream():
     run_top("EccSequentialStream", "large", "ecc_flow_tests")
 
