@@ -260,7 +260,7 @@ class EccResetPending(EccFlowTest):
                 task.cancel()
         await env.reset()
         await env.configure()
-        await self.writes_landed()
+        await self.fill_data_landed()
         self.logger.info(f"reset with {before} (check WRs, fills) pending")
 
         for device in env.devices:

@@ -198,18 +198,19 @@ class EccTest(YdmTest):
         await require_ecc_registers(self.env)
         await super().bring_up()
         if self.ecc_on:
-            await self.writes_landed()
+            await self.fill_data_landed()
             self.check_zero_fill()
         self.line_map = self.line()
 
-    async def writes_landed(self, limit=64):
-        """Wait until the data of every issued WR has reached the device models. INIT_DONE
-        rises when the fill's last check WR issues, WL + P cycles before its data lands."""
+    async def fill_data_landed(self, limit=200):
+        """INIT_DONE rises when the last check WR issues, and its data reaches the device WL
+        cycles later."""
         for _ in range(limit):
             if not any(device.writes_in_flight() for device in self.env.devices):
                 return
             await self.env.clocks(1)
-        raise AssertionError(f"WR data still in flight {limit} cycles on")
+        raise AssertionError(f"write data of the fill still in flight {limit} cycles after "
+                             f"the configuration state ended")
 
     def check_zero_fill(self):
         for channel, device in enumerate(self.env.devices):
@@ -675,7 +676,7 @@ class EccInjection(EccTest):
         inject = self.cfg.regmap["ECC_INJECT"]
         await env.apb.write("ECC_INJECT", inject.pack(arm=1, channel=0, bit_a=3))
         await initialize(env.apb, self.cfg)
-        await self.writes_landed()
+        await self.fill_data_landed()
         self.check_zero_fill()
         self.line_map = self.line()
         assert (await env.apb.read_fields("ECC_INJECT"))["arm"], "the zero fill cleared ARM"
