@@ -2,9 +2,8 @@ import pytest
 
 from top_runner import run_top
 
-NOT_BUILT = pytest.mark.xfail(reason="K93: inline ECC is only partly built, and the check "
-                                     "WRs, the ECC logs and counters and the ECC data path "
-                                     "are missing", strict=True)
+NOT_BUILT = pytest.mark.xfail(reason="K93: inline ECC is only partly built, and the fills "
+                                     "of partial words and their poison are missing", strict=True)
 
 
 def test_ecc_reset_values():
@@ -28,18 +27,15 @@ def test_ecc_zero_fill_reset():
     run_top("EccZeroFillReset", "small", "ecc_tests")
 
 
-@NOT_BUILT
 def test_ecc_column_decerr():
     run_top("EccColumnDecerr", "small", "ecc_tests")
 
 
-@NOT_BUILT
 @pytest.mark.parametrize("build", ["small", "large"])
 def test_ecc_column_placement(build):
     run_top("EccColumnPlacement", build, "ecc_tests")
 
 
-@NOT_BUILT
 def test_ecc_sequential():
     run_top("EccSequential", "small", "ecc_tests")
 
@@ -59,7 +55,6 @@ def test_ecc_partial_writes():
     run_top("EccPartialWrites", "small", "ecc_tests")
 
 
-@NOT_BUILT
 def test_ecc_cache_thrash():
     run_top("EccCacheThrash", "small", "ecc_tests")
 
@@ -115,12 +110,10 @@ def test_ecc_fill_errors():
     run_top("EccFillErrors", "small", "ecc_flow_tests")
 
 
-@NOT_BUILT
 def test_ecc_read_window():
     run_top("EccReadWindow", "small", "ecc_flow_tests")
 
 
-@NOT_BUILT
 def test_ecc_random_traffic():
     run_top("EccRandomTraffic", "large", "ecc_flow_tests")
 
@@ -130,11 +123,9 @@ def test_ecc_progress():
     run_top("EccProgress", "small", "ecc_flow_tests")
 
 
-@NOT_BUILT
 def test_ecc_sequential_stream():
     run_top("EccSequentialStream", "large", "ecc_flow_tests")
 
 
-@NOT_BUILT
 def test_ecc_irq_timing():
     run_top("EccIrqTiming", "small", "ecc_flow_tests")
