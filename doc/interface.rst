@@ -905,7 +905,7 @@ Scheduling and bounds with ECC
 
 A check RD counts as a RD of the read queue and a check WR as a WR of the write queue in every rule of Scheduler: in ``MIN_BATCH``, in the rule that a mode issues one CAS before the other queue's oldest urgent entry ends it, and as the CAS that uses a row after its ACT. A write whose check WR has not issued keeps its queue entry and counts as a queued write to its bank and row, for the watermarks, the fast path, the page policy and the choice of a PRE. A read entry or fill has issued when its data RD has issued, and a write when the check WR that carries it has issued. The mode of the oldest urgent entry is kept until then.
 
-Each read, fill and write issues at most one CAS more than with ECC off. With ECC on the forward progress bound applies to the entry's last CAS (the data RD of a read or fill, the check WR that carries a write), with ``B`` replaced by
+A write issues one CAS more than with ECC off, its share of a check WR. A read or fill issues one check RD when its group has no line, and one more each time its line is replaced before its data RD has issued (Reads), which needs check RDs of 16 other groups in between. The bound below counts one check RD per entry. With ECC on the forward progress bound applies to the entry's last CAS (the data RD of a read or fill, the check WR that carries a write), with ``B`` replaced by
 
 ``B_E = B + RL + 3 * P + tCCD_L + 8``
 
