@@ -365,8 +365,8 @@ Every top-level test with ``ECC_EN`` set attaches an ECC command check (``dv/mod
 
 * no RD or WR reaches column piece 63;
 * a data WR enables whole words;
-* a check WR enables at least one check byte, and exactly the check bytes of the words written by the data WR of every piece of its group whose data WR has issued since that piece's last check WR, so it carries every such write and none other;
-* per group the WRs start with a data WR and never hold two check WRs in a row, and per piece a data WR and the check WR that carries it alternate;
+* a check WR enables at least one check byte, and exactly the check bytes of the words written by the data WR of every piece of its group whose data WR has issued since that piece's last check WR, except pieces that it leaves out, so it carries such writes and none other. A write may be left out only because a piece in insertion pins it or holds a read on it as the check WR is chosen, which cannot be seen at the PHY, so any write may be left out once, and the next check WR of the group must carry it;
+* per group the WRs start with a data WR and hold two check WRs in a row only when the first left a write out, and per piece a data WR and the check WR that carries it alternate;
 * every check byte that a check WR writes is the code of the word as the device holds it, or the poison pattern, or the code XOR a syndrome that the test injects;
 * no data RD of a piece issues between its data WR and the check WR that carries it;
 * a data RD follows a check RD of its group since the last cache flush;

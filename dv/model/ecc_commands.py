@@ -47,6 +47,7 @@ class Cas:
 class PieceState:
     pending: Cas = None
     words: int = 0
+    left_out: bool = False
     carried: list = field(default_factory=list)
 
 
@@ -74,9 +75,11 @@ class EccCommandCheck:
     Writes: a data WR enables whole words, a check WR at least one check byte. Per piece a
     data WR and a check WR that carries it alternate, starting with the data WR, and the
     check WR enables exactly the check bytes of the words that the data WR wrote. A check WR
-    carries every write of its group whose data WR has issued and is not yet carried, so
-    the WRs of a group start with a data WR and never hold two check WRs in a row. No data
-    RD of a piece is issued between its data WR and its check WR.
+    carries every write of its group whose data WR has issued and is not yet carried, except
+    writes that a piece in insertion pins or holds a read on as it is chosen. Such a write is
+    carried by the next check WR of its group, so the WRs of a group start with a data WR
+    and hold two check WRs in a row only after a write was left out. No data RD of a piece
+    is issued between its data WR and its check WR.
 
     Reads: a data RD follows a check RD of its group since the last cache flush. A check RD
     is issued only for a group that holds no line, so a second check RD of a group since
@@ -93,7 +96,7 @@ class EccCommandCheck:
         self.errors = []
         self.history = []
         self.stats = {"data_rd": 0, "check_rd": 0, "data_wr": 0, "check_wr": 0,
-                      "check_wr_pieces": 0, "evicting_check_rd": 0}
+                      "check_wr_pieces": 0, "left_out": 0, "evicting_check_rd": 0}
         self.since_reset = dict(self.stats)
         self.carried = {}
         self.data_reads = []
@@ -125,9 +128,9 @@ class EccCommandCheck:
         self.since_reset = dict.fromkeys(self.since_reset, 0)
         self._flush(cycle, "reset")
 
-    def _count(self, name):
-        self.stats[name] += 1
-        self.since_reset[name] += 1
+    def _count(self, name, amount=1):
+        self.stats[name] += amount
+        self.since_reset[name] += amount
 
     def command(self, cycle, cmd):
         name = cmd.name
@@ -221,11 +224,15 @@ class EccCommandCheck:
         self._count("check_wr")
         bank, row, index = cas.group
         order = self.groups.setdefault(cas.group, [])
+        left_before = any(state.left_out for key, state in self.pieces.items()
+                          if (key[0], key[1], key[2] >> 3) == cas.group)
         if not order:
             self._fail(cas, "check WR before any data WR of its group")
-        elif order[-1] == "C":
-            self._fail(cas, "two check WRs of one group in a row")
+        elif order[-1] == "C" and not left_before:
+            self._fail(cas, "two check WRs of one group in a row, and the first left no "
+                            "write out")
         order.append("C")
+        left_now = []
         if cas.enabled == 0:
             self._fail(cas, "check WR that enables no check byte")
         check_piece = self.device.peek(bank, row, cas.col)
@@ -240,9 +247,14 @@ class EccCommandCheck:
             if not pending:
                 continue
             if not enabled:
-                self._fail(cas, f"leaves out col {col}, whose data WR ({state.pending}) has "
-                                f"issued")
+                # a pin or hold as the check WR is chosen leaves the write to the next one
+                if state.left_out:
+                    self._fail(cas, f"leaves out col {col} again, whose data WR "
+                                    f"({state.pending}) the previous check WR of the group "
+                                    f"left out")
+                left_now.append(state)
                 continue
+            state.left_out = False
             if enabled != state.words:
                 self._fail(cas, f"col {col}: enables the check bytes of words "
                                 f"{enabled:#04x}, its data WR ({state.pending}) wrote words "
@@ -262,6 +274,9 @@ class EccCommandCheck:
                                     f"is the code of the data XOR {syndrome:#04x}")
             state.pending = None
             state.words = 0
+        for state in left_now:
+            state.left_out = True
+        self._count("left_out", len(left_now))
 
     # results
 

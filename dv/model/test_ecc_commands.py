@@ -103,6 +103,25 @@ def test_two_check_wrs_in_a_row_fail():
     fails(stream, "two check WRs of one group in a row")
 
 
+def test_write_left_out_goes_with_the_next_check_wr():
+    stream = Stream()
+    stream.data_wr(40)
+    stream.data_wr(41)
+    stream.check_wr(5, {40: 0xFF})
+    stream.check_wr(5, {41: 0xFF})
+    assert stream.result()["left_out"] == 1
+
+
+def test_write_left_out_twice_fails():
+    stream = Stream()
+    stream.data_wr(40)
+    stream.data_wr(41)
+    stream.check_wr(5, {40: 0xFF})
+    stream.data_wr(42)
+    stream.check_wr(5, {42: 0xFF})
+    fails(stream, "leaves out col 41 again")
+
+
 def test_check_wr_before_data_wr_fails():
     stream = Stream()
     stream.check_wr(2, {})
@@ -117,12 +136,12 @@ def test_second_data_wr_before_check_wr_fails():
     fails(stream, "second data WR of the piece")
 
 
-def test_check_wr_leaving_out_an_issued_write_fails():
+def test_write_left_out_and_never_carried_fails():
     stream = Stream()
     stream.data_wr(40)
     stream.data_wr(41)
     stream.check_wr(5, {40: 0xFF})
-    fails(stream, "leaves out col 41")
+    fails(stream, "has no check WR")
 
 
 def test_check_mask_other_than_data_words_fails():
