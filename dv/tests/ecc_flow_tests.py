@@ -94,7 +94,7 @@ class EccFlowTest(EccTest):
     async def stop_traffic(self, traffic):
         self.running = False
         await traffic
-        await self.env.write_queues_empty()
+        await self.written()
         await self.read_pieces(self.partial_pieces)
 
     def pending(self, cycle, banks=None):
@@ -353,7 +353,7 @@ class EccFillStates(EccStates):
             read = env.launch({1: [read_item(piece_ax(address, 1))]})
             for task in write + read:
                 await task
-            await env.write_queues_empty()
+            await self.written()
             pairs, _ = self.commands_of(address)
             ar = [cycle for kind, _, cycle in seen[address] if kind == "ar"][-1]
             for state in states_of(ar, start, pairs):
@@ -374,7 +374,7 @@ class EccFillStates(EccStates):
         items.append(write_item(self.rng, Ax(id=0, addr=chain + 1, len=5, size=2)))
         start = env.cycle
         await play(env, {0: items, 1: reads})
-        await env.write_queues_empty()
+        await self.written()
         await self.read_pieces([chain - 64, chain], port=1)
         pairs, _ = self.commands_of(chain)
         assert any(data > start for data, _ in pairs), "the chain wrote nothing to its piece"
@@ -406,7 +406,7 @@ class EccGatherRace(EccStates):
                                      read_item(piece_ax(pieces[0], 1))]})
             for task in first + second:
                 await task
-            await env.write_queues_empty()
+            await self.written()
             for target in (pieces[3], pieces[5], pieces[0]):
                 pairs, _ = self.commands_of(target)
                 for kind, port, cycle in seen[target]:
@@ -439,7 +439,7 @@ class EccFillErrors(EccTest):
         addresses = {name: self.address(0, 2 + k, 0, 11 + 9 * k)
                      for k, name in enumerate(names)}
         await self.write_pieces(list(addresses.values()))
-        await env.write_queues_empty()
+        await self.written()
         await apb.write("IRQ_ENABLE", self.cfg.regmap["IRQ_ENABLE"].pack(ecc_uncorrectable=1))
 
         def key(name):
@@ -466,10 +466,10 @@ class EccFillErrors(EccTest):
                                            size=2))
 
         await play(env, {0: [narrow("data_fill", 2)]})
-        await env.write_queues_empty()
+        await self.written()
         await play(env, {0: [narrow("check_fill", 5), narrow("double_fill", 1),
                              narrow("unneeded", 0)]})
-        await env.write_queues_empty()
+        await self.written()
         change = delta(await ecc_counters(env, 0), before)
         assert (change["ecc_corrected"], change["ecc_uncorrectable"]) == (2, 1), change
         log = await apb.read_fields("ECC_LOG_INFO0")
@@ -625,7 +625,7 @@ class EccSequentialStream(EccTest):
         change = delta(await ecc_counters(env, 0), before)
         self.running = False
         await traffic
-        await env.write_queues_empty()
+        await self.written()
         cas, checks = ("wr_cas", "ecc_check_wrs") if write else ("rd_cas", "ecc_check_rds")
         data = change[cas] - change[checks]
         assert data > 0, change

@@ -212,6 +212,17 @@ class EccTest(YdmTest):
         raise AssertionError(f"write data of the fill still in flight {limit} cycles after "
                              f"the configuration state ended")
 
+    async def written(self, limit=200):
+        """Wait until every write queue is empty and the data of its last check WRs has
+        reached the devices, WL + P cycles after the check WRs issue."""
+        await self.env.write_queues_empty()
+        for _ in range(limit):
+            if not any(device.writes_in_flight() for device in self.env.devices):
+                return
+            await self.env.clocks(1)
+        raise AssertionError(f"write data still in flight {limit} cycles after the write "
+                             f"queues were empty")
+
     def check_zero_fill(self):
         for channel, device in enumerate(self.env.devices):
             reads = [c for _, _, c in self.env.commands[channel] if c.name == "RD"]
@@ -282,7 +293,7 @@ class EccResetValues(EccTest):
         since = marks(env)
         await self.write_pieces(addresses)
         # reads that find their writes queued are forwarded and issue no RD
-        await env.write_queues_empty()
+        await self.written()
         await self.read_pieces(addresses)
         data, check = split_commands(env, since)
         columns = Counter()
@@ -515,7 +526,7 @@ class EccColumnDecerr(EccTest):
         for bank, col in ((0, 54), (5, 60), (9, 52)):
             bursts.append(self.address(0, bank, 0, col))
         await play(env, {0: [write_item(self.rng, piece_ax(a, 0, pieces=4)) for a in bursts]})
-        await env.write_queues_empty()
+        await self.written()
         await play(env, {1: [read_item(piece_ax(a, 1, pieces=4)) for a in bursts]})
         data, _ = split_commands(env, since)
         holes = [key for key in data if key[4] >= 56]
@@ -563,7 +574,7 @@ class EccColumnPlacement(EccTest):
         since = marks(env)
         await play(env, {p: [write_item(self.rng, piece_ax(a, p)) for a in addresses[p::ports]]
                          for p in range(ports)})
-        await env.write_queues_empty()
+        await self.written()
         await play(env, {p: [read_item(piece_ax(a, p)) for a in addresses[p::ports]]
                          for p in range(ports)})
         data, check = split_commands(env, since)
@@ -601,7 +612,7 @@ class EccSequential(EccTest):
             before = await ecc_counters(env, 0)
             await play(env, {0: [item(a) for a in bursts]})
             if name == "WR":
-                await env.write_queues_empty()
+                await self.written()
             after = await ecc_counters(env, 0)
             change = delta(after, before)
             data, check = split_commands(env, since)
@@ -644,7 +655,7 @@ class EccSingleBit(EccTest):
         first = self.address(0, 3, 0, 12)
         second = self.address(0, 6, 0, 41)
         await self.write_pieces([first, second])
-        await env.write_queues_empty()
+        await self.written()
         device = env.devices[0]
         _, bank_a, row_a, col_a = self.key_of(first)
         _, bank_b, row_b, col_b = self.key_of(second)
@@ -685,7 +696,7 @@ class EccDoubleBit(EccTest):
         model = env.scoreboard.model
         address = self.address(0, 10, 0, 27)
         await self.write_pieces([address])
-        await env.write_queues_empty()
+        await self.written()
         await apb.write("IRQ_ENABLE", self.cfg.regmap["IRQ_ENABLE"].pack(ecc_uncorrectable=1))
         key = self.key_of(address)
         env.devices[0].flip(*key[1:], [128 + 3, 128 + 40])
@@ -702,9 +713,11 @@ class EccDoubleBit(EccTest):
         assert log["syndrome"] == ecc.COLUMNS[3] ^ ecc.COLUMNS[40], log
         assert (await apb.read_fields("IRQ_STATUS"))["ecc_uncorrectable"]
         assert read_int(env.dut.irq_o)
+        # the clear takes effect at the end of the access cycle, so irq_o is sampled in the
+        # middle of the cycle after it
         await apb.write("IRQ_STATUS", self.cfg.regmap["IRQ_STATUS"].pack(ecc_uncorrectable=1))
-        await env.clocks(1)
-        assert not read_int(env.dut.irq_o)
+        await FallingEdge(env.dut.clk_i)
+        assert not read_int(env.dut.irq_o), "irq_o still high in the cycle after its clear"
 
         await self.write_pieces([address])
         del model.error_words[model.map.to_device(address)]
@@ -741,7 +754,7 @@ class EccPartialWrites(EccTest):
         model.error_words[model.map.to_device(outside)] = 1 << word
         await play(env, {0: [write_item(self.rng, Ax(id=0, addr=outside + 8 * word + 4, len=0,
                                                       size=2))]})
-        await env.write_queues_empty()
+        await self.written()
         await play(env, {1: [read_item(Ax(id=1, addr=outside + 8 * word, len=0, size=3))]})
         change = delta(await ecc_counters(env, 0), before)
         assert change["ecc_uncorrectable"] == 2, change
@@ -776,7 +789,7 @@ class EccCacheThrash(EccTest):
             pairs.append([self.address(0, bank, 0, 8 * group + k) for k in (1, 6)])
         flat = [a for pair in pairs for a in pair]
         await self.write_pieces(flat)
-        await env.write_queues_empty()
+        await self.written()
 
         before = await ecc_counters(env, 0)
         since = marks(env)
@@ -831,7 +844,7 @@ class EccInjection(EccTest):
             env.ecc_checks[0].syndromes.add(flipped)
             await apb.write("ECC_INJECT", inject.pack(arm=1, channel=0, **fields))
             await self.write_pieces([address])
-            await env.write_queues_empty()
+            await self.written()
             assert not (await apb.read_fields("ECC_INJECT"))["arm"], "ARM still set"
             check_col, base = ecc.check_location(key[3])
             stored = device.peek(key[1], key[2], check_col)[base:base + 8]
@@ -864,7 +877,7 @@ class EccPoisonChain(EccTest):
         model = env.scoreboard.model
         address = self.address(0, 12, 0, 36)
         await self.write_pieces([address])
-        await env.write_queues_empty()
+        await self.written()
         key = self.key_of(address)
         word = 3
         env.devices[0].flip(*key[1:], [64 * word + 7, 64 * word + 50])
@@ -884,7 +897,7 @@ class EccPoisonChain(EccTest):
         await play(env, {1: [word_read(word), word_read(0)]})
         await play(env, {0: [partial(6)]})
         await play(env, {1: [word_read(word), word_read(7)]})
-        await env.write_queues_empty()
+        await self.written()
         await play(env, {1: [word_read(word)]})
         change = delta(await ecc_counters(env, 0), before)
         assert change["ecc_uncorrectable"] >= 2, change
@@ -914,7 +927,7 @@ class EccGroupTraffic(EccTest):
         traffic = Traffic(self.rng, blocks, ids=4, read_share=0.5, sizes=(2, 3, 5),
                           lengths=(1, 2))
         await play(env, {port: traffic.items(self.items) for port in range(2)})
-        await env.write_queues_empty()
+        await self.written()
         await self.read_pieces(blocks)
         change = delta(await ecc_counters(env, 0), before)
         assert change["ecc_corrected"] == 0 and change["ecc_uncorrectable"] == 0, change

@@ -40,12 +40,10 @@ def test_ecc_sequential():
     run_top("EccSequential", "small", "ecc_tests")
 
 
-@NOT_BUILT
 def test_ecc_single_bit():
     run_top("EccSingleBit", "small", "ecc_tests")
 
 
-@NOT_BUILT
 def test_ecc_double_bit():
     run_top("EccDoubleBit", "small", "ecc_tests")
 
@@ -59,7 +57,6 @@ def test_ecc_cache_thrash():
     run_top("EccCacheThrash", "small", "ecc_tests")
 
 
-@NOT_BUILT
 def test_ecc_injection():
     run_top("EccInjection", "small", "ecc_tests")
 
