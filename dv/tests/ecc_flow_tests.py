@@ -173,7 +173,7 @@ class EccRefreshLimit(EccFlowTest):
     limit throughout."""
 
     banks = (3,)
-    stream_cycles = 4000
+    stream_cycles = 8000
 
     def settings(self):
         settings = super().settings()
@@ -196,10 +196,9 @@ class EccRefreshLimit(EccFlowTest):
                 rows.append((cycle, cycle in forced, self.pending(cycle, banks={3})))
         self.logger.info(f"refreshes of bank 3 in the stream (cycle, forced, (check WRs, "
                          f"fills)): {rows}")
-        assert any(is_forced for _, is_forced, _ in rows), \
-            "no refresh of bank 3 was forced at the postpone limit"
-        assert any(waiting for _, _, (waiting, _) in rows), \
-            "no refresh of bank 3 issued with a write of the bank waiting for its check WR"
+        assert any(is_forced and waiting for _, is_forced, (waiting, _) in rows), \
+            "no refresh of bank 3 was forced at the postpone limit with a write of the bank " \
+            "waiting for its check WR"
         assert any(fills for _, _, (_, fills) in rows), \
             "no refresh of bank 3 issued with a fill of the bank waiting for its merge"
         await self.no_errors()
