@@ -339,7 +339,7 @@ Top-level tests
    * - ``test_ecc_switch[drain]``, ``test_ecc_switch[hold]``
      - A switch to point 1 requested in a cycle with check WRs and fills pending under mixed traffic that goes on at the new point. With drain nothing is pending at the frequency request, and with hold something is.
    * - ``test_ecc_refresh_limit``
-     - Mixed traffic on one bank at a postpone limit of 8 with no pull-in. A refresh of the bank must be forced at the limit, and refreshes of the bank must issue with a write waiting for its check WR and with a fill waiting for its merge.
+     - Mixed traffic on one bank for 8,000 cycles at a postpone limit of 8 with no pull-in. A refresh of the bank must be forced at the limit while a write of the bank waits for its check WR, and some refresh of the bank must issue while a fill of the bank waits for its merge.
    * - ``test_ecc_update_mid_stream``
      - A PHY update requested with check WRs and fills pending, and still something pending at its acknowledge.
    * - ``test_ecc_reset_pending``
