@@ -84,6 +84,16 @@ Every target was measured on the large build, in the test named, from the device
 | operating-point switch with full queues, beyond drain and PHY lock | at most 150 cycles | 135 cycles, with the debt above the postpone limit at the request, and 135 cycles with the switch requested while a PHY update holds the bus (`test_switch_full_queues_in_hold`). In all-bank refresh a REFAB running at the join release can add tRFCab, 205 and 223 cycles in two cases (missed, K84) | point 0 to point 1, PHY lock 300 cycles | `make test` | `test_switch_full_queues` |
 | idle read to a closed bank, AR handshake to first R beat | at most RL + 14 = 26 cycles | 26 cycles in 29 of 30 samples, 29 in one where a REFPB of another bank issues in the cycle of the AR handshake (missed, K32) | point 0: RL 12, tRCD 9, tPBR2ACT 4 | `make test` | `test_target_idle_latency` |
 
+### Inline ECC traffic
+
+No target is set for these figures. They were measured with `ECC_EN` set on the large build at point 0, on the RTL of `5b70a6e`, over windows of 3,000 cycles, from the counters (`BUSY` over `CYCLES`, and the check CASes per data CAS as the interface specification's "Commands at the PHY" defines them). The devices start with a valid code everywhere, so no zero fill runs. Utilization counts the check CASes as busy cycles.
+
+| traffic | data-bus utilization | check RDs per data RD | check WRs per data WR | make target | test |
+|---|---|---|---|---|---|
+| sequential 64-byte reads, one port, one channel, refresh running | 100% | 0.124 | | `make test` | `test_ecc_sequential_stream` |
+| sequential 64-byte writes, one port, one channel, refresh running | 100% | | 0.126 | `make test` | `test_ecc_sequential_stream` |
+| six ports, uniform random 64-byte accesses, two reads per write | 65.6% to 80.9% per channel | 0.995 to 1.006 | 1.000 to 1.005 | `make test` | `test_ecc_random_traffic` |
+
 ### Timing at the slow corner
 
 Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libraries, the 2,083 ps clock and the port budgets of `syn/constraints.sdc` (20% of the period on every input and output). Timing is taken on the synthesized netlist with ideal clocks and no wire parasitics. The large build is timed as an assembly of separately synthesized netlists (`doc/verification.rst`, Synthesis and layout runs).
