@@ -418,6 +418,26 @@ Figures measured by the tests below on the stated build, with the seeds of the s
      - Check RDs for 400 one-piece reads of 48 groups, three of them read back to back
      - between the groups and the data RDs
      - 110 check RDs, 35 groups fetched more than once
+   * - ``test_ecc_sequential_stream``
+     - large
+     - Data-bus utilization (check CASes included) and check CASes per data CAS of sequential 64-byte reads, then writes, from one port to one channel, over 3,000 cycles each
+     - none stated, reported only
+     - 100% and 0.124 check RDs per data RD, 100% and 0.126 check WRs per data WR
+   * - ``test_ecc_random_traffic``
+     - large
+     - Data-bus utilization (check CASes included) and check CASes per data CAS of each channel under six ports of uniform random accesses, two reads per write, over 3,000 cycles
+     - none stated, reported only
+     - 65.6% to 80.9%, 0.995 to 1.006 check RDs per data RD and 1.000 to 1.005 check WRs per data WR
+   * - ``test_ecc_irq_timing``
+     - small
+     - Last cycle of read data of an uncorrectable piece's data RD to the rise of ``irq_o``
+     - 8 cycles
+     - 2 cycles
+   * - ``test_ecc_read_window``
+     - small
+     - Check RDs and cache hits for 84 data RDs of 21 groups in three rounds
+     - none stated, reported only
+     - 60 check RDs (44 of them replacing a line) and 24 cache hits
    * - ``test_update_mid_switch``
      - small and large
      - Update grant after the end of the switch, for a request in the drain, precharge, mode-register, frequency and load steps
