@@ -117,8 +117,7 @@ The hardest units have testbenches of their own, each with an independent Python
      - Insertion-table model, in-order specification memory and device memory, consistency check every 7 cycles. With ECC on, directed cases only (``txq_ecc_tests.py``): the DR25 and DR27 sequences, the check WR wait rule and the payload room
    * - Scheduler and timing engine
      - ``dv/unit/sched``
-     - Queue stand-in, an independent device timing checker and a per-bank model of the adaptive page timeout. The stand-in can hold check-pending writes, whose check WR must reach column ``56 + (c >> 3)`` with the check bit of its ECC slot
-     - Queue stand-in, an independent device timing checker and a per-bank model of the adaptive page timeout. With inline ECC on, the stand-in also keeps the reads' check-ready bits and plays the cache, and every RD's kind, column and ECC fields are checked against it
+     - Queue stand-in, an independent device timing checker and a per-bank model of the adaptive page timeout. The stand-in can hold check-pending writes, whose check WR must reach column ``56 + (c >> 3)`` with the check bit of its ECC slot. With inline ECC on, the stand-in also keeps the reads' check-ready bits and plays the cache, and every RD's kind, column and ECC fields are checked against it
    * - Channel data path
      - ``dv/unit/datapath``
      - Cycle model of the PHY interface, write data path and return buffer, and of the arbiter
@@ -145,14 +144,13 @@ The hardest units have testbenches of their own, each with an independent Python
      - The Python codec of the ECC unit tests and a device of 24 ECC groups whose check bytes are mostly valid and sometimes one or two bits off or poisoned. The test plays the scheduler and the PHY with data RDs carrying random one- and two-bit errors, check RDs, check WRs, MRRs and cache flushes, at ratios 16, 8 and 4. Every data RD is decoded against the check bytes that the device holds at its issue, and each return line, its owner, data, error bit and error events are compared with the model, as are the ECC counters after random snapshot and clear pulses. With ECC off, random ECC fields on the slots must leave the return lines unchanged and in the cycle of their last read data.
    * - Read queue with ECC
      - ``dv/unit/ecc_rdq``
-     - The queues and ``ydm_ecc_read`` together, with the test as scheduler and in-order FIFO. Every cycle, each queued read must have check-ready exactly when the model's tags hold its group, and then name that line, and every data RD must carry it. Directed cases put a read in insertion while a check RD of another group takes its line, and a second read of a group in each cycle around that group's check RD. Random reads of 24 groups follow, and a run with ECC off.
+     - The queues and ``ydm_ecc_read`` together, with the test as scheduler and in-order FIFO. Every cycle, each queued read must have check-ready exactly when the model's tags hold its group, and then name that line, and every data RD must carry it. Directed cases put a read in insertion while a check RD of another group takes its line, and a second read of a group in each cycle around that group's check RD, and a read that waits while RDs in flight pin all 16 lines. Random reads of 24 groups follow, and a run with ECC off.
    * - ECC zero fill
      - ``dv/unit/ecc_zero``
      - The fill stream through the port arbiter, with a stand-in write queue that holds each piece in the two insertion stages before it counts, frees pieces at random, in bursts of eight and after long stalls, and empties itself before the last piece of one fill. Every piece must be a full write to the next location of the fill order, and the fill must end in the cycle after the last piece has left the queue. A port write waiting during the fill is granted only after it, ECC off or zero rows start no fill, and row counts above 2^18 are limited.
    * - ECC check bytes of writes
      - ``dv/unit/ecc_wcheck``
      - The code of the ECC model and a store of check bytes, written words and poisoned words per slot. Lines with whole, empty and partial words, merges and poison are gathered by check WRs of up to eight writes with and without an armed injection, and every enabled byte and the injection flag are compared with the model
-     - The queues and ``ydm_ecc_read`` together, with the test as scheduler and in-order FIFO. Every cycle, each queued read must have check-ready exactly when the model's tags hold its group, and then name that line, and every data RD must carry it. Directed cases put a read in insertion while a check RD of another group takes its line, and a second read of a group in each cycle around that group's check RD, and a read that waits while RDs in flight pin all 16 lines. Random reads of 24 groups follow, and a run with ECC off.
 
 Top-level tests
 ---------------
