@@ -206,7 +206,7 @@ The inline ECC plan (code and layout, data and check WRs with gathered check WRs
      - Read R of group G is in insertion stage 1 and hits cache line 5, which has no RD in flight. In the same cycle a check RD of group H takes line 5, and R enters with line 5 and is decoded against H's check bytes: a false SLVERR, or a wrong bit flipped under OKAY. In a stream, a second read of G in insertion while the first one's check RD issues misses both the tag compare and the broadcast, issues another check RD, and two lines hold G, of which a check WR may update only one.
      - data corruption
      - Insertion stage 2 takes the check RDs of the same and the previous cycle into account, as it does the picks. A hit on a reallocated line is dropped, a piece whose group was fetched in that window takes the new line, and a check RD whose group already holds a line uses it.
-     - ``test_ecc_queue_thrash`` (back-to-back reads of a few groups under cache thrash), the read queue's ECC unit test (a read in insertion while a check RD of another group takes its line, and a second read of a group in each cycle of the window around the group's check RD), the cache's assertion that no two lines hold one group, and the channel's assertion that a queued read has its check bytes exactly when its group holds a line, and names that line, ``test_ecc_read_window`` and ``test_ecc_cache_thrash`` (the ECC command check fails a second check RD of a group that no replacement can have evicted), and an assertion that no two lines hold one group
+     - ``test_ecc_queue_thrash`` (back-to-back reads of a few groups under cache thrash), ``test_ecc_read_window`` and ``test_ecc_cache_thrash`` (the ECC command check fails a second check RD of a group that no replacement can have evicted), the read queue's ECC unit test (a read in insertion while a check RD of another group takes its line, and a second read of a group in each cycle of the window around the group's check RD), the cache's assertion that no two lines hold one group, and the channel's assertion that a queued read has its check bytes exactly when its group holds a line, and names that line
    * - DR25
      - Writes W0 and W1 of group G have issued their data WRs. A read of W1's piece in insertion stage 2 pins W1 for a forward while the check WR through W0 gathers W1. Both entries are freed, a new write takes W1's slot and the forward copies the wrong data. Had the read entered held on W1, or a write chained behind it, the dependency would never clear and the channel would hang.
      - data corruption, hang
