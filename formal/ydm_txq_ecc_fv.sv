@@ -1,0 +1,449 @@
+module ydm_txq_ecc_fv
+  import ydm_pkg::*;
+#(
+    parameter int unsigned AGE_CAP = 6
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic ecc_wr_ready_i,
+    input logic ins_valid_i,
+    input logic ins_write_i,
+    input logic [2:0] ins_code_i,
+    input logic ins_full_i,
+    input logic rd_pick_valid_i,
+    input logic [1:0] rd_pick_idx_i,
+    input logic rd_pick_check_i,
+    input logic wr_pick_valid_i,
+    input logic [1:0] wr_pick_idx_i,
+    input logic fwd_req_ready_i,
+    input logic fwd_done_i,
+    input logic ecc_hit_i,
+    input logic ecc_free_i,
+    input logic ecc_alloc_valid_i,
+    input logic [2:0] ecc_alloc_code_i,
+    input logic ecc_evict_i
+);
+
+  localparam int unsigned DEPTH = 4;
+  localparam int unsigned IDX_W = 2;
+  localparam int unsigned CODE_W = 3;
+  localparam int unsigned FWD_DEPTH = 2;
+
+  // Three address bits in two banks: column bit 0, bank bit 0 and row bit 0. Both columns of
+  // one bank and row fall in one ECC group, so a group holds two pieces.
+  function automatic dram_addr_t addr_of(logic [CODE_W-1:0] code);
+    dram_addr_t addr;
+    addr = '0;
+    addr.col[0] = code[0];
+    addr.ba[0] = code[1];
+    addr.row[0] = code[2];
+    return addr;
+  endfunction
+
+  function automatic logic [CODE_W-2:0] group_of(logic [CODE_W-1:0] code);
+    return code[CODE_W-1:1];
+  endfunction
+
+  // design
+  sched_cfg_t sched_cfg;
+  ins_req_t ins;
+  ecc_alloc_t ecc_alloc;
+  ecc_alloc_t ecc_alloc_q;
+  logic rdq_ok;
+  logic wrq_ok;
+  logic [DEPTH-1:0] rd_valid;
+  logic [DEPTH-1:0] rd_ready;
+  logic [DEPTH-1:0] rd_checked;
+  logic [DEPTH-1:0] wr_valid;
+  logic [DEPTH-1:0] wr_ready;
+  logic [DEPTH-1:0] wr_cas_block;
+  logic [DEPTH-1:0] wr_check;
+  logic wb_we;
+  logic wb_merge;
+  logic [IDX_W-1:0] wb_slot;
+  logic fwd_req_valid;
+  logic [IDX_W-1:0] fwd_req_slot;
+  logic [IDX_W-1:0] fwd_done_slot;
+
+  always_comb begin
+    sched_cfg = '0;
+    sched_cfg.age_cap = $bits(sched_cfg.age_cap)'(AGE_CAP);
+    ins = '0;
+    ins.is_write = ins_write_i;
+    ins.addr = addr_of(ins_code_i);
+    ins.mask = ins_full_i ? '1 : PIECE_BYTES'(1);
+    ecc_alloc = '0;
+    ecc_alloc.valid = ecc_alloc_valid_i;
+    ecc_alloc.group = ecc_group_of(addr_of(ecc_alloc_code_i));
+  end
+
+  ydm_txq #(
+      .RDQ_DEPTH(DEPTH),
+      .WRQ_DEPTH(DEPTH)
+  ) u_dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .age_stop_i     (1'b0),
+      .ecc_en_i       (1'b1),
+      .ecc_wr_ready_i (ecc_wr_ready_i),
+      .sched_cfg_i    (sched_cfg),
+      .ins_valid_i    (ins_valid_i),
+      .ins_i          (ins),
+      .rdq_ok_o       (rdq_ok),
+      .wrq_ok_o       (wrq_ok),
+      .bank_open_i    ('0),
+      .bank_row_i     ('0),
+      .slot_i         ('0),
+      .rd_pick_valid_i(rd_pick_valid_i),
+      .rd_pick_idx_i  (rd_pick_idx_i),
+      .rd_pick_check_i(rd_pick_check_i),
+      .wr_pick_valid_i(wr_pick_valid_i),
+      .wr_pick_idx_i  (wr_pick_idx_i),
+      .rd_valid_o     (rd_valid),
+      .rd_ready_o     (rd_ready),
+      .rd_hit_o       (),
+      .rd_urgent_o    (),
+      .rd_addr_o      (),
+      .rd_owner_o     (),
+      .rd_seq_o       (),
+      .rd_older_o     (),
+      .wr_valid_o     (wr_valid),
+      .wr_ready_o     (wr_ready),
+      .wr_hit_o       (),
+      .wr_urgent_o    (),
+      .wr_held_on_o   (),
+      .wr_addr_o      (),
+      .wr_seq_o       (),
+      .wr_older_o     (),
+      .wr_cas_block_o (wr_cas_block),
+      .wr_check_o     (wr_check),
+      .wr_gather_o    (),
+      .rd_count_o     (),
+      .wr_count_o     (),
+      .ins_s1_valid_o (),
+      .ins_s1_port_o  (),
+      .wb_we_o        (wb_we),
+      .wb_merge_o     (wb_merge),
+      .wb_slot_o      (wb_slot),
+      .fwd_req_valid_o(fwd_req_valid),
+      .fwd_req_slot_o (fwd_req_slot),
+      .fwd_req_owner_o(),
+      .fwd_req_ready_i(fwd_req_ready_i),
+      .fwd_done_i     (fwd_done_i),
+      .fwd_done_slot_i(fwd_done_slot),
+      .ecc_group_o    (),
+      .ecc_hit_i      (ecc_hit_i),
+      .ecc_line_i     ('0),
+      .ecc_free_i     (ecc_free_i),
+      .ecc_alloc_i    (ecc_alloc),
+      .ecc_prev_i     (ecc_alloc_q),
+      .ecc_evict_i    (ecc_evict_i),
+      .ecc_victim_i   ('0),
+      .rd_checked_o   (rd_checked),
+      .rd_ecc_line_o  (),
+      .rd_own_check_o (),
+      .rd_need_o      ()
+  );
+
+  // decisions of insertion stage 2, read for bookkeeping only
+  logic rd_alloc;
+  logic [IDX_W-1:0] rd_alloc_idx;
+  logic wr_alloc;
+  logic [IDX_W-1:0] wr_alloc_idx;
+
+  assign rd_alloc = u_dut.rd_alloc;
+  assign rd_alloc_idx = u_dut.rd_alloc_idx;
+  assign wr_alloc = u_dut.wr_alloc;
+  assign wr_alloc_idx = u_dut.wr_alloc_idx;
+
+  // reset in the first cycle only
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (rst_ni == !first_q);
+  end
+
+  // environment: the arbiter grants against the registered room
+  logic rdq_ok_q;
+  logic wrq_ok_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rdq_ok_q <= 1'b0;
+      wrq_ok_q <= 1'b0;
+      ecc_alloc_q <= '0;
+    end else begin
+      rdq_ok_q <= rdq_ok;
+      wrq_ok_q <= wrq_ok;
+      ecc_alloc_q <= ecc_alloc;
+    end
+  end
+
+  always_comb begin
+    assume (!ins_valid_i || (ins_write_i ? wrq_ok_q : rdq_ok_q));
+  end
+
+  // Environment: one CAS a cycle of a ready entry. A read without a cache line issues its
+  // check RD first. The cache is left free, so its lookups, broadcasts and evictions take any
+  // value, all on line 0.
+  logic [DEPTH-1:0] rd_pick_onehot;
+  logic [DEPTH-1:0] wr_pick_onehot;
+  logic rd_data_pick;
+
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_pick
+    assign rd_pick_onehot[entry] = rd_pick_valid_i && (rd_pick_idx_i == IDX_W'(entry));
+    assign wr_pick_onehot[entry] = wr_pick_valid_i && (wr_pick_idx_i == IDX_W'(entry));
+  end
+
+  assign rd_data_pick = rd_pick_valid_i && !rd_pick_check_i;
+
+  always_comb begin
+    if (rst_ni) begin
+      assume (!(rd_pick_valid_i && wr_pick_valid_i));
+      assume ((rd_pick_onehot & ~(rd_valid & rd_ready)) == '0);
+      assume ((wr_pick_onehot & ~(wr_valid & wr_ready & ~wr_cas_block)) == '0);
+      assume (!rd_pick_valid_i || (rd_pick_check_i == !rd_checked[rd_pick_idx_i]));
+    end else begin
+      assume (!rd_pick_valid_i && !wr_pick_valid_i);
+    end
+  end
+
+  // shadow of insertion stage 2
+  logic s2_valid_q;
+  logic s2_write_q;
+  logic [CODE_W-1:0] s2_code_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s2_write_q <= 1'b0;
+      s2_code_q  <= '0;
+    end else begin
+      s2_valid_q <= ins_valid_i;
+      s2_write_q <= ins_write_i;
+      s2_code_q  <= ins_code_i;
+    end
+  end
+
+  // forward engine, two requests in flight, done in request order
+  logic [FWD_DEPTH-1:0] fwd_valid_q;
+  logic [FWD_DEPTH-1:0][IDX_W-1:0] fwd_slot_q;
+
+  assign fwd_done_slot = fwd_slot_q[0];
+
+  always_comb begin
+    assume (!fwd_req_ready_i || !fwd_valid_q[FWD_DEPTH-1]);
+    assume (!fwd_done_i || fwd_valid_q[0]);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fwd_valid_q <= '0;
+      fwd_slot_q  <= '0;
+    end else begin
+      logic [FWD_DEPTH-1:0] valid;
+      logic [FWD_DEPTH-1:0][IDX_W-1:0] slot;
+      valid = fwd_valid_q;
+      slot  = fwd_slot_q;
+      if (fwd_done_i) begin
+        valid = {1'b0, valid[FWD_DEPTH-1:1]};
+        slot[0] = slot[1];
+      end
+      if (fwd_req_valid) begin
+        if (valid[0]) begin
+          valid[1] = 1'b1;
+          slot[1]  = fwd_req_slot;
+        end else begin
+          valid[0] = 1'b1;
+          slot[0]  = fwd_req_slot;
+        end
+      end
+      fwd_valid_q <= valid;
+      fwd_slot_q  <= slot;
+    end
+  end
+
+  // pins: forwards requested in earlier cycles and not yet done
+  logic [DEPTH-1:0] pinned;
+
+  always_comb begin
+    pinned = '0;
+    for (int place = 0; place < FWD_DEPTH; place++) begin
+      if (fwd_valid_q[place]) begin
+        pinned[fwd_slot_q[place]] = 1'b1;
+      end
+    end
+  end
+
+  // shadow entries, their arrival order and the write state of every write entry
+  logic [DEPTH-1:0] rd_live_q;
+  logic [DEPTH-1:0] wr_live_q;
+  logic [DEPTH-1:0] wr_sent_q;
+  logic [DEPTH-1:0][CODE_W-1:0] rd_code_q;
+  logic [DEPTH-1:0][CODE_W-1:0] wr_code_q;
+  logic [DEPTH-1:0][DEPTH-1:0] wr_before_wr_q;
+  logic [DEPTH-1:0][DEPTH-1:0] rd_before_wr_q;
+
+  // the youngest live write to the address in stage 2
+  logic [DEPTH-1:0] s2_latest;
+
+  always_comb begin
+    for (int write = 0; write < DEPTH; write++) begin
+      s2_latest[write] = wr_live_q[write] && (wr_code_q[write] == s2_code_q);
+      for (int other = 0; other < DEPTH; other++) begin
+        if (wr_live_q[other] && (wr_code_q[other] == s2_code_q)
+            && wr_before_wr_q[write][other]) begin
+          s2_latest[write] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // The check WR frees the picked write and every other check-pending write of its group,
+  // less one pinned by a forward in flight and the latest write of a read in stage 2.
+  logic check_pick;
+  logic [DEPTH-1:0] data_pick;
+  logic [DEPTH-1:0] kept;
+  logic [DEPTH-1:0] gather;
+
+  assign check_pick = wr_pick_valid_i && wr_sent_q[wr_pick_idx_i];
+  assign data_pick  = wr_pick_onehot & ~wr_sent_q;
+  assign kept = (s2_valid_q && !s2_write_q) ? s2_latest : '0;
+
+  for (genvar write = 0; write < DEPTH; write++) begin : g_gather
+    assign gather[write] = check_pick && (wr_pick_onehot[write] || (wr_live_q[write]
+        && wr_sent_q[write] && (group_of(wr_code_q[write]) == group_of(wr_code_q[wr_pick_idx_i]))
+        && !pinned[write] && !kept[write]));
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rd_live_q <= '0;
+      wr_live_q <= '0;
+      wr_sent_q <= '0;
+      rd_code_q <= '0;
+      wr_code_q <= '0;
+      wr_before_wr_q <= '0;
+      rd_before_wr_q <= '0;
+    end else begin
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (rd_data_pick && rd_pick_idx_i == IDX_W'(entry)) begin
+          rd_live_q[entry] <= 1'b0;
+        end
+        if (gather[entry]) begin
+          wr_live_q[entry] <= 1'b0;
+          wr_sent_q[entry] <= 1'b0;
+        end else if (data_pick[entry]) begin
+          wr_sent_q[entry] <= 1'b1;
+        end
+      end
+      if (rd_alloc) begin
+        rd_live_q[rd_alloc_idx] <= 1'b1;
+        rd_code_q[rd_alloc_idx] <= s2_code_q;
+        for (int entry = 0; entry < DEPTH; entry++) begin
+          rd_before_wr_q[rd_alloc_idx][entry] <= 1'b0;
+        end
+      end
+      if (wr_alloc) begin
+        wr_live_q[wr_alloc_idx] <= 1'b1;
+        wr_sent_q[wr_alloc_idx] <= 1'b0;
+        wr_code_q[wr_alloc_idx] <= s2_code_q;
+        for (int entry = 0; entry < DEPTH; entry++) begin
+          wr_before_wr_q[entry][wr_alloc_idx] <= (entry != int'(wr_alloc_idx));
+          wr_before_wr_q[wr_alloc_idx][entry] <= 1'b0;
+          rd_before_wr_q[entry][wr_alloc_idx] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // hazard checks against the shadow
+  logic read_early;
+  logic write_early;
+  logic pending_twice;
+
+  always_comb begin
+    read_early = 1'b0;
+    write_early = 1'b0;
+    pending_twice = 1'b0;
+    for (int write = 0; write < DEPTH; write++) begin
+      // a data RD waits for the check WR of every older write to its address
+      if (rd_data_pick && wr_live_q[write] && (wr_code_q[write] == rd_code_q[rd_pick_idx_i])
+          && !rd_before_wr_q[rd_pick_idx_i][write]) begin
+        read_early = 1'b1;
+      end
+
+      // a data WR waits for every older read and for the check WR of every older write
+      for (int other = 0; other < DEPTH; other++) begin
+        if (data_pick[write] && wr_live_q[other] && (wr_code_q[other] == wr_code_q[write])
+            && wr_before_wr_q[other][write]) begin
+          write_early = 1'b1;
+        end
+        if (data_pick[write] && rd_live_q[other] && (rd_code_q[other] == wr_code_q[write])
+            && rd_before_wr_q[other][write]) begin
+          write_early = 1'b1;
+        end
+        if (other != write && wr_live_q[write] && wr_sent_q[write] && wr_live_q[other]
+            && wr_sent_q[other] && (wr_code_q[other] == wr_code_q[write])) begin
+          pending_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      // entries leave exactly as the shadow says
+      gather_exact_a : assert (wr_valid == wr_live_q);
+      reads_kept_a : assert (rd_valid == rd_live_q);
+      check_pending_a : assert (wr_check == (wr_live_q & wr_sent_q));
+      piece_once_a :
+      assert ((32'(rd_alloc) + 32'(fwd_req_valid)) == 32'(s2_valid_q && !s2_write_q)
+              && (32'(wr_alloc) + 32'(wb_merge)) == 32'(s2_valid_q && s2_write_q));
+
+      // forwards and merges take the latest write, and a merge only one before its data WR
+      forward_latest_a :
+      assert (!fwd_req_valid || (s2_latest[fwd_req_slot] && !gather[fwd_req_slot]));
+      merge_unsent_a :
+      assert (!(wb_we && wb_merge) || (s2_latest[wb_slot] && !wr_sent_q[wb_slot]
+              && !wr_pick_onehot[wb_slot]));
+
+      // order on the device with two CASes per write
+      read_after_check_a : assert (!read_early);
+      write_after_check_a : assert (!write_early);
+      pending_once_a : assert (!pending_twice);
+    end
+  end
+
+  // reach of the cases above within the depth of the bounded check
+  logic [DEPTH-1:0] group_pending;
+
+  for (genvar write = 0; write < DEPTH; write++) begin : g_group_pending
+    assign group_pending[write] = check_pick && !wr_pick_onehot[write] && wr_live_q[write]
+        && wr_sent_q[write]
+        && (group_of(wr_code_q[write]) == group_of(wr_code_q[wr_pick_idx_i]));
+  end
+
+  logic [DEPTH-1:0] held_on_pending;
+
+  for (genvar read = 0; read < DEPTH; read++) begin : g_held
+    assign held_on_pending[read] = u_dut.rd_hold[read] && wr_sent_q[u_dut.rd_hold_idx[read]];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      gather_two_c : cover ($countones(gather) >= 2);
+      gather_kept_c : cover ((group_pending & kept) != '0);
+      gather_pinned_c : cover ((group_pending & pinned) != '0);
+      forward_pending_c : cover (fwd_req_valid && wr_sent_q[fwd_req_slot]);
+      merge_refused_c :
+      cover (s2_valid_q && s2_write_q && wr_alloc && ((s2_latest & wr_sent_q) != '0));
+      held_pending_c : cover (held_on_pending != '0);
+    end
+  end
+
+endmodule
