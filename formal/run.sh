@@ -6,12 +6,12 @@ out=$root/build/formal
 mkdir -p "$out"
 cd "$root/formal"
 
-# all, txq or ecc
+# all, txq, eccq or ecc
 set_name=${1:-all}
 case $set_name in
-  all | txq | ecc) ;;
+  all | txq | eccq | ecc) ;;
   *)
-    echo "usage: formal/run.sh [all|txq|ecc]"
+    echo "usage: formal/run.sh [all|txq|eccq|ecc]"
     exit 2
     ;;
 esac
@@ -66,6 +66,56 @@ run_txq() {
   fi
 }
 
+# Make a copy of an RTL file with one deliberate test bug, and fail if the line is gone.
+make_bug() {
+  local source=$1
+  local copy=$2
+  local expression=$3
+  sed "$expression" "../rtl/chan/$source" > "$out/$copy"
+  if cmp -s "../rtl/chan/$source" "$out/$copy"; then
+    echo "formal: the line of the test bug $copy is gone"
+    status=1
+    return 1
+  fi
+}
+
+run_eccq() {
+  # Deliberate test bugs, applied to copies only: the gather takes a write that a read pins or
+  # holds in the same cycle, a full write merges into a check-pending write, a held read is
+  # released by the data WR, and a chain is released by the data WR.
+  make_bug ydm_txq_wr.sv ydm_txq_wr_keep_bug.sv 's/ & ~keep_i)) : pick_onehot;/)) : pick_onehot;/' \
+    || return
+  make_bug ydm_txq_ins.sv ydm_txq_ins_merge_bug.sv \
+    's/      \&\& !refused \&\& !(|(latest \& wr_check_i));/      \&\& !refused;/' || return
+  make_bug ydm_txq_rd.sv ydm_txq_rd_hold_bug.sv \
+    "s/(ecc_en_i ? wr_gone_i\[rd_hold_idx_q\[entry\]\]/(1'b0 ? wr_gone_i[rd_hold_idx_q[entry]]/" \
+    || return
+  make_bug ydm_txq_wr.sv ydm_txq_wr_waw_bug.sv \
+    's/assign pick_free_onehot = ecc_en_i ? pick_check : pick_onehot;/assign pick_free_onehot = pick_onehot;/' \
+    || return
+
+  local task
+  for task in hazard reach keep_bug merge_bug hold_bug waw_bug; do
+    timeout 600 sby -f -d "$out/eccq_$task" ydm_txq_ecc.sby "$task" > "$out/eccq_$task.log" 2>&1
+  done
+
+  check eccq_hazard PASS
+  check eccq_reach PASS
+  if grep -q 'Unreached cover' "$out/eccq_reach.log"; then
+    echo "formal: a cover point of the ECC queue harness was not reached"
+    status=1
+  fi
+  local pair
+  for pair in keep_bug:gather_exact_a merge_bug:merge_unsent_a hold_bug:read_after_check_a \
+    waw_bug:write_after_check_a; do
+    check "eccq_${pair%%:*}" FAIL
+    if ! grep -q "failed assertion .*${pair##*:}" "$out/eccq_${pair%%:*}.log"; then
+      echo "formal: the test bug ${pair%%:*} was not caught by ${pair##*:}"
+      status=1
+    fi
+  done
+}
+
 run_ecc() {
   # deliberate test bug, applied to a copy only: a decoded data bit is never flipped back
   sed 's/fixed\[w\] = words\[w\] ^ flip\[w\];/fixed[w] = words[w];/' \
@@ -106,10 +156,13 @@ run_ecc() {
   fi
 }
 
-if [ "$set_name" != ecc ]; then
+if [ "$set_name" = all ] || [ "$set_name" = txq ]; then
   run_txq
 fi
-if [ "$set_name" != txq ]; then
+if [ "$set_name" = all ] || [ "$set_name" = eccq ]; then
+  run_eccq
+fi
+if [ "$set_name" = all ] || [ "$set_name" = ecc ]; then
   run_ecc
 fi
 
