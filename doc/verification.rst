@@ -770,6 +770,101 @@ Not proved
 * That the scheduler is fair. The fair pick is an assumption, not the scheduler's policy.
 * The wait bound beyond 40 cycles from reset, or at an age cap other than 4 cycles. A run of ``wait_a`` in prove mode with ``abc pdr`` had not finished after four minutes and was stopped.
 
+Queues with inline ECC
+~~~~~~~~~~~~~~~~~~~~~~
+
+``formal/ydm_txq_ecc_fv.sv`` instantiates the unchanged ``ydm_txq`` with ``ecc_en_i`` tied high, at the same size of 4 read entries, 4 write entries, 2 banks and 3 address bits. Both columns of one bank and row fall in one ECC group, so the 8 formal addresses form 4 groups of 2 pieces and a check WR can carry two writes. Byte masks are either full or byte 0 alone, so pieces are merged, forwarded and held. The age cap is 6 cycles, so entries turn urgent within the depth. ``formal/ydm_txq_ecc.sby`` holds the tasks.
+
+The shadow state holds the address and arrival order of every entry, as in the proof above, and whether each write has issued its data WR. A write pick of an entry without it is the data WR, and a pick of an entry with it is the check WR. The harness predicts the gather of every check WR from its own state: the picked write and every other check-pending write of its group, less a write pinned by a forward in flight and the youngest write to the address of a read in insertion stage 2. Its predicted entries are the ones that leave the queue.
+
+The environment is that of the proof above (reset, insertion against the registered room, one CAS per cycle of a ready and unblocked entry, two forwards in flight), with these additions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Input
+     - Assumption
+   * - Read picks
+     - A read without check-ready issues its check RD, and one with it its data RD. Only the data RD takes the read out of the queue.
+   * - ECC cache
+     - Not modelled. The lookup result, the line-free flag, the check RD broadcasts and the evictions are free in every cycle, all on line 0, and the previous cycle's broadcast is the registered one.
+   * - Check WR payload room
+     - ``ecc_wr_ready_i`` is free in every cycle
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Assertions
+   * - The check WR frees exactly the check-pending writes of its group, less a write that a read pins or holds in the same cycle (DR25), and a data WR frees nothing
+     - ``gather_exact_a`` (the valid write entries equal the shadow), ``check_pending_a`` (``wr_check_o`` equals the shadow's check-pending writes), ``reads_kept_a``, ``piece_once_a``
+   * - A read that matches a check-pending write is forwarded from its slot or held until its check WR
+     - ``read_after_check_a`` (no data RD while an older write to its address is queued), ``forward_latest_a`` (a forward copies the youngest queued write to the address, which no check WR frees in that cycle)
+   * - No merge into a write past its data WR
+     - ``merge_unsent_a`` (a merge target is the youngest write to the address, has not issued its data WR and is not picked)
+   * - A WAW successor waits for the check WR of its predecessor
+     - ``write_after_check_a`` (no data WR while an older read, or an older write still queued, has the same address), ``pending_once_a`` (at most one check-pending write per address)
+
+Every task is a bounded check from reset. ``reach`` shows that the cases reach within the depth: a check WR that carries two writes (``gather_two_c``), a check-pending write of the group kept out by a read in stage 2 (``gather_kept_c``) or by a pin (``gather_pinned_c``), a forward from a check-pending write (``forward_pending_c``), a full write that becomes a new entry because its latest write is check-pending (``merge_refused_c``) and a read held on a check-pending write (``held_pending_c``). Each test bug is a one-line change in a copy of the RTL, and its task must fail on the named assertion.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 38 16 8 14 10
+
+   * - Task
+     - Checks
+     - Engine
+     - Depth
+     - Result
+     - Time (s)
+   * - ``hazard``
+     - Every assertion above
+     - ``abc bmc3``
+     - 12
+     - pass (no trace to depth 12)
+     - 26
+   * - ``reach``
+     - The six cover points
+     - ``smtbmc yices``
+     - 12
+     - all reached by step 7
+     - 2
+   * - ``keep_bug``
+     - The gather ignores ``keep_i``
+     - ``abc bmc3``
+     - 12
+     - fails at step 8 on ``gather_exact_a``, expected
+     - 2
+   * - ``merge_bug``
+     - A full write may merge into a check-pending write
+     - ``abc bmc3``
+     - 12
+     - fails at step 6 on ``merge_unsent_a``, expected
+     - 2
+   * - ``hold_bug``
+     - A held read is released by the data WR of its write
+     - ``abc bmc3``
+     - 12
+     - fails at step 7 on ``read_after_check_a``, expected
+     - 2
+   * - ``waw_bug``
+     - A chain is released by the data WR of its predecessor
+     - ``abc bmc3``
+     - 12
+     - fails at step 7 on ``write_after_check_a``, expected
+     - 2
+
+``formal/run.sh eccq`` runs these tasks one after another in about one minute of wall time, and ``make formal`` runs them after the tasks above. The time per step of the bounded check about triples with every step past 10 (80 s for step 12 alone), so the depth is held at 12. Induction does not close with these assertions alone, and a run of ``hazard`` in prove mode with ``abc pdr`` had not finished after 15 minutes and was stopped, so no property of this harness is proved beyond the depth.
+
+Not checked here:
+
+* That no two lines of the ECC cache name one group. The harness leaves the cache free, so this rests on ``ydm_ecc_cache`` and its unit and top-level tests.
+* The wait rule of the check WR and its exception for urgent writes (DR27), and any wait bound with ECC on.
+* Fill reads and fill-pending writes, whose queue ports are tied low here.
+* Data values. The data property of the proof above is checked with ECC off only.
+
 Inline ECC codec
 ~~~~~~~~~~~~~~~~
 
