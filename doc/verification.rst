@@ -856,7 +856,9 @@ Every task is a bounded check from reset. ``reach`` shows that the cases reach w
      - fails at step 7 on ``write_after_check_a``, expected
      - 2
 
-``formal/run.sh eccq`` runs these tasks one after another in about one minute of wall time, and ``make formal`` runs them after the tasks above. The time per step of the bounded check about triples with every step past 10 (80 s for step 12 alone), so the depth is held at 12. Induction does not close with these assertions alone, and a run of ``hazard`` in prove mode with ``abc pdr`` had not finished after 15 minutes and was stopped, so no property of this harness is proved beyond the depth.
+``formal/run.sh eccq`` runs these tasks one after another in about one minute of wall time, and ``make formal`` runs them after the tasks above. The time per step of the bounded check about triples with every step past 10 (80 s for step 12 alone), so the depth is held at 12. Induction does not close: k-induction of depth 4 fails from states that reset does not reach, and a run of ``hazard`` in prove mode with ``abc pdr`` had not finished after 15 minutes and was stopped. No property of this harness is proved beyond the depth.
+
+The same rules run as concurrent assertions in every Verilator test with assertions on. ``rd_after_write_a``, ``wr_in_order_a`` and ``wr_kept_a`` (``ydm_txq``) count a check-pending write as queued, and ``merge_target_a``, ``gather_left_alone_a`` and ``gather_check_pending_a`` (``ydm_txq_wr``) hold the merge and gather rules.
 
 Not checked here:
 
