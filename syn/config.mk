@@ -53,6 +53,9 @@ export SYNTH_CANONICALIZE_TCL = $(if $(SYNTH_BLACKBOXES),$(ydm_syn_dir)/blackbox
 
 # synthesis
 export SYNTH_HDL_FRONTEND = slang
+# The check WR payload FIFO of each channel holds 8 x 576 bits in flops, above the flow's
+# default guard of 4,096 bits per inferred memory.
+export SYNTH_MEMORY_MAX_BITS = 4608
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 export NUM_CORES ?= $(shell nproc)
