@@ -250,7 +250,7 @@ module ydm_txq_ecc_fv
       valid = fwd_valid_q;
       slot  = fwd_slot_q;
       if (fwd_done_i) begin
-        valid = {1'b0, valid[FWD_DEPTH-1:1]};
+        valid   = {1'b0, valid[FWD_DEPTH-1:1]};
         slot[0] = slot[1];
       end
       if (fwd_req_valid) begin
@@ -307,17 +307,22 @@ module ydm_txq_ecc_fv
   // less one pinned by a forward in flight and the latest write of a read in stage 2.
   logic check_pick;
   logic [DEPTH-1:0] data_pick;
+  logic [CODE_W-2:0] pick_group;
+  logic [DEPTH-1:0][CODE_W-2:0] entry_group;
   logic [DEPTH-1:0] kept;
   logic [DEPTH-1:0] gather;
 
   assign check_pick = wr_pick_valid_i && wr_sent_q[wr_pick_idx_i];
-  assign data_pick  = wr_pick_onehot & ~wr_sent_q;
+  assign data_pick = wr_pick_onehot & ~wr_sent_q;
   assign kept = (s2_valid_q && !s2_write_q) ? s2_latest : '0;
 
+  assign pick_group = group_of(wr_code_q[wr_pick_idx_i]);
+
   for (genvar write = 0; write < DEPTH; write++) begin : g_gather
+    assign entry_group[write] = group_of(wr_code_q[write]);
     assign gather[write] = check_pick && (wr_pick_onehot[write] || (wr_live_q[write]
-        && wr_sent_q[write] && (group_of(wr_code_q[write]) == group_of(wr_code_q[wr_pick_idx_i]))
-        && !pinned[write] && !kept[write]));
+        && wr_sent_q[write] && (entry_group[write] == pick_group) && !pinned[write]
+        && !kept[write]));
   end
 
   always_ff @(posedge clk_i) begin
@@ -424,8 +429,7 @@ module ydm_txq_ecc_fv
 
   for (genvar write = 0; write < DEPTH; write++) begin : g_group_pending
     assign group_pending[write] = check_pick && !wr_pick_onehot[write] && wr_live_q[write]
-        && wr_sent_q[write]
-        && (group_of(wr_code_q[write]) == group_of(wr_code_q[wr_pick_idx_i]));
+        && wr_sent_q[write] && (entry_group[write] == pick_group);
   end
 
   logic [DEPTH-1:0] held_on_pending;
