@@ -18,10 +18,11 @@ module ydm_ecc_read_check
     input logic       [ECC_PIECE_CHECK_W-1:0] check_i,
 
     // return line, one cycle later with ecc on and in the same cycle with it off
-    output logic                    valid_o,
-    output rb_owner_t               owner_o,
-    output logic      [PIECE_W-1:0] data_o,
-    output logic                    error_o,
+    output logic                      valid_o,
+    output rb_owner_t                 owner_o,
+    output logic      [  PIECE_W-1:0] data_o,
+    output logic                      error_o,
+    output logic      [ECC_WORDS-1:0] bad_o,
 
     // error events of the return line
     output logic     [ECC_COUNT_W-1:0] corrected_o,
@@ -120,6 +121,7 @@ module ydm_ecc_read_check
   end
 
   assign error_o = |bad;
+  assign bad_o = bad;
   assign logged = error_o ? first_bad : first_fixed;
   assign log_o = error_o || (|fixed);
   assign log_entry_o = '{

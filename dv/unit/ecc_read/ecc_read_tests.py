@@ -153,7 +153,7 @@ class Bench:
         hit = rng.random() < 0.5
         owner = (rng.randrange(8), rng.randrange(64), rng.randrange(64))
 
-        expect = {"owner": owner, "raw": piece_of(raw), "words": None, "error": False,
+        expect = {"owner": owner, "raw": piece_of(raw), "words": None, "error": False, "bad": 0,
                   "corrected": 0, "uncorrectable": 0, "log": None}
         if self.ecc_en:
             results = [decode(raw[w], self.device.check_byte_of(bank, row, col, w))
@@ -163,6 +163,7 @@ class Bench:
             fixed = [w for w in range(8)
                      if need >> w & 1 and results[w][1] not in (CLEAN, UNCORRECTABLE)]
             expect["error"] = bool(bad)
+            expect["bad"] = sum(1 << w for w in bad)
             expect["corrected"] = len(fixed)
             expect["uncorrectable"] = len(bad)
             if bad or fixed:
@@ -332,6 +333,7 @@ class Bench:
                     got = (data >> (64 * w)) & WORD_MASK
                     assert got == word, f"cycle {self.cycle}: word {w} {got:#x} != {word:#x}"
         assert int(dut.fill_error.value) == int(expect["error"]), f"cycle {self.cycle}: error"
+        assert int(dut.fill_bad.value) == expect["bad"], f"cycle {self.cycle}: uncorrectable words"
         assert int(dut.event_corrected.value) == expect["corrected"]
         assert int(dut.event_uncorrectable.value) == expect["uncorrectable"]
         assert int(dut.event_log.value) == int(expect["log"] is not None)

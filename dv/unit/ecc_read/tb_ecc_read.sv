@@ -49,6 +49,7 @@ module tb_ecc_read
     output logic [  RB_IDX_W-1:0] fill_rb_line,
     output logic [   PIECE_W-1:0] fill_data,
     output logic                  fill_error,
+    output logic [ ECC_WORDS-1:0] fill_bad,
     output logic                  mrr_valid,
 
     // events and counters
@@ -178,6 +179,7 @@ module tb_ecc_read
       .rd_fill_owner_o   (owner),
       .rd_fill_data_o    (fill_data),
       .rd_fill_error_o   (fill_error),
+      .rd_fill_poison_o  (fill_bad),
       .ecc_retire_o      (ecc_retire),
       .ecc_fill_o        (ecc_fill),
       .ecc_fill_data_o   (ecc_fill_data),
