@@ -48,6 +48,7 @@ chan/ydm_ecc_enc.sv
 chan/ydm_ecc_dec.sv
 chan/ydm_ecc_read_check.sv
 chan/ydm_ecc_counters.sv
+chan/ydm_ecc_merge.sv
 chan/ydm_channel.sv
 regs/ydm_regs_pkg.sv
 regs/ydm_regs.sv

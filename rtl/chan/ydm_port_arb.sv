@@ -18,6 +18,7 @@ module ydm_port_arb
     input logic [NUM_PORTS-1:0] wr_req_valid_i,
     input wr_piece_t [NUM_PORTS-1:0] wr_req_i,
     output logic [NUM_PORTS-1:0] wr_gnt_o,
+    input logic ecc_en_i,
     input logic intake_block_i,
     input logic rdq_ok_i,
     input logic wrq_ok_i,
@@ -26,8 +27,12 @@ module ydm_port_arb
     input logic [NUM_PORTS-1:0] rb_quota_ok_i,
     output logic rb_alloc_o,
     output logic [PORT_W-1:0] rb_alloc_port_o,
+    input logic reserve_ok_i,
+    input logic [RB_IDX_W-1:0] reserve_line_i,
+    output logic reserve_alloc_o,
     output logic ins_valid_o,
     output ins_req_t ins_o,
+    output logic ins_fill_o,
     output logic fast_valid_o,
     output dram_addr_t fast_addr_o
 );
@@ -38,8 +43,10 @@ module ydm_port_arb
   localparam int unsigned WAIT_W = $bits(port_cfg_i[0].age_limit);
   localparam logic [CHAN_W-1:0] CHAN_ID = CHAN_W'(CHANNEL_INDEX);
 
-  logic [NUM_REQ-1:0] present;
-  logic [NUM_REQ-1:0] eligible;
+  logic [  NUM_REQ-1:0] present;
+  logic [  NUM_REQ-1:0] eligible;
+  logic [NUM_PORTS-1:0] partial;
+  logic [NUM_PORTS-1:0] fill_room;
   logic [NUM_REQ-1:0] aged_d, aged_q;
   logic [NUM_REQ-1:0][WAIT_W-1:0] limit;
   logic [NUM_REQ-1:0][LEVEL_W-1:0] level;
@@ -61,15 +68,26 @@ module ydm_port_arb
   /* verilator lint_on UNUSEDSIGNAL */
   ins_req_t ins_d, ins_q;
   logic ins_valid_q;
+  logic ins_fill_d, ins_fill_q;
 
   // requests of this channel and their gates
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_stream
     assign present[p] = rd_req_valid_i[p] && (rd_req_i[p].chan == CHAN_ID);
     assign present[NUM_PORTS+p] = wr_req_valid_i[p] && (wr_req_i[p].chan == CHAN_ID);
 
+    // A write that writes a word in part also makes a fill read, so with ecc on it needs a
+    // reserve line and a read entry too. The word compare runs beside the channel compare.
+    logic [ECC_WORDS-1:0] word_part;
+    for (genvar w = 0; w < ECC_WORDS; w++) begin : g_word
+      assign word_part[w] = (|wr_req_i[p].mask[w*8+:8]) && !(&wr_req_i[p].mask[w*8+:8]);
+    end
+    assign partial[p] = ecc_en_i && (|word_part);
+    assign fill_room[p] = !partial[p] || (rdq_ok_i && reserve_ok_i);
+
     assign eligible[p] = present[p] && !intake_block_i && rdq_ok_i && rb_line_ok_i &&
         rb_quota_ok_i[p];
-    assign eligible[NUM_PORTS+p] = present[NUM_PORTS+p] && !intake_block_i && wrq_ok_i;
+    assign eligible[NUM_PORTS+p] = present[NUM_PORTS+p] && !intake_block_i && wrq_ok_i &&
+        fill_room[p];
 
     assign limit[p] = port_cfg_i[p].age_limit;
     assign limit[NUM_PORTS+p] = port_cfg_i[p].age_limit;
@@ -144,16 +162,21 @@ module ydm_port_arb
 
   assign rb_alloc_o = rd_won;
   assign rb_alloc_port_o = win_port;
+  assign reserve_alloc_o = |(wr_gnt_o & partial);
 
   // registered grant
   always_comb begin
     ins_d          = '0;
     ins_d.is_write = wr_won;
     ins_d.port     = win_port;
+    ins_fill_d     = reserve_alloc_o;
     if (wr_won) begin
       ins_d.addr = wr_win.addr;
       ins_d.mask = wr_win.mask;
       ins_d.qos  = wr_win.qos;
+      if (reserve_alloc_o) begin
+        ins_d.line = reserve_line_i;
+      end
     end else begin
       ins_d.addr = rd_win.addr;
       ins_d.mask = rd_win.need;
@@ -167,8 +190,10 @@ module ydm_port_arb
     if (!rst_ni) begin
       ins_valid_q <= 1'b0;
       ins_q       <= '0;
+      ins_fill_q  <= 1'b0;
     end else begin
       ins_valid_q <= rd_won || wr_won;
+      ins_fill_q  <= ins_fill_d;
       if (rd_won || wr_won) begin
         ins_q <= ins_d;
       end
@@ -177,6 +202,7 @@ module ydm_port_arb
 
   assign ins_valid_o = ins_valid_q;
   assign ins_o = ins_q;
+  assign ins_fill_o = ins_fill_q;
 
   // The fast activate is taken from the registered grant. Arbitration and the
   // scheduler's slot packing do not fit in one cycle together.
@@ -227,6 +253,9 @@ module ydm_port_arb
   `YDM_ASSERT(gnt_blocked_a, intake_block_i |-> !(rd_won || wr_won))
   `YDM_ASSERT(rd_gnt_room_a, rd_won |-> rdq_ok_i && rb_line_ok_i)
   `YDM_ASSERT(wr_gnt_room_a, wr_won |-> wrq_ok_i)
+  `YDM_ASSERT(fill_gnt_room_a, reserve_alloc_o |-> rdq_ok_i && reserve_ok_i && wr_won)
+  `YDM_ASSERT(off_no_fill_a, !ecc_en_i |-> !reserve_alloc_o && !ins_fill_o)
+  `YDM_ASSERT(fill_is_write_a, ins_fill_o |-> ins_valid_o && ins_o.is_write)
   `YDM_ASSERT(rd_gnt_quota_a, (rd_gnt_o & ~rb_quota_ok_i) == '0)
   `YDM_ASSERT(rd_gnt_valid_a, (rd_gnt_o & ~present[NUM_PORTS-1:0]) == '0)
   `YDM_ASSERT(wr_gnt_valid_a, (wr_gnt_o & ~present[NUM_REQ-1:NUM_PORTS]) == '0)

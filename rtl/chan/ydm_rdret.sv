@@ -11,23 +11,36 @@ module ydm_rdret
     /* verilator lint_off UNUSEDSIGNAL */
     input port_cfg_t [MAX_PORTS-1:0] port_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic ecc_en_i,
+    input logic [FILL_LINES_W-1:0] fill_lines_i,
     input logic rb_alloc_i,
     input logic [PORT_W-1:0] rb_alloc_port_i,
     output logic rb_line_ok_o,
     output logic [RB_IDX_W-1:0] rb_free_line_o,
     output logic [NUM_PORTS-1:0] rb_quota_ok_o,
+    input logic reserve_alloc_i,
+    output logic reserve_ok_o,
+    output logic [RB_IDX_W-1:0] reserve_line_o,
     input logic rd_fill_valid_i,
     input rb_owner_t rd_fill_owner_i,
     input logic [PIECE_W-1:0] rd_fill_data_i,
     input logic rd_fill_error_i,
+    input logic [ECC_WORDS-1:0] rd_fill_poison_i,
     input logic fwd_fill_valid_i,
     input rb_owner_t fwd_fill_owner_i,
     input logic [PIECE_W-1:0] fwd_fill_data_i,
+    input logic [ECC_WORDS-1:0] fwd_fill_poison_i,
     output logic fwd_fill_ready_o,
     output logic fill_valid_o,
     output rb_owner_t fill_o,
     output logic [PIECE_W-1:0] fill_data_o,
     output logic fill_error_o,
+    output logic merge_fill_valid_o,
+    output rb_owner_t merge_fill_o,
+    output logic [ECC_WORDS-1:0] merge_fill_poison_o,
+    input logic merge_rd_req_i,
+    input logic [RB_IDX_W-1:0] merge_rd_line_i,
+    output logic merge_rd_gnt_o,
     input logic [NUM_PORTS-1:0] rd_req_i,
     input logic [NUM_PORTS-1:0][RB_IDX_W-1:0] rd_line_i,
     output logic [NUM_PORTS-1:0] rd_gnt_o,
@@ -74,6 +87,11 @@ module ydm_rdret
 
   logic [RB_DEPTH-1:0] free_d, free_q;
   logic [RB_DEPTH-1:0] free_others;
+  logic [RB_DEPTH-1:0] reserve_d, reserve_q;
+  logic [RB_DEPTH-1:0] reserve_free;
+  logic [RB_DEPTH-1:0] reserve_others;
+  logic [RB_IDX_W-1:0] reserve_line_d, reserve_line_q;
+  logic reserve_ok_d, reserve_ok_q;
   logic [RB_DEPTH-1:0] release_lines;
   logic [RB_IDX_W-1:0] next_line_d, next_line_q;
   logic next_ok_d, next_ok_q;
@@ -88,21 +106,47 @@ module ydm_rdret
   assign rb_line_ok_o   = next_ok_q;
   assign rb_free_line_o = next_line_q;
 
+  // fill reserve, the top lines of the buffer
+  always_comb begin
+    int unsigned lines;
+    lines = (fill_lines_i == '0) ? 1 : 32'(fill_lines_i);
+    for (int line = 0; line < RB_DEPTH; line++) begin
+      reserve_d[line] = ecc_en_i && (line >= RB_DEPTH - lines);
+    end
+  end
+
   // A grant takes the offered line, so the following offer is picked from the
   // other free lines and two grants in a row never share a line.
   always_comb begin
-    free_others = free_q;
+    free_others = free_q & ~reserve_q;
     free_others[next_line_q] = 1'b0;
     next_line_d = next_line_q;
     next_ok_d = next_ok_q;
     if (rb_alloc_i) begin
       next_line_d = lowest_line(free_others);
       next_ok_d   = |free_others;
-    end else if (!next_ok_q) begin
-      next_line_d = lowest_line(free_q);
-      next_ok_d   = |free_q;
+    end else if (!next_ok_q || reserve_q[next_line_q]) begin
+      next_line_d = lowest_line(free_q & ~reserve_q);
+      next_ok_d   = |(free_q & ~reserve_q);
     end
   end
+
+  // The reserve offer is picked again every cycle, since its lines change only by release.
+  always_comb begin
+    reserve_free = free_q & reserve_q;
+    reserve_others = reserve_free;
+    reserve_others[reserve_line_q] = 1'b0;
+    if (reserve_alloc_i) begin
+      reserve_line_d = lowest_line(reserve_others);
+      reserve_ok_d   = |reserve_others;
+    end else begin
+      reserve_line_d = lowest_line(reserve_free);
+      reserve_ok_d   = |reserve_free;
+    end
+  end
+
+  assign reserve_ok_o   = reserve_ok_q;
+  assign reserve_line_o = reserve_line_q;
 
   // lines released by read-out and cut-through
   always_comb begin
@@ -122,18 +166,27 @@ module ydm_rdret
     if (rb_alloc_i) begin
       free_d[next_line_q] = 1'b0;
     end
+    if (reserve_alloc_i) begin
+      free_d[reserve_line_q] = 1'b0;
+    end
     free_d = free_d | release_lines;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_q      <= '1;
-      next_line_q <= '0;
-      next_ok_q   <= 1'b1;
+      free_q         <= '1;
+      next_line_q    <= '0;
+      next_ok_q      <= 1'b1;
+      reserve_q      <= '0;
+      reserve_line_q <= '0;
+      reserve_ok_q   <= 1'b0;
     end else begin
-      free_q      <= free_d;
-      next_line_q <= next_line_d;
-      next_ok_q   <= next_ok_d;
+      free_q         <= free_d;
+      next_line_q    <= next_line_d;
+      next_ok_q      <= next_ok_d;
+      reserve_q      <= reserve_d;
+      reserve_line_q <= reserve_line_d;
+      reserve_ok_q   <= reserve_ok_d;
     end
   end
 
@@ -181,12 +234,42 @@ module ydm_rdret
   assign rb_quota_ok_o = quota_ok_q;
 
   // fills, dram data ahead of forward copies
+  // A line of the reserve belongs to a partial write's fill, so its data goes to the merge
+  // step and no port hears of it.
+  logic fill_any;
+  logic fill_reserved;
+  logic [ECC_WORDS-1:0] fill_poison;
+
   assign fwd_fill_ready_o = !rd_fill_valid_i;
-  assign fill_valid_o = rd_fill_valid_i || fwd_fill_valid_i;
+  assign fill_any = rd_fill_valid_i || fwd_fill_valid_i;
   assign fill_o = rd_fill_valid_i ? rd_fill_owner_i : fwd_fill_owner_i;
   assign fill_data_o = rd_fill_valid_i ? rd_fill_data_i : fwd_fill_data_i;
-  assign fill_error_o = rd_fill_valid_i && rd_fill_error_i;
-  assign ram_we = fill_valid_o;
+  assign fill_poison = rd_fill_valid_i ? rd_fill_poison_i : fwd_fill_poison_i;
+  assign fill_reserved = reserve_q[fill_o.line];
+  assign fill_valid_o = fill_any && !fill_reserved;
+  assign fill_error_o = rd_fill_valid_i ? rd_fill_error_i : (fwd_fill_valid_i && (|fwd_fill_poison_i));
+  assign merge_fill_valid_o = fill_any && fill_reserved;
+  assign merge_fill_o = fill_o;
+  assign merge_fill_poison_o = fill_poison;
+  assign ram_we = fill_any;
+
+  // The merge step reads when no port asks, and after one cycle of waiting it takes the
+  // port ahead of them, so its wait is bounded under continuous read-out.
+  logic merge_wait_q;
+  logic merge_first;
+  logic [NUM_PORTS-1:0] port_req;
+
+  assign merge_first = merge_rd_req_i && merge_wait_q;
+  assign port_req = merge_first ? '0 : rd_req_i;
+  assign merge_rd_gnt_o = merge_rd_req_i && (merge_first || (rd_req_i == '0));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_wait_q <= 1'b0;
+    end else begin
+      merge_wait_q <= merge_rd_req_i && !merge_rd_gnt_o;
+    end
+  end
 
   // read-out to the ports
   ydm_rr_arb #(
@@ -194,7 +277,7 @@ module ydm_rdret
   ) u_rr_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (rd_req_i),
+      .req_i    (port_req),
       .advance_i(1'b1),
       .gnt_o    (rd_gnt_o),
       // the one-hot grant is all that is needed
@@ -203,8 +286,9 @@ module ydm_rdret
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // the merge step releases its line by reading it, as read-out does
   always_comb begin
-    read_line = '0;
+    read_line = merge_rd_gnt_o ? merge_rd_line_i : '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (rd_gnt_o[p]) begin
         read_line |= rd_line_i[p];
@@ -212,7 +296,7 @@ module ydm_rdret
     end
   end
 
-  assign ram_re = |rd_gnt_o;
+  assign ram_re = (|rd_gnt_o) || merge_rd_gnt_o;
 
   ydm_ram_1r1w #(
       .DEPTH(RB_DEPTH),
@@ -288,12 +372,22 @@ module ydm_rdret
   end
 
   `YDM_ASSERT(alloc_with_line_a, rb_alloc_i |-> next_ok_q)
+  `YDM_ASSERT(offered_not_reserved_a, rb_alloc_i |-> !reserve_q[next_line_q])
+  `YDM_ASSERT(
+      reserve_alloc_a,
+      reserve_alloc_i |-> reserve_ok_q && free_q[reserve_line_q] && reserve_q[reserve_line_q])
+  `YDM_ASSERT(one_alloc_a, !(rb_alloc_i && reserve_alloc_i))
+  `YDM_ASSERT(reserve_static_a, (reserve_q != reserve_d) |-> (free_q == '1))
+  `YDM_ASSERT(off_no_reserve_a, !ecc_en_i |-> !reserve_alloc_i && !merge_rd_req_i)
+  `YDM_ASSERT(off_no_poison_a, !ecc_en_i |-> (fwd_fill_poison_i == '0))
+  `YDM_ASSERT(merge_rd_reserved_a, merge_rd_gnt_o |-> reserve_q[merge_rd_line_i])
+  `YDM_ASSERT(merge_rd_one_a, merge_rd_gnt_o |-> (rd_gnt_o == '0))
   `YDM_ASSERT(alloc_port_range_a, rb_alloc_i |-> rb_alloc_port_i < PORT_W'(NUM_PORTS))
   `YDM_ASSERT(offered_line_free_a, next_ok_q |-> free_q[next_line_q])
   `YDM_ASSERT(no_double_free_a, &release_count_ok && !release_of_free)
   `YDM_ASSERT(release_filled_a, !release_unfilled)
-  `YDM_ASSERT(fill_owned_line_a, fill_valid_o |-> !free_q[fill_o.line])
-  `YDM_ASSERT(fill_once_a, fill_valid_o |-> !filled_q[fill_o.line])
+  `YDM_ASSERT(fill_owned_line_a, fill_any |-> !free_q[fill_o.line])
+  `YDM_ASSERT(fill_once_a, fill_any |-> !filled_q[fill_o.line])
   `YDM_ASSERT(read_not_written_a, !(ram_re && ram_we && (read_line == fill_o.line)))
   `YDM_ASSERT(count_underflow_a, count_underflow == '0)
   `YDM_ASSERT(quota_flag_a, $stable(port_cfg_i) |-> quota_ok_q == quota_ok_now)
@@ -302,6 +396,7 @@ module ydm_rdret
               (fwd_fill_owner_i)))
   `YDM_ASSERT(rd_valid_onehot_a, $onehot0(rd_valid_o))
   `YDM_ASSERT_KNOWN(fill_valid_known_a, fill_valid_o)
+  `YDM_ASSERT_KNOWN(merge_fill_valid_known_a, merge_fill_valid_o)
 `endif
 
 endmodule

@@ -26,13 +26,24 @@ module ydm_wrdata
     input logic fwd_req_valid_i,
     input logic [WRQ_W-1:0] fwd_req_slot_i,
     input rb_owner_t fwd_req_owner_i,
+    input logic [ECC_WORDS-1:0] fwd_req_need_i,
     output logic fwd_req_ready_o,
     output logic fwd_done_o,
     output logic [WRQ_W-1:0] fwd_done_slot_o,
     output logic fwd_fill_valid_o,
     output rb_owner_t fwd_fill_owner_o,
     output logic [PIECE_W-1:0] fwd_fill_data_o,
-    input logic fwd_fill_ready_i
+    output logic [ECC_WORDS-1:0] fwd_fill_poison_o,
+    input logic fwd_fill_ready_i,
+    input logic [WRQ_DEPTH-1:0][ECC_WORDS-1:0] poison_i,
+    input logic merge_rd_req_i,
+    input logic [WRQ_W-1:0] merge_rd_slot_i,
+    output logic merge_rd_gnt_o,
+    output wr_line_t merge_rd_data_o,
+    input logic merge_wr_req_i,
+    input logic [WRQ_W-1:0] merge_wr_slot_i,
+    input wr_line_t merge_wr_line_i,
+    output logic merge_wr_gnt_o
 );
 
   localparam int unsigned LINE_W = $bits(wr_line_t);
@@ -47,8 +58,9 @@ module ydm_wrdata
   localparam int unsigned BEAT_W = 3;
 
   typedef struct packed {
-    logic [WRQ_W-1:0] slot;
-    rb_owner_t        owner;
+    logic [WRQ_W-1:0]     slot;
+    rb_owner_t            owner;
+    logic [ECC_WORDS-1:0] need;
   } fwd_req_t;
 
   // insertion stage 2
@@ -95,9 +107,13 @@ module ydm_wrdata
   logic fwd_full;
   logic fwd_read_q;
   logic fwd_hold_q;
+  // the need of the copy in progress is used when its slot is read
+  /* verilator lint_off UNUSEDSIGNAL */
   fwd_req_t fwd_cur_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [PIECE_W-1:0] fwd_data_q;
   logic fwd_accept;
+  logic [ECC_WORDS-1:0] fwd_poison_q;
   logic fwd_done_q;
   logic [WRQ_W-1:0] fwd_done_slot_q;
 
@@ -128,10 +144,24 @@ module ydm_wrdata
     end
   end
 
-  // forwards take the read port in cycles without a write fetch
-  assign fwd_read = !fwd_empty && !wr_fetch && !fwd_read_q && !fwd_hold_q;
-  assign buffer_re = wr_fetch || fwd_read;
-  assign buffer_raddr = wr_fetch ? wr_fetch_slot : fwd_head.slot;
+  // Forwards and merge reads take the read port in cycles without a write fetch, a merge
+  // first because at most one is in progress. Merge writes take the write port in cycles
+  // without an insertion write.
+  logic buffer_we;
+  logic [WRQ_W-1:0] buffer_waddr;
+  wr_line_t buffer_wdata;
+
+  assign merge_rd_gnt_o = merge_rd_req_i && !wr_fetch;
+  assign fwd_read = !fwd_empty && !wr_fetch && !fwd_read_q && !fwd_hold_q && !merge_rd_req_i;
+  assign buffer_re = wr_fetch || fwd_read || merge_rd_gnt_o;
+  assign buffer_raddr = wr_fetch ? wr_fetch_slot : (merge_rd_req_i ? merge_rd_slot_i :
+      fwd_head.slot);
+  assign merge_rd_data_o = buffer_rdata;
+
+  assign merge_wr_gnt_o = merge_wr_req_i && !wb_we_i;
+  assign buffer_we = wb_we_i || merge_wr_gnt_o;
+  assign buffer_waddr = wb_we_i ? wb_slot_i : merge_wr_slot_i;
+  assign buffer_wdata = wb_we_i ? stage_q : merge_wr_line_i;
 
   ydm_ram_1r1w #(
       .DEPTH(WRQ_DEPTH),
@@ -139,9 +169,9 @@ module ydm_wrdata
   ) u_buffer (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (wb_we_i),
-      .waddr_i(wb_slot_i),
-      .wdata_i(stage_q),
+      .we_i   (buffer_we),
+      .waddr_i(buffer_waddr),
+      .wdata_i(buffer_wdata),
       .re_i   (buffer_re),
       .raddr_i(buffer_raddr),
       .rdata_o(buffer_rdata)
@@ -283,7 +313,7 @@ module ydm_wrdata
       .rst_ni (rst_ni),
       .flush_i(1'b0),
       .push_i (fwd_req_valid_i && !fwd_full),
-      .data_i ({fwd_req_slot_i, fwd_req_owner_i}),
+      .data_i ({fwd_req_slot_i, fwd_req_owner_i, fwd_req_need_i}),
       .full_o (fwd_full),
       .pop_i  (fwd_read),
       .data_o (fwd_head),
@@ -301,6 +331,7 @@ module ydm_wrdata
   assign fwd_fill_valid_o = fwd_read_q || fwd_hold_q;
   assign fwd_fill_owner_o = fwd_cur_q.owner;
   assign fwd_fill_data_o = fwd_hold_q ? fwd_data_q : buffer_rdata.data;
+  assign fwd_fill_poison_o = fwd_poison_q;
   assign fwd_accept = fwd_fill_valid_o && fwd_fill_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -308,6 +339,7 @@ module ydm_wrdata
       fwd_read_q      <= 1'b0;
       fwd_hold_q      <= 1'b0;
       fwd_cur_q       <= '0;
+      fwd_poison_q    <= '0;
       fwd_done_q      <= 1'b0;
       fwd_done_slot_q <= '0;
     end else begin
@@ -315,7 +347,8 @@ module ydm_wrdata
       fwd_hold_q <= fwd_fill_valid_o && !fwd_fill_ready_i;
       fwd_done_q <= fwd_accept;
       if (fwd_read) begin
-        fwd_cur_q <= fwd_head;
+        fwd_cur_q    <= fwd_head;
+        fwd_poison_q <= poison_i[fwd_head.slot] & fwd_head.need;
       end
       if (fwd_accept) begin
         fwd_done_slot_q <= fwd_cur_q.slot;
@@ -343,10 +376,13 @@ module ydm_wrdata
   `YDM_ASSERT(start_after_burst_a, wd_start_i |-> !active_q)
   `YDM_ASSERT(flight_overflow_a, flight_push |-> !flight_full)
   `YDM_ASSERT(out_overflow_a, out_push |-> (!out_full || wd_start_i))
-  `YDM_ASSERT(buffer_rw_slot_a, !(buffer_re && wb_we_i && (buffer_raddr == wb_slot_i)))
+  `YDM_ASSERT(buffer_rw_slot_a, !(buffer_re && buffer_we && (buffer_raddr == buffer_waddr)))
   if (2 ** WRQ_W > WRQ_DEPTH) begin : g_slot_check
     `YDM_ASSERT(buffer_slot_range_a, wb_we_i |-> (wb_slot_i < WRQ_W'(WRQ_DEPTH)))
+    `YDM_ASSERT(fwd_slot_range_a, fwd_read |-> (fwd_head.slot < WRQ_W'(WRQ_DEPTH)))
   end
+  `YDM_ASSERT(merge_rd_after_fetch_a, merge_rd_gnt_o |-> !wr_fetch && !fwd_read)
+  `YDM_ASSERT(merge_wr_slot_a, merge_wr_gnt_o |-> !wb_we_i)
   `YDM_ASSERT(buffer_write_staged_a, wb_we_i |-> stage_valid_q)
   `YDM_ASSERT(fwd_fill_stable_a,
               fwd_fill_valid_o && !fwd_fill_ready_i |=> fwd_fill_valid_o && $stable

@@ -79,13 +79,29 @@ class ArbiterModel:
             self.pointer = grant + 1
 
 
+def partial_words(mask):
+    """Whether a write mask writes some but not all bytes of a 64-bit word."""
+    return any(0 < (mask >> (8 * w)) & 0xFF < 0xFF for w in range(8))
+
+
+def word_mask(rng):
+    """A mask whose words are mostly written whole or not at all."""
+    mask = 0
+    for w in range(8):
+        roll = rng.random()
+        byte_mask = 0xFF if roll < 0.6 else (0 if roll < 0.93 else rng.randrange(1, 0xFF))
+        mask |= byte_mask << (8 * w)
+    return mask
+
+
 class Streams:
     """Heads of the read and write streams of every port."""
 
-    def __init__(self, rng, chan_weights, qos_of=None):
+    def __init__(self, rng, chan_weights, qos_of=None, mask_of=None):
         self.rng = rng
         self.chan_weights = chan_weights
         self.qos_of = qos_of
+        self.mask_of = mask_of
         self.heads = [None] * NUM_REQ
         self.ptag = [0] * NUM_PORTS
 
@@ -97,7 +113,7 @@ class Streams:
             "chan": chan,
             "addr": dram_addr(rng.getrandbits(18), rng.randrange(4), rng.randrange(4),
                               rng.randrange(64)),
-            "mask": rng.getrandbits(64),
+            "mask": self.mask_of(rng) if self.mask_of else rng.getrandbits(64),
             "ptag": self.ptag[r % NUM_PORTS],
             "qos": qos,
         }
@@ -118,7 +134,7 @@ async def setup(dut):
     dut.rst_ni.value = 0
     for name in ("port_cfg_i", "rd_req_valid_i", "rd_req_i", "wr_req_valid_i", "wr_req_i",
                  "intake_block_i", "rdq_ok_i", "wrq_ok_i", "rb_line_ok_i", "rb_free_line_i",
-                 "rb_quota_ok_i"):
+                 "rb_quota_ok_i", "ecc_en_i", "reserve_ok_i", "reserve_line_i"):
         getattr(dut, name).value = 0
     await Timer(1, unit="ns")
     Clock(dut.clk_i, 10, unit="ns").start()
@@ -137,9 +153,14 @@ def set_limits(dut, limits, quotas=None):
 
 
 async def run_arbiter(dut, rng, streams, model, cycles, limits, gates, on_grant=None,
-                      other_pop=0.2, valid_rate=0.6):
-    """Drive the streams for a number of cycles and compare every output with the model."""
+                      other_pop=0.2, valid_rate=0.6, ecc=False, reserve_rate=0.7):
+    """Drive the streams for a number of cycles and compare every output with the model.
+
+    With ecc set, a write that writes a word in part also needs a read entry and a reserve
+    line, and its grant takes the offered reserve line.
+    """
     grants = [0] * NUM_REQ
+    expected_fill = 0
     for cycle in range(cycles):
         await FallingEdge(dut.clk_i)
         if cycle == 0:
@@ -147,6 +168,8 @@ async def run_arbiter(dut, rng, streams, model, cycles, limits, gates, on_grant=
         streams.refill(valid_rate)
         block, rdq_ok, wrq_ok, line_ok, quota_ok = gates(rng)
         free_line = rng.randrange(64)
+        reserve_ok = ecc and rng.random() < reserve_rate
+        reserve_line = rng.randrange(64)
 
         heads = streams.heads
         present = [heads[r] is not None and heads[r]["chan"] == CHANNEL for r in range(NUM_REQ)]
@@ -155,7 +178,8 @@ async def run_arbiter(dut, rng, streams, model, cycles, limits, gates, on_grant=
             if r < NUM_PORTS:
                 gate = rdq_ok and line_ok and (quota_ok >> r) & 1
             else:
-                gate = wrq_ok
+                needs_fill = ecc and heads[r] is not None and partial_words(heads[r]["mask"])
+                gate = wrq_ok and (not needs_fill or (rdq_ok and reserve_ok))
             eligible.append(present[r] and not block and bool(gate))
         qos = [heads[r]["qos"] if heads[r] else 0 for r in range(NUM_REQ)]
 
@@ -179,7 +203,11 @@ async def run_arbiter(dut, rng, streams, model, cycles, limits, gates, on_grant=
         dut.rb_line_ok_i.value = int(line_ok)
         dut.rb_free_line_i.value = free_line
         dut.rb_quota_ok_i.value = quota_ok
+        dut.ecc_en_i.value = int(ecc)
+        dut.reserve_ok_i.value = int(reserve_ok)
+        dut.reserve_line_i.value = reserve_line
         await Timer(1, unit="ns")
+        assert int(dut.ins_fill_o.value) == expected_fill, f"cycle {cycle}: ins_fill_o"
 
         # registered grant of the last cycle
         ins_valid = int(dut.ins_valid_o.value)
@@ -208,6 +236,9 @@ async def run_arbiter(dut, rng, streams, model, cycles, limits, gates, on_grant=
         assert int(dut.rb_alloc_o.value) == int(is_read), f"cycle {cycle}: rb_alloc_o"
         if is_read:
             assert int(dut.rb_alloc_port_o.value) == grant, f"cycle {cycle}: rb_alloc_port_o"
+        fill = grant is not None and not is_read and ecc and partial_words(heads[grant]["mask"])
+        assert int(dut.reserve_alloc_o.value) == int(fill), f"cycle {cycle}: reserve_alloc_o"
+        expected_fill = int(fill)
 
         expected_ins = None
         if grant is not None:
@@ -216,6 +247,8 @@ async def run_arbiter(dut, rng, streams, model, cycles, limits, gates, on_grant=
                             "addr": head["addr"], "mask": head["mask"], "qos": head["qos"]}
             if is_read:
                 expected_ins.update(ptag=head["ptag"], line=free_line)
+            if fill:
+                expected_ins.update(line=reserve_line)
             grants[grant] += 1
             if on_grant:
                 on_grant(cycle, grant)
@@ -338,3 +371,35 @@ async def port_arb_aged_order_scarce_room(dut):
         assert len(window) == NUM_PORTS, \
             f"write grants {write_grants[start:start + NUM_PORTS]} skip a stream"
     dut._log.info(f"aged order: {len(write_grants)} write grants, {write_grants[:12]}")
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def port_arb_fill_reserve(dut):
+    """With inline ECC on, a write that writes a word in part is granted only while a reserve
+    line and a read entry are free, and takes the offered reserve line."""
+    rng = random.Random(24)
+    await setup(dut)
+    model = ArbiterModel()
+    streams = Streams(rng, chan_weights=[1, 6, 1, 1], mask_of=word_mask)
+    fills = [0]
+    held = [0]
+
+    def count(cycle, grant):
+        if grant >= NUM_PORTS and partial_words(streams.heads[grant]["mask"]):
+            fills[0] += 1
+
+    grants = await run_arbiter(dut, rng, streams, model, 4000, [0, 4, 10, 0, 30, 2],
+                               random_gates, on_grant=count, ecc=True)
+    assert all(count > 0 for count in grants), f"a stream was never granted: {grants}"
+    assert fills[0] > 50, f"only {fills[0]} partial writes granted"
+
+    # no reserve line: only writes of whole words are granted
+    def whole_only(cycle, grant):
+        if grant >= NUM_PORTS:
+            assert not partial_words(streams.heads[grant]["mask"]), \
+                f"cycle {cycle}: partial write granted without a reserve line"
+            held[0] += 1
+
+    await run_arbiter(dut, rng, streams, model, 600, [0] * NUM_PORTS, open_gates,
+                      on_grant=whole_only, ecc=True, reserve_rate=0.0)
+    assert held[0] > 0, "no write of whole words was granted"

@@ -13,6 +13,7 @@ module ydm_port_arb_harness
     input logic [NUM_PORTS-1:0] wr_req_valid_i,
     input wr_piece_t [NUM_PORTS-1:0] wr_req_i,
     output logic [NUM_PORTS-1:0] wr_gnt_o,
+    input logic ecc_en_i,
     input logic intake_block_i,
     input logic rdq_ok_i,
     input logic wrq_ok_i,
@@ -21,8 +22,12 @@ module ydm_port_arb_harness
     input logic [NUM_PORTS-1:0] rb_quota_ok_i,
     output logic rb_alloc_o,
     output logic [PORT_W-1:0] rb_alloc_port_o,
+    input logic reserve_ok_i,
+    input logic [RB_IDX_W-1:0] reserve_line_i,
+    output logic reserve_alloc_o,
     output logic ins_valid_o,
     output ins_req_t ins_o,
+    output logic ins_fill_o,
     output logic fast_valid_o,
     output dram_addr_t fast_addr_o
 );
@@ -53,6 +58,7 @@ module ydm_port_arb_harness
       .wr_req_valid_i (wr_req_valid_i),
       .wr_req_i       (wr_req_i),
       .wr_gnt_o       (wr_gnt_o),
+      .ecc_en_i       (ecc_en_i),
       .intake_block_i (intake_block_i),
       .rdq_ok_i       (rdq_ok_i),
       .wrq_ok_i       (wrq_ok_i),
@@ -61,8 +67,12 @@ module ydm_port_arb_harness
       .rb_quota_ok_i  (rb_quota_ok_i),
       .rb_alloc_o     (rb_alloc_o),
       .rb_alloc_port_o(rb_alloc_port_o),
+      .reserve_ok_i   (reserve_ok_i),
+      .reserve_line_i (reserve_line_i),
+      .reserve_alloc_o(reserve_alloc_o),
       .ins_valid_o    (ins_valid_o),
       .ins_o          (ins_o),
+      .ins_fill_o     (ins_fill_o),
       .fast_valid_o   (fast_valid_o),
       .fast_addr_o    (fast_addr_o)
   );
