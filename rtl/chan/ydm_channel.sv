@@ -90,6 +90,9 @@ module ydm_channel
   logic [PORT_W-1:0]         rb_alloc_port;
   logic                      ins_valid;
   ins_req_t                  ins;
+  logic                      reserve_ok;
+  logic [RB_IDX_W-1:0]       reserve_line;
+  logic                      reserve_alloc;
   logic                      fast_valid;
   dram_addr_t                fast_addr;
 
@@ -130,6 +133,7 @@ module ydm_channel
   logic                      fwd_req_valid;
   logic [WRQ_W-1:0]          fwd_req_slot;
   rb_owner_t                 fwd_req_owner;
+  logic [ECC_WORDS-1:0]      fwd_req_need;
   logic                      fwd_req_ready;
   logic                      fwd_done;
   logic [WRQ_W-1:0]          fwd_done_slot;
@@ -186,10 +190,34 @@ module ydm_channel
   rb_owner_t                 rd_fill_owner;
   logic [PIECE_W-1:0]        rd_fill_data;
   logic                      rd_fill_error;
+  logic [ECC_WORDS-1:0]      rd_fill_poison;
   logic                      fwd_fill_valid;
   rb_owner_t                 fwd_fill_owner;
   logic [PIECE_W-1:0]        fwd_fill_data;
+  logic [ECC_WORDS-1:0]      fwd_fill_poison;
   logic                      fwd_fill_ready;
+
+  // merge step of partial writes
+  logic                                 merge_hole;
+  logic                                 merge_fill_valid;
+  rb_owner_t                            merge_fill;
+  logic [ECC_WORDS-1:0]                 merge_fill_poison;
+  logic                                 merge_line_req;
+  logic [RB_IDX_W-1:0]                  merge_line;
+  logic                                 merge_line_gnt;
+  logic                                 merge_slot_rd_req;
+  logic [WRQ_W-1:0]                     merge_slot_rd;
+  logic                                 merge_slot_rd_gnt;
+  wr_line_t                             merge_slot_data;
+  logic                                 merge_slot_wr_req;
+  logic [WRQ_W-1:0]                     merge_slot_wr;
+  wr_line_t                             merge_slot_line;
+  logic                                 merge_slot_wr_gnt;
+  logic [WRQ_DEPTH-1:0][ECC_WORDS-1:0]  poison;
+
+  logic ecc_en;
+
+  assign ecc_en = cfg_i.map.ecc_en;
 
   logic chan_idle;
   logic req_pending;
@@ -275,7 +303,8 @@ module ydm_channel
     .wr_req_valid_i (wr_req_valid_i),
     .wr_req_i       (wr_req_i),
     .wr_gnt_o       (wr_gnt_o),
-    .intake_block_i (intake_block || span_stop_q),
+    .ecc_en_i       (ecc_en),
+    .intake_block_i (intake_block || span_stop_q || merge_hole),
     .rdq_ok_i       (rdq_ok),
     .wrq_ok_i       (wrq_ok),
     .rb_line_ok_i   (rb_line_ok),
@@ -283,8 +312,15 @@ module ydm_channel
     .rb_quota_ok_i  (rb_quota_ok),
     .rb_alloc_o     (rb_alloc),
     .rb_alloc_port_o(rb_alloc_port),
+    .reserve_ok_i   (reserve_ok),
+    .reserve_line_i (reserve_line),
+    .reserve_alloc_o(reserve_alloc),
     .ins_valid_o    (ins_valid),
     .ins_o          (ins),
+    // the queues do not make fill entries yet
+    /* verilator lint_off PINCONNECTEMPTY */
+    .ins_fill_o     (),
+    /* verilator lint_on PINCONNECTEMPTY */
     .fast_valid_o   (fast_valid),
     .fast_addr_o    (fast_addr)
   );
@@ -512,7 +548,6 @@ module ydm_channel
   ecc_slot_t [1:0]           ecc_slot;
   ecc_slot_t [1:0]           ecc_slot_phy;
   ecc_wr_t                   ecc_wr;
-  logic                      ecc_en;
   logic                      ecc_retire;
   logic                      ecc_fill;
   logic [PIECE_W-1:0]        ecc_fill_data;
@@ -525,8 +560,11 @@ module ydm_channel
   logic [ECC_WORD_W-1:0]     ecc_check;
   ecc_event_t                ecc_event;
 
-  assign ecc_en   = cfg_i.map.ecc_en;
   assign ecc_slot = '0;
+
+  // Forwards do not yet carry the words that their read needs, and no fill entry is made,
+  // so no slot holds a poisoned word and the need is left at zero.
+  assign fwd_req_need = '0;
   assign ecc_wr   = '0;
 
   ydm_ecc_read u_ecc_read (
@@ -581,6 +619,7 @@ module ydm_channel
     .rd_fill_owner_o   (rd_fill_owner),
     .rd_fill_data_o    (rd_fill_data),
     .rd_fill_error_o   (rd_fill_error),
+    .rd_fill_poison_o  (rd_fill_poison),
     .ecc_retire_o      (ecc_retire),
     .ecc_fill_o        (ecc_fill),
     .ecc_fill_data_o   (ecc_fill_data),
@@ -615,23 +654,36 @@ module ydm_channel
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .port_cfg_i      (cfg_i.port),
+    .ecc_en_i        (ecc_en),
+    .fill_lines_i    (cfg_i.ecc.fill_lines),
     .rb_alloc_i      (rb_alloc),
     .rb_alloc_port_i (rb_alloc_port),
     .rb_line_ok_o    (rb_line_ok),
     .rb_free_line_o  (rb_free_line),
     .rb_quota_ok_o   (rb_quota_ok),
+    .reserve_alloc_i (reserve_alloc),
+    .reserve_ok_o    (reserve_ok),
+    .reserve_line_o  (reserve_line),
     .rd_fill_valid_i (rd_fill_valid),
     .rd_fill_owner_i (rd_fill_owner),
     .rd_fill_data_i  (rd_fill_data),
     .rd_fill_error_i (rd_fill_error),
+    .rd_fill_poison_i(rd_fill_poison),
     .fwd_fill_valid_i(fwd_fill_valid),
     .fwd_fill_owner_i(fwd_fill_owner),
     .fwd_fill_data_i (fwd_fill_data),
+    .fwd_fill_poison_i(fwd_fill_poison),
     .fwd_fill_ready_o(fwd_fill_ready),
     .fill_valid_o    (rb_fill_valid_o),
     .fill_o          (rb_fill_o),
     .fill_data_o     (rb_fill_data_o),
     .fill_error_o    (rb_fill_error_o),
+    .merge_fill_valid_o (merge_fill_valid),
+    .merge_fill_o       (merge_fill),
+    .merge_fill_poison_o(merge_fill_poison),
+    .merge_rd_req_i  (merge_line_req),
+    .merge_rd_line_i (merge_line),
+    .merge_rd_gnt_o  (merge_line_gnt),
     .rd_req_i        (rb_rd_req_i),
     .rd_line_i       (rb_rd_line_i),
     .rd_gnt_o        (rb_rd_gnt_o),
@@ -661,13 +713,60 @@ module ydm_channel
     .fwd_req_valid_i   (fwd_req_valid),
     .fwd_req_slot_i    (fwd_req_slot),
     .fwd_req_owner_i   (fwd_req_owner),
+    .fwd_req_need_i    (fwd_req_need),
     .fwd_req_ready_o   (fwd_req_ready),
     .fwd_done_o        (fwd_done),
     .fwd_done_slot_o   (fwd_done_slot),
     .fwd_fill_valid_o  (fwd_fill_valid),
     .fwd_fill_owner_o  (fwd_fill_owner),
     .fwd_fill_data_o   (fwd_fill_data),
-    .fwd_fill_ready_i  (fwd_fill_ready)
+    .fwd_fill_poison_o (fwd_fill_poison),
+    .fwd_fill_ready_i  (fwd_fill_ready),
+    .poison_i          (poison),
+    .merge_rd_req_i    (merge_slot_rd_req),
+    .merge_rd_slot_i   (merge_slot_rd),
+    .merge_rd_gnt_o    (merge_slot_rd_gnt),
+    .merge_rd_data_o   (merge_slot_data),
+    .merge_wr_req_i    (merge_slot_wr_req),
+    .merge_wr_slot_i   (merge_slot_wr),
+    .merge_wr_line_i   (merge_slot_line),
+    .merge_wr_gnt_o    (merge_slot_wr_gnt)
+  );
+
+  ydm_ecc_merge #(
+    .WRQ_DEPTH(WRQ_DEPTH)
+  ) u_ecc_merge (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .enable_i      (ecc_en),
+    .fill_valid_i  (merge_fill_valid),
+    .fill_i        (merge_fill),
+    .fill_poison_i (merge_fill_poison),
+    .line_rd_req_o (merge_line_req),
+    .line_rd_line_o(merge_line),
+    .line_rd_gnt_i (merge_line_gnt),
+    .line_rd_data_i(rb_rd_data_o),
+    .slot_rd_req_o (merge_slot_rd_req),
+    .slot_rd_slot_o(merge_slot_rd),
+    .slot_rd_gnt_i (merge_slot_rd_gnt),
+    .slot_rd_data_i(merge_slot_data),
+    .slot_wr_req_o (merge_slot_wr_req),
+    .slot_wr_slot_o(merge_slot_wr),
+    .slot_wr_line_o(merge_slot_line),
+    .slot_wr_gnt_i (merge_slot_wr_gnt),
+    .hole_o        (merge_hole),
+    .wb_we_i       (wb_we),
+    .wb_slot_i     (wb_slot),
+    // the check byte store and the fill-pending marks belong to the queues
+    /* verilator lint_off PINCONNECTEMPTY */
+    .check_valid_o (),
+    .check_slot_o  (),
+    .check_o       (),
+    .check_words_o (),
+    .done_o        (),
+    .done_slot_o   (),
+    /* verilator lint_on PINCONNECTEMPTY */
+    .poison_o      (poison)
   );
 
   ydm_counters #(
