@@ -156,17 +156,19 @@ class Bench:
         return True
 
     # ------------------------------------------------------------------ writes
-    def insert_write(self, partial):
-        """Grant a write now: stage 1 next cycle, the buffer write the cycle after."""
+    def insert_write(self, partial, strb=None, plan=None):
+        """Grant a write now: stage 1 next cycle, the buffer write the cycle after. A plan
+        names the fill of a partial write: ("dram", poison) or ("fwd", source slot)."""
         rng = self.rng
         if not self.free_slots:
-            return False
+            return None
         if partial and not self.out("reserve_ok"):
-            return False
+            return None
         slot = self.free_slots.pop(rng.randrange(len(self.free_slots)))
         port = rng.randrange(NUM_PORTS)
         data = rng.getrandbits(512)
-        strb = random_strb(rng, partial)
+        if strb is None:
+            strb = random_strb(rng, partial)
         words = partial_words(strb)
         line = None
         if partial:
@@ -198,21 +200,23 @@ class Bench:
 
             self.at(self.cycle + 1, settled)
             if partial:
-                self.at(self.cycle + rng.randrange(2, 12), lambda: self.start_fill(slot))
+                self.at(self.cycle + rng.randrange(2, 12), lambda: self.start_fill(slot, plan))
 
         self.at(self.cycle + 1, stage1)
         self.at(self.cycle + 2, stage2)
-        return True
+        return slot
 
     def sources(self):
         return [s for s, e in self.slots.items() if e["state"] == "ready"]
 
-    def start_fill(self, slot):
+    def start_fill(self, slot, plan=None):
         """Deliver the fill of a partial write, from the device or forwarded from a slot."""
         rng = self.rng
         entry = self.slots[slot]
         sources = [s for s in self.sources() if s != slot]
-        if sources and rng.random() < 0.4:
+        if plan is not None:
+            sources = [plan[1]] if plan[0] == "fwd" else []
+        if sources and (plan is not None or rng.random() < 0.4):
             source = rng.choice(sources)
             self.slots[source]["forwards"] += 1
             src = self.slots[source]
@@ -223,7 +227,9 @@ class Bench:
         else:
             fill = rng.getrandbits(512)
             poison = 0
-            if rng.random() < 0.3:
+            if plan is not None:
+                poison = plan[1]
+            elif rng.random() < 0.3:
                 poison = rng.getrandbits(8) & entry["words"]
             entry["fill"] = fill
             entry["fill_poison"] = poison
@@ -256,9 +262,9 @@ class Bench:
         self.free_slots.append(slot)
 
     # ------------------------------------------------------------------ return buffer
-    def alloc_port_line(self):
+    def alloc_port_line(self, source=None, need=None):
         if not self.out("rb_line_ok"):
-            return False
+            return None
         line = self.out("rb_free_line")
         assert line < RB_DEPTH - (max(self.fill_lines, 1) if self.ecc_en else 0), \
             f"port line {line} inside the reserve"
@@ -268,9 +274,10 @@ class Bench:
         rng = self.rng
         ptag = rng.randrange(64)
         sources = self.sources()
-        if sources and rng.random() < 0.35:
-            source = rng.choice(sources)
-            need = rng.randrange(1, 256)
+        if source is not None or (sources and rng.random() < 0.35):
+            if source is None:
+                source = rng.choice(sources)
+                need = rng.randrange(1, 256)
             self.slots[source]["forwards"] += 1
             self.forwards.append((source, (port, ptag, line), need))
             error = bool(self.poison[source] & need)
@@ -282,7 +289,7 @@ class Bench:
             error = rng.random() < 0.1
             self.line_expect[line] = (port, ptag, data, error, "dram")
             self.dram_fills.append(((port, ptag, line), data, error))
-        return True
+        return line
 
     def drive_port_reads(self):
         rng = self.rng
@@ -514,3 +521,63 @@ async def reserve_size(dut):
         assert sorted(lines) == list(range(RB_DEPTH - reserve)), \
             f"ecc {ecc_en} fill_lines {fill_lines}: port lines {len(lines)}"
         dut._log.info(f"ecc {ecc_en} fill_lines {fill_lines}: {len(taken)} reserve lines")
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def merge_poison_chain(dut):
+    """A fill that finds word 3 uncorrectable poisons it, a read forwarded from that write gets
+    the error bit only when it needs word 3, a later partial write of word 3 forwarded from it
+    poisons the word again, and a partial write of another word does not."""
+    bench = Bench(dut, 71, 4)
+    await bench.start()
+    bench.read_rate = 0.0
+
+    def quiet():
+        bench.drive_fills()
+
+    async def settle(cycles=40):
+        """Let the work in flight finish."""
+        for _ in range(cycles):
+            await bench.step(quiet)
+
+    def word3_part(low, high):
+        strb = word_bytes(0xFF & ~(1 << 3))
+        for b in range(low, high):
+            strb |= 1 << (24 + b)
+        return strb
+
+    async def once(action):
+        """Run an action in the policy of one cycle and return its result."""
+        result = []
+
+        def policy():
+            bench.drive_fills()
+            result.append(action())
+
+        await bench.step(policy)
+        return result[0]
+
+    await settle(3)
+    first = await once(lambda: bench.insert_write(True, strb=word3_part(0, 4),
+                                                  plan=("dram", 1 << 3)))
+    await settle()
+    assert bench.slots[first]["state"] == "ready" and bench.poison[first] == 1 << 3
+    assert bench.out("poison") >> (8 * first) & BYTE == 1 << 3, "word 3 not poisoned"
+
+    errors = bench.stats["forward_errors"]
+    await once(lambda: bench.alloc_port_line(source=first, need=1 << 3))
+    await once(lambda: bench.alloc_port_line(source=first, need=1 << 5))
+    await settle()
+    assert bench.stats["forward_errors"] == errors + 1, "forward of the poisoned word"
+
+    again = await once(lambda: bench.insert_write(True, strb=word3_part(6, 8),
+                                                  plan=("fwd", first)))
+    other = await once(lambda: bench.insert_write(
+        True, strb=word_bytes(0xFF & ~(1 << 5)) | (0x0F << 40), plan=("fwd", first)))
+    whole = await once(lambda: bench.insert_write(False, strb=(1 << 64) - 1))
+    await settle(80)
+    assert bench.poison[again] == 1 << 3, "a fill forwarded with the poisoned word"
+    assert bench.poison[other] == 0, "a fill that does not need the poisoned word"
+    assert bench.poison[whole] == 0, "a write of whole words"
+    assert not bench.merges and not bench.line_expect
+    dut._log.info(f"poison chain: slots {first} {again} {other} {whole}, {bench.stats}")
