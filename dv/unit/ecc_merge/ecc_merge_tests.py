@@ -26,6 +26,7 @@ RB_DEPTH = 64
 PIECE_BYTES = 64
 WORDS = 8
 WL = 3
+MERGE_BOUND = 12
 BYTE = 0xFF
 
 
@@ -96,9 +97,11 @@ class Bench:
         self.issues = []
         self.last_wr = -100
         self.merges = {}
+        self.lone = {}
         self.stats = dict.fromkeys(
             ["merges", "dram_fills", "fwd_fills", "poisoned_words", "port_reads",
-             "port_forwards", "forward_errors", "issues", "holes", "max_merge_wait"], 0)
+             "port_forwards", "forward_errors", "issues", "holes", "max_merge_wait",
+             "max_lone_wait"], 0)
 
     # ------------------------------------------------------------------ setup
     PULSES = ("ins_s1_valid", "wb_we", "wr_cmd_valid", "wd_start", "rb_alloc", "reserve_alloc",
@@ -318,6 +321,7 @@ class Bench:
             dut.rd_fill_poison.value = extra if reserve else 0
             if reserve:
                 self.merges[ptag] = self.cycle
+                self.lone[ptag] = len(self.merges) == 1
         if self.forwards and self.out("fwd_req_ready"):
             source, (port, ptag, line), need = self.forwards.pop(0)
             dut.fwd_req_valid.value = 1
@@ -328,6 +332,7 @@ class Bench:
             dut.fwd_req_need.value = need
             if self.ecc_en and line >= RB_DEPTH - max(self.fill_lines, 1):
                 self.merges[ptag] = self.cycle
+                self.lone[ptag] = False
 
     # ------------------------------------------------------------------ checks
     def check_outputs(self):
@@ -419,6 +424,11 @@ class Bench:
             self.stats["poisoned_words"] += bin(poison).count("1")
             wait = cycle - self.merges.pop(slot)
             self.stats["max_merge_wait"] = max(self.stats["max_merge_wait"], wait)
+            if self.lone.pop(slot):
+                # a device fill with no other merge waiting, the bound of the specification
+                self.stats["max_lone_wait"] = max(self.stats["max_lone_wait"], wait)
+                assert wait <= MERGE_BOUND, \
+                    f"cycle {cycle}: merge of slot {slot} done {wait} cycles after its fill"
             assert wait <= 20 + 14 * max(self.fill_lines, 1), \
                 f"cycle {cycle}: merge of slot {slot} took {wait} cycles"
 
