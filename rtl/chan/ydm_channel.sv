@@ -763,6 +763,7 @@ module ydm_channel
     .check_slot_o  (),
     .check_o       (),
     .check_words_o (),
+    .check_poison_o(),
     .done_o        (),
     .done_slot_o   (),
     /* verilator lint_on PINCONNECTEMPTY */

@@ -45,6 +45,7 @@ module ydm_ecc_merge
     output logic [            WRQ_W-1:0]                check_slot_o,
     output logic [ECC_PIECE_CHECK_W-1:0]                check_o,
     output logic [        ECC_WORDS-1:0]                check_words_o,
+    output logic [        ECC_WORDS-1:0]                check_poison_o,
     output logic [        WRQ_DEPTH-1:0][ECC_WORDS-1:0] poison_o,
     output logic                                        done_o,
     output logic [            WRQ_W-1:0]                done_slot_o
@@ -189,7 +190,8 @@ module ydm_ecc_merge
     end
   end
 
-  // check bytes, poison pattern for a word whose fill was uncorrectable or poisoned
+  // Check bytes of the merged words. The check byte store applies the poison pattern when it
+  // builds the check WR, so the words to poison are passed beside the code.
   assign encode_valid = (state_q == MERGE_ENCODE);
 
   ydm_ecc_enc #(
@@ -199,7 +201,7 @@ module ydm_ecc_merge
       .rst_ni  (rst_ni),
       .valid_i (encode_valid),
       .data_i  (piece_q.data),
-      .poison_i(current_q.poison & partial_q),
+      .poison_i('0),
       .valid_o (check_ready),
       .check_o (check)
   );
@@ -222,6 +224,7 @@ module ydm_ecc_merge
   assign check_slot_o   = current_q.slot;
   assign check_o        = check;
   assign check_words_o  = partial_q;
+  assign check_poison_o = current_q.poison & partial_q;
   assign done_o         = check_valid_o;
   assign done_slot_o    = current_q.slot;
 
@@ -260,6 +263,7 @@ module ydm_ecc_merge
                                      |-> check_ready)
   `YDM_ASSERT(write_whole_words_a, slot_wr_req_o |-> (whole_words == '1))
   `YDM_ASSERT(write_not_inserted_a, check_valid_o |-> !wb_we_i)
+  `YDM_ASSERT(poison_in_part_a, (check_poison_o & ~check_words_o) == '0)
   `YDM_ASSERT(one_merge_per_entry_a, check_valid_o |-> (poison_q[current_q.slot] == '0))
   if (2 ** WRQ_W > WRQ_DEPTH) begin : g_slot_check
     `YDM_ASSERT(fill_slot_range_a, fill_valid_i |-> (fill_i.ptag[WRQ_W-1:0] < WRQ_W'(WRQ_DEPTH)))

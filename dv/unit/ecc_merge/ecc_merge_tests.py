@@ -407,11 +407,12 @@ class Bench:
             poison = entry["fill_poison"] & words
             assert self.out("check_words") == words, \
                 f"cycle {cycle}: merged words {self.out('check_words'):02x}, expected {words:02x}"
+            assert self.out("check_poison") == poison, \
+                f"cycle {cycle}: poisoned words {self.out('check_poison'):02x}, expected {poison:02x}"
             check = self.out("check")
             for w in range(WORDS):
                 if words >> w & 1:
-                    expected = encode(word_of(merged, w), poison=bool(poison >> w & 1))
-                    assert byte_of(check, w) == expected, \
+                    assert byte_of(check, w) == encode(word_of(merged, w)), \
                         f"cycle {cycle}: check byte of word {w} of slot {slot}"
             entry.update(data=merged, strb=strb, state="merged")
             self.poison[slot] = poison

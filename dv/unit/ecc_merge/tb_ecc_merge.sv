@@ -81,6 +81,7 @@ module tb_ecc_merge
     output logic [            WRQ_W-1:0]         check_slot,
     output logic [ECC_PIECE_CHECK_W-1:0]         check,
     output logic [        ECC_WORDS-1:0]         check_words,
+    output logic [        ECC_WORDS-1:0]         check_poison,
     output logic                                 done,
     output logic [            WRQ_W-1:0]         done_slot,
     output logic [WRQ_DEPTH-1:0][ECC_WORDS-1:0]  poison
@@ -264,6 +265,7 @@ module tb_ecc_merge
       .check_slot_o  (check_slot),
       .check_o       (check),
       .check_words_o (check_words),
+      .check_poison_o(check_poison),
       .poison_o      (poison),
       .done_o        (done),
       .done_slot_o   (done_slot)
