@@ -314,6 +314,36 @@ The decode stage (``ydm_ecc_read_check``) takes the assembled piece in the cycle
 
 The decode stage also forms the channel's error events in the cycle of the return line: the numbers of needed words corrected and uncorrectable, and a log request with the piece address, the first word in error (the lowest uncorrectable word, otherwise the lowest corrected word), its syndrome, its class and the fill flag. Together with the issue events (check RD, data RD with the cache-hit flag, check WR) they form ``ecc_event_t``. ``ydm_ecc_counters`` registers the events and keeps the five live counters, which follow SNAPSHOT and COUNTER_CLEAR as ``ydm_counters`` does. The register block keeps the first-error log of every channel and sets ``IRQ_STATUS.ECC_UNCORRECTABLE`` from the channels' uncorrectable events.
 
+ECC partial words
+-----------------
+
+A write piece that writes some but not all bytes of a word needs the old bytes of that word. With ``ECC_EN`` set, the port arbiter finds such a piece from its stream head mask, beside the channel compare, and makes it eligible only while the return buffer offers a reserve line and the read queue has room. The grant takes the offered reserve line and registers it in the line field of the insertion request, together with a fill flag and the bytes that the fill reads (the bytes that the partly written words leave). The queues compare those bytes in place of the mask in insertion stage 1, so a fill is forwarded or held exactly as a read with that need would be.
+
+The reserve is the top ``FILL_LINES`` lines of the return buffer (one line when ``FILL_LINES`` is 0). Port reads are offered lines below it, and the reserve has its own offer register, picked again in every cycle from its free lines. The reserve is registered from the static settings, so it changes only in the configuration state, when every line is free.
+
+Insertion stage 2 makes the fill and the write in one cycle. The fill takes the first of two sequence numbers and the write the second. A fill that is not forwarded becomes a read entry with its fill flag set, and its owner carries the reserve line and, in the tag field, the write's slot, because a fill returns nothing to a port. The write is marked fill-pending, which keeps it unready and refused, so it serves no forward and takes no merge. A fill's data RD carries the fill flag in its ``ecc_slot_t`` and its needed words are the partly written words, so the decode stage counts, logs and reports exactly those words.
+
+The return buffer sends a fill of a reserve line to the merge step instead of the ports, with the words that are poisoned: the uncorrectable needed words of a data RD, or, for a forward, the poison bits of the source slot that the fill needs. ``ydm_ecc_merge`` queues completed fills in order and merges one at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Step
+     - Action
+   * - slot read
+     - The write's slot is read through the write data buffer's read port, in a cycle without a write fetch, ahead of forward copies.
+   * - line read
+     - The reserve line is read through the return buffer's read port, in a cycle that port read-out leaves free or, after one cycle of waiting, ahead of it. The read frees the line.
+   * - merge
+     - The line's bytes fill the unwritten bytes of the partly written words, whose strobes are then all set.
+   * - encode
+     - The check bytes of the merged words are registered.
+   * - write back
+     - The slot is written through the write data buffer's write port in a cycle without an insertion write. While the merge waits for the port, it closes the arbiter, so the port is free two cycles later. The check byte store takes the check bytes of the merged words and their poison, and the write's fill-pending mark is cleared.
+
+The merge step keeps a poison bit per word of every slot, cleared by any insertion write to the slot and set by the merge. The forward engine reads the bits of its source slot when it reads the slot, masked with the words that the read or fill needs, and a poisoned word sets the error bit of a port line. The check byte store applies the poison pattern when it builds a check WR, so the merge passes the code of the merged data and the poisoned words apart.
+
 Verification access
 -------------------
 

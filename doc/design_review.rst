@@ -216,7 +216,7 @@ The inline ECC plan (code and layout, data and check WRs with gathered check WRs
      - Word 3 of piece A has a double-bit error. The fill of partial write W finds it and the merge poisons word 3. A read of word 3 is forwarded from W without decode and gets corrupt bytes with OKAY. The fill of a second partial write is forwarded from W, and its merge encodes the corrupt word with valid check bytes.
      - silent data corruption
      - Each write entry keeps a poison bit per word, set by a fill that finds or receives a poisoned word and cleared only by a write of the whole word. A forward that copies a poisoned word gives the read SLVERR, and a fill that receives one poisons the word again.
-     - top-level test of an injected double-bit error under a chain of partial writes and forwarded reads
+     - top-level test of an injected double-bit error under a chain of partial writes and forwarded reads (``EccPoisonChain``), and the merge unit case of a poisoned word passed down a chain of partial writes and forwards (``merge_poison_chain``)
    * - DR27
      - The oldest urgent entry W has issued its data WR in group G. A younger ready write of G waits behind twenty urgent row hits elsewhere, and W's check WR waits for it, so W misses its bound while it holds write mode and every read stops.
      - starvation
