@@ -323,7 +323,7 @@ The reserve is the top ``FILL_LINES`` lines of the return buffer (one line when 
 
 Insertion stage 2 makes the fill and the write in one cycle. The fill takes the first of two sequence numbers and the write the second. A fill that is not forwarded becomes a read entry with its fill flag set, and its owner carries the reserve line and, in the tag field, the write's slot, because a fill returns nothing to a port. The write is marked fill-pending, which keeps it unready and refused, so it serves no forward and takes no merge. A fill's data RD carries the fill flag in its ``ecc_slot_t`` and its needed words are the partly written words, so the decode stage counts, logs and reports exactly those words.
 
-The return buffer sends a fill of a reserve line to the merge step instead of the ports, with the words that are poisoned: the uncorrectable needed words of a data RD, or, for a forward, the poison bits of the source slot that the fill needs. ``ydm_ecc_merge`` queues completed fills in order and merges one at a time.
+The return buffer sends a fill of a reserve line to the merge step instead of the ports, with the words that are poisoned: the uncorrectable needed words of a data RD, or, for a forward, the poison bits of the source slot that the fill needs. ``ydm_ecc_merge`` queues completed fills in order and merges one at a time, starting the next one in the cycle after a write back.
 
 .. list-table::
    :header-rows: 1
@@ -334,11 +334,9 @@ The return buffer sends a fill of a reserve line to the merge step instead of th
    * - slot read
      - The write's slot is read through the write data buffer's read port, in a cycle without a write fetch, ahead of forward copies.
    * - line read
-     - The reserve line is read through the return buffer's read port, in a cycle that port read-out leaves free or, after one cycle of waiting, ahead of it. The read frees the line.
-   * - merge
-     - The line's bytes fill the unwritten bytes of the partly written words, whose strobes are then all set.
-   * - encode
-     - The check bytes of the merged words are registered.
+     - The slot's data is registered, and the reserve line is read through the return buffer's read port in a cycle that port read-out leaves free or, after one cycle of waiting, ahead of it. The read frees the line.
+   * - merge and encode
+     - The line's bytes fill the unwritten bytes of the partly written words, whose strobes are then all set, and the check bytes of the merged words are registered with the merged piece.
    * - write back
      - The slot is written through the write data buffer's write port in a cycle without an insertion write. While the merge waits for the port, it closes the arbiter, so the port is free two cycles later. The check byte store takes the check bytes of the merged words and their poison, and the write's fill-pending mark is cleared.
 

@@ -814,7 +814,7 @@ A piece that writes a word in part makes two queue entries, a fill read of its p
 
 A read or fill whose latest matching write is still waiting for its own fill is not forwarded from that write. It waits until the write's check WR has issued and is then served by the device, and a write that writes the whole piece behind such a write is queued behind it rather than merged into it.
 
-Merges are made one at a time, in the order in which the fills' data reaches their reserve lines. A merge ends within 12 cycles of its fill's data when no other merge is waiting, and each merge waiting ahead of it adds at most 12 cycles. To keep this bound, a merge that has waited one cycle for the return buffer's read port takes that port for one cycle ahead of the ports' read-out, and a merge that waits for the write data buffer stops the arbiter's grants of the channel for at most three cycles.
+Merges are made one at a time, in the order in which the fills' data reaches their reserve lines. A merge ends within 10 cycles of its fill's data when no other merge is waiting, and each merge waiting ahead of it adds at most 9 cycles. To keep this bound, a merge that has waited one cycle for the return buffer's read port takes that port for one cycle ahead of the ports' read-out, and a merge that waits for the write data buffer stops the arbiter's grants of the channel for at most three cycles.
 
 A fill decodes the words that its write writes in part. When one of them is uncorrectable, poisoned included, that word is poisoned: the write's data WR writes the merged bytes as they are, and its check WR writes the poison pattern for that word. The error is counted and logged and the interrupt is raised as for a read (Errors). A fill forwarded from a queued write in which a word that the fill needs is poisoned poisons that word again, and is neither counted nor logged. A word stays poisoned until a write that writes all eight of its bytes gives it valid check bytes. Poisoned data is never written with valid check bytes.
 

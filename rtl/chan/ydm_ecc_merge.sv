@@ -63,11 +63,9 @@ module ydm_ecc_merge
   typedef enum logic [2:0] {
     MERGE_IDLE     = 3'd0,
     MERGE_SLOT_RD  = 3'd1,
-    MERGE_SLOT_CAP = 3'd2,
-    MERGE_LINE_RD  = 3'd3,
-    MERGE_LINE_CAP = 3'd4,
-    MERGE_ENCODE   = 3'd5,
-    MERGE_WRITE    = 3'd6
+    MERGE_LINE_RD  = 3'd2,
+    MERGE_LINE_CAP = 3'd3,
+    MERGE_WRITE    = 3'd4
   } merge_state_e;
 
   merge_state_e state_d, state_q;
@@ -85,11 +83,14 @@ module ydm_ecc_merge
   logic check_ready;
   logic [ECC_PIECE_CHECK_W-1:0] check;
   logic hole_q;
+  logic slot_fresh_q;
+  logic write_done;
   logic [WRQ_DEPTH-1:0][ECC_WORDS-1:0] poison_q;
 
   // completed fills, at most one per reserve line
   assign pending_in  = '{line: fill_i.line, slot: fill_i.ptag[WRQ_W-1:0], poison: fill_poison_i};
-  assign pending_pop = (state_q == MERGE_IDLE) && !pending_empty;
+  assign write_done  = (state_q == MERGE_WRITE) && slot_wr_gnt_i;
+  assign pending_pop = ((state_q == MERGE_IDLE) || write_done) && !pending_empty;
 
   ydm_fifo #(
       .data_t(pending_t),
@@ -121,20 +122,18 @@ module ydm_ecc_merge
       end
       MERGE_SLOT_RD: begin
         if (slot_rd_gnt_i) begin
-          state_d = MERGE_SLOT_CAP;
+          state_d = MERGE_LINE_RD;
         end
       end
-      MERGE_SLOT_CAP: state_d = MERGE_LINE_RD;
       MERGE_LINE_RD: begin
         if (line_rd_gnt_i) begin
           state_d = MERGE_LINE_CAP;
         end
       end
-      MERGE_LINE_CAP: state_d = MERGE_ENCODE;
-      MERGE_ENCODE: state_d = MERGE_WRITE;
+      MERGE_LINE_CAP: state_d = MERGE_WRITE;
       MERGE_WRITE: begin
         if (slot_wr_gnt_i) begin
-          state_d = MERGE_IDLE;
+          state_d = pending_empty ? MERGE_IDLE : MERGE_SLOT_RD;
         end
       end
       default: state_d = MERGE_IDLE;
@@ -147,13 +146,15 @@ module ydm_ecc_merge
       current_q <= '0;
       partial_q <= '0;
       hole_q    <= 1'b0;
+      slot_fresh_q <= 1'b0;
     end else begin
       state_q <= state_d;
-      hole_q  <= (state_q == MERGE_WRITE) && !slot_wr_gnt_i;
+      hole_q <= (state_q == MERGE_WRITE) && !slot_wr_gnt_i;
+      slot_fresh_q <= (state_q == MERGE_SLOT_RD) && slot_rd_gnt_i;
       if (pending_pop) begin
         current_q <= pending_head;
       end
-      if (state_q == MERGE_SLOT_CAP) begin
+      if (slot_fresh_q) begin
         partial_q <= partial;
       end
     end
@@ -182,8 +183,10 @@ module ydm_ecc_merge
     end
   end
 
+  // The slot's data is taken in the cycle after its read, which is the first cycle that waits
+  // for the line, and the line's data is merged in the cycle after the line read.
   always_ff @(posedge clk_i) begin
-    if (state_q == MERGE_SLOT_CAP) begin
+    if (slot_fresh_q) begin
       piece_q <= slot_rd_data_i;
     end else if (state_q == MERGE_LINE_CAP) begin
       piece_q <= merged;
@@ -192,7 +195,7 @@ module ydm_ecc_merge
 
   // Check bytes of the merged words. The check byte store applies the poison pattern when it
   // builds the check WR, so the words to poison are passed beside the code.
-  assign encode_valid = (state_q == MERGE_ENCODE);
+  assign encode_valid = (state_q == MERGE_LINE_CAP);
 
   ydm_ecc_enc #(
       .REGISTERED(1'b1)
@@ -200,7 +203,7 @@ module ydm_ecc_merge
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .valid_i (encode_valid),
-      .data_i  (piece_q.data),
+      .data_i  (merged.data),
       .poison_i('0),
       .valid_o (check_ready),
       .check_o (check)
@@ -259,7 +262,7 @@ module ydm_ecc_merge
 
   `YDM_ASSERT(pending_room_a, fill_valid_i |-> !pending_full)
   `YDM_ASSERT(off_idle_a, !enable_i |-> !fill_valid_i && (state_q == MERGE_IDLE))
-  `YDM_ASSERT(encode_before_write_a, (state_q == MERGE_WRITE) && $past(state_q == MERGE_ENCODE)
+  `YDM_ASSERT(encode_before_write_a, (state_q == MERGE_WRITE) && $past(state_q == MERGE_LINE_CAP)
                                      |-> check_ready)
   `YDM_ASSERT(write_whole_words_a, slot_wr_req_o |-> (whole_words == '1))
   `YDM_ASSERT(write_not_inserted_a, check_valid_o |-> !wb_we_i)

@@ -26,7 +26,7 @@ RB_DEPTH = 64
 PIECE_BYTES = 64
 WORDS = 8
 WL = 3
-MERGE_BOUND = 12
+MERGE_BOUND = 10
 BYTE = 0xFF
 
 
@@ -430,7 +430,7 @@ class Bench:
                 self.stats["max_lone_wait"] = max(self.stats["max_lone_wait"], wait)
                 assert wait <= MERGE_BOUND, \
                     f"cycle {cycle}: merge of slot {slot} done {wait} cycles after its fill"
-            assert wait <= 20 + 14 * max(self.fill_lines, 1), \
+            assert wait <= MERGE_BOUND + 9 * max(self.fill_lines, 1) + 8, \
                 f"cycle {cycle}: merge of slot {slot} took {wait} cycles"
 
 
