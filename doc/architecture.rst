@@ -71,12 +71,18 @@ Hierarchy
    * - ``ydm_ecc_read_check``
      - one per channel, in ``ydm_phy_if``
      - Decode stage of read data (two ``ydm_ecc_dec``), error bit and error events
+   * - ``ydm_ecc_wcheck``
+     - one per channel
+     - Encode stage and check bytes of the write slots, check WR payload and injection
    * - ``ydm_counters``
      - one per channel
      - Performance counters and snapshot
    * - ``ydm_ecc_counters``
      - one per channel
      - ECC counters and snapshot
+   * - ``ydm_ecc_zero``
+     - one per channel
+     - Zero fill of the programmed rows after each initialization with ECC on
    * - ``ydm_regs``, ``ydm_opctl``
      - 1 each
      - APB4 register block (word layouts of its registers in ``ydm_regs_pkg``), global coordinator of initialization, switches and drain
@@ -171,7 +177,7 @@ An idle read would lose its fast-path ACT to any refresh issued in the few cycle
 Inline ECC codec
 ----------------
 
-The codec is used only with inline ECC. The decoder sits in the decode stage of the read side (ECC read side, below), and no build instantiates the encoder yet. ``ydm_ecc_enc`` computes the eight check bytes of a piece and ``ydm_ecc_dec`` checks and corrects one 256-bit beat of four words. Both take the H matrix from ``ydm_ecc_pkg``, where it is written out as a table of 64 columns. Check bit r of a word is the XOR of the 26 data bits whose column has bit r set. The poison bit of the encoder and the stored check bit of the decoder enter the same tree, so every check and syndrome bit is a tree of 27 inputs and five levels of two-input XOR. The tree is built from the covered bits listed in ``ECC_TAPS``, because a tree over the masked 64-bit word keeps six levels after its constant inputs are removed. Mapped by Yosys without ABC, the longest decoder path runs through 25 simple gates from a data bit to the result flops (syndrome, column compare, status).
+The codec is used only with inline ECC. The decoder sits in the decode stage of the read side and the encoder in the encode stage of the write side (ECC read side and ECC write side, below). ``ydm_ecc_enc`` computes the eight check bytes of a piece and ``ydm_ecc_dec`` checks and corrects one 256-bit beat of four words. Both take the H matrix from ``ydm_ecc_pkg``, where it is written out as a table of 64 columns. Check bit r of a word is the XOR of the 26 data bits whose column has bit r set. The poison bit of the encoder and the stored check bit of the decoder enter the same tree, so every check and syndrome bit is a tree of 27 inputs and five levels of two-input XOR. The tree is built from the covered bits listed in ``ECC_TAPS``, because a tree over the masked 64-bit word keeps six levels after its constant inputs are removed. Mapped by Yosys without ABC, the longest decoder path runs through 25 simple gates from a data bit to the result flops (syndrome, column compare, status).
 
 The encoder inverts the low seven bits of the check byte of a word whose poison input is set. The stored check byte of a poisoned word is then the encoded byte XOR ``8'h7F``, and that word decodes as uncorrectable whatever its data, also with one more flipped bit. ``REGISTERED`` selects where the check bytes appear. With 1 (the default) they are registered and follow the data by one cycle, which is the encode stage after insertion stage 2 and in the merge step. With 0 the encoder is only the XOR trees and the enclosing stage registers their result.
 
@@ -217,7 +223,7 @@ Every column has odd weight, so two flipped bits give an even syndrome that is n
 ECC cache
 ---------
 
-``ydm_ecc_cache`` keeps the check pieces of up to 16 ECC groups of one channel, fully associative. A line has a valid bit, a tag (``ecc_group_t``: bank, row and column bits 5:3), a pin count and the 64 check bytes of the group. The channel instantiates it inside ``ydm_ecc_read`` (ECC read side, below). The read queue does not use ``ydm_ecc_cache_window`` yet, so ``make lint`` and ``make elab`` check it as a top of its own.
+``ydm_ecc_cache`` keeps the check pieces of up to 16 ECC groups of one channel, fully associative. A line has a valid bit, a tag (``ecc_group_t``: bank, row and column bits 5:3), a pin count and the 64 check bytes of the group. The channel instantiates it inside ``ydm_ecc_read`` (ECC read side, below), and insertion stage 2 of the queues instantiates ``ydm_ecc_cache_window``.
 
 Insertion stage 1 compares the piece's group with the 16 tags and registers the hit and the line for stage 2. A check RD retags a line at the end of its cycle, so the lookup misses the check RDs of its own cycle and of the stage 2 cycle. The queue entries follow the broadcasts from the cycle after stage 2, and stage 2 corrects its registered result with ``ydm_ecc_cache_window``. It applies the allocation of the previous cycle (``alloc_prev_o``) and then that of the current cycle (``alloc_o``). An allocation of the piece's group gives a hit on the new line, and an allocation of the piece's line to another group drops the hit. A check RD retags exactly one line, so the result equals a lookup of the tags at the end of the stage 2 cycle.
 
@@ -280,6 +286,15 @@ A flush (``flush_i``) empties the cache at the start of every initialization. It
 
 At most one RD issues per cycle. ``MAX_READS`` (64, the depth of the in-order FIFO) sets the width of the pin counts. The tag compares, the victim choice and ``alloc_o`` are combinational from the command slot register and the cache's own registers. The victim is the oldest unpinned line of a 16-entry age matrix. Assertions check that no group is held by two lines, that a hit names a valid line, that a new allocation takes an unpinned line and that pin counts never underflow or pass ``MAX_READS``.
 
+Read queue and check RDs
+------------------------
+
+With ``ECC_EN`` set, every read entry holds four more fields: check-ready, its cache line, a flag that it has issued a check RD of its own, and the words it needs (word ``i`` when any byte ``8i`` to ``8i + 7`` of its byte-need mask is set). Insertion stage 1 of ``ydm_txq_ins`` sends the piece's group to the cache beside the queue CAMs, from the registered grant, and registers the hit and the line. Stage 2 resolves them through ``ydm_ecc_cache_window`` and writes them into the new entry. From the next cycle the entry follows the broadcasts of ``ydm_txq_rd``. A check RD on the slots sets check-ready and the new line in every read of its group, and the line it takes from another group clears check-ready in every read that names that line. A queued read therefore has check-ready exactly when its group holds a line, and then names it (``ecc_line_held_a`` in the channel).
+
+A read without check-ready is ready only while the cache has an unpinned line (``alloc_ready_o``), and this is folded into ``rd_ready_o``, so the mode, batch, row and progress rules treat the check RD as an ordinary CAS of the entry. Stage 2 of the scheduler decides the kind of RD from the picked entry's current check-ready bit, not from the stage 1 copy. The check RD goes to column ``{3'b111, c[5:3]}`` of the same bank and row, and its entry stays queued. A data RD carries the entry's line, its needed words and the hit flag (no check RD of its own), and frees the entry. ``rd_pick_valid_o`` is raised for both kinds and ``rd_pick_check_o`` marks a check RD, so the queue frees an entry, counts it and clears WAR bits only on a data RD.
+
+Stage 2 masks every CAS candidate in the cycle after a CAS, so no read is picked while a RD is on the slots (``rd_pick_after_broadcast_a``). The entry bits that stage 2 reads then already hold the broadcast of every check RD issued, and the cache's pin counts already hold every RD issued, so a picked read of a group just fetched issues its data RD and ``alloc_ready_o`` needs no correction for a check RD on the slots. Three signals are added to the paths of stage 2. The free-line flag enters each read's ready bit, beside the other candidate terms. The check-ready bit, the line and the needed words are selected by the pick's one-hot vector, beside the address. A 2:1 multiplexer on the column follows the pick.
+
 ECC read side
 -------------
 
@@ -313,6 +328,30 @@ Every piece lasts at least two cycles on the data bus, so the check bytes of a d
 The decode stage (``ydm_ecc_read_check``) takes the assembled piece in the cycle of its last read data, decodes its eight words against the eight check bytes with two beat decoders (``ydm_ecc_dec``), and registers the result, so the return buffer write and the cut-through see the line one cycle later than with ECC off. With ECC off both decoders are bypassed combinationally and add no cycle. Corrected data goes on to the return line. A needed word that decodes as uncorrectable (the poison pattern included) sets the error bit of the line, ``rb_fill_error_o`` of the channel, which travels with the fill owner to the ports. The owner port's tag table raises that tag's response to ``SLVERR``, the same field that carries ``DECERR`` for an out-of-range piece, so the R sequencer sends ``SLVERR`` on every beat of the piece, read out or cut through. A check RD's data goes to the cache only and never to a return line. MRR data is not decoded.
 
 The decode stage also forms the channel's error events in the cycle of the return line: the numbers of needed words corrected and uncorrectable, and a log request with the piece address, the first word in error (the lowest uncorrectable word, otherwise the lowest corrected word), its syndrome, its class and the fill flag. Together with the issue events (check RD, data RD with the cache-hit flag, check WR) they form ``ecc_event_t``. ``ydm_ecc_counters`` registers the events and keeps the five live counters, which follow SNAPSHOT and COUNTER_CLEAR as ``ydm_counters`` does. The register block keeps the first-error log of every channel and sets ``IRQ_STATUS.ECC_UNCORRECTABLE`` from the channels' uncorrectable events.
+
+ECC write side
+--------------
+
+With ``ECC_EN`` set, the pick of a write entry issues its data WR, and the entry stays queued with its check-pending bit set. Its next pick issues the check WR of its group, at column ``{3'b111, col[5:3]}`` of the same bank and row, and frees every entry that the check WR carries. The queue shows the two states as one entry to the scheduler, so the batch, mode, row and progress rules count a check WR as an ordinary WR of that entry. ``wr_check_o`` tells the scheduler which CAS the entry issues, and ``ydm_sched_issue`` sets the column and the check flag of the ECC slot.
+
+Each write entry has a row of the group matrix, which marks the other entries of its ECC group (bank, row and column bits 5:3). Insertion stage 1 compares the group beside the address CAM, and stage 2 adds the piece ahead of it, as it does for the address. A new entry writes its own row and its column in every other row, so a freed entry leaves no stale bit once its slot is reused.
+
+The check WR carries its gather vector: the picked entry and every check-pending entry of its group, less any entry that is pinned or that insertion stage 2 pins or holds in the same cycle (DR25). Those stay check-pending and issue a check WR of their own later. The gather vector clears the valid bits at the end of the pick cycle and is registered. The registered vector frees the slots one cycle later, releases the reads held on the carried writes and clears the chains on them, and the count drops for the carried entries other than the picked one only then, so ``wr_count_o`` may exceed the valid entries for one cycle. A write whose data WR has issued takes no merge. A check-pending entry is not ready while ``ecc_wr_ready_o`` of the PHY interface is low, and while another entry of its group is ready for its data WR, unless the entry or a check-pending entry of its group is urgent (DR27). That wait bit is registered from the queue state, so it follows the urgency with one cycle of delay. A fill-pending bit per entry (clear until fills are built) makes an entry not ready.
+
+``ydm_ecc_wcheck`` holds, per write slot, eight check bytes, eight word-written bits and eight poison bits. The encode stage (``ydm_ecc_enc``, registered) takes the staging line as the write data buffer writes it in insertion stage 2 and writes the check bytes of the words that the piece writes whole one cycle later. A new entry replaces the written bits, and a merge adds its whole words to them. An entry can issue its data WR two cycles after insertion stage 2 at the earliest and be carried by a check WR only after that, so its check bytes are in place in time (``gathered_encoded_a``).
+
+In the cycle that the check WR is on the slots, the registered gather vector selects one entry per 8-byte lane, at lane ``col[2:0]`` of the entry (``one_write_per_lane_a``). The lane carries the entry's check bytes, with ``8'h7F`` XORed into a poisoned word, and the enable of its written words. While ``ECC_INJECT.ARM`` names the channel and the channel's ``INIT_DONE`` is set, the injection inverts ``BIT_A``, and ``BIT_B`` with ``TWO_BITS``, in every enabled byte, and ``inject_done_o`` tells the register block to clear ``ARM``. The zero fill runs before ``INIT_DONE`` rises, so its check WRs are never corrupted. The payload goes to the PHY interface's check WR FIFO and, registered, to the write data buffer. The buffer sends it instead of a slot read, with the enables as strobes, and does not read the buffer for a check WR. With ECC on, the buffer widens the strobes of a data WR to whole words.
+
+ECC zero fill
+-------------
+
+``ydm_ecc_zero`` arms at the coordinator's start of an initialization when ``ECC_EN`` is set and ``INIT_ROWS`` is not zero, and takes the number of rows then, limited to 2^18. Once the channel's sequencer is no longer busy it presents one write piece per cycle to the port arbiter. The arbiter grants it whenever the write queue has room and registers it as a write with a full mask, port 0 and QoS 0. The channel registers the grant beside the arbiter's, and the write data buffer takes a zero line with every strobe set instead of a port's staging line in insertion stage 2. The piece then follows the ordinary write path, so the encode stage, the check-pending state and the check WR treat it as any other full write. It takes no port quota and no port is told of it, so no B response is sent.
+
+The order runs the column bits 2:0 fastest, then the bank group, the bank, the column bits 5:3 and the row. The eight pieces of a group therefore arrive back to back and share one check WR, and neighbouring groups lie in different bank groups and banks, so up to six groups (three in the small build) are written in parallel. The data bus carries nine CASes per group. A fill of two rows on the small build at point 0 issued its 1,792 data WRs and 224 check WRs in 4,202 cycles, 35 refreshes included.
+
+While the fill runs, the channel blocks the port streams at its arbiter, keeps the sequencer's idle timers from starting a power-down, and reports itself busy to the coordinator, so ``STATUS.CFG_STATE`` falls only after every channel's fill. ``CHAN_STATUS.INIT_DONE`` is the sequencer's flag with the fill's busy flag cleared, and the refresh engine and the PHY update arbiter see the sequencer's own flags, so refresh runs and updates are granted during the fill. The check WR injection is allowed only while ``INIT_DONE`` is set, which keeps it off the fill's check WRs. After the last grant the fill waits two cycles for the pieces still in insertion, because the write queue counts an entry only after stage 2, and ends when the write queue is empty. With ECC on an entry leaves the queue only when its check WR issues, so ``INIT_DONE`` rises a few cycles after the last check WR.
+
+The arbiter loads its grant register from the fill's piece through one 2:1 multiplexer behind the port winner's, which adds one multiplexer level to the grant path into insertion stage 1. With ``ECC_EN`` clear the fill never arms, and every added gate holds its ECC-off value.
 
 ECC partial words
 -----------------

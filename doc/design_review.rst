@@ -191,7 +191,7 @@ The top-level debt check found the refresh debt above the postpone limit in thre
 Review of the inline ECC plan
 -----------------------------
 
-The inline ECC plan (code and layout, data and check WRs with gathered check WRs, partial-word fills, the ECC cache with in-order fill and update, decode and errors) was reviewed in the same way before its specification was written. The specification (Interface specification, "Inline ECC") carries every fix below. The feature is not built yet (K93), so the tests in the last column are still to be written.
+The inline ECC plan (code and layout, data and check WRs with gathered check WRs, partial-word fills, the ECC cache with in-order fill and update, decode and errors) was reviewed in the same way before its specification was written. The specification (Interface specification, "Inline ECC") carries every fix below. The feature is only partly built (K93), so most of the tests in the last column are still to be written.
 
 .. list-table::
    :header-rows: 1
@@ -206,24 +206,24 @@ The inline ECC plan (code and layout, data and check WRs with gathered check WRs
      - Read R of group G is in insertion stage 1 and hits cache line 5, which has no RD in flight. In the same cycle a check RD of group H takes line 5, and R enters with line 5 and is decoded against H's check bytes: a false SLVERR, or a wrong bit flipped under OKAY. In a stream, a second read of G in insertion while the first one's check RD issues misses both the tag compare and the broadcast, issues another check RD, and two lines hold G, of which a check WR may update only one.
      - data corruption
      - Insertion stage 2 takes the check RDs of the same and the previous cycle into account, as it does the picks. A hit on a reallocated line is dropped, a piece whose group was fetched in that window takes the new line, and a check RD whose group already holds a line uses it.
-     - top-level test of back-to-back reads of one group under cache thrash, and an assertion that no two lines hold one group
+     - ``test_ecc_queue_thrash`` (back-to-back reads of a few groups under cache thrash), the read queue's ECC unit test (a read in insertion while a check RD of another group takes its line, and a second read of a group in each cycle of the window around the group's check RD), the cache's assertion that no two lines hold one group, and the channel's assertion that a queued read has its check bytes exactly when its group holds a line, and names that line, ``test_ecc_read_window`` and ``test_ecc_cache_thrash`` (the ECC command check fails a second check RD of a group that no replacement can have evicted), and an assertion that no two lines hold one group
    * - DR25
      - Writes W0 and W1 of group G have issued their data WRs. A read of W1's piece in insertion stage 2 pins W1 for a forward while the check WR through W0 gathers W1. Both entries are freed, a new write takes W1's slot and the forward copies the wrong data. Had the read entered held on W1, or a write chained behind it, the dependency would never clear and the channel would hang.
      - data corruption, hang
      - The gather vector is the issue set. A pin or hold decided in the same cycle takes its write out of the gather, and insertion stage 2 and the clearing one cycle later use the registered gather vector.
-     - queue unit case of this sequence, and a top-level test of reads and writes to one group arriving while its check WR issues
+     - queue case ``dr25_reads_and_write_meet_check_wr`` (``dv/unit/txq``), ``gather_left_alone_a`` in every test, and ``test_ecc_gather_race`` (reads and writes to one group arriving while its check WR issues)
    * - DR26
      - Word 3 of piece A has a double-bit error. The fill of partial write W finds it and the merge poisons word 3. A read of word 3 is forwarded from W without decode and gets corrupt bytes with OKAY. The fill of a second partial write is forwarded from W, and its merge encodes the corrupt word with valid check bytes.
      - silent data corruption
      - Each write entry keeps a poison bit per word, set by a fill that finds or receives a poisoned word and cleared only by a write of the whole word. A forward that copies a poisoned word gives the read SLVERR, and a fill that receives one poisons the word again.
-     - top-level test of an injected double-bit error under a chain of partial writes and forwarded reads (``EccPoisonChain``), and the merge unit case of a poisoned word passed down a chain of partial writes and forwards (``merge_poison_chain``)
+     - ``test_ecc_poison_chain``, ``test_ecc_fill_errors`` for the poison pattern written by a fill, and the merge unit case of a poisoned word passed down a chain of partial writes and forwards (``merge_poison_chain``)
    * - DR27
      - The oldest urgent entry W has issued its data WR in group G. A younger ready write of G waits behind twenty urgent row hits elsewhere, and W's check WR waits for it, so W misses its bound while it holds write mode and every read stops.
      - starvation
      - A check WR does not wait for its group when one of the writes it carries is urgent, and the stated bound counts the extra CAS (``B_E``).
-     - ``urgent_bound_a`` with ECC on under random traffic, and a scheduler unit case of this sequence
+     - queue case ``dr27_urgent_check_wr_does_not_wait``, scheduler case ``dr27_urgent_check_wr_behind_urgent_hits``, ``urgent_bound_a`` with ECC on under random traffic, and ``test_ecc_progress`` (every tracked write's check WR within B_E)
    * - DR28
      - With ECC on, a CPU writes 4 bytes into a line that was never written. The fill reads random data and check bytes, finds an uncorrectable error and poisons the word, so the next read gets SLVERR. A device model that returns zeros for unwritten locations hides this, because zero data with zero check bytes is a codeword.
      - false errors
      - Initialization with ECC on zero-fills ``ECC_INIT.INIT_ROWS`` rows of every bank through the ordinary write path before the configuration state ends. The device model returns data that is not a codeword from locations never written.
-     - top-level tests with ECC on run after the zero fill, and a test of a partial write outside the filled range that shows the stated error
+     - every top-level test with ECC on runs after the zero fill and checks it at the devices, ``test_ecc_reset_pending`` checks the fill after a reset, and ``test_ecc_partial_writes`` shows the stated error for a partial write outside the filled range

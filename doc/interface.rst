@@ -797,18 +797,20 @@ Writes
 
 A write piece at column ``c`` is written to the device by two WR commands to the same bank and row. Its data WR writes the piece at column ``c``, and a later check WR writes its check bytes into the check piece of its ECC group. The data WR writes every byte of each word of which the piece writes at least one byte, and no byte of the other words, so the write mask at the PHY is the same for the eight bytes of a word. The check WR writes check byte ``8 * (c & 7) + i`` for each such word ``i``, with the value ``encode`` of the word as written by the data WR, or the poison pattern (Partial words). Its other bytes carry mask bits of 1.
 
-One check WR carries the check bytes of every write of its ECC group whose data WR has issued and whose check bytes have not yet been written, and its mask enables the check bytes of all of them. A check WR is issued after the data WRs of the writes that it carries. While another write of its group has a data WR ready in the current write mode, it waits for that data WR, unless one of the writes it carries is urgent.
+One check WR carries the check bytes of every write of its ECC group whose data WR has issued and whose check bytes have not yet been written, and its mask enables the check bytes of all of them. The one exception is a write that a piece in insertion pins for a forward, or holds a read on, in the cycle in which the check WR is chosen. That write is left to the next check WR of its group, which can follow with no data WR in between. A check WR is issued after the data WRs of the writes that it carries. While another write of its group has a data WR ready in the current write mode, it waits for that data WR, unless one of the writes it carries is urgent.
 
-The eight whole-piece writes of a group therefore get one check WR when all of them are queued before the first of their data WRs issues and none of them becomes urgent. A group gets more than one check WR when one of its writes reaches the queue or becomes ready only after the check WR of earlier ones has issued, which is common when a write stream is longer than the write queue, and also when one of its writes is urgent or a second write to one of its pieces waits for the first. In every case each check WR carries at least one write whose data WR issued after the previous check WR of its group. At the PHY the WRs of one group therefore start with a data WR and never contain two check WRs in a row, and once the write queue is empty the last WR of every written group is a check WR. A stream of writes to ``N`` groups and ``D`` pieces issues between ``N`` and ``D`` check WRs.
+The eight whole-piece writes of a group therefore get one check WR when all of them are queued before the first of their data WRs issues and none of them becomes urgent. A group gets more than one check WR when one of its writes reaches the queue or becomes ready only after the check WR of earlier ones has issued, which is common when a write stream is longer than the write queue, and also when one of its writes is urgent or a second write to one of its pieces waits for the first. Each check WR carries at least one write whose data WR issued after the previous check WR of its group, unless it carries only writes left out of that check WR as above. At the PHY the WRs of one group therefore start with a data WR and contain two check WRs in a row only after such a write was left out, and once the write queue is empty the last WR of every written group is a check WR. A stream of writes to ``N`` groups and ``D`` pieces issues between ``N`` and ``D`` check WRs.
 
 A second write to a piece issues its data WR only after the check WR that carries the first, so at the PHY the WRs to one piece alternate between a data WR and a check WR that carries it. A read of a piece that arrives after a write to it returns the write's bytes, whether the write's data WR and check WR have issued or not (Outcomes on one address). Until the check WR has issued, such a read is forwarded from the write or waits for it, so no RD of the piece is issued between the data WR and the check WR of a write to it.
 
-The devices hold the old check bytes of a write until the check WR that carries it has issued. Once ``CHAN_STATUS.WRQ_EMPTY`` of a channel is set, every check WR of the writes that reached the channel has issued, so the check bytes at the devices can be compared with their data from then on.
+The devices hold the old check bytes of a write until the check WR that carries it has issued. Once ``CHAN_STATUS.WRQ_EMPTY`` of a channel is read as set, every check WR of the writes that reached the channel has issued, and the check bytes at the devices can be compared with their data from ``WL + P`` cycles later, when the data of the last check WR has reached them.
 
 Partial words
 ~~~~~~~~~~~~~
 
 A write piece writes a word in part when it writes some but not all of the word's eight bytes. Such a piece needs the old bytes of those words, and it is granted at its channel's arbiter only while a line of the channel's fill reserve and an entry of each queue are free. The reserve is ``ECC_FILL.FILL_LINES`` lines of the channel's return buffer, which no port's reads can take, so the reads of a channel hold at most ``64 - FILL_LINES`` lines. A ``FILL_LINES`` of 0 acts as 1. A write piece that writes every word whole or not at all needs no reserve line.
+
+A piece that writes a word in part is never merged into a queued write, and a queued write whose data WR has issued takes no merge. A full write to such a piece makes a new entry behind the queued write and issues its own data WR and check WR.
 
 A piece that writes a word in part makes two queue entries, a fill read of its piece and the write, in that arrival order. The fill follows the rules of a read (it is served by the device or forwarded from a queued write), so it sees exactly the writes that arrived before its write, and it returns nothing to a port. A fill served by the device issues a data RD of the piece, with a check RD before it where needed (Reads). Once the fill's data has been decoded, the bytes that the write leaves unwritten in its partly written words are taken from the fill, corrected where needed, and the write's data WR writes those words whole. The write's data WR is never issued before its fill has completed, and the reserve line is free again once the fill has been merged.
 
@@ -866,7 +868,7 @@ For tests of the handlers, ``ECC_INJECT`` corrupts the next check WR of one chan
 Memory initialization
 ~~~~~~~~~~~~~~~~~~~~~
 
-Check bytes hold no valid code after power-up, so every initialization with ECC on ends with a zero fill while the controller is still in the configuration state. After its initialization sequence has ended, each channel writes zero to every byte of the data pieces (columns 0 to 55) of rows 0 to ``ECC_INIT.INIT_ROWS - 1`` of every bank. The fill uses the ordinary write path, and the code of a zero word is zero, so its check WRs write zero into column pieces 56 to 62 of those rows. The fill issues ACT, PRE, data WR and check WR commands under the timing rules, in an order that is not specified, while refresh continues, and it writes nothing else. ``CHAN_STATUS.INIT_DONE`` of a channel rises when the last check WR of its fill has issued, and ``STATUS.CFG_STATE`` falls when every channel has done so. An ``INIT_ROWS`` of 0 fills nothing, and values above 262,144 fill every row. The reset value fills every row of 18-bit row addresses, so tests program a small range.
+Check bytes hold no valid code after power-up, so every initialization with ECC on ends with a zero fill while the controller is still in the configuration state. After its initialization sequence has ended, each channel writes zero to every byte of the data pieces (columns 0 to 55) of rows 0 to ``ECC_INIT.INIT_ROWS - 1`` of every bank. The fill uses the ordinary write path, and the code of a zero word is zero, so its check WRs write zero into column pieces 56 to 62 of those rows. The fill issues ACT, PRE, data WR and check WR commands under the timing rules, in an order that is not specified, while refresh continues, and it writes nothing else. ``CHAN_STATUS.INIT_DONE`` of a channel rises when the last check WR of its fill has issued, and ``STATUS.CFG_STATE`` falls when every channel has done so. An ``INIT_ROWS`` of 0 fills nothing, and values above 262,144 fill every row. The reset value fills every row of 18-bit row addresses, so tests program a small range. A fill follows the values of ``ECC_EN`` and ``INIT_ROWS`` at the start of its initialization. From that start until the fill ends, ``INIT_DONE`` reads 0, also in an initialization after a drain to the configuration state, while ``SEQ_BUSY`` shows the sequencer alone. PHY update and retraining requests are acknowledged during the fill as outside a sequence, and the fill's commands are counted like any other.
 
 Outside the filled range the devices hold what they held before, which is not a valid code in general. A read there is decoded like any other: it returns ``OKAY`` with the stored data, ``OKAY`` with corrected data, or ``SLVERR``, and its errors are counted and logged. A write that writes whole words gives them valid check bytes. A partial write there poisons every word that it writes in part and that decodes as uncorrectable, so later reads of those words return ``SLVERR``. Software that fills only part of the memory must write whole words before it reads or partly writes outside the filled range.
 
@@ -907,7 +909,7 @@ Scheduling and bounds with ECC
 
 A check RD counts as a RD of the read queue and a check WR as a WR of the write queue in every rule of Scheduler: in ``MIN_BATCH``, in the rule that a mode issues one CAS before the other queue's oldest urgent entry ends it, and as the CAS that uses a row after its ACT. A write whose check WR has not issued keeps its queue entry and counts as a queued write to its bank and row, for the watermarks, the fast path, the page policy and the choice of a PRE. A read entry or fill has issued when its data RD has issued, and a write when the check WR that carries it has issued. The mode of the oldest urgent entry is kept until then.
 
-Each read, fill and write issues at most one CAS more than with ECC off. With ECC on the forward progress bound applies to the entry's last CAS (the data RD of a read or fill, the check WR that carries a write), with ``B`` replaced by
+A write issues one CAS more than with ECC off, its share of a check WR. A read or fill issues one check RD when its group has no line, and one more each time its line is replaced before its data RD has issued (Reads), which needs check RDs of 16 other groups in between. The bound below counts one check RD per entry. With ECC on the forward progress bound applies to the entry's last CAS (the data RD of a read or fill, the check WR that carries a write), with ``B`` replaced by
 
 ``B_E = B + RL + 3 * P + tCCD_L + 8``
 

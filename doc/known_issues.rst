@@ -15,7 +15,7 @@ Missing features
      - Reason
    * - K93
      - Inline ECC is specified but only partly built
-     - The interface specification states the feature (Interface specification, "Inline ECC"). Built so far: the registers (ECC_CTRL, ECC_FILL, ECC_INIT, ECC_INJECT, the interrupt bit, the first-error logs and the ECC counters), the address map with ``COLHI_POS`` and DECERR for check columns, and the read side of each channel (the ECC cache, check RDs and check WRs in the PHY interface's in-order FIFO, the decode stage, SLVERR for an uncorrectable or poisoned word and the error events). The queues and the scheduler do not issue check RDs or check WRs, do not look up the cache at insertion and mark no data RD with a cache line, and the encode stage, the fills and poison, the zero fill at initialization and the injection are not built. With ``ECC_EN`` set, every RD is therefore taken as a data RD of cache line 0, which no check RD has filled, so the cache's assertion on data RDs fails in simulation and the reads can return SLVERR, and ``ECC_INJECT.ARM`` is never cleared. The data tests of ``dv/tests/test_ecc.py`` are expected failures for this reason. With ``ECC_EN`` at its reset value of 0 every test of release 1.0 passes unchanged, but the added logic and its bypass multiplexers have not been synthesized or laid out. Known limits of the parts built: the ECC cache keeps its 8,192 bits in flops (about 30,000 generic cells per channel), the check WR payload FIFO (8 entries) relies on the scheduler waiting while ``ecc_wr_ready_o`` is low, and a check WR at the head of the in-order FIFO relies on the write-to-read turnaround for its one update cycle, each checked only by an assertion.
+     - The interface specification states the feature (Interface specification, "Inline ECC"). Built so far: the registers (ECC_CTRL, ECC_FILL, ECC_INIT, ECC_INJECT, the interrupt bit, the first-error logs and the ECC counters), the address map with ``COLHI_POS`` and DECERR for check columns, the read side of each channel (the ECC cache, the decode stage, SLVERR for an uncorrectable or poisoned word and the error events), the read queue's cache lookup at insertion with check RDs and a cache line for every data RD, and the write side (writes stay queued after their data WR, the encode stage keeps the check bytes of the words written whole, one check WR per group carries every check-pending write of the group with its payload on the PHY write data, and the injection acts on the next check WR after ``INIT_DONE``). The fills and poison and the zero fill at initialization are not built, so a piece that writes a word in part writes that word whole with stale bytes and leaves its check byte unwritten. With ``ECC_EN`` at its reset value of 0 every test of release 1.0 passes unchanged, but the added logic and its bypass multiplexers have not been synthesized or laid out. Known limits of the parts built: the ECC cache keeps its 8,192 bits in flops (about 30,000 generic cells per channel), the check WR payload FIFO (8 entries) relies on the scheduler waiting while ``ecc_wr_ready_o`` is low, and a check WR at the head of the in-order FIFO relies on the write-to-read turnaround for its one update cycle, each checked only by an assertion.
 
 Layout
 ------
@@ -55,6 +55,9 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K85
      - ``test_dr19_held_switch_short_window``
      - Weakness of the specification. With ``UPD_WINDOW`` of 128 cycles, shorter than tRFCab, the acknowledge after a repayment REFAB cannot come within the window that the specification starts when the debt falls below the limit, because the acknowledge also waits for the REFAB to complete. The assertion ``upd_window_a`` stops the test. The specification gives ``UPD_WINDOW`` no lower limit.
+   * - K94
+     - ``test_ecc_zero_fill_again``
+     - Command during the PHY initialization handshake. A drain to the configuration state does not close the open banks, and the scheduler's page-policy PREs are not held while the initialization sequence waits for ``phy_init_done_i``, as its ACTs are. When ``CTRL.INIT`` follows the drain before the page policy has closed every bank, a PRE issues between the PHY initialization start and done, which the specification forbids and the device model rejects. After a zero fill the adaptive page timeout stands at its maximum, so the test, a drain and a new initialization right after the fill, meets it in its first cycles. The timing engine also keeps those banks open across the handshake, which returns the device to its power-up state. The case is not specific to inline ECC.
 
 Weaknesses
 ----------
@@ -108,6 +111,9 @@ Weaknesses
    * - K92
      - With a pull-in limit of 0, a REFPB can issue at a debt of 0 or below after an all-bank repayment
      - In ``test_refresh_limit_fallback_repayment`` a REFPB issues in the idle gap after each repayment REFAB (cycles 4826, 10800, 16832 and 22806), and ``test_refresh_limit_fallback`` shows more, with no bank near its window. The specification allows a REFPB at a bank's own deadline at any debt but does not state that deadline, so the checker records these and does not fail on them. The extra refreshes cost bandwidth, not correctness.
+   * - K95
+     - With ECC on, a read whose cache line is replaced before its data RD issues a second check RD, which ``B_E`` does not count
+     - A line is protected only by issued data RDs and check RDs in flight (Inline ECC, Reads), so a read whose data RD is delayed after its check RD's data has returned, for example by a refresh of its bank or the other mode, can lose its line to the check RDs of 16 other groups and fetch it again. The forward progress bound ``B_E`` counts one check RD per entry. Found by reading the specification. ``test_ecc_cache_thrash`` replaces lines under load but does not measure whether an urgent read is refetched, and ``urgent_bound_a`` has not failed in any ECC test run.
 
 Weaknesses of the protocol models
 ---------------------------------

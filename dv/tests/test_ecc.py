@@ -2,9 +2,8 @@ import pytest
 
 from top_runner import run_top
 
-NOT_BUILT = pytest.mark.xfail(reason="K93: inline ECC is only partly built, and the zero "
-                                     "fill, the ECC logs and counters and the ECC data path "
-                                     "are missing", strict=True)
+NOT_BUILT = pytest.mark.xfail(reason="K93: inline ECC is only partly built, and the fills "
+                                     "of partial words and their poison are missing", strict=True)
 
 
 def test_ecc_reset_values():
@@ -15,18 +14,28 @@ def test_ecc_static_settings():
     run_top("EccStaticSettings", "small", "ecc_tests")
 
 
-@NOT_BUILT
+@pytest.mark.parametrize("build", ["small", "large"])
+def test_ecc_zero_fill(build):
+    run_top("EccZeroFill", build, "ecc_tests")
+
+
+def test_ecc_zero_fill_again():
+    run_top("EccZeroFillAgain", "small", "ecc_tests")
+
+
+def test_ecc_zero_fill_reset():
+    run_top("EccZeroFillReset", "small", "ecc_tests")
+
+
 def test_ecc_column_decerr():
     run_top("EccColumnDecerr", "small", "ecc_tests")
 
 
-@NOT_BUILT
 @pytest.mark.parametrize("build", ["small", "large"])
 def test_ecc_column_placement(build):
     run_top("EccColumnPlacement", build, "ecc_tests")
 
 
-@NOT_BUILT
 def test_ecc_sequential():
     run_top("EccSequential", "small", "ecc_tests")
 
@@ -46,7 +55,6 @@ def test_ecc_partial_writes():
     run_top("EccPartialWrites", "small", "ecc_tests")
 
 
-@NOT_BUILT
 def test_ecc_cache_thrash():
     run_top("EccCacheThrash", "small", "ecc_tests")
 
@@ -64,3 +72,60 @@ def test_ecc_poison_chain():
 @NOT_BUILT
 def test_ecc_group_traffic():
     run_top("EccGroupTraffic", "small", "ecc_tests")
+
+
+@NOT_BUILT
+@pytest.mark.parametrize("hold", ["drain", "hold"])
+def test_ecc_switch(hold):
+    run_top(f"EccSwitch{hold.capitalize()}", "small", "ecc_flow_tests")
+
+
+@NOT_BUILT
+def test_ecc_refresh_limit():
+    run_top("EccRefreshLimit", "small", "ecc_flow_tests")
+
+
+@NOT_BUILT
+def test_ecc_update_mid_stream():
+    run_top("EccUpdateMidStream", "small", "ecc_flow_tests")
+
+
+@NOT_BUILT
+def test_ecc_reset_pending():
+    run_top("EccResetPending", "small", "ecc_flow_tests")
+
+
+@NOT_BUILT
+def test_ecc_fill_states():
+    run_top("EccFillStates", "small", "ecc_flow_tests")
+
+
+@NOT_BUILT
+def test_ecc_gather_race():
+    run_top("EccGatherRace", "small", "ecc_flow_tests")
+
+
+@NOT_BUILT
+def test_ecc_fill_errors():
+    run_top("EccFillErrors", "small", "ecc_flow_tests")
+
+
+def test_ecc_read_window():
+    run_top("EccReadWindow", "small", "ecc_flow_tests")
+
+
+def test_ecc_random_traffic():
+    run_top("EccRandomTraffic", "large", "ecc_flow_tests")
+
+
+@NOT_BUILT
+def test_ecc_progress():
+    run_top("EccProgress", "small", "ecc_flow_tests")
+
+
+def test_ecc_sequential_stream():
+    run_top("EccSequentialStream", "large", "ecc_flow_tests")
+
+
+def test_ecc_irq_timing():
+    run_top("EccIrqTiming", "small", "ecc_flow_tests")

@@ -31,6 +31,7 @@ module ydm_channel
   output logic                                   ecc_log_o,
   output ecc_log_t                               ecc_log_entry_o,
   output logic                                   ecc_uncorrectable_o,
+  output logic                                   ecc_inject_done_o,
 
   // port streams
   input  logic                                   read_any_i,
@@ -96,6 +97,14 @@ module ydm_channel
   logic                      fast_valid;
   dram_addr_t                fast_addr;
 
+  // zero fill at initialization
+  logic                      zero_valid;
+  dram_addr_t                zero_addr;
+  logic                      zero_gnt;
+  logic                      zero_s1_q;
+  logic                      zero_busy;
+  logic                      seq_busy;
+
   // queue state seen by the scheduler
   logic       [RDQ_DEPTH-1:0]                rd_valid;
   logic       [RDQ_DEPTH-1:0]                rd_ready;
@@ -114,6 +123,8 @@ module ydm_channel
   logic       [WRQ_DEPTH-1:0][SEQ_W-1:0]     wr_seq;
   logic       [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_older;
   logic       [WRQ_DEPTH-1:0]                wr_cas_block;
+  logic       [WRQ_DEPTH-1:0]                wr_check;
+  logic       [WRQ_DEPTH-1:0]                wr_gather;
   logic       [RDQ_W:0]                      rd_count;
   logic       [WRQ_W:0]                      wr_count;
 
@@ -125,11 +136,32 @@ module ydm_channel
   slot_cmd_t [1:0]           slot;
   logic [NUM_BANKS-1:0]      hit_pending;
 
+  // inline ecc on the read queue
+  logic                                     ecc_en;
+  logic                                     rd_pick_check;
+  ecc_slot_t [1:0]                          ecc_slot;
+  ecc_group_t                               ecc_lookup_group;
+  logic                                     ecc_lookup_hit;
+  logic [ECC_LINE_W-1:0]                    ecc_lookup_line;
+  logic                                     ecc_line_free;
+  ecc_alloc_t                               ecc_alloc;
+  ecc_alloc_t                               ecc_alloc_prev;
+  logic                                     ecc_evict;
+  logic [ECC_LINE_W-1:0]                    ecc_evict_line;
+  logic [RDQ_DEPTH-1:0]                     rd_checked;
+  logic [RDQ_DEPTH-1:0][ECC_LINE_W-1:0]     rd_ecc_line;
+  logic [RDQ_DEPTH-1:0]                     rd_own_check;
+  logic [RDQ_DEPTH-1:0][ECC_WORDS-1:0]      rd_need;
+
+  assign ecc_en = cfg_i.map.ecc_en;
+
   // insertion into the write data buffer
   logic                      ins_s1_valid;
   logic [PORT_W-1:0]         ins_s1_port;
   logic                      wb_we;
+  logic                      wb_merge;
   logic [WRQ_W-1:0]          wb_slot;
+  wr_line_t                  stage_line;
   logic                      fwd_req_valid;
   logic [WRQ_W-1:0]          fwd_req_slot;
   rb_owner_t                 fwd_req_owner;
@@ -215,9 +247,9 @@ module ydm_channel
   logic                                 merge_slot_wr_gnt;
   logic [WRQ_DEPTH-1:0][ECC_WORDS-1:0]  poison;
 
-  logic ecc_en;
-
-  assign ecc_en = cfg_i.map.ecc_en;
+  // inline ecc write side
+  ecc_wr_t                   ecc_wr;
+  logic                      ecc_wr_ready;
 
   logic chan_idle;
   logic req_pending;
@@ -233,7 +265,7 @@ module ydm_channel
     end
   end
 
-  assign req_pending = rd_pending || wr_pending;
+  assign req_pending = rd_pending || wr_pending || zero_busy;
 
   // A read is seen from its AR handshake (cycle 0) through the split (cycle 1) to the arbiter.
   // In cycle 0 only the handshake of any port is known, because the address map at the top is
@@ -257,7 +289,7 @@ module ydm_channel
   assign traffic_stop = seq_bus_own || sched_hold || upd_hold;
 
   // no maintenance command may reach the device before it is initialized
-  assign refresh_quiet = (seq_bus_own && !refresh_open) || !status_o.init_done;
+  assign refresh_quiet = (seq_bus_own && !refresh_open) || !seq_status.init_done;
 
   assign chan_idle = (rd_count == '0) && (wr_count == '0) && !ins_valid;
   assign empty_o = chan_idle && phy_idle;
@@ -304,7 +336,10 @@ module ydm_channel
     .wr_req_i       (wr_req_i),
     .wr_gnt_o       (wr_gnt_o),
     .ecc_en_i       (ecc_en),
-    .intake_block_i (intake_block || span_stop_q || merge_hole),
+    .zero_valid_i   (zero_valid && !span_stop_q),
+    .zero_addr_i    (zero_addr),
+    .zero_gnt_o     (zero_gnt),
+    .intake_block_i (intake_block || span_stop_q || zero_busy || merge_hole),
     .rdq_ok_i       (rdq_ok),
     .wrq_ok_i       (wrq_ok),
     .rb_line_ok_i   (rb_line_ok),
@@ -332,6 +367,8 @@ module ydm_channel
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .age_stop_i     (traffic_stop),
+    .ecc_en_i       (ecc_en),
+    .ecc_wr_ready_i (ecc_wr_ready),
     .sched_cfg_i    (cfg_i.sched),
     .ins_valid_i    (ins_valid),
     .ins_i          (ins),
@@ -342,6 +379,7 @@ module ydm_channel
     .slot_i         (slot),
     .rd_pick_valid_i(rd_pick_valid),
     .rd_pick_idx_i  (rd_pick_idx),
+    .rd_pick_check_i(rd_pick_check),
     .wr_pick_valid_i(wr_pick_valid),
     .wr_pick_idx_i  (wr_pick_idx),
     .rd_valid_o     (rd_valid),
@@ -361,18 +399,33 @@ module ydm_channel
     .wr_seq_o       (wr_seq),
     .wr_older_o     (wr_older),
     .wr_cas_block_o (wr_cas_block),
+    .wr_check_o     (wr_check),
+    .wr_gather_o    (wr_gather),
     .rd_count_o     (rd_count),
     .wr_count_o     (wr_count),
     .ins_s1_valid_o (ins_s1_valid),
     .ins_s1_port_o  (ins_s1_port),
     .wb_we_o        (wb_we),
+    .wb_merge_o     (wb_merge),
     .wb_slot_o      (wb_slot),
     .fwd_req_valid_o(fwd_req_valid),
     .fwd_req_slot_o (fwd_req_slot),
     .fwd_req_owner_o(fwd_req_owner),
     .fwd_req_ready_i(fwd_req_ready),
     .fwd_done_i     (fwd_done),
-    .fwd_done_slot_i(fwd_done_slot)
+    .fwd_done_slot_i(fwd_done_slot),
+    .ecc_group_o    (ecc_lookup_group),
+    .ecc_hit_i      (ecc_lookup_hit),
+    .ecc_line_i     (ecc_lookup_line),
+    .ecc_free_i     (ecc_line_free),
+    .ecc_alloc_i    (ecc_alloc),
+    .ecc_prev_i     (ecc_alloc_prev),
+    .ecc_evict_i    (ecc_evict),
+    .ecc_victim_i   (ecc_evict_line),
+    .rd_checked_o   (rd_checked),
+    .rd_ecc_line_o  (rd_ecc_line),
+    .rd_own_check_o (rd_own_check),
+    .rd_need_o      (rd_need)
   );
 
   ydm_sched #(
@@ -391,6 +444,11 @@ module ydm_channel
     .rd_owner_i     (rd_owner),
     .rd_seq_i       (rd_seq),
     .rd_older_i     (rd_older),
+    .ecc_en_i       (ecc_en),
+    .rd_checked_i   (rd_checked),
+    .rd_ecc_line_i  (rd_ecc_line),
+    .rd_own_check_i (rd_own_check),
+    .rd_need_i      (rd_need),
     .wr_valid_i     (wr_valid),
     .wr_ready_i     (wr_ready),
     .wr_hit_i       (wr_hit),
@@ -400,6 +458,7 @@ module ydm_channel
     .wr_seq_i       (wr_seq),
     .wr_older_i     (wr_older),
     .wr_cas_block_i (wr_cas_block),
+    .wr_check_i     (wr_check),
     .rd_count_i     (rd_count),
     .wr_count_i     (wr_count),
     .fast_valid_i   (fast_valid),
@@ -431,9 +490,11 @@ module ydm_channel
     .refresh_cfg_i  (cfg_i.refresh),
     .rd_pick_valid_o(rd_pick_valid),
     .rd_pick_idx_o  (rd_pick_idx),
+    .rd_pick_check_o(rd_pick_check),
     .wr_pick_valid_o(wr_pick_valid),
     .wr_pick_idx_o  (wr_pick_idx),
     .slot_o         (slot),
+    .ecc_slot_o     (ecc_slot),
     .hit_pending_o  (hit_pending)
   );
 
@@ -473,7 +534,7 @@ module ydm_channel
     .bank_open_i   (bank_open),
     .chan_idle_i   (chan_idle),
     .read_near_i   (read_near),
-    .init_done_i   (status_o.init_done),
+    .init_done_i   (seq_status.init_done),
     .power_i       (power),
     .seq_busy_i    (refresh_quiet),
     .pd_wait_i     (pd_wait),
@@ -506,7 +567,7 @@ module ydm_channel
     .entry_i         (seq_entry_i),
     .point_i         (seq_point_i),
     .join_release_i  (join_release_i),
-    .busy_o          (seq_busy_o),
+    .busy_o          (seq_busy),
     .bus_own_o       (seq_bus_own),
     .join_o          (seq_join_o),
     .refresh_open_o  (refresh_open),
@@ -537,17 +598,40 @@ module ydm_channel
     .status_o        (seq_status)
   );
 
+  // The zero fill belongs to initialization, so the coordinator sees the channel busy and
+  // INIT_DONE stays low until the fill's last check WR has issued. Refresh runs meanwhile.
+  ydm_ecc_zero u_ecc_zero (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .enable_i    (ecc_en),
+    .init_rows_i (cfg_i.ecc.init_rows),
+    .init_start_i(seq_start_i && (seq_entry_i == SEQ_INIT)),
+    .seq_busy_i  (seq_busy),
+    .wr_empty_i  (wr_count == '0),
+    .req_valid_o (zero_valid),
+    .req_addr_o  (zero_addr),
+    .req_gnt_i   (zero_gnt),
+    .busy_o      (zero_busy)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zero_s1_q <= 1'b0;
+    end else begin
+      zero_s1_q <= zero_gnt;
+    end
+  end
+
+  assign seq_busy_o = seq_busy || zero_busy;
+
   always_comb begin
     status_o = seq_status;
+    status_o.init_done = seq_status.init_done && !zero_busy;
     status_o.ref_limit_low = refresh_limit_low;
   end
 
   // inline ecc read side
-  // The queues and the scheduler issue no check rd or check wr yet, so every slot
-  // reaches the phy interface as a data rd or data wr with no cache line.
-  ecc_slot_t [1:0]           ecc_slot;
   ecc_slot_t [1:0]           ecc_slot_phy;
-  ecc_wr_t                   ecc_wr;
   logic                      ecc_retire;
   logic                      ecc_fill;
   logic [PIECE_W-1:0]        ecc_fill_data;
@@ -560,19 +644,16 @@ module ydm_channel
   logic [ECC_WORD_W-1:0]     ecc_check;
   ecc_event_t                ecc_event;
 
-  assign ecc_slot = '0;
-
   // Forwards do not yet carry the words that their read needs, and no fill entry is made,
   // so no slot holds a poisoned word and the need is left at zero.
   assign fwd_req_need = '0;
-  assign ecc_wr   = '0;
 
   ydm_ecc_read u_ecc_read (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .enable_i      (ecc_en),
     .flush_i       (seq_start_i && (seq_entry_i == SEQ_INIT)),
-    .lookup_group_i('0),
+    .lookup_group_i(ecc_lookup_group),
     .slot_i        (slot),
     .ecc_slot_i    (ecc_slot),
     .ecc_slot_o    (ecc_slot_phy),
@@ -586,16 +667,13 @@ module ydm_channel
     .line_i        (ecc_line),
     .read_word_i   (ecc_read_word),
     .check_o       (ecc_check),
-    // insertion lookups and line broadcasts belong to the read queue
-    /* verilator lint_off PINCONNECTEMPTY */
-    .lookup_hit_o  (),
-    .lookup_line_o (),
-    .alloc_ready_o (),
-    .alloc_o       (),
-    .alloc_prev_o  (),
-    .evict_o       (),
-    .evict_line_o  ()
-    /* verilator lint_on PINCONNECTEMPTY */
+    .lookup_hit_o  (ecc_lookup_hit),
+    .lookup_line_o (ecc_lookup_line),
+    .alloc_ready_o (ecc_line_free),
+    .alloc_o       (ecc_alloc),
+    .alloc_prev_o  (ecc_alloc_prev),
+    .evict_o       (ecc_evict),
+    .evict_line_o  (ecc_evict_line)
   );
 
   ydm_phy_if u_phy_if (
@@ -607,10 +685,7 @@ module ydm_channel
     .ecc_en_i          (ecc_en),
     .ecc_slot_i        (ecc_slot_phy),
     .ecc_wr_i          (ecc_wr),
-    // check wrs are not issued yet, so nothing waits on the payload fifo
-    /* verilator lint_off PINCONNECTEMPTY */
-    .ecc_wr_ready_o    (),
-    /* verilator lint_on PINCONNECTEMPTY */
+    .ecc_wr_ready_o    (ecc_wr_ready),
     .phy_cmd_o         (phy_cmd_o),
     .wd_start_o        (wd_start),
     .phy_rddata_valid_i(phy_rddata_valid_i),
@@ -633,7 +708,7 @@ module ydm_channel
     .ecc_event_o       (ecc_event),
     .mrr_valid_o       (mrr_valid),
     .mrr_data_o        (mrr_data),
-    .seq_busy_i        (seq_busy_o),
+    .seq_busy_i        (seq_busy),
     .power_i           (power),
     .bank_open_i       (bank_open),
     .timing_idle_i     (timing_idle),
@@ -703,9 +778,14 @@ module ydm_channel
     .wr_line_i         (wr_line_i),
     .ins_s1_valid_i    (ins_s1_valid),
     .ins_s1_port_i     (ins_s1_port),
+    .ins_s1_zero_i     (zero_s1_q),
     .wb_we_i           (wb_we),
     .wb_slot_i         (wb_slot),
     .slot_i            (slot),
+    .ecc_en_i          (ecc_en),
+    .ecc_slot_i        (ecc_slot),
+    .ecc_wr_i          (ecc_wr),
+    .stage_line_o      (stage_line),
     .wd_start_i        (wd_start),
     .phy_wrdata_valid_o(phy_wrdata_valid_o),
     .phy_wrdata_o      (phy_wrdata_o),
@@ -787,6 +867,32 @@ module ydm_channel
     .counters_o     (counters_o)
   );
 
+  // check bytes of the queued writes and the check wr payload
+  // The zero fill runs before init_done rises, so its check wrs never take the injection.
+  ydm_ecc_wcheck #(
+    .CHANNEL_INDEX(CHANNEL_INDEX),
+    .WRQ_DEPTH    (WRQ_DEPTH)
+  ) u_ecc_wcheck (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .enable_i      (ecc_en),
+    .inject_i      (cfg_i.ecc.inject),
+    .inject_allow_i(status_o.init_done),
+    .inject_done_o (ecc_inject_done_o),
+    .wb_we_i       (wb_we),
+    .wb_merge_i    (wb_merge),
+    .wb_slot_i     (wb_slot),
+    .stage_line_i  (stage_line),
+    .poison_set_i  (1'b0),
+    .poison_slot_i ('0),
+    .poison_words_i('0),
+    .slot_i        (slot),
+    .ecc_slot_i    (ecc_slot),
+    .gather_i      (wr_gather),
+    .addr_i        (wr_addr),
+    .ecc_wr_o      (ecc_wr)
+  );
+
   ydm_ecc_counters u_ecc_counters (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
@@ -799,5 +905,34 @@ module ydm_channel
   assign ecc_log_o           = ecc_event.log;
   assign ecc_log_entry_o     = ecc_event.entry;
   assign ecc_uncorrectable_o = ecc_event.uncorrectable != '0;
+
+  // checks
+`ifdef YDM_ASSERT_ON
+  // A read has its check bytes exactly when its group holds a cache line, and then it names
+  // that line. No check rd is therefore issued for a group that holds a line.
+  logic [RDQ_DEPTH-1:0] ecc_line_wrong;
+
+  always_comb begin
+    for (int read = 0; read < RDQ_DEPTH; read++) begin
+      logic held;
+      logic [ECC_LINE_W-1:0] held_line;
+      held = 1'b0;
+      held_line = '0;
+      for (int line = 0; line < ECC_LINES; line++) begin
+        if (u_ecc_read.u_cache.valid_q[line]
+            && (u_ecc_read.u_cache.tag_q[line] == ecc_group_of(rd_addr[read]))) begin
+          held = 1'b1;
+          held_line = ECC_LINE_W'(line);
+        end
+      end
+      ecc_line_wrong[read] = rd_valid[read] && ((rd_checked[read] != held)
+          || (held && (rd_ecc_line[read] != held_line)));
+    end
+  end
+`endif
+
+  `YDM_ASSERT(ecc_line_held_a, !ecc_en || (ecc_line_wrong == '0))
+  `YDM_ASSERT(check_rd_unheld_a,
+              !(u_ecc_read.u_cache.check_rd_i && u_ecc_read.u_cache.check_held))
 
 endmodule

@@ -13,6 +13,7 @@ module ydm_txq_ins
     input logic rst_ni,
     input logic [AGE_W-1:0] age_cap_i,
     input logic age_stop_i,
+    input logic ecc_en_i,
     input logic ins_valid_i,
     input ins_req_t ins_i,
     output logic rdq_ok_o,
@@ -39,6 +40,8 @@ module ydm_txq_ins
     input logic [WRQ_DEPTH-1:0] wr_valid_i,
     input logic [WRQ_DEPTH-1:0] wr_match_i,
     input logic [WRQ_DEPTH-1:0] wr_cover_i,
+    input logic [WRQ_DEPTH-1:0] wr_group_i,
+    input logic [WRQ_DEPTH-1:0] wr_check_i,
     input logic [WRQ_DEPTH-1:0] wr_latest_i,
     input logic [WRQ_DEPTH-1:0] wr_pinned_i,
     input logic [WRQ_DEPTH-1:0] wr_pin_full_i,
@@ -49,6 +52,8 @@ module ydm_txq_ins
     output logic [WRQ_W-1:0] wr_alloc_idx_o,
     output logic [RDQ_DEPTH-1:0] wr_war_o,
     output logic [WRQ_DEPTH-1:0] wr_waw_o,
+    output logic [WRQ_DEPTH-1:0] wr_group_o,
+    output logic [WRQ_DEPTH-1:0] wr_keep_o,
     output logic wr_merge_o,
     output logic wr_pin_o,
     output logic [WRQ_W-1:0] latest_idx_o,
@@ -61,6 +66,15 @@ module ydm_txq_ins
     output logic new_hit_o,
     output logic [AGE_W-1:0] new_deadline_o,
     output logic new_urgent_o,
+
+    // ecc cache lookup of a read, and its line through the insertion window
+    output ecc_group_t ecc_group_o,
+    input logic ecc_hit_i,
+    input logic [ECC_LINE_W-1:0] ecc_line_i,
+    input ecc_alloc_t ecc_alloc_i,
+    input ecc_alloc_t ecc_prev_i,
+    output logic new_checked_o,
+    output logic [ECC_LINE_W-1:0] new_ecc_line_o,
 
     // write data buffer
     output logic ins_s1_valid_o,
@@ -80,10 +94,14 @@ module ydm_txq_ins
   /* verilator lint_on UNUSEDSIGNAL */
   logic [WRQ_DEPTH-1:0] s2_wr_match_q;
   logic [WRQ_DEPTH-1:0] s2_wr_cover_q;
+  logic [WRQ_DEPTH-1:0] s2_wr_group_q;
+  logic s2_ahead_group_q;
   logic [RDQ_DEPTH-1:0] s2_rd_match_q;
   logic s2_ahead_same_q;
   logic s2_ahead_cover_q;
   logic s2_hit_q;
+  logic s2_ecc_hit_q;
+  logic [ECC_LINE_W-1:0] s2_ecc_line_q;
 
   // what stage 2 did in the previous cycle
   logic prev_rd_alloc_q;
@@ -103,6 +121,7 @@ module ydm_txq_ins
   logic [0:0] s1_hit;
   logic ahead_same;
   logic ahead_cover;
+  logic ahead_group;
 
   assign s1_rd = ins_valid_i && !ins_i.is_write;
   assign s1_wr = ins_valid_i && ins_i.is_write;
@@ -110,6 +129,7 @@ module ydm_txq_ins
   assign s1_open_hit[0] = bank_open_i[s1_bank] && (bank_row_i[s1_bank] == ins_i.addr.row);
   assign ahead_same = s2_valid_q && (s2_q.addr == ins_i.addr);
   assign ahead_cover = (ins_i.mask & ~s2_q.mask) == '0;
+  assign ahead_group = ecc_en_i && s2_valid_q && (ecc_group_of(s2_q.addr) == ecc_group_of(ins_i.addr));
 
   ydm_txq_rowhit #(
       .DEPTH(1)
@@ -126,23 +146,34 @@ module ydm_txq_ins
       s2_q <= '0;
       s2_wr_match_q <= '0;
       s2_wr_cover_q <= '0;
+      s2_wr_group_q <= '0;
+      s2_ahead_group_q <= 1'b0;
       s2_rd_match_q <= '0;
       s2_ahead_same_q <= 1'b0;
       s2_ahead_cover_q <= 1'b0;
       s2_hit_q <= 1'b0;
+      s2_ecc_hit_q <= 1'b0;
+      s2_ecc_line_q <= '0;
     end else begin
       s2_valid_q <= ins_valid_i;
       if (ins_valid_i) begin
         s2_q <= ins_i;
         s2_wr_match_q <= wr_match_i;
         s2_wr_cover_q <= wr_cover_i;
+        s2_wr_group_q <= wr_group_i;
+        s2_ahead_group_q <= ahead_group;
         s2_rd_match_q <= rd_match_i;
         s2_ahead_same_q <= ahead_same;
         s2_ahead_cover_q <= ahead_cover;
         s2_hit_q <= s1_hit[0];
+        s2_ecc_hit_q <= ecc_en_i && s1_rd && ecc_hit_i;
+        s2_ecc_line_q <= ecc_en_i ? ecc_line_i : '0;
       end
     end
   end
+
+  // the cache tags are compared beside the queue cams
+  assign ecc_group_o = ecc_group_of(ins_i.addr);
 
   assign ins_s1_valid_o = s1_wr;
   assign ins_s1_port_o  = ins_i.port;
@@ -156,6 +187,7 @@ module ydm_txq_ins
   logic [WRQ_DEPTH-1:0] wr_pick_onehot;
   logic [RDQ_DEPTH-1:0] rd_ahead;
   logic [WRQ_DEPTH-1:0] wr_ahead;
+  logic [WRQ_DEPTH-1:0] wr_ahead_group;
   logic [RDQ_DEPTH-1:0] rd_match;
   logic [WRQ_DEPTH-1:0] latest;
   logic [WRQ_W-1:0] latest_idx;
@@ -180,6 +212,8 @@ module ydm_txq_ins
   for (genvar write = 0; write < WRQ_DEPTH; write++) begin : g_wr_decode
     assign wr_pick_onehot[write] = wr_pick_valid_i && (wr_pick_idx_i == WRQ_W'(write));
     assign wr_ahead[write] = s2_ahead_same_q && prev_wr_alloc_q && (prev_wr_idx_q == WRQ_W'(write));
+    assign wr_ahead_group[write] = s2_ahead_group_q && prev_wr_alloc_q
+        && (prev_wr_idx_q == WRQ_W'(write));
   end
 
   // the piece ahead may have made a new entry to the same address
@@ -207,7 +241,7 @@ module ydm_txq_ins
 
   assign refused = |(latest & (wr_refuse_i | ~block_ahead_q));
   assign merge_ok = s2_wr && has_latest && full_mask && !(|(latest & wr_pinned_i)) && !(|rd_match)
-      && !refused;
+      && !refused && !(|(latest & wr_check_i));
   assign fwd_ok = s2_rd && has_latest && covered && !(|(latest & wr_pin_full_i)) && fwd_req_ready_i
       && !refused;
 
@@ -246,6 +280,10 @@ module ydm_txq_ins
   assign wr_alloc_idx_o = wr_free_idx;
   assign wr_war_o = rd_match;
   assign wr_waw_o = latest;
+  assign wr_group_o = s2_wr ? ((s2_wr_group_q | wr_ahead_group) & wr_valid_i) : '0;
+
+  // a write that a read pins or holds in this cycle stays out of this cycle's check WR
+  assign wr_keep_o = s2_rd ? latest : '0;
   assign wr_merge_o = s2_wr && merge;
   assign wr_pin_o = fwd;
   assign latest_idx_o = latest_idx;
@@ -297,6 +335,26 @@ module ydm_txq_ins
   assign new_deadline_o = now_q + age_cap_i;
   assign new_urgent_o = age_cap_i == '0;
   assign now_o = now_q;
+
+  // A check rd on the slots in this cycle or the last one retagged a line after the stage 1
+  // compare, so the lookup is brought up to date before the entry is written.
+  logic ecc_window_hit;
+  logic [ECC_LINE_W-1:0] ecc_window_line;
+
+  ydm_ecc_cache_window u_ecc_window (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .group_i     (ecc_group_of(s2_q.addr)),
+      .hit_i       (s2_ecc_hit_q),
+      .line_i      (s2_ecc_line_q),
+      .alloc_prev_i(ecc_prev_i),
+      .alloc_i     (ecc_alloc_i),
+      .hit_o       (ecc_window_hit),
+      .line_o      (ecc_window_line)
+  );
+
+  assign new_checked_o = ecc_en_i && s2_rd && ecc_window_hit;
+  assign new_ecc_line_o = new_checked_o ? ecc_window_line : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -9,6 +9,8 @@ module tb_txq
     input logic clk_i,
     input logic rst_ni,
     input sched_cfg_t sched_cfg_i,
+    input logic ecc_en_i,
+    input logic ecc_wr_ready_i,
     input logic ins_valid_i,
     input ins_req_t ins_i,
     output logic rdq_ok_o,
@@ -36,11 +38,14 @@ module tb_txq
     output logic [WRQ_DEPTH-1:0][SEQ_W-1:0] wr_seq_o,
     output logic [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_older_o,
     output logic [WRQ_DEPTH-1:0] wr_cas_block_o,
+    output logic [WRQ_DEPTH-1:0] wr_check_o,
+    output logic [WRQ_DEPTH-1:0] wr_gather_o,
     output logic [RDQ_W:0] rd_count_o,
     output logic [WRQ_W:0] wr_count_o,
     output logic ins_s1_valid_o,
     output logic [PORT_W-1:0] ins_s1_port_o,
     output logic wb_we_o,
+    output logic wb_merge_o,
     output logic [WRQ_W-1:0] wb_slot_o,
     output logic fwd_req_valid_o,
     output logic [WRQ_W-1:0] fwd_req_slot_o,
@@ -65,6 +70,32 @@ module tb_txq
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign age_stop_i = 1'b0;
+
+  // no cache in this bench, every read pick is a data RD
+  logic rd_pick_check_i;
+  logic ecc_hit_i;
+  logic [ECC_LINE_W-1:0] ecc_line_i;
+  logic ecc_free_i;
+  ecc_alloc_t ecc_alloc_i;
+  ecc_alloc_t ecc_prev_i;
+  logic ecc_evict_i;
+  logic [ECC_LINE_W-1:0] ecc_victim_i;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ecc_group_t ecc_group_o;
+  logic [RDQ_DEPTH-1:0] rd_checked_o;
+  logic [RDQ_DEPTH-1:0][ECC_LINE_W-1:0] rd_ecc_line_o;
+  logic [RDQ_DEPTH-1:0] rd_own_check_o;
+  logic [RDQ_DEPTH-1:0][ECC_WORDS-1:0] rd_need_o;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rd_pick_check_i = 1'b0;
+  assign ecc_hit_i = 1'b0;
+  assign ecc_line_i = '0;
+  assign ecc_free_i = 1'b1;
+  assign ecc_alloc_i = '0;
+  assign ecc_prev_i = '0;
+  assign ecc_evict_i = 1'b0;
+  assign ecc_victim_i = '0;
 
   ydm_txq #(
       .RDQ_DEPTH(RDQ_DEPTH),
