@@ -246,6 +246,16 @@ module ydm_channel
   wr_line_t                             merge_slot_line;
   logic                                 merge_slot_wr_gnt;
   logic [WRQ_DEPTH-1:0][ECC_WORDS-1:0]  poison;
+  logic                                 merge_check_valid;
+  logic [WRQ_W-1:0]                     merge_check_slot;
+  logic [ydm_ecc_pkg::ECC_PIECE_CHECK_W-1:0] merge_check;
+  logic [ECC_WORDS-1:0]                 merge_check_words;
+  logic [ECC_WORDS-1:0]                 merge_check_poison;
+  logic                                 merge_done;
+  logic [WRQ_W-1:0]                     merge_done_slot;
+  logic                                 ins_fill;
+  logic [PIECE_BYTES-1:0]               ins_need;
+  logic [RDQ_DEPTH-1:0]                 rd_fill;
 
   // inline ecc write side
   ecc_wr_t                   ecc_wr;
@@ -317,7 +327,7 @@ module ydm_channel
       arrivals_q  <= '0;
       span_stop_q <= 1'b0;
     end else begin
-      arrivals_q  <= arrivals_q + SEQ_W'(ins_valid);
+      arrivals_q  <= arrivals_q + SEQ_W'(ins_valid) + SEQ_W'(ins_valid && ins_fill);
       span_stop_q <= (|rd_far) || (|wr_far);
     end
   end
@@ -352,10 +362,8 @@ module ydm_channel
     .reserve_alloc_o(reserve_alloc),
     .ins_valid_o    (ins_valid),
     .ins_o          (ins),
-    // the queues do not make fill entries yet
-    /* verilator lint_off PINCONNECTEMPTY */
-    .ins_fill_o     (),
-    /* verilator lint_on PINCONNECTEMPTY */
+    .ins_fill_o     (ins_fill),
+    .ins_need_o     (ins_need),
     .fast_valid_o   (fast_valid),
     .fast_addr_o    (fast_addr)
   );
@@ -372,6 +380,8 @@ module ydm_channel
     .sched_cfg_i    (cfg_i.sched),
     .ins_valid_i    (ins_valid),
     .ins_i          (ins),
+    .ins_fill_i     (ins_fill),
+    .ins_need_i     (ins_need),
     .rdq_ok_o       (rdq_ok),
     .wrq_ok_o       (wrq_ok),
     .bank_open_i    (bank_open),
@@ -411,9 +421,13 @@ module ydm_channel
     .fwd_req_valid_o(fwd_req_valid),
     .fwd_req_slot_o (fwd_req_slot),
     .fwd_req_owner_o(fwd_req_owner),
+    .fwd_req_need_o (fwd_req_need),
     .fwd_req_ready_i(fwd_req_ready),
     .fwd_done_i     (fwd_done),
     .fwd_done_slot_i(fwd_done_slot),
+    .fill_done_i    (merge_done),
+    .fill_done_slot_i(merge_done_slot),
+    .rd_fill_o      (rd_fill),
     .ecc_group_o    (ecc_lookup_group),
     .ecc_hit_i      (ecc_lookup_hit),
     .ecc_line_i     (ecc_lookup_line),
@@ -449,6 +463,7 @@ module ydm_channel
     .rd_ecc_line_i  (rd_ecc_line),
     .rd_own_check_i (rd_own_check),
     .rd_need_i      (rd_need),
+    .rd_fill_i      (rd_fill),
     .wr_valid_i     (wr_valid),
     .wr_ready_i     (wr_ready),
     .wr_hit_i       (wr_hit),
@@ -644,9 +659,6 @@ module ydm_channel
   logic [ECC_WORD_W-1:0]     ecc_check;
   ecc_event_t                ecc_event;
 
-  // Forwards do not yet carry the words that their read needs, and no fill entry is made,
-  // so no slot holds a poisoned word and the need is left at zero.
-  assign fwd_req_need = '0;
 
   ydm_ecc_read u_ecc_read (
     .clk_i         (clk_i),
@@ -837,16 +849,13 @@ module ydm_channel
     .hole_o        (merge_hole),
     .wb_we_i       (wb_we),
     .wb_slot_i     (wb_slot),
-    // the check byte store and the fill-pending marks belong to the queues
-    /* verilator lint_off PINCONNECTEMPTY */
-    .check_valid_o (),
-    .check_slot_o  (),
-    .check_o       (),
-    .check_words_o (),
-    .check_poison_o(),
-    .done_o        (),
-    .done_slot_o   (),
-    /* verilator lint_on PINCONNECTEMPTY */
+    .check_valid_o (merge_check_valid),
+    .check_slot_o  (merge_check_slot),
+    .check_o       (merge_check),
+    .check_words_o (merge_check_words),
+    .check_poison_o(merge_check_poison),
+    .done_o        (merge_done),
+    .done_slot_o   (merge_done_slot),
     .poison_o      (poison)
   );
 
@@ -883,9 +892,13 @@ module ydm_channel
     .wb_merge_i    (wb_merge),
     .wb_slot_i     (wb_slot),
     .stage_line_i  (stage_line),
-    .poison_set_i  (1'b0),
-    .poison_slot_i ('0),
-    .poison_words_i('0),
+    .poison_set_i  (merge_check_valid && (merge_check_poison != '0)),
+    .poison_slot_i (merge_check_slot),
+    .poison_words_i(merge_check_poison),
+    .merge_valid_i (merge_check_valid),
+    .merge_slot_i  (merge_check_slot),
+    .merge_words_i (merge_check_words),
+    .merge_check_i (merge_check),
     .slot_i        (slot),
     .ecc_slot_i    (ecc_slot),
     .gather_i      (wr_gather),

@@ -26,6 +26,12 @@ module ydm_ecc_wcheck
     input logic [WRQ_W-1:0] poison_slot_i,
     input logic [ECC_WORDS-1:0] poison_words_i,
 
+    // words written whole by the merge step of a fill, with their code
+    input logic merge_valid_i,
+    input logic [WRQ_W-1:0] merge_slot_i,
+    input logic [ECC_WORDS-1:0] merge_words_i,
+    input logic [ECC_PIECE_CHECK_W-1:0] merge_check_i,
+
     // check wr on the slots and the writes it carries
     input slot_cmd_t [1:0] slot_i,
     input ecc_slot_t [1:0] ecc_slot_i,
@@ -90,6 +96,11 @@ module ydm_ecc_wcheck
   for (genvar entry = 0; entry < WRQ_DEPTH; entry++) begin : g_entry
     logic encode_here;
     logic poison_here;
+    logic merge_here;
+    piece_check_t merge_bytes;
+
+    assign merge_here = merge_valid_i && (merge_slot_i == WRQ_W'(entry));
+    assign merge_bytes = merge_check_i;
 
     assign encode_here = encode_valid && (encode_slot_q == WRQ_W'(entry));
     assign poison_here = poison_set_i && (poison_slot_i == WRQ_W'(entry));
@@ -98,6 +109,8 @@ module ydm_ecc_wcheck
       for (int w = 0; w < ECC_WORDS; w++) begin
         if (encode_here && encode_whole_q[w]) begin
           check_q[entry][w] <= encode_bytes[w];
+        end else if (merge_here && merge_words_i[w]) begin
+          check_q[entry][w] <= merge_bytes[w];
         end
       end
     end
@@ -109,6 +122,8 @@ module ydm_ecc_wcheck
       end else begin
         if (encode_here) begin
           written_q[entry] <= encode_whole_q | (encode_merge_q ? written_q[entry] : '0);
+        end else if (merge_here) begin
+          written_q[entry] <= written_q[entry] | merge_words_i;
         end
         if (encode_here) begin
           poison_q[entry] <= (encode_merge_q ? poison_q[entry] : '0) & ~encode_whole_q;
@@ -183,6 +198,8 @@ module ydm_ecc_wcheck
 `endif
 
   `YDM_ASSERT(one_write_per_lane_a, lane_twice == '0)
+  `YDM_ASSERT(merge_not_encoded_a, !(merge_valid_i && encode_valid && (merge_slot_i == encode_slot_q)))
+  `YDM_ASSERT(merge_poison_same_a, poison_set_i |-> merge_valid_i && (poison_slot_i == merge_slot_i))
   `YDM_ASSERT(carries_a_write_a, check_wr |-> (gather_i != '0))
   `YDM_ASSERT(gather_only_on_check_a, (enable_i && (gather_i != '0)) |-> check_wr)
   `YDM_ASSERT(off_quiet_a, !enable_i |-> ((ecc_wr_o == '0) && !inject_done_o))

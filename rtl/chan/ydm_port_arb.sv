@@ -36,6 +36,7 @@ module ydm_port_arb
     output logic ins_valid_o,
     output ins_req_t ins_o,
     output logic ins_fill_o,
+    output logic [PIECE_BYTES-1:0] ins_need_o,
     output logic fast_valid_o,
     output dram_addr_t fast_addr_o
 );
@@ -46,10 +47,13 @@ module ydm_port_arb
   localparam int unsigned WAIT_W = $bits(port_cfg_i[0].age_limit);
   localparam logic [CHAN_W-1:0] CHAN_ID = CHAN_W'(CHANNEL_INDEX);
 
-  logic [  NUM_REQ-1:0] present;
-  logic [  NUM_REQ-1:0] eligible;
+  logic [NUM_REQ-1:0] present;
+  logic [NUM_REQ-1:0] eligible;
   logic [NUM_PORTS-1:0] partial;
   logic [NUM_PORTS-1:0] fill_room;
+  logic [NUM_PORTS-1:0][PIECE_BYTES-1:0] wr_need;
+  logic [PIECE_BYTES-1:0] wr_need_win;
+  logic [PIECE_BYTES-1:0] ins_need_d, ins_need_q;
   logic [NUM_REQ-1:0] aged_d, aged_q;
   logic [NUM_REQ-1:0][WAIT_W-1:0] limit;
   logic [NUM_REQ-1:0][LEVEL_W-1:0] level;
@@ -84,8 +88,15 @@ module ydm_port_arb
     for (genvar w = 0; w < ECC_WORDS; w++) begin : g_word
       assign word_part[w] = (|wr_req_i[p].mask[w*8+:8]) && !(&wr_req_i[p].mask[w*8+:8]);
     end
-    assign partial[p] = ecc_en_i && (|word_part);
+    assign partial[p]   = ecc_en_i && (|word_part);
     assign fill_room[p] = !partial[p] || (rdq_ok_i && reserve_ok_i);
+
+    // the bytes that a fill reads, which the queues compare in place of the mask
+    logic [PIECE_BYTES-1:0] part_bytes;
+    for (genvar b = 0; b < PIECE_BYTES; b++) begin : g_byte
+      assign part_bytes[b] = word_part[b/8];
+    end
+    assign wr_need[p] = partial[p] ? (part_bytes & ~wr_req_i[p].mask) : wr_req_i[p].mask;
 
     assign eligible[p] = present[p] && !intake_block_i && rdq_ok_i && rb_line_ok_i &&
         rb_quota_ok_i[p];
@@ -155,6 +166,14 @@ module ydm_port_arb
     assign wr_win[b] = |column;
   end
 
+  for (genvar b = 0; b < PIECE_BYTES; b++) begin : g_need_bit
+    logic [NUM_PORTS-1:0] column;
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+      assign column[p] = wr_gnt_o[p] && wr_need[p][b];
+    end
+    assign wr_need_win[b] = |column;
+  end
+
   for (genvar b = 0; b < PORT_W; b++) begin : g_port_bit
     logic [NUM_PORTS-1:0] column;
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
@@ -185,6 +204,7 @@ module ydm_port_arb
     ins_d.is_write = wr_won;
     ins_d.port     = win_port;
     ins_fill_d     = reserve_alloc_o;
+    ins_need_d     = wr_won ? wr_need_win : rd_win.need;
     if (wr_won) begin
       ins_d.addr = wr_win.addr;
       ins_d.mask = wr_win.mask;
@@ -206,11 +226,13 @@ module ydm_port_arb
       ins_valid_q <= 1'b0;
       ins_q       <= '0;
       ins_fill_q  <= 1'b0;
+      ins_need_q  <= '0;
     end else begin
       ins_valid_q <= rd_won || wr_won;
       ins_fill_q  <= ins_fill_d;
       if (rd_won || wr_won) begin
-        ins_q <= ins_d;
+        ins_q      <= ins_d;
+        ins_need_q <= ins_need_d;
       end
       if (zero_gnt_o) begin
         ins_valid_q <= 1'b1;
@@ -222,6 +244,7 @@ module ydm_port_arb
   assign ins_valid_o = ins_valid_q;
   assign ins_o = ins_q;
   assign ins_fill_o = ins_fill_q;
+  assign ins_need_o = ins_need_q;
 
   // The fast activate is taken from the registered grant. Arbitration and the
   // scheduler's slot packing do not fit in one cycle together.
@@ -275,6 +298,8 @@ module ydm_port_arb
   `YDM_ASSERT(fill_gnt_room_a, reserve_alloc_o |-> rdq_ok_i && reserve_ok_i && wr_won)
   `YDM_ASSERT(off_no_fill_a, !ecc_en_i |-> !reserve_alloc_o && !ins_fill_o)
   `YDM_ASSERT(fill_is_write_a, ins_fill_o |-> ins_valid_o && ins_o.is_write)
+  `YDM_ASSERT(need_is_mask_a, ins_valid_o && !ins_fill_o |-> ins_need_o == ins_o.mask)
+  `YDM_ASSERT(fill_need_a, ins_fill_o |-> (ins_need_o & ins_o.mask) == '0 && ins_need_o != '0)
   `YDM_ASSERT(rd_gnt_quota_a, (rd_gnt_o & ~rb_quota_ok_i) == '0)
   `YDM_ASSERT(rd_gnt_valid_a, (rd_gnt_o & ~present[NUM_PORTS-1:0]) == '0)
   `YDM_ASSERT(wr_gnt_valid_a, (wr_gnt_o & ~present[NUM_REQ-1:NUM_PORTS]) == '0)

@@ -26,6 +26,7 @@ module ydm_sched_select
     input logic [RDQ_DEPTH-1:0][ECC_LINE_W-1:0] rd_ecc_line_i,
     input logic [RDQ_DEPTH-1:0] rd_own_check_i,
     input logic [RDQ_DEPTH-1:0][ECC_WORDS-1:0] rd_need_i,
+    input logic [RDQ_DEPTH-1:0] rd_fill_i,
     input logic [WRQ_DEPTH-1:0] wr_valid_i,
     input logic [WRQ_DEPTH-1:0] wr_ready_i,
     input logic [WRQ_DEPTH-1:0] wr_hit_i,
@@ -191,17 +192,20 @@ module ydm_sched_select
   logic rd_cas_checked, rd_cas_own;
   logic [ECC_LINE_W-1:0] rd_cas_line;
   logic [ ECC_WORDS-1:0] rd_cas_need;
+  logic rd_cas_fill;
 
   always_comb begin
     rd_cas_checked = 1'b0;
     rd_cas_own = 1'b0;
     rd_cas_line = '0;
     rd_cas_need = '0;
+    rd_cas_fill = 1'b0;
     for (int i = 0; i < RDQ_DEPTH; i++) begin
       rd_cas_checked |= rd_cas_onehot[i] && rd_checked_i[i];
       rd_cas_own |= rd_cas_onehot[i] && rd_own_check_i[i];
       rd_cas_line |= rd_cas_onehot[i] ? rd_ecc_line_i[i] : '0;
       rd_cas_need |= rd_cas_onehot[i] ? rd_need_i[i] : '0;
+      rd_cas_fill |= rd_cas_onehot[i] && rd_fill_i[i];
     end
   end
 
@@ -212,6 +216,7 @@ module ydm_sched_select
         rd_cas_ecc_o.hit  = !rd_cas_own;
         rd_cas_ecc_o.line = rd_cas_line;
         rd_cas_ecc_o.need = rd_cas_need;
+        rd_cas_ecc_o.fill = rd_cas_fill;
       end else begin
         rd_cas_ecc_o.check = 1'b1;
       end

@@ -19,6 +19,8 @@ module ydm_txq
     /* verilator lint_on UNUSEDSIGNAL */
     input logic ins_valid_i,
     input ins_req_t ins_i,
+    input logic ins_fill_i,
+    input logic [PIECE_BYTES-1:0] ins_need_i,
     output logic rdq_ok_o,
     output logic wrq_ok_o,
     input logic [NUM_BANKS-1:0] bank_open_i,
@@ -58,9 +60,13 @@ module ydm_txq
     output logic fwd_req_valid_o,
     output logic [WRQ_W-1:0] fwd_req_slot_o,
     output rb_owner_t fwd_req_owner_o,
+    output logic [ECC_WORDS-1:0] fwd_req_need_o,
     input logic fwd_req_ready_i,
     input logic fwd_done_i,
     input logic [WRQ_W-1:0] fwd_done_slot_i,
+    input logic fill_done_i,
+    input logic [WRQ_W-1:0] fill_done_slot_i,
+    output logic [RDQ_DEPTH-1:0] rd_fill_o,
 
     // inline ecc read side
     output ecc_group_t ecc_group_o,
@@ -88,6 +94,11 @@ module ydm_txq
   logic rd_alloc;
   logic [RDQ_W-1:0] rd_alloc_idx;
   rb_owner_t rd_alloc_owner;
+  logic rd_alloc_fill;
+  logic [PIECE_BYTES-1:0] rd_alloc_need;
+  logic [SEQ_W-1:0] new_rd_seq;
+  logic new_fill;
+  logic [WRQ_DEPTH-1:0] wr_fill;
   logic rd_alloc_hold;
   logic [WRQ_DEPTH-1:0] wr_match;
   logic [WRQ_DEPTH-1:0] wr_cover;
@@ -136,6 +147,8 @@ module ydm_txq
       .ecc_en_i       (ecc_en_i),
       .ins_valid_i    (ins_valid_i),
       .ins_i          (ins_i),
+      .ins_fill_i     (ins_fill_i),
+      .ins_need_i     (ins_need_i),
       .rdq_ok_o       (rdq_ok_o),
       .wrq_ok_o       (wrq_ok_o),
       .bank_open_i    (bank_open_i),
@@ -152,6 +165,8 @@ module ydm_txq
       .rd_alloc_o     (rd_alloc),
       .rd_alloc_idx_o (rd_alloc_idx),
       .rd_owner_o     (rd_alloc_owner),
+      .rd_fill_o      (rd_alloc_fill),
+      .rd_need_o      (rd_alloc_need),
       .rd_hold_o      (rd_alloc_hold),
       .wr_valid_i     (wr_valid_o),
       .wr_match_i     (wr_match),
@@ -161,7 +176,7 @@ module ydm_txq
       .wr_latest_i    (wr_latest),
       .wr_pinned_i    (wr_pinned),
       .wr_pin_full_i  (wr_pin_full),
-      .wr_refuse_i    (wr_refuse),
+      .wr_refuse_i    (wr_refuse | wr_fill),
       .wr_free_i      (wr_free),
       .wr_count_i     (wr_count_o),
       .wr_alloc_o     (wr_alloc),
@@ -177,6 +192,8 @@ module ydm_txq
       .new_addr_o     (new_addr),
       .new_mask_o     (new_mask),
       .new_seq_o      (new_seq),
+      .new_rd_seq_o   (new_rd_seq),
+      .new_fill_o     (new_fill),
       .new_hit_o      (new_hit),
       .new_deadline_o (new_deadline),
       .new_urgent_o   (new_urgent),
@@ -193,7 +210,8 @@ module ydm_txq
       .wb_slot_o      (wb_slot_o),
       .fwd_req_valid_o(fwd_req_valid_o),
       .fwd_req_slot_o (fwd_req_slot_o),
-      .fwd_req_owner_o(fwd_req_owner_o)
+      .fwd_req_owner_o(fwd_req_owner_o),
+      .fwd_req_need_o (fwd_req_need_o)
   );
 
   // read queue
@@ -213,7 +231,8 @@ module ydm_txq
       .alloc_idx_i     (rd_alloc_idx),
       .alloc_addr_i    (new_addr),
       .alloc_owner_i   (rd_alloc_owner),
-      .alloc_seq_i     (new_seq),
+      .alloc_fill_i    (rd_alloc_fill),
+      .alloc_seq_i     (new_rd_seq),
       .alloc_hit_i     (new_hit),
       .alloc_hold_i    (rd_alloc_hold),
       .alloc_hold_idx_i(latest_idx),
@@ -221,7 +240,7 @@ module ydm_txq
       .alloc_urgent_i  (new_urgent),
       .alloc_checked_i (new_checked),
       .alloc_line_i    (new_ecc_line),
-      .alloc_need_i    (new_mask),
+      .alloc_need_i    (rd_alloc_need),
       .cache_alloc_i   (ecc_alloc_i),
       .cache_evict_i   (ecc_evict_i),
       .cache_victim_i  (ecc_victim_i),
@@ -247,7 +266,8 @@ module ydm_txq
       .checked_o       (rd_checked_o),
       .line_o          (rd_ecc_line_o),
       .own_check_o     (rd_own_check_o),
-      .need_o          (rd_need_o)
+      .need_o          (rd_need_o),
+      .fill_o          (rd_fill_o)
   );
 
   // write queue
@@ -264,7 +284,7 @@ module ydm_txq
       .ecc_wr_ready_i  (ecc_wr_ready_i),
       .urgent_i        (wr_urgent_o),
       .cam_addr_i      (ins_i.addr),
-      .cam_need_i      (ins_i.mask),
+      .cam_need_i      (ins_need_i),
       .match_o         (wr_match),
       .cover_o         (wr_cover),
       .group_o         (wr_group),
@@ -279,9 +299,9 @@ module ydm_txq
       .alloc_deadline_i(new_deadline),
       .alloc_urgent_i  (new_urgent),
       .alloc_group_i   (wr_alloc_group),
-      .alloc_fill_i    (1'b0),
-      .fill_done_i     (1'b0),
-      .fill_done_idx_i ('0),
+      .alloc_fill_i    (new_fill),
+      .fill_done_i     (fill_done_i),
+      .fill_done_idx_i (fill_done_slot_i),
       .merge_i         (wr_merge),
       .merge_idx_i     (latest_idx),
       .pin_i           (wr_pin),
@@ -308,6 +328,7 @@ module ydm_txq
       .waw_o           (wr_waw),
       .age_urgent_o    (wr_age_urgent),
       .check_o         (wr_check_o),
+      .fill_o          (wr_fill),
       .gather_o        (wr_gather_o)
   );
 
@@ -355,14 +376,15 @@ module ydm_txq
       rd_tag_q  <= '0;
       wr_tag_q  <= '0;
     end else begin
+      // a fill and its write take two arrivals
       if (rd_alloc || wr_alloc || wr_merge || wr_pin) begin
-        arrival_q <= arrival_q + 1'b1;
+        arrival_q <= arrival_q + 1'b1 + TAG_W'(new_fill);
       end
       if (rd_alloc) begin
         rd_tag_q[rd_alloc_idx] <= arrival_q;
       end
       if (wr_alloc) begin
-        wr_tag_q[wr_alloc_idx] <= arrival_q;
+        wr_tag_q[wr_alloc_idx] <= arrival_q + TAG_W'(new_fill);
       end
     end
   end
@@ -556,7 +578,7 @@ module ydm_txq
 
     // forward and merge only from the latest write to the address
     if (fwd_req_valid_o && (!wr_valid_o[fwd_req_slot_o] || wr_addr_o[fwd_req_slot_o] != new_addr
-        || (new_mask & ~u_wr.wr_mask_q[fwd_req_slot_o]) != '0
+        || (rd_alloc_need & ~u_wr.wr_mask_q[fwd_req_slot_o]) != '0
         || (wr_pick_valid_i && wr_pick_idx_i == fwd_req_slot_o))) begin
       fwd_bad = 1'b1;
     end
@@ -625,10 +647,11 @@ module ydm_txq
   `YDM_ASSERT(latest_youngest_a, latest_old == '0)
   `YDM_ASSERT(
       oldest_free_a,
-      ((rd_oldest & ~rd_ready_o & ~rd_stale & ~rd_line_wait) == '0) && ((wr_oldest & ~wr_ready_o & ~wr_pinned & ~wr_stale & ~wr_check_wait) == '0))
+      ((rd_oldest & ~rd_ready_o & ~rd_stale & ~rd_line_wait) == '0) && ((wr_oldest & ~wr_ready_o & ~wr_pinned & ~wr_stale & ~wr_check_wait & ~wr_fill) == '0))
   `YDM_ASSERT(
       piece_once_a,
-      (32'(rd_alloc) + 32'(wr_alloc) + 32'(wr_merge) + 32'(wr_pin)) == 32'(u_ins.s2_valid_q))
+      (32'(rd_alloc) + 32'(wr_alloc) + 32'(wr_merge) + 32'(wr_pin)) ==
+      32'(u_ins.s2_valid_q) + 32'(new_fill))
   `YDM_ASSERT(rd_kept_a, (rd_valid_prev_q & ~rd_valid_o) == (rd_valid_prev_q & ~rd_keep_prev_q))
   `YDM_ASSERT(wr_kept_a, (wr_valid_prev_q & ~wr_valid_o) == (wr_valid_prev_q & ~wr_keep_prev_q))
   `YDM_ASSERT(rd_alloc_once_a, !rd_alloc || (!rd_valid_o[rd_alloc_idx]))

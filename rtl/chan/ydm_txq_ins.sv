@@ -16,6 +16,8 @@ module ydm_txq_ins
     input logic ecc_en_i,
     input logic ins_valid_i,
     input ins_req_t ins_i,
+    input logic ins_fill_i,
+    input logic [PIECE_BYTES-1:0] ins_need_i,
     output logic rdq_ok_o,
     output logic wrq_ok_o,
     input logic [NUM_BANKS-1:0] bank_open_i,
@@ -34,6 +36,8 @@ module ydm_txq_ins
     output logic rd_alloc_o,
     output logic [RDQ_W-1:0] rd_alloc_idx_o,
     output rb_owner_t rd_owner_o,
+    output logic rd_fill_o,
+    output logic [PIECE_BYTES-1:0] rd_need_o,
     output logic rd_hold_o,
 
     // write queue
@@ -63,6 +67,8 @@ module ydm_txq_ins
     output dram_addr_t new_addr_o,
     output logic [PIECE_BYTES-1:0] new_mask_o,
     output logic [SEQ_W-1:0] new_seq_o,
+    output logic [SEQ_W-1:0] new_rd_seq_o,
+    output logic new_fill_o,
     output logic new_hit_o,
     output logic [AGE_W-1:0] new_deadline_o,
     output logic new_urgent_o,
@@ -83,7 +89,8 @@ module ydm_txq_ins
     output logic [WRQ_W-1:0] wb_slot_o,
     output logic fwd_req_valid_o,
     output logic [WRQ_W-1:0] fwd_req_slot_o,
-    output rb_owner_t fwd_req_owner_o
+    output rb_owner_t fwd_req_owner_o,
+    output logic [ECC_WORDS-1:0] fwd_req_need_o
 );
 
   // stage 1 results, registered for stage 2
@@ -101,6 +108,8 @@ module ydm_txq_ins
   logic s2_ahead_cover_q;
   logic s2_hit_q;
   logic s2_ecc_hit_q;
+  logic s2_fill_q;
+  logic [PIECE_BYTES-1:0] s2_need_q;
   logic [ECC_LINE_W-1:0] s2_ecc_line_q;
 
   // what stage 2 did in the previous cycle
@@ -123,12 +132,17 @@ module ydm_txq_ins
   logic ahead_cover;
   logic ahead_group;
 
+  // A write that writes a word in part also makes a fill read of the bytes it leaves in
+  // those words, which is compared like a read with those bytes as its need.
+  logic s1_fill;
+
   assign s1_rd = ins_valid_i && !ins_i.is_write;
+  assign s1_fill = ins_valid_i && ins_fill_i;
   assign s1_wr = ins_valid_i && ins_i.is_write;
   assign s1_bank = bank_of(ins_i.addr);
   assign s1_open_hit[0] = bank_open_i[s1_bank] && (bank_row_i[s1_bank] == ins_i.addr.row);
   assign ahead_same = s2_valid_q && (s2_q.addr == ins_i.addr);
-  assign ahead_cover = (ins_i.mask & ~s2_q.mask) == '0;
+  assign ahead_cover = (ins_need_i & ~s2_q.mask) == '0;
   assign ahead_group = ecc_en_i && s2_valid_q && (ecc_group_of(s2_q.addr) == ecc_group_of(ins_i.addr));
 
   ydm_txq_rowhit #(
@@ -154,6 +168,8 @@ module ydm_txq_ins
       s2_hit_q <= 1'b0;
       s2_ecc_hit_q <= 1'b0;
       s2_ecc_line_q <= '0;
+      s2_fill_q <= 1'b0;
+      s2_need_q <= '0;
     end else begin
       s2_valid_q <= ins_valid_i;
       if (ins_valid_i) begin
@@ -166,7 +182,9 @@ module ydm_txq_ins
         s2_ahead_same_q <= ahead_same;
         s2_ahead_cover_q <= ahead_cover;
         s2_hit_q <= s1_hit[0];
-        s2_ecc_hit_q <= ecc_en_i && s1_rd && ecc_hit_i;
+        s2_ecc_hit_q <= ecc_en_i && (s1_rd || s1_fill) && ecc_hit_i;
+        s2_fill_q <= s1_fill;
+        s2_need_q <= ins_need_i;
         s2_ecc_line_q <= ecc_en_i ? ecc_line_i : '0;
       end
     end
@@ -202,7 +220,12 @@ module ydm_txq_ins
   logic [RDQ_W-1:0] rd_free_idx;
   logic [WRQ_W-1:0] wr_free_idx;
 
+  logic s2_fill;
+  logic s2_reader;
+
   assign s2_rd = s2_valid_q && !s2_q.is_write;
+  assign s2_fill = s2_valid_q && s2_fill_q;
+  assign s2_reader = s2_rd || s2_fill;
   assign s2_wr = s2_valid_q && s2_q.is_write;
 
   for (genvar read = 0; read < RDQ_DEPTH; read++) begin : g_rd_decode
@@ -242,7 +265,7 @@ module ydm_txq_ins
   assign refused = |(latest & (wr_refuse_i | ~block_ahead_q));
   assign merge_ok = s2_wr && has_latest && full_mask && !(|(latest & wr_pinned_i)) && !(|rd_match)
       && !refused && !(|(latest & wr_check_i));
-  assign fwd_ok = s2_rd && has_latest && covered && !(|(latest & wr_pin_full_i)) && fwd_req_ready_i
+  assign fwd_ok = s2_reader && has_latest && covered && !(|(latest & wr_pin_full_i)) && fwd_req_ready_i
       && !refused;
 
   // A scheduler that registers ready vectors still sees last cycle's pin target as ready, so
@@ -271,9 +294,16 @@ module ydm_txq_ins
   end
 
   // decision
-  assign rd_alloc_o = s2_rd && !fwd;
+  // A fill's owner names the reserve line and, in the tag, its write's slot, so that its data
+  // goes to the merge step.
+  rb_owner_t fill_owner;
+
+  assign fill_owner = '{port: s2_q.port, ptag: PTAG_W'(wr_free_idx), line: s2_q.line};
+  assign rd_alloc_o = s2_reader && !fwd;
+  assign rd_fill_o = s2_fill;
+  assign rd_need_o = s2_need_q;
   assign rd_alloc_idx_o = rd_free_idx;
-  assign rd_owner_o = '{port: s2_q.port, ptag: s2_q.ptag, line: s2_q.line};
+  assign rd_owner_o = s2_fill ? fill_owner : '{port: s2_q.port, ptag: s2_q.ptag, line: s2_q.line};
   assign rd_hold_o = has_latest;
 
   assign wr_alloc_o = s2_wr && !merge;
@@ -283,7 +313,7 @@ module ydm_txq_ins
   assign wr_group_o = s2_wr ? ((s2_wr_group_q | wr_ahead_group) & wr_valid_i) : '0;
 
   // a write that a read pins or holds in this cycle stays out of this cycle's check WR
-  assign wr_keep_o = s2_rd ? latest : '0;
+  assign wr_keep_o = s2_reader ? latest : '0;
   assign wr_merge_o = s2_wr && merge;
   assign wr_pin_o = fwd;
   assign latest_idx_o = latest_idx;
@@ -293,6 +323,10 @@ module ydm_txq_ins
   assign fwd_req_valid_o = fwd;
   assign fwd_req_slot_o = latest_idx;
   assign fwd_req_owner_o = rd_owner_o;
+
+  for (genvar word = 0; word < ECC_WORDS; word++) begin : g_fwd_need
+    assign fwd_req_need_o[word] = |s2_need_q[word*(PIECE_BYTES/ECC_WORDS)+:PIECE_BYTES/ECC_WORDS];
+  end
 
   // Block for the next cycle, from the piece in stage 1. Its latest write then is the slot
   // that stage 2 writes now if that piece is a write to the same address, and otherwise the
@@ -310,7 +344,7 @@ module ydm_txq_ins
   assign block_target = (ahead_same && s2_wr) ? ahead_slot
       : (wr_match_i & wr_latest_i & ~wr_refuse_i);
   assign block_cover = (ahead_same && s2_wr) ? ahead_cover : |(block_target & wr_cover_i);
-  assign block_take = (s1_wr && (&ins_i.mask)) || (s1_rd && block_cover);
+  assign block_take = (s1_wr && (&ins_i.mask)) || ((s1_rd || s1_fill) && block_cover);
   assign block_ahead_d = block_take ? block_target : '0;
 
   // new entry fields
@@ -330,7 +364,10 @@ module ydm_txq_ins
 
   assign new_addr_o = s2_q.addr;
   assign new_mask_o = s2_q.mask;
-  assign new_seq_o = seq_q;
+  // the fill takes the first of two sequence numbers and its write the second
+  assign new_rd_seq_o = seq_q;
+  assign new_seq_o = seq_q + SEQ_W'(s2_fill);
+  assign new_fill_o = s2_fill;
   assign new_hit_o = new_hit[0];
   assign new_deadline_o = now_q + age_cap_i;
   assign new_urgent_o = age_cap_i == '0;
@@ -353,7 +390,7 @@ module ydm_txq_ins
       .line_o      (ecc_window_line)
   );
 
-  assign new_checked_o = ecc_en_i && s2_rd && ecc_window_hit;
+  assign new_checked_o = ecc_en_i && s2_reader && ecc_window_hit;
   assign new_ecc_line_o = new_checked_o ? ecc_window_line : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -379,7 +416,7 @@ module ydm_txq_ins
         now_q <= now_q + 1'b1;
       end
       if (s2_valid_q) begin
-        seq_q <= seq_q + 1'b1;
+        seq_q <= seq_q + 1'b1 + SEQ_W'(s2_fill);
       end
     end
   end
@@ -389,7 +426,8 @@ module ydm_txq_ins
   logic [RDQ_W+1:0] rd_claim;
   logic [WRQ_W+1:0] wr_claim;
 
-  assign rd_claim = (RDQ_W + 2)'(rd_count_i) + (RDQ_W + 2)'(s1_rd) + (RDQ_W + 2)'(s2_rd);
+  assign rd_claim = (RDQ_W + 2)'(rd_count_i) + (RDQ_W + 2)'(s1_rd || s1_fill) +
+      (RDQ_W + 2)'(s2_reader);
   assign wr_claim = (WRQ_W + 2)'(wr_count_i) + (WRQ_W + 2)'(s1_wr) + (WRQ_W + 2)'(s2_wr);
   assign rdq_ok_o = rd_claim < (RDQ_W + 2)'(RDQ_DEPTH);
   assign wrq_ok_o = wr_claim < (WRQ_W + 2)'(WRQ_DEPTH);
@@ -423,9 +461,11 @@ module ydm_txq_ins
   `YDM_ASSERT(wb_slot_not_read_a, !(wb_we_o && wr_picked_q && (wb_slot_o == wr_picked_idx_q)))
   `YDM_ASSERT(merge_not_picked_a, !wr_merge_o || (!(|(latest & wr_pick_onehot))))
   `YDM_ASSERT(rd_grant_room_a,
-              !s1_rd || ((rd_count_i + (RDQ_W + 1)'(s2_rd)) < (RDQ_W + 1)'(RDQ_DEPTH)))
+              !(s1_rd || s1_fill) || ((rd_count_i + (RDQ_W + 1)'(s2_reader)) < (RDQ_W + 1)'(RDQ_DEPTH)))
   `YDM_ASSERT(wr_grant_room_a,
               !s1_wr || ((wr_count_i + (WRQ_W + 1)'(s2_wr)) < (WRQ_W + 1)'(WRQ_DEPTH)))
+  `YDM_ASSERT(fill_with_ecc_a, s1_fill |-> ecc_en_i && s1_wr)
+  `YDM_ASSERT(fill_write_entry_a, s2_fill |-> wr_alloc_o && !wr_merge_o)
   `YDM_ASSERT_KNOWN(s2_valid_known_a, s2_valid_q)
 
 endmodule

@@ -24,6 +24,7 @@ module ydm_txq_rd
     input logic [IDX_W-1:0] alloc_idx_i,
     input dram_addr_t alloc_addr_i,
     input rb_owner_t alloc_owner_i,
+    input logic alloc_fill_i,
     input logic [SEQ_W-1:0] alloc_seq_i,
     input logic alloc_hit_i,
     input logic alloc_hold_i,
@@ -64,7 +65,8 @@ module ydm_txq_rd
     output logic [DEPTH-1:0] checked_o,
     output logic [DEPTH-1:0][ECC_LINE_W-1:0] line_o,
     output logic [DEPTH-1:0] own_check_o,
-    output logic [DEPTH-1:0][ECC_WORDS-1:0] need_o
+    output logic [DEPTH-1:0][ECC_WORDS-1:0] need_o,
+    output logic [DEPTH-1:0] fill_o
 );
 
   localparam int unsigned WORD_BYTES = PIECE_BYTES / ECC_WORDS;
@@ -83,6 +85,7 @@ module ydm_txq_rd
   logic [DEPTH-1:0][ECC_LINE_W-1:0] rd_line_q;
   logic [DEPTH-1:0] rd_own_check_q;
   logic [DEPTH-1:0][ECC_WORDS-1:0] rd_need_q;
+  logic [DEPTH-1:0] rd_fill_q;
 
   logic data_pick;
   logic [ECC_WORDS-1:0] alloc_need_words;
@@ -157,7 +160,9 @@ module ydm_txq_rd
         rd_line_q[entry] <= '0;
         rd_own_check_q[entry] <= 1'b0;
         rd_need_q[entry] <= '0;
+        rd_fill_q[entry] <= 1'b0;
       end else if (alloc_onehot[entry]) begin
+        rd_fill_q[entry] <= alloc_fill_i;
         rd_valid_q[entry] <= 1'b1;
         rd_addr_q[entry] <= alloc_addr_i;
         rd_owner_q[entry] <= alloc_owner_i;
@@ -244,6 +249,7 @@ module ydm_txq_rd
   assign line_o = rd_line_q;
   assign own_check_o = rd_valid_q & rd_own_check_q;
   assign need_o = rd_need_q;
+  assign fill_o = rd_valid_q & rd_fill_q;
 
   // checks
   if (2 ** IDX_W > DEPTH) begin : g_idx_check

@@ -70,6 +70,7 @@ module ydm_txq_wr
     output logic [DEPTH-1:0][DEPTH-1:0] waw_o,
     output logic [DEPTH-1:0] age_urgent_o,
     output logic [DEPTH-1:0] check_o,
+    output logic [DEPTH-1:0] fill_o,
     output logic [DEPTH-1:0] gather_o
 );
 
@@ -354,6 +355,7 @@ module ydm_txq_wr
   assign waw_o = wr_waw_q;
   assign age_urgent_o = wr_valid_q & wr_age_urgent_q;
   assign check_o = wr_valid_q & wr_sent_q;
+  assign fill_o = wr_valid_q & wr_fill_q;
   assign gather_o = wr_picked_q;
 
   // checks
