@@ -84,6 +84,16 @@ def partial_words(mask):
     return any(0 < (mask >> (8 * w)) & 0xFF < 0xFF for w in range(8))
 
 
+def fill_bytes(mask):
+    """The bytes that the fill of a write reads: those its partly written words leave."""
+    need = 0
+    for w in range(8):
+        byte_mask = (mask >> (8 * w)) & 0xFF
+        if 0 < byte_mask < 0xFF:
+            need |= (0xFF & ~byte_mask) << (8 * w)
+    return need
+
+
 def word_mask(rng):
     """A mask whose words are mostly written whole or not at all."""
     mask = 0
@@ -217,6 +227,8 @@ async def run_arbiter(dut, rng, streams, model, cycles, limits, gates, on_grant=
             ins = unpack_ins(int(dut.ins_o.value))
             for field, value in expected_ins.items():
                 assert ins[field] == value, f"cycle {cycle}: ins_o.{field} {ins[field]} != {value}"
+            need = fill_bytes(expected_ins["mask"]) if expected_fill else expected_ins["mask"]
+            assert int(dut.ins_need_o.value) == need, f"cycle {cycle}: ins_need_o"
 
         # fast activate request of the read granted in the last cycle
         fast_read = expected_ins is not None and not expected_ins["is_write"]

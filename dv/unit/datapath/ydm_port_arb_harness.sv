@@ -28,6 +28,7 @@ module ydm_port_arb_harness
     output logic ins_valid_o,
     output ins_req_t ins_o,
     output logic ins_fill_o,
+    output logic [PIECE_BYTES-1:0] ins_need_o,
     output logic fast_valid_o,
     output dram_addr_t fast_addr_o
 );
@@ -76,6 +77,7 @@ module ydm_port_arb_harness
       .ins_valid_o    (ins_valid_o),
       .ins_o          (ins_o),
       .ins_fill_o     (ins_fill_o),
+      .ins_need_o     (ins_need_o),
       .fast_valid_o   (fast_valid_o),
       .fast_addr_o    (fast_addr_o)
   );

@@ -162,6 +162,13 @@ module tb_ecc_merge
       .wb_we_i           (wb_we),
       .wb_slot_i         (wb_slot),
       .slot_i            (slot),
+      .ecc_en_i          (ecc_en),
+      .ecc_slot_i        ('0),
+      .ecc_wr_i          ('0),
+      // the staging line feeds the check byte store, which is not here
+      /* verilator lint_off PINCONNECTEMPTY */
+      .stage_line_o      (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .wd_start_i        (wd_start),
       .phy_wrdata_valid_o(phy_wrdata_valid),
       .phy_wrdata_o      (phy_wrdata),

@@ -108,6 +108,7 @@ module ydm_sched_tb
       .rd_ecc_line_i  (rd_ecc_line_i),
       .rd_own_check_i (rd_own_check_i),
       .rd_need_i      (rd_need_i),
+      .rd_fill_i      ('0),
       .wr_valid_i     (wr_valid_i),
       .wr_ready_i     (wr_ready_i),
       .wr_hit_i       (wr_hit_i),

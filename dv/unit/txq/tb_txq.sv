@@ -3,6 +3,8 @@ module tb_txq
 #(
     parameter int unsigned RDQ_DEPTH = 64,
     parameter int unsigned WRQ_DEPTH = 48,
+    // the fill inputs are used only by the benches that drive them
+    parameter bit FILLS = 1'b0,
     localparam int unsigned RDQ_W = $clog2(RDQ_DEPTH),
     localparam int unsigned WRQ_W = $clog2(WRQ_DEPTH)
 ) (
@@ -52,7 +54,13 @@ module tb_txq
     output rb_owner_t fwd_req_owner_o,
     input logic fwd_req_ready_i,
     input logic fwd_done_i,
-    input logic [WRQ_W-1:0] fwd_done_slot_i
+    input logic [WRQ_W-1:0] fwd_done_slot_i,
+    input logic fill_ins,
+    input logic [PIECE_BYTES-1:0] fill_need,
+    input logic fill_done,
+    input logic [WRQ_W-1:0] fill_done_slot,
+    output logic [ECC_WORDS-1:0] fwd_req_need_o,
+    output logic [RDQ_DEPTH-1:0] rd_fill_o
 );
 
   // Hold the queues in reset until the first falling clock edge. Verilator may see a rising
@@ -87,6 +95,17 @@ module tb_txq
   logic [RDQ_DEPTH-1:0] rd_own_check_o;
   logic [RDQ_DEPTH-1:0][ECC_WORDS-1:0] rd_need_o;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // partial writes make fills only in the benches that drive them
+  logic ins_fill_i;
+  logic [PIECE_BYTES-1:0] ins_need_i;
+  logic fill_done_i;
+  logic [WRQ_W-1:0] fill_done_slot_i;
+
+  assign ins_fill_i = FILLS && fill_ins;
+  assign ins_need_i = ins_fill_i ? fill_need : ins_i.mask;
+  assign fill_done_i = FILLS && fill_done;
+  assign fill_done_slot_i = fill_done_slot;
 
   assign rd_pick_check_i = 1'b0;
   assign ecc_hit_i = 1'b0;

@@ -32,3 +32,8 @@ def test_txq(rdq_depth, wrq_depth):
 def test_txq_ecc():
     run("txq_ecc_32x24", "tb_txq", "txq_ecc_tests", sources=SOURCES,
         parameters={"RDQ_DEPTH": 32, "WRQ_DEPTH": 24}, test_dir=HERE)
+
+
+def test_txq_fill():
+    run("txq_fill_32x24", "tb_txq", "txq_fill_tests", sources=SOURCES,
+        parameters={"RDQ_DEPTH": 32, "WRQ_DEPTH": 24, "FILLS": 1}, test_dir=HERE)
