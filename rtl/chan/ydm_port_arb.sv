@@ -237,6 +237,7 @@ module ydm_port_arb
       if (zero_gnt_o) begin
         ins_valid_q <= 1'b1;
         ins_q       <= zero_ins;
+        ins_need_q  <= zero_ins.mask;
       end
     end
   end
