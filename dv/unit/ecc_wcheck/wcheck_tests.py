@@ -45,6 +45,13 @@ class Model:
         self.written[slot] = whole | (self.written[slot] if merge else 0)
         self.poison[slot] = (self.poison[slot] if merge else 0) & ~whole
 
+    def fill_merge(self, slot, words, check):
+        """The merge step of a fill gives the partly written words their code."""
+        for word in range(8):
+            if (words >> word) & 1:
+                self.check[slot][word] = (check >> (8 * word)) & 0xFF
+        self.written[slot] |= words
+
     def payload(self, gathered, cols, flip):
         enable = 0
         data = {}
@@ -83,7 +90,8 @@ async def payload_against_model(dut):
     rng = random.Random(71)
     cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
     for name in ("wb_we_i", "wb_merge_i", "wb_slot_i", "stage_line_i", "poison_set_i",
-                 "poison_slot_i", "poison_words_i", "slot_i", "ecc_slot_i", "gather_i",
+                 "poison_slot_i", "poison_words_i", "merge_valid_i", "merge_slot_i",
+                 "merge_words_i", "merge_check_i", "slot_i", "ecc_slot_i", "gather_i",
                  "addr_i", "inject_i", "inject_allow_i"):
         getattr(dut, name).value = 0
     dut.enable_i.value = 1
@@ -113,7 +121,18 @@ async def payload_against_model(dut):
             used.add(slot)
             # the store takes the check bytes one cycle after the copy
             await FallingEdge(dut.clk_i)
-        elif choice < 0.65:
+        elif choice < 0.6:
+            slot = rng.choice(sorted(used))
+            words = rng.randrange(1, 256) & ~model.written[slot]
+            check = rng.getrandbits(64)
+            dut.merge_valid_i.value = 1
+            dut.merge_slot_i.value = slot
+            dut.merge_words_i.value = words
+            dut.merge_check_i.value = check
+            await FallingEdge(dut.clk_i)
+            dut.merge_valid_i.value = 0
+            model.fill_merge(slot, words, check)
+        elif choice < 0.68:
             slot = rng.choice(sorted(used))
             words = rng.randrange(1, 256)
             dut.poison_set_i.value = 1
