@@ -159,6 +159,7 @@ module tb_ecc_merge
       .wr_line_i         (wr_line),
       .ins_s1_valid_i    (ins_s1_valid),
       .ins_s1_port_i     (ins_s1_port),
+      .ins_s1_zero_i     (1'b0),
       .wb_we_i           (wb_we),
       .wb_slot_i         (wb_slot),
       .slot_i            (slot),
