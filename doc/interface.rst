@@ -814,7 +814,7 @@ A piece that writes a word in part is never merged into a queued write, and a qu
 
 A piece that writes a word in part makes two queue entries, a fill read of its piece and the write, in that arrival order. The fill follows the rules of a read (it is served by the device or forwarded from a queued write), so it sees exactly the writes that arrived before its write, and it returns nothing to a port. A fill served by the device issues a data RD of the piece, with a check RD before it where needed (Reads). Once the fill's data has been decoded, the bytes that the write leaves unwritten in its partly written words are taken from the fill, corrected where needed, and the write's data WR writes those words whole. The write's data WR is never issued before its fill has completed, and the reserve line is free again once the fill has been merged.
 
-A read or fill whose latest matching write is still waiting for its own fill is not forwarded from that write. It waits until the write's check WR has issued and is then served by the device, and a write that writes the whole piece behind such a write is queued behind it rather than merged into it.
+A read or fill whose latest matching write is still waiting for its own fill is not forwarded from that write. It waits until the write's check WR has issued and is then served by the device.
 
 Merges are made one at a time, in the order in which the fills' data reaches their reserve lines. A merge ends within 10 cycles of its fill's data when no other merge is waiting, and each merge waiting ahead of it adds at most 9 cycles. To keep this bound, a merge that has waited one cycle for the return buffer's read port takes that port for one cycle ahead of the ports' read-out, and a merge that waits for the write data buffer stops the arbiter's grants of the channel for at most three cycles.
 
