@@ -2,8 +2,8 @@ import pytest
 
 from top_runner import run_top
 
-NOT_BUILT = pytest.mark.xfail(reason="K93: inline ECC is only partly built, and the fills "
-                                     "of partial words and their poison are missing", strict=True)
+NOT_BUILT = pytest.mark.xfail(reason="K93: these ECC tests fail as K93 lists, with fills, "
+                                     "merges and poison built", strict=True)
 
 
 def test_ecc_reset_values():
@@ -50,7 +50,6 @@ def test_ecc_double_bit():
     run_top("EccDoubleBit", "small", "ecc_tests")
 
 
-@NOT_BUILT
 def test_ecc_partial_writes():
     run_top("EccPartialWrites", "small", "ecc_tests")
 
@@ -69,12 +68,10 @@ def test_ecc_poison_chain():
     run_top("EccPoisonChain", "small", "ecc_tests")
 
 
-@NOT_BUILT
 def test_ecc_group_traffic():
     run_top("EccGroupTraffic", "small", "ecc_tests")
 
 
-@NOT_BUILT
 @pytest.mark.parametrize("hold", ["drain", "hold"])
 def test_ecc_switch(hold):
     run_top(f"EccSwitch{hold.capitalize()}", "small", "ecc_flow_tests")
@@ -85,17 +82,14 @@ def test_ecc_refresh_limit():
     run_top("EccRefreshLimit", "small", "ecc_flow_tests")
 
 
-@NOT_BUILT
 def test_ecc_update_mid_stream():
     run_top("EccUpdateMidStream", "small", "ecc_flow_tests")
 
 
-@NOT_BUILT
 def test_ecc_reset_pending():
     run_top("EccResetPending", "small", "ecc_flow_tests")
 
 
-@NOT_BUILT
 def test_ecc_fill_states():
     run_top("EccFillStates", "small", "ecc_flow_tests")
 
@@ -118,7 +112,6 @@ def test_ecc_random_traffic():
     run_top("EccRandomTraffic", "large", "ecc_flow_tests")
 
 
-@NOT_BUILT
 def test_ecc_progress():
     run_top("EccProgress", "small", "ecc_flow_tests")
 
