@@ -198,7 +198,8 @@ module ydm_ecc_wcheck
 `endif
 
   `YDM_ASSERT(one_write_per_lane_a, lane_twice == '0)
-  `YDM_ASSERT(merge_not_encoded_a, !(merge_valid_i && encode_valid && (merge_slot_i == encode_slot_q)))
+  `YDM_ASSERT(merge_not_encoded_a,
+              !(merge_valid_i && encode_valid && (merge_slot_i == encode_slot_q)))
   `YDM_ASSERT(carries_a_write_a, check_wr |-> (gather_i != '0))
   `YDM_ASSERT(gather_only_on_check_a, (enable_i && (gather_i != '0)) |-> check_wr)
   `YDM_ASSERT(off_quiet_a, !enable_i |-> ((ecc_wr_o == '0) && !inject_done_o))

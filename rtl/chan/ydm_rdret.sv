@@ -247,7 +247,8 @@ module ydm_rdret
   assign fill_poison = rd_fill_valid_i ? rd_fill_poison_i : fwd_fill_poison_i;
   assign fill_reserved = reserve_q[fill_o.line];
   assign fill_valid_o = fill_any && !fill_reserved;
-  assign fill_error_o = rd_fill_valid_i ? rd_fill_error_i : (fwd_fill_valid_i && (|fwd_fill_poison_i));
+  assign fill_error_o = rd_fill_valid_i ? rd_fill_error_i :
+      (fwd_fill_valid_i && (|fwd_fill_poison_i));
   assign merge_fill_valid_o = fill_any && fill_reserved;
   assign merge_fill_o = fill_o;
   assign merge_fill_poison_o = fill_poison;

@@ -647,7 +647,8 @@ module ydm_txq
   `YDM_ASSERT(latest_youngest_a, latest_old == '0)
   `YDM_ASSERT(
       oldest_free_a,
-      ((rd_oldest & ~rd_ready_o & ~rd_stale & ~rd_line_wait) == '0) && ((wr_oldest & ~wr_ready_o & ~wr_pinned & ~wr_stale & ~wr_check_wait & ~wr_fill) == '0))
+      ((rd_oldest & ~rd_ready_o & ~rd_stale & ~rd_line_wait) == '0) &&
+      ((wr_oldest & ~wr_ready_o & ~wr_pinned & ~wr_stale & ~wr_check_wait & ~wr_fill) == '0))
   `YDM_ASSERT(
       piece_once_a,
       (32'(rd_alloc) + 32'(wr_alloc) + 32'(wr_merge) + 32'(wr_pin)) ==

@@ -265,7 +265,8 @@ module ydm_txq_ins
   assign refused = |(latest & (wr_refuse_i | ~block_ahead_q));
   assign merge_ok = s2_wr && has_latest && full_mask && !(|(latest & wr_pinned_i)) && !(|rd_match)
       && !refused && !(|(latest & wr_check_i));
-  assign fwd_ok = s2_reader && has_latest && covered && !(|(latest & wr_pin_full_i)) && fwd_req_ready_i
+  assign fwd_ok = s2_reader && has_latest && covered && !(|(latest & wr_pin_full_i))
+      && fwd_req_ready_i
       && !refused;
 
   // A scheduler that registers ready vectors still sees last cycle's pin target as ready, so
@@ -461,7 +462,8 @@ module ydm_txq_ins
   `YDM_ASSERT(wb_slot_not_read_a, !(wb_we_o && wr_picked_q && (wb_slot_o == wr_picked_idx_q)))
   `YDM_ASSERT(merge_not_picked_a, !wr_merge_o || (!(|(latest & wr_pick_onehot))))
   `YDM_ASSERT(rd_grant_room_a,
-              !(s1_rd || s1_fill) || ((rd_count_i + (RDQ_W + 1)'(s2_reader)) < (RDQ_W + 1)'(RDQ_DEPTH)))
+              !(s1_rd || s1_fill) ||
+              ((rd_count_i + (RDQ_W + 1)'(s2_reader)) < (RDQ_W + 1)'(RDQ_DEPTH)))
   `YDM_ASSERT(wr_grant_room_a,
               !s1_wr || ((wr_count_i + (WRQ_W + 1)'(s2_wr)) < (WRQ_W + 1)'(WRQ_DEPTH)))
   `YDM_ASSERT(fill_with_ecc_a, s1_fill |-> ecc_en_i && s1_wr)
