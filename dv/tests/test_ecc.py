@@ -2,8 +2,8 @@ import pytest
 
 from top_runner import run_top
 
-NOT_BUILT = pytest.mark.xfail(reason="K93: these ECC tests fail as K93 lists, with fills, "
-                                     "merges and poison built", strict=True)
+NOT_BUILT = pytest.mark.xfail(reason="K93: the test does not reach the case it is written "
+                                     "for", strict=True)
 
 
 def test_ecc_reset_values():
