@@ -5,6 +5,8 @@ keep_bug
 merge_bug
 hold_bug
 waw_bug
+fill_refuse_bug
+fill_issue_bug
 
 [options]
 ~reach: mode bmc
@@ -15,6 +17,8 @@ keep_bug: depth 12
 merge_bug: depth 12
 hold_bug: depth 12
 waw_bug: depth 12
+fill_refuse_bug: depth 12
+fill_issue_bug: depth 12
 
 [engines]
 ~reach: abc bmc3
@@ -35,11 +39,14 @@ hazard: ../rtl/chan/ydm_txq_wr.sv
 reach: ../rtl/chan/ydm_txq_wr.sv
 merge_bug: ../rtl/chan/ydm_txq_wr.sv
 hold_bug: ../rtl/chan/ydm_txq_wr.sv
+fill_refuse_bug: ../rtl/chan/ydm_txq_wr.sv
 keep_bug: ydm_txq_wr.sv ../build/formal/ydm_txq_wr_keep_bug.sv
 waw_bug: ydm_txq_wr.sv ../build/formal/ydm_txq_wr_waw_bug.sv
+fill_issue_bug: ydm_txq_wr.sv ../build/formal/ydm_txq_wr_fill_issue_bug.sv
 ../rtl/chan/ydm_txq_urg.sv
 ../rtl/chan/ydm_ecc_cache_window.sv
 ~merge_bug: ../rtl/chan/ydm_txq_ins.sv
 merge_bug: ydm_txq_ins.sv ../build/formal/ydm_txq_ins_merge_bug.sv
-../rtl/chan/ydm_txq.sv
+~fill_refuse_bug: ../rtl/chan/ydm_txq.sv
+fill_refuse_bug: ydm_txq.sv ../build/formal/ydm_txq_fill_refuse_bug.sv
 ydm_txq_ecc_fv.sv

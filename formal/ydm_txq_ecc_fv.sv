@@ -10,6 +10,7 @@ module ydm_txq_ecc_fv
     input logic ins_write_i,
     input logic [2:0] ins_code_i,
     input logic ins_full_i,
+    input logic ins_fill_i,
     input logic rd_pick_valid_i,
     input logic [1:0] rd_pick_idx_i,
     input logic rd_pick_check_i,
@@ -17,6 +18,8 @@ module ydm_txq_ecc_fv
     input logic [1:0] wr_pick_idx_i,
     input logic fwd_req_ready_i,
     input logic fwd_done_i,
+    input logic fill_done_i,
+    input logic [1:0] fill_done_slot_i,
     input logic ecc_hit_i,
     input logic ecc_free_i,
     input logic ecc_alloc_valid_i,
@@ -47,6 +50,7 @@ module ydm_txq_ecc_fv
   // design
   sched_cfg_t sched_cfg;
   ins_req_t ins;
+  logic [PIECE_BYTES-1:0] ins_need;
   ecc_alloc_t ecc_alloc;
   ecc_alloc_t ecc_alloc_q;
   logic rdq_ok;
@@ -72,6 +76,7 @@ module ydm_txq_ecc_fv
     ins.is_write = ins_write_i;
     ins.addr = addr_of(ins_code_i);
     ins.mask = ins_full_i ? '1 : PIECE_BYTES'(1);
+    ins_need = ins_fill_i ? PIECE_BYTES'(8'hfe) : ins.mask;
     ecc_alloc = '0;
     ecc_alloc.valid = ecc_alloc_valid_i;
     ecc_alloc.group = ecc_group_of(addr_of(ecc_alloc_code_i));
@@ -89,6 +94,8 @@ module ydm_txq_ecc_fv
       .sched_cfg_i    (sched_cfg),
       .ins_valid_i    (ins_valid_i),
       .ins_i          (ins),
+      .ins_fill_i     (ins_fill_i),
+      .ins_need_i     (ins_need),
       .rdq_ok_o       (rdq_ok),
       .wrq_ok_o       (wrq_ok),
       .bank_open_i    ('0),
@@ -128,9 +135,13 @@ module ydm_txq_ecc_fv
       .fwd_req_valid_o(fwd_req_valid),
       .fwd_req_slot_o (fwd_req_slot),
       .fwd_req_owner_o(),
+      .fwd_req_need_o (),
       .fwd_req_ready_i(fwd_req_ready_i),
       .fwd_done_i     (fwd_done_i),
       .fwd_done_slot_i(fwd_done_slot),
+      .fill_done_i    (fill_done_i),
+      .fill_done_slot_i(fill_done_slot_i),
+      .rd_fill_o      (),
       .ecc_group_o    (),
       .ecc_hit_i      (ecc_hit_i),
       .ecc_line_i     ('0),
@@ -183,8 +194,10 @@ module ydm_txq_ecc_fv
     end
   end
 
+  // A write that writes word 0 in part comes with its fill and needs room in both queues.
   always_comb begin
     assume (!ins_valid_i || (ins_write_i ? wrq_ok_q : rdq_ok_q));
+    assume (!ins_fill_i || (ins_valid_i && ins_write_i && !ins_full_i && rdq_ok_q));
   end
 
   // Environment: one CAS a cycle of a ready entry. A read without a cache line issues its
@@ -215,23 +228,31 @@ module ydm_txq_ecc_fv
   // shadow of insertion stage 2
   logic s2_valid_q;
   logic s2_write_q;
+  logic s2_fill_q;
   logic [CODE_W-1:0] s2_code_q;
+  logic s2_reader;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
       s2_write_q <= 1'b0;
+      s2_fill_q  <= 1'b0;
       s2_code_q  <= '0;
     end else begin
       s2_valid_q <= ins_valid_i;
       s2_write_q <= ins_write_i;
+      s2_fill_q  <= ins_fill_i;
       s2_code_q  <= ins_code_i;
     end
   end
 
+  assign s2_reader = s2_valid_q && (!s2_write_q || s2_fill_q);
+
   // forward engine, two requests in flight, done in request order
   logic [FWD_DEPTH-1:0] fwd_valid_q;
   logic [FWD_DEPTH-1:0][IDX_W-1:0] fwd_slot_q;
+  logic [FWD_DEPTH-1:0] fwd_fill_q;
+  logic [FWD_DEPTH-1:0][IDX_W-1:0] fwd_owner_q;
 
   assign fwd_done_slot = fwd_slot_q[0];
 
@@ -244,26 +265,40 @@ module ydm_txq_ecc_fv
     if (!rst_ni) begin
       fwd_valid_q <= '0;
       fwd_slot_q  <= '0;
+      fwd_fill_q  <= '0;
+      fwd_owner_q <= '0;
     end else begin
       logic [FWD_DEPTH-1:0] valid;
       logic [FWD_DEPTH-1:0][IDX_W-1:0] slot;
+      logic [FWD_DEPTH-1:0] fill;
+      logic [FWD_DEPTH-1:0][IDX_W-1:0] owner;
       valid = fwd_valid_q;
       slot  = fwd_slot_q;
+      fill  = fwd_fill_q;
+      owner = fwd_owner_q;
       if (fwd_done_i) begin
         valid = {1'b0, valid[FWD_DEPTH-1:1]};
         slot[0] = slot[1];
+        fill[0] = fill[1];
+        owner[0] = owner[1];
       end
       if (fwd_req_valid) begin
         if (valid[0]) begin
           valid[1] = 1'b1;
           slot[1]  = fwd_req_slot;
+          fill[1]  = s2_fill_q;
+          owner[1] = wr_alloc_idx;
         end else begin
           valid[0] = 1'b1;
           slot[0]  = fwd_req_slot;
+          fill[0]  = s2_fill_q;
+          owner[0] = wr_alloc_idx;
         end
       end
       fwd_valid_q <= valid;
       fwd_slot_q  <= slot;
+      fwd_fill_q  <= fill;
+      fwd_owner_q <= owner;
     end
   end
 
@@ -283,6 +318,9 @@ module ydm_txq_ecc_fv
   logic [DEPTH-1:0] rd_live_q;
   logic [DEPTH-1:0] wr_live_q;
   logic [DEPTH-1:0] wr_sent_q;
+  logic [DEPTH-1:0] wr_fill_q;
+  logic [DEPTH-1:0] rd_fill_q;
+  logic [DEPTH-1:0][IDX_W-1:0] rd_owner_q;
   logic [DEPTH-1:0][CODE_W-1:0] rd_code_q;
   logic [DEPTH-1:0][CODE_W-1:0] wr_code_q;
   logic [DEPTH-1:0][DEPTH-1:0] wr_before_wr_q;
@@ -312,7 +350,7 @@ module ydm_txq_ecc_fv
 
   assign check_pick = wr_pick_valid_i && wr_sent_q[wr_pick_idx_i];
   assign data_pick  = wr_pick_onehot & ~wr_sent_q;
-  assign kept = (s2_valid_q && !s2_write_q) ? s2_latest : '0;
+  assign kept = s2_reader ? s2_latest : '0;
 
   for (genvar write = 0; write < DEPTH; write++) begin : g_gather
     assign gather[write] = check_pick && (wr_pick_onehot[write] || (wr_live_q[write]
@@ -325,6 +363,9 @@ module ydm_txq_ecc_fv
       rd_live_q <= '0;
       wr_live_q <= '0;
       wr_sent_q <= '0;
+      wr_fill_q <= '0;
+      rd_fill_q <= '0;
+      rd_owner_q <= '0;
       rd_code_q <= '0;
       wr_code_q <= '0;
       wr_before_wr_q <= '0;
@@ -340,10 +381,15 @@ module ydm_txq_ecc_fv
         end else if (data_pick[entry]) begin
           wr_sent_q[entry] <= 1'b1;
         end
+        if (fill_done_i && fill_done_slot_i == IDX_W'(entry)) begin
+          wr_fill_q[entry] <= 1'b0;
+        end
       end
       if (rd_alloc) begin
         rd_live_q[rd_alloc_idx] <= 1'b1;
         rd_code_q[rd_alloc_idx] <= s2_code_q;
+        rd_fill_q[rd_alloc_idx] <= s2_fill_q;
+        rd_owner_q[rd_alloc_idx] <= wr_alloc_idx;
         for (int entry = 0; entry < DEPTH; entry++) begin
           rd_before_wr_q[rd_alloc_idx][entry] <= 1'b0;
         end
@@ -351,6 +397,7 @@ module ydm_txq_ecc_fv
       if (wr_alloc) begin
         wr_live_q[wr_alloc_idx] <= 1'b1;
         wr_sent_q[wr_alloc_idx] <= 1'b0;
+        wr_fill_q[wr_alloc_idx] <= s2_fill_q;
         wr_code_q[wr_alloc_idx] <= s2_code_q;
         for (int entry = 0; entry < DEPTH; entry++) begin
           wr_before_wr_q[entry][wr_alloc_idx] <= (entry != int'(wr_alloc_idx));
@@ -358,6 +405,32 @@ module ydm_txq_ecc_fv
           rd_before_wr_q[entry][wr_alloc_idx] <= 1'b1;
         end
       end
+    end
+  end
+
+  // environment: the merge step ends a fill only after its data RD or its forward
+  logic [DEPTH-1:0] fill_out;
+
+  always_comb begin
+    fill_out = '0;
+    for (int read = 0; read < DEPTH; read++) begin
+      if (rd_live_q[read] && rd_fill_q[read]) begin
+        fill_out[rd_owner_q[read]] = 1'b1;
+      end
+    end
+    for (int place = 0; place < FWD_DEPTH; place++) begin
+      if (fwd_valid_q[place] && fwd_fill_q[place]) begin
+        fill_out[fwd_owner_q[place]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assume (!fill_done_i || (wr_live_q[fill_done_slot_i] && wr_fill_q[fill_done_slot_i]
+              && !fill_out[fill_done_slot_i]));
+    end else begin
+      assume (!fill_done_i);
     end
   end
 
@@ -402,7 +475,7 @@ module ydm_txq_ecc_fv
       reads_kept_a : assert (rd_valid == rd_live_q);
       check_pending_a : assert (wr_check == (wr_live_q & wr_sent_q));
       piece_once_a :
-      assert ((32'(rd_alloc) + 32'(fwd_req_valid)) == 32'(s2_valid_q && !s2_write_q)
+      assert ((32'(rd_alloc) + 32'(fwd_req_valid)) == 32'(s2_reader)
               && (32'(wr_alloc) + 32'(wb_merge)) == 32'(s2_valid_q && s2_write_q));
 
       // forwards and merges take the latest write, and a merge only one before its data WR
@@ -416,6 +489,12 @@ module ydm_txq_ecc_fv
       read_after_check_a : assert (!read_early);
       write_after_check_a : assert (!write_early);
       pending_once_a : assert (!pending_twice);
+
+      // a fill-pending write never issues, takes no merge and serves no forward
+      fill_no_issue_a : assert (!wr_pick_valid_i || !wr_fill_q[wr_pick_idx_i]);
+      fill_no_merge_a : assert (!(wb_we && wb_merge) || !wr_fill_q[wb_slot]);
+      fill_no_forward_a : assert (!fwd_req_valid || !wr_fill_q[fwd_req_slot]);
+      fill_pending_a : assert (u_dut.u_wr.fill_o == (wr_live_q & wr_fill_q));
     end
   end
 
@@ -443,6 +522,9 @@ module ydm_txq_ecc_fv
       merge_refused_c :
       cover (s2_valid_q && s2_write_q && wr_alloc && ((s2_latest & wr_sent_q) != '0));
       held_pending_c : cover (held_on_pending != '0);
+      fill_device_c : cover (rd_data_pick && rd_fill_q[rd_pick_idx_i]);
+      fill_forward_c : cover (fwd_req_valid && s2_fill_q);
+      fill_done_c : cover (fill_done_i);
     end
   end
 
