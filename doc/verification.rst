@@ -773,9 +773,9 @@ Not proved
 Queues with inline ECC
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``formal/ydm_txq_ecc_fv.sv`` instantiates the unchanged ``ydm_txq`` with ``ecc_en_i`` tied high, at the same size of 4 read entries, 4 write entries, 2 banks and 3 address bits. Both columns of one bank and row fall in one ECC group, so the 8 formal addresses form 4 groups of 2 pieces and a check WR can carry two writes. Byte masks are either full or byte 0 alone, so pieces are merged, forwarded and held. The age cap is 6 cycles, so entries turn urgent within the depth. ``formal/ydm_txq_ecc.sby`` holds the tasks.
+``formal/ydm_txq_ecc_fv.sv`` instantiates the unchanged ``ydm_txq`` with ``ecc_en_i`` tied high, at the same size of 4 read entries, 4 write entries, 2 banks and 3 address bits. Both columns of one bank and row fall in one ECC group, so the 8 formal addresses form 4 groups of 2 pieces and a check WR can carry two writes. Byte masks are either full or byte 0 alone, so pieces are merged, forwarded and held. A write of byte 0 alone can come with its fill read, whose need is bytes 1 to 7. The age cap is 6 cycles, so entries turn urgent within the depth. ``formal/ydm_txq_ecc.sby`` holds the tasks.
 
-The shadow state holds the address and arrival order of every entry, as in the proof above, and whether each write has issued its data WR. A write pick of an entry without it is the data WR, and a pick of an entry with it is the check WR. The harness predicts the gather of every check WR from its own state: the picked write and every other check-pending write of its group, less a write pinned by a forward in flight and the youngest write to the address of a read in insertion stage 2. Its predicted entries are the ones that leave the queue.
+The shadow state holds the address and arrival order of every entry, as in the proof above, whether each write has issued its data WR and is fill-pending, and the write of every fill read. A write pick of an entry without it is the data WR, and a pick of an entry with it is the check WR. The harness predicts the gather of every check WR from its own state: the picked write and every other check-pending write of its group, less a write pinned by a forward in flight and the youngest write to the address of a read in insertion stage 2. Its predicted entries are the ones that leave the queue.
 
 The environment is that of the proof above (reset, insertion against the registered room, one CAS per cycle of a ready and unblocked entry, two forwards in flight), with these additions.
 
@@ -791,6 +791,8 @@ The environment is that of the proof above (reset, insertion against the registe
      - Not modelled. The lookup result, the line-free flag, the check RD broadcasts and the evictions are free in every cycle, all on line 0, and the previous cycle's broadcast is the registered one.
    * - Check WR payload room
      - ``ecc_wr_ready_i`` is free in every cycle
+   * - Fills
+     - A fill comes only with a write of byte 0 alone and only if the read queue also had room. The merge step ends a fill (``fill_done_i``) at any time after its fill read has left the read queue by its data RD or its forward has completed.
 
 .. list-table::
    :header-rows: 1
@@ -806,8 +808,10 @@ The environment is that of the proof above (reset, insertion against the registe
      - ``merge_unsent_a`` (a merge target is the youngest write to the address, has not issued its data WR and is not picked)
    * - A WAW successor waits for the check WR of its predecessor
      - ``write_after_check_a`` (no data WR while an older read, or an older write still queued, has the same address), ``pending_once_a`` (at most one check-pending write per address)
+   * - A fill-pending write never issues, takes no merge and serves no forward, and a fill read orders like a read
+     - ``fill_no_issue_a``, ``fill_no_merge_a``, ``fill_no_forward_a``, ``fill_pending_a`` (the queue's fill-pending bits equal the shadow), and the read assertions above, which cover fill reads as read entries that arrive just ahead of their write
 
-Every task is a bounded check from reset. ``reach`` shows that the cases reach within the depth: a check WR that carries two writes (``gather_two_c``), a check-pending write of the group kept out by a read in stage 2 (``gather_kept_c``) or by a pin (``gather_pinned_c``), a forward from a check-pending write (``forward_pending_c``), a full write that becomes a new entry because its latest write is check-pending (``merge_refused_c``) and a read held on a check-pending write (``held_pending_c``). Each test bug is a one-line change in a copy of the RTL, and its task must fail on the named assertion.
+Every task is a bounded check from reset. ``reach`` shows that the cases reach within the depth: a check WR that carries two writes (``gather_two_c``), a check-pending write of the group kept out by a read in stage 2 (``gather_kept_c``) or by a pin (``gather_pinned_c``), a forward from a check-pending write (``forward_pending_c``), a full write that becomes a new entry because its latest write is check-pending (``merge_refused_c``), a read held on a check-pending write (``held_pending_c``), a fill served by the device (``fill_device_c``) or forwarded (``fill_forward_c``), and an ended fill (``fill_done_c``). Each test bug is a one-line change in a copy of the RTL, and its task must fail on the named assertion.
 
 .. list-table::
    :header-rows: 1
@@ -824,19 +828,19 @@ Every task is a bounded check from reset. ``reach`` shows that the cases reach w
      - ``abc bmc3``
      - 12
      - pass (no trace to depth 12)
-     - 26
+     - 72
    * - ``reach``
-     - The six cover points
+     - The nine cover points
      - ``smtbmc yices``
      - 12
      - all reached by step 7
-     - 2
+     - 4
    * - ``keep_bug``
      - The gather ignores ``keep_i``
      - ``abc bmc3``
      - 12
      - fails at step 8 on ``gather_exact_a``, expected
-     - 2
+     - 3
    * - ``merge_bug``
      - A full write may merge into a check-pending write
      - ``abc bmc3``
@@ -855,14 +859,26 @@ Every task is a bounded check from reset. ``reach`` shows that the cases reach w
      - 12
      - fails at step 7 on ``write_after_check_a``, expected
      - 2
+   * - ``fill_refuse_bug``
+     - A read or fill may be forwarded from a fill-pending write
+     - ``abc bmc3``
+     - 12
+     - fails at step 5 on ``fill_no_forward_a``, expected
+     - 2
+   * - ``fill_issue_bug``
+     - A fill-pending write is ready
+     - ``abc bmc3``
+     - 12
+     - fails at step 5 on ``fill_no_issue_a``, expected
+     - 2
 
-``formal/run.sh eccq`` runs these tasks one after another in about one minute of wall time, and ``make formal`` runs them after the tasks above. The time per step of the bounded check about triples with every step past 10 (80 s for step 12 alone), so the depth is held at 12. Induction does not close with these assertions alone, and a run of ``hazard`` in prove mode with ``abc pdr`` had not finished after 15 minutes and was stopped, so no property of this harness is proved beyond the depth.
+``formal/run.sh eccq`` runs ``hazard`` on one core and the other tasks one after another on a second, in 78 s of wall time on a loaded machine, and ``make formal`` runs the set after the tasks above. The time per step of the bounded check about triples with every step past 10, so the depth is held at 12. Induction does not close: k-induction of depth 4 fails on ``forward_latest_a`` and ``write_after_check_a`` from states that reset does not reach, and a run of ``hazard`` in prove mode with ``abc pdr``, before fills were added, had not finished after 15 minutes and was stopped. No property of this harness is proved beyond the depth.
 
 Not checked here:
 
 * That no two lines of the ECC cache name one group. The harness leaves the cache free, so this rests on ``ydm_ecc_cache`` and its unit and top-level tests.
 * The wait rule of the check WR and its exception for urgent writes (DR27), and any wait bound with ECC on.
-* Fill reads and fill-pending writes, whose queue ports are tied low here.
+* The merge step, the reserve lines and poison. The harness ends a fill at a free time after its fill read.
 * Data values. The data property of the proof above is checked with ECC off only.
 
 Inline ECC codec

@@ -45,7 +45,7 @@ The test command is `make lint elab test coverage formal mutants`.
 | `make elab` | Yosys elaboration of both builds, failing on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make test` | every unit and top-level test (`python3 -m pytest -n auto -q --durations=20 dv`), including the target measurements |
 | `make coverage` | merges the coverage data of the last `make test` (running it first if there is none) and fails below 90% of RTL lines or branches, or on a missed cover point without a listed reason |
-| `make formal` | the SymbiYosys proofs of the queues and hazard tracker at the formal size, and of the inline ECC codec |
+| `make formal` | the SymbiYosys proofs of the queues and hazard tracker at the formal size, a bounded check of their hazard rules with inline ECC on, and the proofs of the inline ECC codec |
 | `make mutants` | applies each deliberate test bug of `dv/mutants/table.csv` to a copy of the RTL and runs its unit test (`dv/mutants/README.md`) |
 
 These targets are not run in CI:
