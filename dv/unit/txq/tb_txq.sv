@@ -1,3 +1,5 @@
+`include "ydm_assert.svh"
+
 module tb_txq
   import ydm_pkg::*;
 #(
@@ -123,5 +125,13 @@ module tb_txq
       .rst_ni(rst_ni && armed),
       .*
   );
+
+  // fill-pending writes
+  `YDM_ASSERT_CLK(fill_not_issued_a, !(wr_pick_valid_i && u_dut.u_wr.fill_o[wr_pick_idx_i]), clk_i,
+                  rst_ni && armed)
+  `YDM_ASSERT_CLK(fill_not_forwarded_a, !(fwd_req_valid_o && u_dut.u_wr.fill_o[fwd_req_slot_o]),
+                  clk_i, rst_ni && armed)
+  `YDM_ASSERT_CLK(fill_not_merged_a, !(wb_merge_o && u_dut.u_wr.fill_o[wb_slot_o]), clk_i,
+                  rst_ni && armed)
 
 endmodule
