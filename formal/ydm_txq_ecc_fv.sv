@@ -86,74 +86,74 @@ module ydm_txq_ecc_fv
       .RDQ_DEPTH(DEPTH),
       .WRQ_DEPTH(DEPTH)
   ) u_dut (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .age_stop_i     (1'b0),
-      .ecc_en_i       (1'b1),
-      .ecc_wr_ready_i (ecc_wr_ready_i),
-      .sched_cfg_i    (sched_cfg),
-      .ins_valid_i    (ins_valid_i),
-      .ins_i          (ins),
-      .ins_fill_i     (ins_fill_i),
-      .ins_need_i     (ins_need),
-      .rdq_ok_o       (rdq_ok),
-      .wrq_ok_o       (wrq_ok),
-      .bank_open_i    ('0),
-      .bank_row_i     ('0),
-      .slot_i         ('0),
-      .rd_pick_valid_i(rd_pick_valid_i),
-      .rd_pick_idx_i  (rd_pick_idx_i),
-      .rd_pick_check_i(rd_pick_check_i),
-      .wr_pick_valid_i(wr_pick_valid_i),
-      .wr_pick_idx_i  (wr_pick_idx_i),
-      .rd_valid_o     (rd_valid),
-      .rd_ready_o     (rd_ready),
-      .rd_hit_o       (),
-      .rd_urgent_o    (),
-      .rd_addr_o      (),
-      .rd_owner_o     (),
-      .rd_seq_o       (),
-      .rd_older_o     (),
-      .wr_valid_o     (wr_valid),
-      .wr_ready_o     (wr_ready),
-      .wr_hit_o       (),
-      .wr_urgent_o    (),
-      .wr_held_on_o   (),
-      .wr_addr_o      (),
-      .wr_seq_o       (),
-      .wr_older_o     (),
-      .wr_cas_block_o (wr_cas_block),
-      .wr_check_o     (wr_check),
-      .wr_gather_o    (),
-      .rd_count_o     (),
-      .wr_count_o     (),
-      .ins_s1_valid_o (),
-      .ins_s1_port_o  (),
-      .wb_we_o        (wb_we),
-      .wb_merge_o     (wb_merge),
-      .wb_slot_o      (wb_slot),
-      .fwd_req_valid_o(fwd_req_valid),
-      .fwd_req_slot_o (fwd_req_slot),
-      .fwd_req_owner_o(),
-      .fwd_req_need_o (),
-      .fwd_req_ready_i(fwd_req_ready_i),
-      .fwd_done_i     (fwd_done_i),
-      .fwd_done_slot_i(fwd_done_slot),
-      .fill_done_i    (fill_done_i),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .age_stop_i      (1'b0),
+      .ecc_en_i        (1'b1),
+      .ecc_wr_ready_i  (ecc_wr_ready_i),
+      .sched_cfg_i     (sched_cfg),
+      .ins_valid_i     (ins_valid_i),
+      .ins_i           (ins),
+      .ins_fill_i      (ins_fill_i),
+      .ins_need_i      (ins_need),
+      .rdq_ok_o        (rdq_ok),
+      .wrq_ok_o        (wrq_ok),
+      .bank_open_i     ('0),
+      .bank_row_i      ('0),
+      .slot_i          ('0),
+      .rd_pick_valid_i (rd_pick_valid_i),
+      .rd_pick_idx_i   (rd_pick_idx_i),
+      .rd_pick_check_i (rd_pick_check_i),
+      .wr_pick_valid_i (wr_pick_valid_i),
+      .wr_pick_idx_i   (wr_pick_idx_i),
+      .rd_valid_o      (rd_valid),
+      .rd_ready_o      (rd_ready),
+      .rd_hit_o        (),
+      .rd_urgent_o     (),
+      .rd_addr_o       (),
+      .rd_owner_o      (),
+      .rd_seq_o        (),
+      .rd_older_o      (),
+      .wr_valid_o      (wr_valid),
+      .wr_ready_o      (wr_ready),
+      .wr_hit_o        (),
+      .wr_urgent_o     (),
+      .wr_held_on_o    (),
+      .wr_addr_o       (),
+      .wr_seq_o        (),
+      .wr_older_o      (),
+      .wr_cas_block_o  (wr_cas_block),
+      .wr_check_o      (wr_check),
+      .wr_gather_o     (),
+      .rd_count_o      (),
+      .wr_count_o      (),
+      .ins_s1_valid_o  (),
+      .ins_s1_port_o   (),
+      .wb_we_o         (wb_we),
+      .wb_merge_o      (wb_merge),
+      .wb_slot_o       (wb_slot),
+      .fwd_req_valid_o (fwd_req_valid),
+      .fwd_req_slot_o  (fwd_req_slot),
+      .fwd_req_owner_o (),
+      .fwd_req_need_o  (),
+      .fwd_req_ready_i (fwd_req_ready_i),
+      .fwd_done_i      (fwd_done_i),
+      .fwd_done_slot_i (fwd_done_slot),
+      .fill_done_i     (fill_done_i),
       .fill_done_slot_i(fill_done_slot_i),
-      .rd_fill_o      (),
-      .ecc_group_o    (),
-      .ecc_hit_i      (ecc_hit_i),
-      .ecc_line_i     ('0),
-      .ecc_free_i     (ecc_free_i),
-      .ecc_alloc_i    (ecc_alloc),
-      .ecc_prev_i     (ecc_alloc_q),
-      .ecc_evict_i    (ecc_evict_i),
-      .ecc_victim_i   ('0),
-      .rd_checked_o   (rd_checked),
-      .rd_ecc_line_o  (),
-      .rd_own_check_o (),
-      .rd_need_o      ()
+      .rd_fill_o       (),
+      .ecc_group_o     (),
+      .ecc_hit_i       (ecc_hit_i),
+      .ecc_line_i      ('0),
+      .ecc_free_i      (ecc_free_i),
+      .ecc_alloc_i     (ecc_alloc),
+      .ecc_prev_i      (ecc_alloc_q),
+      .ecc_evict_i     (ecc_evict_i),
+      .ecc_victim_i    ('0),
+      .rd_checked_o    (rd_checked),
+      .rd_ecc_line_o   (),
+      .rd_own_check_o  (),
+      .rd_need_o       ()
   );
 
   // decisions of insertion stage 2, read for bookkeeping only
@@ -345,17 +345,22 @@ module ydm_txq_ecc_fv
   // less one pinned by a forward in flight and the latest write of a read in stage 2.
   logic check_pick;
   logic [DEPTH-1:0] data_pick;
+  logic [CODE_W-2:0] pick_group;
+  logic [DEPTH-1:0][CODE_W-2:0] entry_group;
   logic [DEPTH-1:0] kept;
   logic [DEPTH-1:0] gather;
 
   assign check_pick = wr_pick_valid_i && wr_sent_q[wr_pick_idx_i];
-  assign data_pick  = wr_pick_onehot & ~wr_sent_q;
+  assign data_pick = wr_pick_onehot & ~wr_sent_q;
   assign kept = s2_reader ? s2_latest : '0;
 
+  assign pick_group = group_of(wr_code_q[wr_pick_idx_i]);
+
   for (genvar write = 0; write < DEPTH; write++) begin : g_gather
+    assign entry_group[write] = group_of(wr_code_q[write]);
     assign gather[write] = check_pick && (wr_pick_onehot[write] || (wr_live_q[write]
-        && wr_sent_q[write] && (group_of(wr_code_q[write]) == group_of(wr_code_q[wr_pick_idx_i]))
-        && !pinned[write] && !kept[write]));
+        && wr_sent_q[write] && (entry_group[write] == pick_group) && !pinned[write]
+        && !kept[write]));
   end
 
   always_ff @(posedge clk_i) begin
@@ -386,9 +391,9 @@ module ydm_txq_ecc_fv
         end
       end
       if (rd_alloc) begin
-        rd_live_q[rd_alloc_idx] <= 1'b1;
-        rd_code_q[rd_alloc_idx] <= s2_code_q;
-        rd_fill_q[rd_alloc_idx] <= s2_fill_q;
+        rd_live_q[rd_alloc_idx]  <= 1'b1;
+        rd_code_q[rd_alloc_idx]  <= s2_code_q;
+        rd_fill_q[rd_alloc_idx]  <= s2_fill_q;
         rd_owner_q[rd_alloc_idx] <= wr_alloc_idx;
         for (int entry = 0; entry < DEPTH; entry++) begin
           rd_before_wr_q[rd_alloc_idx][entry] <= 1'b0;
@@ -503,8 +508,7 @@ module ydm_txq_ecc_fv
 
   for (genvar write = 0; write < DEPTH; write++) begin : g_group_pending
     assign group_pending[write] = check_pick && !wr_pick_onehot[write] && wr_live_q[write]
-        && wr_sent_q[write]
-        && (group_of(wr_code_q[write]) == group_of(wr_code_q[wr_pick_idx_i]));
+        && wr_sent_q[write] && (entry_group[write] == pick_group);
   end
 
   logic [DEPTH-1:0] held_on_pending;
