@@ -828,7 +828,7 @@ Every task is a bounded check from reset. ``reach`` shows that the cases reach w
      - ``abc bmc3``
      - 12
      - pass (no trace to depth 12)
-     - 72
+     - 79
    * - ``reach``
      - The nine cover points
      - ``smtbmc yices``
@@ -852,13 +852,13 @@ Every task is a bounded check from reset. ``reach`` shows that the cases reach w
      - ``abc bmc3``
      - 12
      - fails at step 7 on ``read_after_check_a``, expected
-     - 2
+     - 3
    * - ``waw_bug``
      - A chain is released by the data WR of its predecessor
      - ``abc bmc3``
      - 12
      - fails at step 7 on ``write_after_check_a``, expected
-     - 2
+     - 3
    * - ``fill_refuse_bug``
      - A read or fill may be forwarded from a fill-pending write
      - ``abc bmc3``
@@ -872,7 +872,7 @@ Every task is a bounded check from reset. ``reach`` shows that the cases reach w
      - fails at step 5 on ``fill_no_issue_a``, expected
      - 2
 
-``formal/run.sh eccq`` runs ``hazard`` on one core and the other tasks one after another on a second, in 78 s of wall time on a loaded machine, and ``make formal`` runs the set after the tasks above. The time per step of the bounded check about triples with every step past 10, so the depth is held at 12. Induction does not close: k-induction of depth 4 fails on ``forward_latest_a`` and ``write_after_check_a`` from states that reset does not reach, and a run of ``hazard`` in prove mode with ``abc pdr``, before fills were added, had not finished after 15 minutes and was stopped. No property of this harness is proved beyond the depth.
+``formal/run.sh eccq`` runs ``hazard`` on one core and the other tasks one after another on a second, in 78 to 123 s of wall time on a loaded machine, and ``make formal`` runs the set after the tasks above. The time per step of the bounded check about triples with every step past 10, so the depth is held at 12. Induction does not close: k-induction of depth 4 fails on ``forward_latest_a`` and ``write_after_check_a`` from states that reset does not reach, and a run of ``hazard`` in prove mode with ``abc pdr``, before fills were added, had not finished after 15 minutes and was stopped. No property of this harness is proved beyond the depth.
 
 The same rules run as concurrent assertions in every Verilator test with assertions on. ``rd_after_write_a``, ``wr_in_order_a`` and ``wr_kept_a`` (``ydm_txq``) count a check-pending write as queued, and ``merge_target_a``, ``gather_left_alone_a`` and ``gather_check_pending_a`` (``ydm_txq_wr``) hold the merge and gather rules. ``fill_not_issued_a``, ``fill_not_forwarded_a`` and ``fill_not_merged_a`` in the queue unit testbench (``dv/unit/txq/tb_txq.sv``) hold the fill rules.
 
