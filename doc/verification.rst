@@ -586,6 +586,26 @@ The tests must reach each of these. The queue unit test also asserts that it hit
    * - CP17
      - A refresh granted while the zero fill of inline ECC initialization has pieces queued
      - ``test_ecc_zero_fill``
+   * - CP18
+     - A check RD, a read inserted on a cache hit, and a data RD of a read that issued no check RD of its own
+     - ECC read queue unit test, ``test_ecc_sequential``, ``test_ecc_cache_thrash``, ``test_ecc_read_window``, ``test_ecc_queue_groups``
+   * - CP19
+     - A cache line replaced while a read of its group holds it
+     - ECC read queue unit test, ``test_ecc_cache_thrash``, ``test_ecc_queue_thrash``, ``test_ecc_read_window``, ``test_ecc_random_traffic``
+   * - CP20
+     - A check WR carrying two or more writes, and a check-pending write of its group left out because a read pins or holds it in the same cycle (DR25)
+     - queue unit test with inline ECC (both), ``test_ecc_sequential`` and ``test_ecc_zero_fill`` (the first only)
+   * - CP21
+     - An urgent check WR issued while a write of its group can still issue its data WR (DR27)
+     - queue unit test with inline ECC
+   * - CP22
+     - The zero fill of inline ECC initialization granting pieces and ending
+     - zero fill unit test, ``test_ecc_zero_fill`` and every ECC test that starts with a zero fill
+   * - CP23
+     - Error injection applied to a check WR, with one and with two flipped bits
+     - check byte store unit test, ``test_ecc_injection``
+
+At the top level, the left-out write of CP20 and the urgent check WR of CP21 are reached only by ``test_ecc_gather_race``, ``test_ecc_refresh_limit`` and ``test_ecc_switch``, which stay expected failures until the partial words are built (K93). Until then the queue unit test with inline ECC is the passing test that reaches them.
 
 Coverage
 --------
