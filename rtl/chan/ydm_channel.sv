@@ -91,6 +91,9 @@ module ydm_channel
   logic [PORT_W-1:0]         rb_alloc_port;
   logic                      ins_valid;
   ins_req_t                  ins;
+  logic                      reserve_ok;
+  logic [RB_IDX_W-1:0]       reserve_line;
+  logic                      reserve_alloc;
   logic                      fast_valid;
   dram_addr_t                fast_addr;
 
@@ -162,6 +165,7 @@ module ydm_channel
   logic                      fwd_req_valid;
   logic [WRQ_W-1:0]          fwd_req_slot;
   rb_owner_t                 fwd_req_owner;
+  logic [ECC_WORDS-1:0]      fwd_req_need;
   logic                      fwd_req_ready;
   logic                      fwd_done;
   logic [WRQ_W-1:0]          fwd_done_slot;
@@ -218,10 +222,40 @@ module ydm_channel
   rb_owner_t                 rd_fill_owner;
   logic [PIECE_W-1:0]        rd_fill_data;
   logic                      rd_fill_error;
+  logic [ECC_WORDS-1:0]      rd_fill_poison;
   logic                      fwd_fill_valid;
   rb_owner_t                 fwd_fill_owner;
   logic [PIECE_W-1:0]        fwd_fill_data;
+  logic [ECC_WORDS-1:0]      fwd_fill_poison;
   logic                      fwd_fill_ready;
+
+  // merge step of partial writes
+  logic                                 merge_hole;
+  logic                                 merge_fill_valid;
+  rb_owner_t                            merge_fill;
+  logic [ECC_WORDS-1:0]                 merge_fill_poison;
+  logic                                 merge_line_req;
+  logic [RB_IDX_W-1:0]                  merge_line;
+  logic                                 merge_line_gnt;
+  logic                                 merge_slot_rd_req;
+  logic [WRQ_W-1:0]                     merge_slot_rd;
+  logic                                 merge_slot_rd_gnt;
+  wr_line_t                             merge_slot_data;
+  logic                                 merge_slot_wr_req;
+  logic [WRQ_W-1:0]                     merge_slot_wr;
+  wr_line_t                             merge_slot_line;
+  logic                                 merge_slot_wr_gnt;
+  logic [WRQ_DEPTH-1:0][ECC_WORDS-1:0]  poison;
+  logic                                 merge_check_valid;
+  logic [WRQ_W-1:0]                     merge_check_slot;
+  logic [ydm_ecc_pkg::ECC_PIECE_CHECK_W-1:0] merge_check;
+  logic [ECC_WORDS-1:0]                 merge_check_words;
+  logic [ECC_WORDS-1:0]                 merge_check_poison;
+  logic                                 merge_done;
+  logic [WRQ_W-1:0]                     merge_done_slot;
+  logic                                 ins_fill;
+  logic [PIECE_BYTES-1:0]               ins_need;
+  logic [RDQ_DEPTH-1:0]                 rd_fill;
 
   // inline ecc write side
   ecc_wr_t                   ecc_wr;
@@ -293,7 +327,7 @@ module ydm_channel
       arrivals_q  <= '0;
       span_stop_q <= 1'b0;
     end else begin
-      arrivals_q  <= arrivals_q + SEQ_W'(ins_valid);
+      arrivals_q  <= arrivals_q + SEQ_W'(ins_valid) + SEQ_W'(ins_valid && ins_fill);
       span_stop_q <= (|rd_far) || (|wr_far);
     end
   end
@@ -311,10 +345,11 @@ module ydm_channel
     .wr_req_valid_i (wr_req_valid_i),
     .wr_req_i       (wr_req_i),
     .wr_gnt_o       (wr_gnt_o),
+    .ecc_en_i       (ecc_en),
     .zero_valid_i   (zero_valid && !span_stop_q),
     .zero_addr_i    (zero_addr),
     .zero_gnt_o     (zero_gnt),
-    .intake_block_i (intake_block || span_stop_q || zero_busy),
+    .intake_block_i (intake_block || span_stop_q || zero_busy || merge_hole),
     .rdq_ok_i       (rdq_ok),
     .wrq_ok_i       (wrq_ok),
     .rb_line_ok_i   (rb_line_ok),
@@ -322,8 +357,13 @@ module ydm_channel
     .rb_quota_ok_i  (rb_quota_ok),
     .rb_alloc_o     (rb_alloc),
     .rb_alloc_port_o(rb_alloc_port),
+    .reserve_ok_i   (reserve_ok),
+    .reserve_line_i (reserve_line),
+    .reserve_alloc_o(reserve_alloc),
     .ins_valid_o    (ins_valid),
     .ins_o          (ins),
+    .ins_fill_o     (ins_fill),
+    .ins_need_o     (ins_need),
     .fast_valid_o   (fast_valid),
     .fast_addr_o    (fast_addr)
   );
@@ -340,6 +380,8 @@ module ydm_channel
     .sched_cfg_i    (cfg_i.sched),
     .ins_valid_i    (ins_valid),
     .ins_i          (ins),
+    .ins_fill_i     (ins_fill),
+    .ins_need_i     (ins_need),
     .rdq_ok_o       (rdq_ok),
     .wrq_ok_o       (wrq_ok),
     .bank_open_i    (bank_open),
@@ -379,9 +421,13 @@ module ydm_channel
     .fwd_req_valid_o(fwd_req_valid),
     .fwd_req_slot_o (fwd_req_slot),
     .fwd_req_owner_o(fwd_req_owner),
+    .fwd_req_need_o (fwd_req_need),
     .fwd_req_ready_i(fwd_req_ready),
     .fwd_done_i     (fwd_done),
     .fwd_done_slot_i(fwd_done_slot),
+    .fill_done_i    (merge_done),
+    .fill_done_slot_i(merge_done_slot),
+    .rd_fill_o      (rd_fill),
     .ecc_group_o    (ecc_lookup_group),
     .ecc_hit_i      (ecc_lookup_hit),
     .ecc_line_i     (ecc_lookup_line),
@@ -417,6 +463,7 @@ module ydm_channel
     .rd_ecc_line_i  (rd_ecc_line),
     .rd_own_check_i (rd_own_check),
     .rd_need_i      (rd_need),
+    .rd_fill_i      (rd_fill),
     .wr_valid_i     (wr_valid),
     .wr_ready_i     (wr_ready),
     .wr_hit_i       (wr_hit),
@@ -659,6 +706,7 @@ module ydm_channel
     .rd_fill_owner_o   (rd_fill_owner),
     .rd_fill_data_o    (rd_fill_data),
     .rd_fill_error_o   (rd_fill_error),
+    .rd_fill_poison_o  (rd_fill_poison),
     .ecc_retire_o      (ecc_retire),
     .ecc_fill_o        (ecc_fill),
     .ecc_fill_data_o   (ecc_fill_data),
@@ -693,23 +741,36 @@ module ydm_channel
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .port_cfg_i      (cfg_i.port),
+    .ecc_en_i        (ecc_en),
+    .fill_lines_i    (cfg_i.ecc.fill_lines),
     .rb_alloc_i      (rb_alloc),
     .rb_alloc_port_i (rb_alloc_port),
     .rb_line_ok_o    (rb_line_ok),
     .rb_free_line_o  (rb_free_line),
     .rb_quota_ok_o   (rb_quota_ok),
+    .reserve_alloc_i (reserve_alloc),
+    .reserve_ok_o    (reserve_ok),
+    .reserve_line_o  (reserve_line),
     .rd_fill_valid_i (rd_fill_valid),
     .rd_fill_owner_i (rd_fill_owner),
     .rd_fill_data_i  (rd_fill_data),
     .rd_fill_error_i (rd_fill_error),
+    .rd_fill_poison_i(rd_fill_poison),
     .fwd_fill_valid_i(fwd_fill_valid),
     .fwd_fill_owner_i(fwd_fill_owner),
     .fwd_fill_data_i (fwd_fill_data),
+    .fwd_fill_poison_i(fwd_fill_poison),
     .fwd_fill_ready_o(fwd_fill_ready),
     .fill_valid_o    (rb_fill_valid_o),
     .fill_o          (rb_fill_o),
     .fill_data_o     (rb_fill_data_o),
     .fill_error_o    (rb_fill_error_o),
+    .merge_fill_valid_o (merge_fill_valid),
+    .merge_fill_o       (merge_fill),
+    .merge_fill_poison_o(merge_fill_poison),
+    .merge_rd_req_i  (merge_line_req),
+    .merge_rd_line_i (merge_line),
+    .merge_rd_gnt_o  (merge_line_gnt),
     .rd_req_i        (rb_rd_req_i),
     .rd_line_i       (rb_rd_line_i),
     .rd_gnt_o        (rb_rd_gnt_o),
@@ -744,13 +805,58 @@ module ydm_channel
     .fwd_req_valid_i   (fwd_req_valid),
     .fwd_req_slot_i    (fwd_req_slot),
     .fwd_req_owner_i   (fwd_req_owner),
+    .fwd_req_need_i    (fwd_req_need),
     .fwd_req_ready_o   (fwd_req_ready),
     .fwd_done_o        (fwd_done),
     .fwd_done_slot_o   (fwd_done_slot),
     .fwd_fill_valid_o  (fwd_fill_valid),
     .fwd_fill_owner_o  (fwd_fill_owner),
     .fwd_fill_data_o   (fwd_fill_data),
-    .fwd_fill_ready_i  (fwd_fill_ready)
+    .fwd_fill_poison_o (fwd_fill_poison),
+    .fwd_fill_ready_i  (fwd_fill_ready),
+    .poison_i          (poison),
+    .merge_rd_req_i    (merge_slot_rd_req),
+    .merge_rd_slot_i   (merge_slot_rd),
+    .merge_rd_gnt_o    (merge_slot_rd_gnt),
+    .merge_rd_data_o   (merge_slot_data),
+    .merge_wr_req_i    (merge_slot_wr_req),
+    .merge_wr_slot_i   (merge_slot_wr),
+    .merge_wr_line_i   (merge_slot_line),
+    .merge_wr_gnt_o    (merge_slot_wr_gnt)
+  );
+
+  ydm_ecc_merge #(
+    .WRQ_DEPTH(WRQ_DEPTH)
+  ) u_ecc_merge (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .enable_i      (ecc_en),
+    .fill_valid_i  (merge_fill_valid),
+    .fill_i        (merge_fill),
+    .fill_poison_i (merge_fill_poison),
+    .line_rd_req_o (merge_line_req),
+    .line_rd_line_o(merge_line),
+    .line_rd_gnt_i (merge_line_gnt),
+    .line_rd_data_i(rb_rd_data_o),
+    .slot_rd_req_o (merge_slot_rd_req),
+    .slot_rd_slot_o(merge_slot_rd),
+    .slot_rd_gnt_i (merge_slot_rd_gnt),
+    .slot_rd_data_i(merge_slot_data),
+    .slot_wr_req_o (merge_slot_wr_req),
+    .slot_wr_slot_o(merge_slot_wr),
+    .slot_wr_line_o(merge_slot_line),
+    .slot_wr_gnt_i (merge_slot_wr_gnt),
+    .hole_o        (merge_hole),
+    .wb_we_i       (wb_we),
+    .wb_slot_i     (wb_slot),
+    .check_valid_o (merge_check_valid),
+    .check_slot_o  (merge_check_slot),
+    .check_o       (merge_check),
+    .check_words_o (merge_check_words),
+    .check_poison_o(merge_check_poison),
+    .done_o        (merge_done),
+    .done_slot_o   (merge_done_slot),
+    .poison_o      (poison)
   );
 
   ydm_counters #(
@@ -786,9 +892,13 @@ module ydm_channel
     .wb_merge_i    (wb_merge),
     .wb_slot_i     (wb_slot),
     .stage_line_i  (stage_line),
-    .poison_set_i  (1'b0),
-    .poison_slot_i ('0),
-    .poison_words_i('0),
+    .poison_set_i  (merge_check_valid && (merge_check_poison != '0)),
+    .poison_slot_i (merge_check_slot),
+    .poison_words_i(merge_check_poison),
+    .merge_valid_i (merge_check_valid),
+    .merge_slot_i  (merge_check_slot),
+    .merge_words_i (merge_check_words),
+    .merge_check_i (merge_check),
     .slot_i        (slot),
     .ecc_slot_i    (ecc_slot),
     .gather_i      (wr_gather),
