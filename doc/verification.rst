@@ -840,7 +840,7 @@ Times are the process times that SymbiYosys reported in one run of ``formal/run.
 Mutants
 -------
 
-``dv/mutants/table.csv`` holds one-line faults drawn once across the units (30 at first, two more drawn later), half in control logic, and twelve written by hand for the inline ECC units and the queue logic of inline ECC (M34 to M45). These are deliberate test bugs, applied only to a copy of the RTL. ``make mutants`` applies each to its own copy and runs the test named in its row (``dv/mutants/README.md``), a unit test folder or a single test (``test_page_adaptive`` for M26, the ECC queue unit test for M41 to M43 and the decoder unit test for M44). A mutant is killed when that test fails, the testbench's cycle watchdog included. A copy that does not build or runs past the wall-clock limit is never a kill, and a row whose old text is gone from its file is reported as such. A survivor gets a new test or an equivalence proof with eqy, and at most two may be waived with a reason. The results of the current table are recorded in ``dv/mutants/README.md``. In the last CI run 30 of its 32 rows were killed, M33 among them, and the two survivors (M20 and M28) change logic that reaches no output and are waived. M23 left the table when its line was changed. M34 to M45 were run on their own and all were killed, and the fill, merge and poison logic of partial words has no row yet.
+``dv/mutants/table.csv`` holds one-line faults drawn once across the units (30 at first, two more drawn later), half in control logic, and seventeen written by hand for the inline ECC units and the queue logic of inline ECC (M34 to M51, less M41). These are deliberate test bugs, applied only to a copy of the RTL. ``make mutants`` applies each to its own copy and runs the test named in its row (``dv/mutants/README.md``), a unit test folder or a single test (``test_page_adaptive`` for M26, the ECC queue unit test for M42, M43 and M51, the fill queue unit test for M46 and M47, and the decoder unit test for M44). A mutant is killed when that test fails, the testbench's cycle watchdog included. A copy that does not build or runs past the wall-clock limit is never a kill, and a row whose old text is gone from its file is reported as such. A survivor gets a new test or an equivalence proof with eqy, and at most two may be waived with a reason. The results of the current table are recorded in ``dv/mutants/README.md``. In the last CI run 30 of its 32 rows were killed, M33 among them, and the two survivors (M20 and M28) change logic that reaches no output and are waived. M23 left the table when its line was changed. Every row from M34 on was run outside CI and killed. M41 left the table when its line was changed for fills, and M51 makes the same fault on the new line.
 
 Debt kept through self-refresh
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

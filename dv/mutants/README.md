@@ -20,7 +20,7 @@ The results come from one full run of `run.py` with three jobs on a shared machi
 
 M33 was not drawn. It was written by hand as a forward that takes the lower 32 bytes of its line from the forward before it, which is an older write when both forwards serve one block, and it names `test_forward_sources`. It was run alone with `run.py --ids M33` and killed by the reference model, which found the first read that shows the two writes of a round torn. With the earlier reference model, which let each byte come from its own write, the same test passes on the same copy.
 
-M34 to M45 were not drawn. They were written by hand for the inline ECC units and the queue logic of inline ECC, seven in control logic and five in data, and each names the fastest test that reaches its logic: the check byte store (a partly written word taken as whole, an injection that ignores its allow input), the zero fill (an end that does not wait for the queue, a column that runs into the check columns), the cache (an LRU order that a data RD does not refresh), the insertion window of DR24 (the previous cycle's allocation dropped, a replaced line kept by a queued read), the write queue (a read's write left in a check WR against DR25, an urgent check WR that waits against DR27, a gather taken on a data WR), the decoder (a corrected word returned uncorrected) and the read check (errors counted in words that the read does not need). They were committed before their first run, made with `run.py --ids M34,...,M45` and four jobs beside other builds, in which every row was killed in 33 to 194 seconds. M41 to M44 then named the one test of their folder that killed them instead of the whole folder, and a second run killed each in 5 to 10 seconds with the compiled objects in ccache. The fill, merge and poison logic of partial words has no row yet.
+M34 to M51 were not drawn. They were written by hand for the inline ECC units and the queue logic of inline ECC, nine in control logic and eight in data, and each names the fastest test that reaches its logic: the check byte store (a partly written word taken as whole, an injection that ignores its allow input), the zero fill (an end that does not wait for the queue, a column that runs into the check columns), the cache (an LRU order that a data RD does not refresh), the insertion window of DR24 (the previous cycle's allocation dropped, a replaced line kept by a queued read), the write queue (a read's write left in a check WR against DR25, an urgent check WR that waits against DR27, a gather taken on a data WR), the decoder (a corrected word returned uncorrected), the read check (errors counted in words that the read does not need), and the partial words (a write that issues while it waits for its fill, a fill read that takes its write's sequence number, a merge that overwrites written bytes with the fill, a merge that takes its next fill only when idle, and a merge that drops the poison of a failed fill). Each group of rows was committed before its first run. The last run, `run.py --ids` with four jobs beside other builds after the partial words were merged, killed every row in 6 to 90 seconds, and M51 was run alone after it and killed in 30 seconds. M41, the DR25 row first written, lost its line when fills became readers of the insertion stage, so it left the table and M51 makes the same fault on the new line.
 
 | id | unit | kind | file | result | caught by |
 |---|---|---|---|---|---|
@@ -56,15 +56,20 @@ M34 to M45 were not drawn. They were written by hand for the inline ECC units an
 | M31 | sched | control | `ydm_sched_mode.sv` | killed | RTL assertion oldest_from_urgent_a |
 | M32 | regs | data | `ydm_regs.sv` | killed | register reset values |
 | M33 | datapath | data | `ydm_wrdata.sv` | killed | `test_forward_sources`: the read tears a write |
-| M34 | ecc | data | `ydm_ecc_wcheck.sv` | killed | `payload_against_model`: enable 0xaf00, expected 0xaa00 |
-| M35 | ecc | control | `ydm_ecc_wcheck.sv` | killed | `payload_against_model`: byte 0 is 0x04, expected 0x84 |
+| M34 | ecc | data | `ydm_ecc_wcheck.sv` | killed | `payload_against_model`: enable 0xeeff00ff0000eee7, expected 0xeaff00fb0000aa25 |
+| M35 | ecc | control | `ydm_ecc_wcheck.sv` | killed | `payload_against_model`: byte 56 is 0xe9, expected 0xeb |
 | M36 | ecc | control | `ydm_ecc_zero.sv` | killed | `fill_order_and_end`: the fill ended with 10 pieces in the queue |
 | M37 | ecc | data | `ydm_ecc_zero.sv` | killed | RTL assertion data_column_a |
 | M38 | ecc | control | `ydm_ecc_cache.sv` | killed | RTL assertion read_pinned_a |
 | M39 | txq | data | `ydm_txq_ins.sv` | killed | `retagged_in_window`: an entry is check-ready for a group that the cache does not hold |
 | M40 | txq | control | `ydm_txq_rd.sv` | killed | `random_reads`: an entry is check-ready for a group that the cache does not hold |
-| M41 | txq | control | `ydm_txq_ins.sv` | killed | `dr25_reads_and_write_meet_check_wr`: the check WR carried 0x3, not W0 alone |
 | M42 | txq | control | `ydm_txq_wr.sv` | killed | `dr27_urgent_check_wr_does_not_wait`: the urgent write still waits |
 | M43 | txq | data | `ydm_txq_wr.sv` | killed | `dr25_reads_and_write_meet_check_wr`: a write left the queue after its data WR |
 | M44 | ecc | data | `ydm_ecc_dec.sv` | killed | `single_errors`: data_o |
 | M45 | ecc | control | `ydm_ecc_read_check.sv` | killed | `decode_at_ratio_16`: error |
+| M46 | txq | control | `ydm_txq_wr.sv` | killed | `test_txq_fill`: a write waiting for its fill is ready |
+| M47 | txq | data | `ydm_txq_ins.sv` | killed | `test_txq_fill`: RTL assertion wr_seq_a |
+| M48 | ecc | data | `ydm_ecc_merge.sv` | killed | check byte of word 5 of slot 18 |
+| M49 | ecc | control | `ydm_ecc_merge.sv` | killed | RTL assertion release_filled_a |
+| M50 | ecc | data | `ydm_ecc_merge.sv` | killed | poisoned words 00, expected 04 |
+| M51 | txq | control | `ydm_txq_ins.sv` | killed | `dr25_reads_and_write_meet_check_wr`: the check WR carried 0x3, not W0 alone |
