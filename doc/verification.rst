@@ -594,7 +594,7 @@ The tests must reach each of these. The queue unit test also asserts that it hit
      - ECC read queue unit test, ``test_ecc_cache_thrash``, ``test_ecc_queue_thrash``, ``test_ecc_read_window``, ``test_ecc_random_traffic``
    * - CP20
      - A check WR carrying two or more writes, and a check-pending write of its group left out because a read pins or holds it in the same cycle (DR25)
-     - queue unit test with inline ECC (both), ``test_ecc_sequential`` and ``test_ecc_zero_fill`` (the first only)
+     - queue unit test with inline ECC (both), ``test_ecc_gather_race`` (both), ``test_ecc_sequential`` and ``test_ecc_zero_fill`` (the first only)
    * - CP21
      - An urgent check WR issued while a write of its group can still issue its data WR (DR27)
      - queue unit test with inline ECC
@@ -604,8 +604,11 @@ The tests must reach each of these. The queue unit test also asserts that it hit
    * - CP23
      - Error injection applied to a check WR, with one and with two flipped bits
      - check byte store unit test, ``test_ecc_injection``
+   * - CP24
+     - A write waiting for its fill, a fill returned and merged into its write, and a merged word poisoned by a failed fill
+     - merge unit test (all but the first), queue unit test with fills (the first), ``test_ecc_partial_writes``, ``test_ecc_poison_chain``, ``test_ecc_fill_errors`` (each all four)
 
-At the top level, the left-out write of CP20 and the urgent check WR of CP21 are reached only by ``test_ecc_gather_race``, ``test_ecc_refresh_limit`` and ``test_ecc_switch``, which stay expected failures until the partial words are built (K93). Until then the queue unit test with inline ECC is the passing test that reaches them.
+At the top level, the left-out write of CP20 is reached only by ``test_ecc_gather_race``, and the urgent check WR of CP21 by no test, so the queue unit test with inline ECC is the only test that reaches CP21.
 
 Coverage
 --------

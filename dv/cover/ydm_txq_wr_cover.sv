@@ -11,7 +11,8 @@ module ydm_txq_wr_cover #(
     input logic [DEPTH-1:0] keep_i,
     input logic [DEPTH-1:0][DEPTH-1:0] group_i,
     input logic [DEPTH-1:0] data_ready_i,
-    input logic [DEPTH-1:0] urgent_i
+    input logic [DEPTH-1:0] urgent_i,
+    input logic [DEPTH-1:0] fill_pending_i
 );
 
   // A check WR issued while a write of its group can still issue its data WR has skipped the
@@ -35,20 +36,25 @@ module ydm_txq_wr_cover #(
   urgent_check_wr_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
       skipped_wait != '0);
 
+  // write waiting for its fill
+  fill_pending_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_pending_i != '0);
+
 endmodule
 
 bind ydm_txq_wr ydm_txq_wr_cover #(
     .DEPTH(DEPTH)
 ) u_cover (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .pick_check_i(pick_check),
-    .gather_i    (gather),
-    .members_i   (gather_members),
-    .pending_i   (wr_valid_q & wr_sent_q),
-    .pinned_i    (pinned_o),
-    .keep_i      (keep_i),
-    .group_i     (wr_group_q),
-    .data_ready_i(data_ready),
-    .urgent_i    (urgent_i)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .pick_check_i  (pick_check),
+    .gather_i      (gather),
+    .members_i     (gather_members),
+    .pending_i     (wr_valid_q & wr_sent_q),
+    .pinned_i      (pinned_o),
+    .keep_i        (keep_i),
+    .group_i       (wr_group_q),
+    .data_ready_i  (data_ready),
+    .urgent_i      (urgent_i),
+    .fill_pending_i(wr_valid_q & wr_fill_q)
 );
