@@ -586,6 +586,29 @@ The tests must reach each of these. The queue unit test also asserts that it hit
    * - CP17
      - A refresh granted while the zero fill of inline ECC initialization has pieces queued
      - ``test_ecc_zero_fill``
+   * - CP18
+     - A check RD, a read inserted on a cache hit, and a data RD of a read that issued no check RD of its own
+     - ECC read queue unit test, ``test_ecc_sequential``, ``test_ecc_cache_thrash``, ``test_ecc_read_window``, ``test_ecc_queue_groups``
+   * - CP19
+     - A cache line replaced while a read of its group holds it
+     - ECC read queue unit test, ``test_ecc_cache_thrash``, ``test_ecc_queue_thrash``, ``test_ecc_read_window``, ``test_ecc_random_traffic``
+   * - CP20
+     - A check WR carrying two or more writes, and a check-pending write of its group left out because a read pins or holds it in the same cycle (DR25)
+     - queue unit test with inline ECC (both), ``test_ecc_gather_race`` (both), ``test_ecc_sequential`` and ``test_ecc_zero_fill`` (the first only)
+   * - CP21
+     - An urgent check WR issued while a write of its group can still issue its data WR (DR27)
+     - queue unit test with inline ECC
+   * - CP22
+     - The zero fill of inline ECC initialization granting pieces and ending
+     - zero fill unit test, ``test_ecc_zero_fill`` and every ECC test that starts with a zero fill
+   * - CP23
+     - Error injection applied to a check WR, with one and with two flipped bits
+     - check byte store unit test, ``test_ecc_injection``
+   * - CP24
+     - A write waiting for its fill, a fill returned and merged into its write, and a merged word poisoned by a failed fill
+     - merge unit test (all but the first), queue unit test with fills (the first), ``test_ecc_partial_writes``, ``test_ecc_poison_chain``, ``test_ecc_fill_errors`` (each all four)
+
+At the top level, the left-out write of CP20 is reached only by ``test_ecc_gather_race``, and the urgent check WR of CP21 by no test, so the queue unit test with inline ECC is the only test that reaches CP21.
 
 Coverage
 --------
@@ -933,7 +956,7 @@ Times are the process times that SymbiYosys reported in one run of ``formal/run.
 Mutants
 -------
 
-``dv/mutants/table.csv`` holds one-line faults drawn once across the units (30 at first, two more drawn later), half in control logic. These are deliberate test bugs, applied only to a copy of the RTL. ``make mutants`` applies each to its own copy and runs the test named in its row (``dv/mutants/README.md``), a unit test folder or, for M26, ``test_page_adaptive``. A mutant is killed when that test fails, the testbench's cycle watchdog included. A copy that does not build or runs past the wall-clock limit is never a kill, and a row whose old text is gone from its file is reported as such. A survivor gets a new test or an equivalence proof with eqy, and at most two may be waived with a reason. The results of the current table are recorded in ``dv/mutants/README.md``. In the last CI run 30 of its 32 rows were killed, M33 among them, and the two survivors (M20 and M28) change logic that reaches no output and are waived. M23 left the table when its line was changed.
+``dv/mutants/table.csv`` holds one-line faults drawn once across the units (30 at first, two more drawn later), half in control logic, and seventeen written by hand for the inline ECC units and the queue logic of inline ECC (M34 to M51, less M41). These are deliberate test bugs, applied only to a copy of the RTL. ``make mutants`` applies each to its own copy and runs the test named in its row (``dv/mutants/README.md``), a unit test folder or a single test (``test_page_adaptive`` for M26, the ECC queue unit test for M42, M43 and M51, the fill queue unit test for M46 and M47, and the decoder unit test for M44). A mutant is killed when that test fails, the testbench's cycle watchdog included. A copy that does not build or runs past the wall-clock limit is never a kill, and a row whose old text is gone from its file is reported as such. A survivor gets a new test or an equivalence proof with eqy, and at most two may be waived with a reason. The results of the current table are recorded in ``dv/mutants/README.md``. In the last CI run 30 of its 32 rows were killed, M33 among them, and the two survivors (M20 and M28) change logic that reaches no output and are waived. M23 left the table when its line was changed. Every row from M34 on was run outside CI and killed. M41 left the table when its line was changed for fills, and M51 makes the same fault on the new line.
 
 Debt kept through self-refresh
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
