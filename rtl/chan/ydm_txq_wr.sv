@@ -96,6 +96,9 @@ module ydm_txq_wr
   logic [DEPTH-1:0][DEPTH-1:0] wr_group_q;
   logic [DEPTH-1:0] wr_wait_q;
   logic [DEPTH-1:0] gather_rest_q;
+  logic [DEPTH-1:0] kept;
+  logic [DEPTH-1:0] last_unpin;
+  logic release_kept;
 
   logic [DEPTH-1:0] alloc_onehot;
   logic [DEPTH-1:0] merge_onehot;
@@ -138,6 +141,7 @@ module ydm_txq_wr
 
   // A picked write with ECC on issues its data WR first and stays queued. Its next pick is the
   // check WR, which frees every check-pending write of its group that insertion leaves alone.
+  // A carried write that forwards still copy from keeps its slot until the last copy ends.
   assign pick_data  = ecc_en_i ? (pick_onehot & ~wr_sent_q) : '0;
   assign pick_check = pick_onehot & wr_sent_q;
   assign check_pick = |pick_check;
@@ -154,8 +158,15 @@ module ydm_txq_wr
     end
   end
 
-  assign gather = ecc_en_i ? (pick_check | (gather_members & wr_valid_q & wr_sent_q & ~pinned_o
-      & ~keep_i)) : pick_onehot;
+  assign gather = ecc_en_i ? (pick_check | (gather_members & wr_valid_q & wr_sent_q & ~keep_i))
+      : pick_onehot;
+
+  for (genvar entry = 0; entry < DEPTH; entry++) begin : g_kept
+    assign kept[entry] = !wr_valid_q[entry] && pinned_o[entry];
+    assign last_unpin[entry] = unpin_onehot[entry] && !pin_onehot[entry]
+        && (wr_pins_q[entry] == PIN_W'(1));
+  end
+  assign release_kept = (kept & last_unpin) != '0;
 
   for (genvar read = 0; read < RD_DEPTH; read++) begin : g_rd_decode
     assign rd_pick_onehot[read]   = rd_pick_valid_i && (rd_pick_idx_i == RD_IDX_W'(read));
@@ -290,13 +301,13 @@ module ydm_txq_wr
       wr_count_q <= '0;
       gather_rest_q <= '0;
     end else begin
-      gather_rest_q <= gather & ~pick_onehot;
+      gather_rest_q <= gather & ~pick_onehot & ~(pinned_o & ~last_unpin);
       if (alloc_i && !pick_free) begin
-        wr_count_q <= wr_count_q + 1'b1 - gather_rest_count;
+        wr_count_q <= wr_count_q + 1'b1 - gather_rest_count - (IDX_W + 1)'(release_kept);
       end else if (!alloc_i && pick_free) begin
-        wr_count_q <= wr_count_q - 1'b1 - gather_rest_count;
+        wr_count_q <= wr_count_q - 1'b1 - gather_rest_count - (IDX_W + 1)'(release_kept);
       end else begin
-        wr_count_q <= wr_count_q - gather_rest_count;
+        wr_count_q <= wr_count_q - gather_rest_count - (IDX_W + 1)'(release_kept);
       end
     end
   end
@@ -350,7 +361,7 @@ module ydm_txq_wr
   assign seq_o = wr_seq_q;
   assign count_o = wr_count_q;
   assign latest_o = wr_latest_q;
-  assign free_o = ~wr_valid_q & ~wr_picked_q;
+  assign free_o = ~wr_valid_q & ~wr_picked_q & ~pinned_o;
   assign war_o = wr_war_q;
   assign waw_o = wr_waw_q;
   assign age_urgent_o = wr_valid_q & wr_age_urgent_q;
@@ -405,8 +416,8 @@ module ydm_txq_wr
   `YDM_ASSERT(chain_older_a, chain_bad == '0)
   `YDM_ASSERT(latest_valid_a, (wr_latest_q & ~wr_valid_q) == '0)
   `YDM_ASSERT(oldest_unchained_a, (oldest & chained & ~chained_stale) == '0)
-  `YDM_ASSERT(count_matches_a,
-              wr_count_q == ($countones(wr_valid_q) + $countones(gather_rest_q)))
+  `YDM_ASSERT(count_matches_a, wr_count_q == ($countones(wr_valid_q) + $countones(gather_rest_q)
+                                              + $countones(kept)))
   `YDM_ASSERT(alloc_free_a, (alloc_onehot & ~free_o) == '0)
   `YDM_ASSERT(alloc_or_merge_a, !(alloc_i && merge_i))
   `YDM_ASSERT(merge_full_a, !merge_i || (&alloc_mask_i))
@@ -414,9 +425,12 @@ module ydm_txq_wr
               (merge_onehot & ~(wr_valid_q & wr_latest_q & ~pinned_o & ~pick_onehot & ~wr_sent_q)) == '0)
   `YDM_ASSERT(pin_target_a, (pin_onehot & ~(wr_valid_q & ~pin_full_o & ~pick_onehot)) == '0)
   `YDM_ASSERT(unpin_target_a, (unpin_onehot & ~pinned_o) == '0)
-  `YDM_ASSERT(pinned_valid_a, (pinned_o & ~wr_valid_q) == '0)
+  `YDM_ASSERT(pinned_valid_a, ecc_en_i || ((pinned_o & ~wr_valid_q) == '0))
+  `YDM_ASSERT(kept_unpinned_a, (pin_onehot & kept) == '0)
+  `YDM_ASSERT(kept_one_release_a, $countones(kept & last_unpin) <= 1)
   `YDM_ASSERT(pick_ready_a, (pick_onehot & ~ready_o) == '0)
-  `YDM_ASSERT(gather_left_alone_a, (gather & ~pick_onehot & (pinned_o | keep_i)) == '0)
+  `YDM_ASSERT(gather_left_alone_a, (gather & ~pick_onehot & keep_i) == '0)
+  `YDM_ASSERT(pick_unpinned_a, (pick_onehot & pinned_o) == '0)
   `YDM_ASSERT(gather_check_pending_a, (gather & ~pick_onehot & ~(wr_valid_q & wr_sent_q)) == '0)
   `YDM_ASSERT(sent_unchained_a, (wr_sent_q & chained & ~chained_stale) == '0)
   `YDM_ASSERT(sent_valid_a, (wr_sent_q & ~wr_valid_q) == '0)

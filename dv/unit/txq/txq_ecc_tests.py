@@ -180,6 +180,78 @@ async def dr25_reads_and_write_meet_check_wr(dut):
 
 
 @cocotb.test()
+async def check_wr_carries_write_with_forward_in_flight(dut):
+    """W0 and W1 of one group have issued their data WRs and a read of W1's piece is forwarded
+    from W1. The check WR through W0, chosen while the forward copy is still in flight and no
+    piece is in insertion, carries W1 too. W1's slot is counted and not handed out until the
+    copy ends, and is handed out again after it."""
+    drv = Driver(dut)
+    await drv.start()
+
+    # two whole-piece writes of one group, and their data WRs
+    drv.insert(True, A0)
+    await drv.cycle()
+    drv.insert(True, A1)
+    await drv.cycle()
+    await settle(drv)
+    w0, w1 = drv.write_index(A0), drv.write_index(A1)
+    for index in (w0, w1):
+        drv.pick_write(index)
+        await drv.cycle()
+        await drv.cycle()
+    await settle(drv)
+
+    # a read of W1's piece pins W1 for its forward
+    drv.insert(False, A1)
+    await drv.cycle()
+    await ReadOnly()
+    assert int(dut.fwd_req_valid_o.value) == 1 and int(dut.fwd_req_slot_o.value) == w1, \
+        "the read of W1's piece was not forwarded from W1"
+    await FallingEdge(dut.clk_i)
+    await settle(drv)
+    await ReadOnly()
+    assert not drv.read_indices(), "the forwarded read made a queue entry"
+    assert not bit(dut.wr_ready_o.value, w1), "W1 is ready while its forward is pending"
+    assert bit(dut.wr_ready_o.value, w0), "W0 is not ready for its check WR"
+    await FallingEdge(dut.clk_i)
+
+    # the check WR through W0 with the copy from W1 still in flight
+    drv.pick_write(w0)
+    await drv.cycle()
+    await ReadOnly()
+    assert int(dut.wr_gather_o.value) == (1 << w0) | (1 << w1), \
+        f"the check WR carried {int(dut.wr_gather_o.value):#x}, not W0 and W1"
+    assert int(dut.wr_valid_o.value) == 0, "a write is still queued after the check WR"
+    await FallingEdge(dut.clk_i)
+    await settle(drv, 2)
+    await ReadOnly()
+    assert int(dut.wr_count_o.value) == 1, "W1's slot is not counted while its copy is in flight"
+    await FallingEdge(dut.clk_i)
+
+    # new writes to other pieces take other slots until the copy ends
+    taken = []
+    for addr in (A2, B0):
+        drv.insert(True, addr)
+        await drv.cycle()
+        await settle(drv)
+        await ReadOnly()
+        taken.append(drv.write_index(addr))
+        await FallingEdge(dut.clk_i)
+    assert w1 not in taken, "W1's slot was handed out while a forward copied from it"
+    drv.finish_forward(w1)
+    await drv.cycle()
+    await settle(drv, 2)
+    await ReadOnly()
+    assert int(dut.wr_count_o.value) == 2, "W1's slot is still counted after its copy"
+    await FallingEdge(dut.clk_i)
+    drv.insert(True, A0)
+    await drv.cycle()
+    await settle(drv)
+    await ReadOnly()
+    assert drv.write_index(A0) == w1, "W1's slot was not handed out again after its copy"
+
+
+@cocotb.test()
 async def check_wr_waits_for_group(dut):
     """A check-pending write waits while another write of its group can issue its data WR,
     and one check WR then carries both. A write of another group does not hold it back."""
