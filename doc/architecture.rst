@@ -336,7 +336,7 @@ With ``ECC_EN`` set, the pick of a write entry issues its data WR, and the entry
 
 Each write entry has a row of the group matrix, which marks the other entries of its ECC group (bank, row and column bits 5:3). Insertion stage 1 compares the group beside the address CAM, and stage 2 adds the piece ahead of it, as it does for the address. A new entry writes its own row and its column in every other row, so a freed entry leaves no stale bit once its slot is reused.
 
-The check WR carries its gather vector: the picked entry and every check-pending entry of its group, less any entry that is pinned or that insertion stage 2 pins or holds in the same cycle (DR25). Those stay check-pending and issue a check WR of their own later. The gather vector clears the valid bits at the end of the pick cycle and is registered. The registered vector frees the slots one cycle later, releases the reads held on the carried writes and clears the chains on them, and the count drops for the carried entries other than the picked one only then, so ``wr_count_o`` may exceed the valid entries for one cycle. A write whose data WR has issued takes no merge. A check-pending entry is not ready while ``ecc_wr_ready_o`` of the PHY interface is low, and while another entry of its group is ready for its data WR, unless the entry or a check-pending entry of its group is urgent (DR27). That wait bit is registered from the queue state, so it follows the urgency with one cycle of delay. A fill-pending bit per entry (clear until fills are built) makes an entry not ready.
+The check WR carries its gather vector: the picked entry and every check-pending entry of its group, less any entry that insertion stage 2 pins or holds in the same cycle (DR25). Such an entry stays check-pending and is carried by a later check WR. An entry that is carried while forwards still copy from it keeps its slot until its pin count falls to zero. The slot is not handed out and stays in ``wr_count_o`` until then, so the forward engine reads the write's data and poison bits unchanged, and ``WRQ_EMPTY`` rises only after the copy. The gather vector clears the valid bits at the end of the pick cycle and is registered. The registered vector frees the slots one cycle later, releases the reads held on the carried writes and clears the chains on them, and the count drops for the carried entries other than the picked one only then, so ``wr_count_o`` may exceed the valid entries for one cycle. A write whose data WR has issued takes no merge. A check-pending entry is not ready while ``ecc_wr_ready_o`` of the PHY interface is low, and while another entry of its group is ready for its data WR, unless the entry or a check-pending entry of its group is urgent (DR27). That wait bit is registered from the queue state, so it follows the urgency with one cycle of delay. A fill-pending bit per entry (clear until fills are built) makes an entry not ready.
 
 ``ydm_ecc_wcheck`` holds, per write slot, eight check bytes, eight word-written bits and eight poison bits. The encode stage (``ydm_ecc_enc``, registered) takes the staging line as the write data buffer writes it in insertion stage 2 and writes the check bytes of the words that the piece writes whole one cycle later. A new entry replaces the written bits, and a merge adds its whole words to them. An entry can issue its data WR two cycles after insertion stage 2 at the earliest and be carried by a check WR only after that, so its check bytes are in place in time (``gathered_encoded_a``).
 
