@@ -15,7 +15,7 @@ Missing features
      - Reason
    * - K93
      - Inline ECC is specified but only partly verified
-     - The interface specification states the feature (Interface specification, "Inline ECC"). Built: the registers, the address map with ``COLHI_POS`` and DECERR for check columns, the read side (the ECC cache, the decode stage, SLVERR for an uncorrectable or poisoned word, the error events), the read queue's cache lookup and check RDs, the write side (check-pending writes, gathered check WRs with their payload, the injection), the zero fill at initialization, and the partial words (the fill reserve, fill reads and fill-pending writes, the merge step and the poison bits, with forwards of poisoned words answered SLVERR). Seven top-level ECC tests are expected failures for what they show: in ``test_ecc_poison_chain`` and ``test_ecc_fill_errors`` a read of a word with two bits inverted at the devices answers OKAY (the fills, merges and poison of ``test_ecc_fill_errors`` pass before it), ``test_ecc_single_bit`` counts one corrected word where two are expected, in ``test_ecc_double_bit`` ``irq_o`` is still high in the cycle after the interrupt bit is cleared, in ``test_ecc_injection`` the check bytes of the injected check WR read zero at the devices, ``test_ecc_refresh_limit`` sees no refresh of a bank while a write of the bank waits for its check WR, and in ``test_ecc_gather_race`` a check WR leaves out check-pending writes that forward copies in flight pin, so the group's next WR is a second check WR. With ``ECC_EN`` at its reset value of 0 every test of release 1.0 passes unchanged, but the added logic and its bypass multiplexers have not been synthesized or laid out. Known limits: the ECC cache keeps its 8,192 bits in flops (about 30,000 generic cells per channel), the check WR payload FIFO (8 entries) relies on the scheduler waiting while ``ecc_wr_ready_o`` is low, a check WR at the head of the in-order FIFO relies on the write-to-read turnaround for its one update cycle, merges are made one at a time, so a burst of fills waits up to 9 cycles per merge ahead of it, and the poison bits are kept twice (in the merge step for forwards and in the check byte store for check WRs), each checked only by an assertion or a unit test.
+     - The interface specification states the feature (Interface specification, "Inline ECC"). Built: the registers, the address map with ``COLHI_POS`` and DECERR for check columns, the read side (the ECC cache, the decode stage, SLVERR for an uncorrectable or poisoned word, the error events), the read queue's cache lookup and check RDs, the write side (check-pending writes, gathered check WRs with their payload, the injection), the zero fill at initialization, and the partial words (the fill reserve, fill reads and fill-pending writes, the merge step and the poison bits, with forwards of poisoned words answered SLVERR). One top-level ECC test is an expected failure for what it shows: ``test_ecc_refresh_limit`` sees no refresh of a bank while a write of the bank waits for its check WR. With ``ECC_EN`` at its reset value of 0 every test of release 1.0 passes unchanged, but the added logic and its bypass multiplexers have not been synthesized or laid out. Known limits: the ECC cache keeps its 8,192 bits in flops (about 30,000 generic cells per channel), the check WR payload FIFO (8 entries) relies on the scheduler waiting while ``ecc_wr_ready_o`` is low, a check WR at the head of the in-order FIFO relies on the write-to-read turnaround for its one update cycle, merges are made one at a time, so a burst of fills waits up to 9 cycles per merge ahead of it, and the poison bits are kept twice (in the merge step for forwards and in the check byte store for check WRs), each checked only by an assertion or a unit test.
 
 Layout
 ------

@@ -60,7 +60,6 @@ def test_ecc_injection():
     run_top("EccInjection", "small", "ecc_tests")
 
 
-@NOT_BUILT
 def test_ecc_poison_chain():
     run_top("EccPoisonChain", "small", "ecc_tests")
 
@@ -91,12 +90,10 @@ def test_ecc_fill_states():
     run_top("EccFillStates", "small", "ecc_flow_tests")
 
 
-@NOT_BUILT
 def test_ecc_gather_race():
     run_top("EccGatherRace", "small", "ecc_flow_tests")
 
 
-@NOT_BUILT
 def test_ecc_fill_errors():
     run_top("EccFillErrors", "small", "ecc_flow_tests")
 
