@@ -114,7 +114,7 @@ The hardest units have testbenches of their own, each with an independent Python
      - Independent splitter and address map, a fake channel with random grant and fill latency, and fills that carry the ECC error bit at random in one test
    * - Queues and hazard tracker
      - ``dv/unit/txq``
-     - Insertion-table model, in-order specification memory and device memory, consistency check every 7 cycles. With ECC on, directed cases only (``txq_ecc_tests.py``): the DR25 and DR27 sequences, the check WR wait rule and the payload room
+     - Insertion-table model, in-order specification memory and device memory, consistency check every 7 cycles. With ECC on, directed cases only (``txq_ecc_tests.py``): the DR25 and DR27 sequences, a check WR chosen while a forward copies from a write that it carries, the check WR wait rule and the payload room
    * - Scheduler and timing engine
      - ``dv/unit/sched``
      - Queue stand-in, an independent device timing checker and a per-bank model of the adaptive page timeout. The stand-in can hold check-pending writes, whose check WR must reach column ``56 + (c >> 3)`` with the check bit of its ECC slot. With inline ECC on, the stand-in also keeps the reads' check-ready bits and plays the cache, and every RD's kind, column and ECC fields are checked against it
