@@ -84,7 +84,7 @@ run_eccq() {
   # holds in the same cycle, a full write merges into a check-pending write, a held read is
   # released by the data WR, a chain is released by the data WR, a read or fill is forwarded
   # from a fill-pending write, and a fill-pending write is ready.
-  make_bug ydm_txq_wr.sv ydm_txq_wr_keep_bug.sv 's/ & ~keep_i)) : pick_onehot;/)) : pick_onehot;/' \
+  make_bug ydm_txq_wr.sv ydm_txq_wr_keep_bug.sv 's/ & wr_sent_q & ~keep_i))$/ \& wr_sent_q))/' \
     || return
   make_bug ydm_txq_ins.sv ydm_txq_ins_merge_bug.sv \
     's/      \&\& !refused \&\& !(|(latest \& wr_check_i));/      \&\& !refused;/' || return

@@ -342,7 +342,8 @@ module ydm_txq_ecc_fv
   end
 
   // The check WR frees the picked write and every other check-pending write of its group,
-  // less one pinned by a forward in flight and the latest write of a read in stage 2.
+  // less the latest write of a read in stage 2. A write pinned by a forward in flight is
+  // carried, and its slot stays taken until the forward is done.
   logic check_pick;
   logic [DEPTH-1:0] data_pick;
   logic [CODE_W-2:0] pick_group;
@@ -359,8 +360,7 @@ module ydm_txq_ecc_fv
   for (genvar write = 0; write < DEPTH; write++) begin : g_gather
     assign entry_group[write] = group_of(wr_code_q[write]);
     assign gather[write] = check_pick && (wr_pick_onehot[write] || (wr_live_q[write]
-        && wr_sent_q[write] && (entry_group[write] == pick_group) && !pinned[write]
-        && !kept[write]));
+        && wr_sent_q[write] && (entry_group[write] == pick_group) && !kept[write]));
   end
 
   always_ff @(posedge clk_i) begin
