@@ -966,7 +966,7 @@ Debt kept through self-refresh
 CI runs
 -------
 
-``.ci/run`` runs lint and elaboration beside the tests and writes each step's wall time and CPU time (summed over its processes) to ``build/ci_times.txt``. Each test model is compiled once per run, with coverage on, and shared by the tests that use it, and the 20,000-cycle target tests run on the large build only. Verilator splits the generated functions at 300 statements and compiles them at ``-O1``, and ccache keeps the Verilator run-time objects. The last clean-clone runs of ``.ci/run`` were these, each with ``CI=true`` and an empty home directory, beside layout runs and other builds on the same eight-core machine. The two-core run was pinned with ``taskset -c 0,1`` and made on a revision before the last scheduler fixes, at which ``make mutants`` failed on M31 (since killed by ``oldest_from_urgent_a``). The six-core run, pinned with ``taskset -c 2-7``, is of the current suite and passed every step.
+``.ci/run`` runs lint and elaboration beside the tests and writes each step's wall time and CPU time (summed over its processes) to ``build/ci_times.txt``. Each test model is compiled once per run, with coverage on, and shared by the tests that use it, and the 20,000-cycle target tests run on the large build only. Verilator splits the generated functions at 300 statements and compiles them at ``-O1``, and ccache keeps the Verilator run-time objects. The last clean-clone runs of ``.ci/run`` were these, each with ``CI=true`` and an empty home directory, beside layout runs and other builds on the same eight-core machine. The two-core run was pinned with ``taskset -c 0,1`` and made at ``d76ce43``, the release 1.0 suite with the first parts of inline ECC, while five other builds and simulations and two detailed routers ran on the other cores at a load of about 28, so it bounds the time on an idle two-core machine from above. Every step passed. The six-core run, pinned with ``taskset -c 2-7``, is of an earlier suite and passed every step.
 
 .. list-table::
    :header-rows: 1
@@ -981,14 +981,14 @@ CI runs
      - Whole run
      - CPU time
    * - 2
-     - 225 s
-     - 482 s
-     - 1,884 s
-     - 18 s
-     - 168 s
-     - 510 s
-     - 2,580 s
-     - 5,258 s
+     - 118 s
+     - 267 s
+     - 2,249 s
+     - 17 s
+     - 304 s
+     - 1,004 s
+     - 3,574 s
+     - 4,780 s
    * - 6
      - 106 s
      - 342 s

@@ -13,7 +13,7 @@ Yarker-DMC is a four-channel LPDDR5X-class memory controller for x16 devices, wr
  APB4 -> registers (timing sets, map, sequence table, counters)
 ```
 
-Release 1.0 is revision `42d2d5a`, described in the [release notes](doc/release_notes.rst). Later revisions add the first parts of inline ECC, which is off by default and not yet complete (K93). With it off, the controller behaves as release 1.0.
+Release 1.0 is revision `42d2d5a`, described in the [release notes](doc/release_notes.rst). Later revisions add inline ECC (interface specification, "Inline ECC"), which is off by default. It is built and runs in the top-level tests, and its timing, layout and netlist test are still to come (K93). With it off, the controller behaves as release 1.0.
 
 ## Features
 
