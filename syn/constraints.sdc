@@ -17,6 +17,15 @@ set_input_delay -clock clk_i -min $input_min $inputs
 set_output_delay -clock clk_i -max $output_max [all_outputs]
 set_output_delay -clock clk_i -min $output_min [all_outputs]
 
+# unit budgets
+# The tag table's ct_walk_o is loaded straight into the R sequencer's walk_q
+# register, which takes about 140 ps with setup before placement, so its output
+# budget is 15% of the period.
+set cut_through_walk [get_ports -quiet ct_walk_o*]
+if {[llength $cut_through_walk] > 0} {
+  set_output_delay -clock clk_i -max [expr {0.15 * $clk_period}] $cut_through_walk
+}
+
 # The top feeds rst_ni only to its reset synchronizer, which re-times the release,
 # so the assertion is asynchronous there. A unit run sees the synchronized reset on
 # rst_ni and times its recovery and removal like any other input.
