@@ -182,6 +182,13 @@ ydm_density_addon_port_tags := 0.05
 
 export PLACE_DENSITY_LB_ADDON ?= $(or $(ydm_density_addon_$(YDM_UNIT)),0.2)
 
+# The tag table's cut-through path had 5 ps of setup slack after global routing
+# and lost 14 ps in detailed routing, because timing repair stops at zero slack.
+# Its repair aims 50 ps above zero instead.
+ydm_setup_margin_port_tags := 50
+
+export SETUP_SLACK_MARGIN ?= $(or $(ydm_setup_margin_$(YDM_UNIT)),0)
+
 # With its pins on every second track the reduced scheduler's router still
 # stalled, at 2,964 violations in its third pass, 63% of them end-of-line
 # rules on M2 in a dense block of cells left of the centre. Its cells are
