@@ -999,6 +999,27 @@ The reduced queues, the reduced scheduler and the registers passed at ``919a65c`
      - 12.2 GB
      - 2,964
 
+The units of inline ECC that are modules of their own were laid out alone at their default parameters, which are those used in a channel: the decode stage of one 256-bit beat (``ydm_ecc_dec``, of which a channel holds two), the encode stage of one piece (``ydm_ecc_enc``, not yet used in a channel) and the ECC cache (``ydm_ecc_cache``). These runs used ``NUM_CORES`` 4, with at most two layouts at once. The decoder and encoder kept the flow's default detailed routing settings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Violations after each pass of detailed routing
+     - Detailed routing
+     - Router peak
+     - Hold buffers at clock tree synthesis
+   * - ECC decoder
+     - 592, 42, 20, 0
+     - 3 min
+     - 2.4 GB
+     - 0
+   * - ECC encoder
+     - 57, 7, 5, 0
+     - 1 min
+     - 1.8 GB
+     - 0
+
 The unit below has not passed layout. A floorplan setting in ``syn/config.mk`` is not a make dependency, so a unit's layout steps must be cleaned before a changed setting takes effect. The detailed router took 6.1 GB for the timing engine (14,062 cells) and up to 12.8 GB for the tag table at 25% utilization, so two routers of that size do not fit in 24 GB beside other work. The memory given below is the router's own figure at its last progress line.
 
 .. list-table::

@@ -122,8 +122,10 @@ At `919a65c`, the RTL of release 1.0, the channel and the assembled large build 
 | scheduler at reduced depths | `RDQ_DEPTH` 16, `WRQ_DEPTH` 12 | 20,529 | 6,710.5 | +108.8 / +721.5 ps | +35.0 / +34.8 ps | 0 | `make pnr-sched_reduced` | `919a65c` |
 | registers | `NUM_CHANNELS` 4, `NUM_PORTS` 6, `RDQ_DEPTH` 64, `WRQ_DEPTH` 48 | 24,666 | 9,048.0 | +666.7 / +1,138.6 ps | +50.8 / +37.7 ps | 0 | `make pnr-regs` | `919a65c` |
 | write data path | defaults, nine `fakeregfile_64x64` and thirteen `fakeregfile_32x46` macros | 23,230 | 15,641.0 | +399.1 / +845.3 ps | +60.0 / +8.7 ps | 0 | `make pnr-wrdata` | `32c2669` |
+| ECC decoder, one 256-bit beat | defaults (one-bit tag) | 3,313 | 1,104.7 | +768.8 / +1,009.1 ps | +84.3 / +37.8 ps | 0 | `make pnr-ecc_dec` | `c3aecf1` |
+| ECC encoder, one piece | defaults (registered check bytes) | 1,330 | 541.7 | +1,343.3 / +1,524.7 ps | +100.7 / +49.7 ps | 0 | `make pnr-ecc_enc` | `c3aecf1` |
 
-Every unit in the table has no unrouted net. The PHY interface, the read return path and the R sequencer place a pin on every track of four layers, and the reduced queues, the reduced scheduler, the registers and the write data path on every second track of those layers, so their dies are sized by their cells rather than by their pins. The reduced scheduler's cells are padded by two sites in global placement and one in detailed placement. The first two rows were checked before the DRC report's lines and the router's count were compared. A revision in the last column is the one laid out, or for runs made before revisions were noted, the commit that recorded the run. The refresh engine's RTL changed after `a5e38ef` only in the reset value of one status flop. Every unit was laid out whole at its default parameters, which are those of the large build. The scheduler and the queues are laid out at reduced depths (16 read and 12 write entries, `sched_reduced` and `txq_reduced`), because at full depth each is past 40,000 cells. The write data path was laid out at `32c2669`, after release 1.0, but its RTL and the package types that it uses are those of `919a65c`. The tag table has not passed (K4, and `doc/verification.rst`, Synthesis and layout runs). The assembled large build is timed by `make synth` and is not laid out whole (K4).
+Every unit in the table has no unrouted net. The PHY interface, the read return path and the R sequencer place a pin on every track of four layers, and the reduced queues, the reduced scheduler, the registers and the write data path on every second track of those layers, so their dies are sized by their cells rather than by their pins. The reduced scheduler's cells are padded by two sites in global placement and one in detailed placement. The first two rows were checked before the DRC report's lines and the router's count were compared. A revision in the last column is the one laid out, or for runs made before revisions were noted, the commit that recorded the run. The refresh engine's RTL changed after `a5e38ef` only in the reset value of one status flop. Every unit was laid out whole at its default parameters, which are those of the large build. The scheduler and the queues are laid out at reduced depths (16 read and 12 write entries, `sched_reduced` and `txq_reduced`), because at full depth each is past 40,000 cells. The write data path was laid out at `32c2669`, after release 1.0, but its RTL and the package types that it uses are those of `919a65c`. The ECC decoder and encoder were laid out at `c3aecf1`, whose RTL is that of `d76ce43`. Only the decoder is used in a channel so far (K93). The tag table has not passed (K4, and `doc/verification.rst`, Synthesis and layout runs). The assembled large build is timed by `make synth` and is not laid out whole (K4).
 
 ### Gate-level check
 
