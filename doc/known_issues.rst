@@ -15,7 +15,7 @@ Missing features
      - Reason
    * - K93
      - Inline ECC is specified but only partly built
-     - The interface specification states the feature (Interface specification, "Inline ECC"). Built so far: the registers (ECC_CTRL, ECC_FILL, ECC_INIT, ECC_INJECT, the interrupt bit, the first-error logs and the ECC counters), the address map with ``COLHI_POS`` and DECERR for check columns, and the read side of each channel (the ECC cache, check RDs and check WRs in the PHY interface's in-order FIFO, the decode stage, SLVERR for an uncorrectable or poisoned word and the error events). The queues and the scheduler do not issue check RDs or check WRs, do not look up the cache at insertion and mark no data RD with a cache line, and the encode stage, the fills and poison, the zero fill at initialization and the injection are not built. With ``ECC_EN`` set, every RD is therefore taken as a data RD of cache line 0, which no check RD has filled, so the cache's assertion on data RDs fails in simulation and the reads can return SLVERR, and ``ECC_INJECT.ARM`` is never cleared. The data tests of ``dv/tests/test_ecc.py`` are expected failures for this reason. With ``ECC_EN`` at its reset value of 0 every test of release 1.0 passes unchanged, but the added logic and its bypass multiplexers have not been synthesized or laid out. Known limits of the parts built: the ECC cache keeps its 8,192 bits in flops (about 30,000 generic cells per channel), the check WR payload FIFO (8 entries) relies on the scheduler waiting while ``ecc_wr_ready_o`` is low, and a check WR at the head of the in-order FIFO relies on the write-to-read turnaround for its one update cycle, each checked only by an assertion.
+     - The interface specification states the feature (Interface specification, "Inline ECC"). Built so far: the registers (ECC_CTRL, ECC_FILL, ECC_INIT, ECC_INJECT, the interrupt bit, the first-error logs and the ECC counters), the address map with ``COLHI_POS`` and DECERR for check columns, and the read side of each channel (the ECC cache, check RDs and check WRs in the PHY interface's in-order FIFO, the decode stage, SLVERR for an uncorrectable or poisoned word and the error events). The queues and the scheduler do not issue check RDs or check WRs, do not look up the cache at insertion and mark no data RD with a cache line, and the encode stage, the fills and poison, the zero fill at initialization and the injection are not built. With ``ECC_EN`` set, every RD is therefore taken as a data RD of cache line 0, which no check RD has filled, so the cache's assertion on data RDs fails in simulation and the reads can return SLVERR, and ``ECC_INJECT.ARM`` is never cleared. The data tests of ``dv/tests/test_ecc.py`` are expected failures for this reason. With ``ECC_EN`` at its reset value of 0 every test of release 1.0 passes unchanged, but the channel with the added logic and its bypass multiplexers has not been synthesized or laid out. The ECC cache, decoder and encoder pass layout alone (README, Layout). Known limits of the parts built: the ECC cache keeps its 8,192 bits in flops (53,437 cells per channel after synthesis), the check WR payload FIFO (8 entries) relies on the scheduler waiting while ``ecc_wr_ready_o`` is low, and a check WR at the head of the in-order FIFO relies on the write-to-read turnaround for its one update cycle, each checked only by an assertion.
 
 Layout
 ------

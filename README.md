@@ -86,7 +86,7 @@ Every target was measured on the large build, in the test named, from the device
 
 ### Timing at the slow corner
 
-Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libraries, the 2,083 ps clock and the port budgets of `syn/constraints.sdc` (20% of the period on every input and output). Timing is taken on the synthesized netlist with ideal clocks and no wire parasitics. The large build is timed as an assembly of separately synthesized netlists (`doc/verification.rst`, Synthesis and layout runs).
+Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libraries, the 2,083 ps clock and the port budgets of `syn/constraints.sdc` (20% of the period on every input and output, with one unit budget that applies to the tag table's layout alone). Timing is taken on the synthesized netlist with ideal clocks and no wire parasitics. The large build is timed as an assembly of separately synthesized netlists (`doc/verification.rst`, Synthesis and layout runs).
 
 | design | revision | make target | cells | area (µm²) | worst setup slack (WC) | failing endpoints |
 |---|---|---|---|---|---|---|
@@ -101,7 +101,7 @@ At `919a65c`, the RTL of release 1.0, the channel and the assembled large build 
 
 ### Layout
 
-`make pnr-<unit>` runs the stock flow to the end on one unit of `PNR_UNITS` (`syn/Makefile.inc`) with the same config and SDC, and `syn/pnr_check.tcl` then checks the routed design with wire parasitics and propagated clocks. A unit passes with every net routed, no router DRC violation and no negative setup or hold slack at the slow (WC) and fast (BC) corners. `make pnr` runs every unit of the list.
+`make pnr-<unit>` runs the stock flow to the end on one unit of `PNR_UNITS` (`syn/Makefile.inc`) with the same config and SDC, and `syn/pnr_check.tcl` then checks the routed design with wire parasitics and propagated clocks. A unit passes with every net routed, no router DRC violation and no negative setup or hold slack at the slow (WC) and fast (BC) corners. `make pnr` runs every unit of the list. The tag table's `ct_walk_o` has an output budget of 15% of the period instead of 20%, because it is loaded straight into the R sequencer's `walk_q` register, which takes about 140 ps of it with setup before placement.
 
 | unit | parameters | cells after synthesis | core area (µm²) | setup slack WC / BC | hold slack WC / BC | router violations | make target | revision |
 |---|---|---|---|---|---|---|---|---|
@@ -122,10 +122,11 @@ At `919a65c`, the RTL of release 1.0, the channel and the assembled large build 
 | scheduler at reduced depths | `RDQ_DEPTH` 16, `WRQ_DEPTH` 12 | 20,529 | 6,710.5 | +108.8 / +721.5 ps | +35.0 / +34.8 ps | 0 | `make pnr-sched_reduced` | `919a65c` |
 | registers | `NUM_CHANNELS` 4, `NUM_PORTS` 6, `RDQ_DEPTH` 64, `WRQ_DEPTH` 48 | 24,666 | 9,048.0 | +666.7 / +1,138.6 ps | +50.8 / +37.7 ps | 0 | `make pnr-regs` | `919a65c` |
 | write data path | defaults, nine `fakeregfile_64x64` and thirteen `fakeregfile_32x46` macros | 23,230 | 15,641.0 | +399.1 / +845.3 ps | +60.0 / +8.7 ps | 0 | `make pnr-wrdata` | `32c2669` |
+| ECC cache | defaults (`MAX_READS` 64) | 53,437 | 18,239.6 | +450.7 / +891.0 ps | +81.5 / +36.4 ps | 0 | `make pnr-ecc_cache` | `209cfdf` |
 | ECC decoder, one 256-bit beat | defaults (one-bit tag) | 3,313 | 1,104.7 | +768.8 / +1,009.1 ps | +84.3 / +37.8 ps | 0 | `make pnr-ecc_dec` | `c3aecf1` |
 | ECC encoder, one piece | defaults (registered check bytes) | 1,330 | 541.7 | +1,343.3 / +1,524.7 ps | +100.7 / +49.7 ps | 0 | `make pnr-ecc_enc` | `c3aecf1` |
 
-Every unit in the table has no unrouted net. The PHY interface, the read return path and the R sequencer place a pin on every track of four layers, and the reduced queues, the reduced scheduler, the registers and the write data path on every second track of those layers, so their dies are sized by their cells rather than by their pins. The reduced scheduler's cells are padded by two sites in global placement and one in detailed placement. The first two rows were checked before the DRC report's lines and the router's count were compared. A revision in the last column is the one laid out, or for runs made before revisions were noted, the commit that recorded the run. The refresh engine's RTL changed after `a5e38ef` only in the reset value of one status flop. Every unit was laid out whole at its default parameters, which are those of the large build. The scheduler and the queues are laid out at reduced depths (16 read and 12 write entries, `sched_reduced` and `txq_reduced`), because at full depth each is past 40,000 cells. The write data path was laid out at `32c2669`, after release 1.0, but its RTL and the package types that it uses are those of `919a65c`. The ECC decoder and encoder were laid out at `c3aecf1`, whose RTL is that of `d76ce43`. Only the decoder is used in a channel so far (K93). The tag table has not passed (K4, and `doc/verification.rst`, Synthesis and layout runs). The assembled large build is timed by `make synth` and is not laid out whole (K4).
+Every unit in the table has no unrouted net. The PHY interface, the read return path and the R sequencer place a pin on every track of four layers, and the reduced queues, the reduced scheduler, the registers and the write data path on every second track of those layers, so their dies are sized by their cells rather than by their pins. The reduced scheduler's cells are padded by two sites in global placement and one in detailed placement. The first two rows were checked before the DRC report's lines and the router's count were compared. A revision in the last column is the one laid out, or for runs made before revisions were noted, the commit that recorded the run. The refresh engine's RTL changed after `a5e38ef` only in the reset value of one status flop. Every unit was laid out whole at its default parameters, which are those of the large build. The scheduler and the queues are laid out at reduced depths (16 read and 12 write entries, `sched_reduced` and `txq_reduced`), because at full depth each is past 40,000 cells. The write data path was laid out at `32c2669`, after release 1.0, but its RTL and the package types that it uses are those of `919a65c`. The ECC decoder and encoder were laid out at `c3aecf1`, whose RTL is that of `d76ce43`. Only the decoder is used in a channel so far (K93). The ECC cache was taken to global routing at `d76ce43` and routed and checked at `209cfdf`, which changes only the tag table's budget and timing repair. It is laid out whole at 53,437 cells, past the 40,000 at which other units are reduced, and its router needs 16.6 GB. The tag table has not passed (K4, and `doc/verification.rst`, Synthesis and layout runs). The assembled large build is timed by `make synth` and is not laid out whole (K4).
 
 ### Gate-level check
 
