@@ -1001,7 +1001,7 @@ The reduced queues, the reduced scheduler and the registers passed at ``919a65c`
 
 The units of inline ECC that are modules of their own were laid out alone at their default parameters, which are those used in a channel: the decode stage of one 256-bit beat (``ydm_ecc_dec``, of which a channel holds two), the encode stage of one piece (``ydm_ecc_enc``, not yet used in a channel) and the ECC cache (``ydm_ecc_cache``). These runs used ``NUM_CORES`` 4, with at most two layouts at once. The decoder and encoder kept the flow's default detailed routing settings.
 
-The ECC cache has 53,437 cells after synthesis, of which 8,704 are flops without reset that hold the check bytes. It was laid out whole at the default 40% utilization (18,239.6 µm² core) with the default pin placement for its 1,361 pins. Global routing had no overflow, with M2 and M3 30.8% and 26.6% used. Its router peaked at 16.6 GB, so it cannot run beside a second router of that size on a 24 GB machine. A first routing attempt beside the tag table's router was stopped 10% into its first pass at 8.8 GB, when less than 1.5 GB of memory was left, and the run was resumed from global routing once the tag table's router had finished. The steps before detailed routing were run at ``d76ce43`` and the rest at ``209cfdf``, which adds only the tag table's output budget and timing repair margin.
+The ECC cache has 53,437 cells after synthesis, of which 8,704 are flops without reset (the 8,192 bits of its lines and the registered read data of its 64 byte-wide RAMs). It was laid out whole at the default 40% utilization (18,239.6 µm² core) with the default pin placement for its 1,361 pins. Global routing had no overflow, with M2 and M3 30.8% and 26.6% used. Its router peaked at 16.6 GB, so it cannot run beside a second router of that size on a 24 GB machine. A first routing attempt beside the tag table's router was stopped 10% into its first pass at 8.8 GB, when less than 1.5 GB of memory was left, and the run was resumed from global routing once the tag table's router had finished. The steps before detailed routing were run at ``d76ce43`` and the rest at ``209cfdf``, which adds only the tag table's output budget and timing repair margin.
 
 .. list-table::
    :header-rows: 1
