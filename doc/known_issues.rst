@@ -28,8 +28,8 @@ Layout
      - Item
      - Reason
    * - K4
-     - ``make pnr`` has not passed on the tag table
-     - Every other unit of ``PNR_UNITS`` has passed the layout checks (README, Layout), the reduced queues, the reduced scheduler and the registers among them at ``919a65c`` and the write data path at ``32c2669``, whose RTL for that unit is that of ``919a65c``. The tag table has had three floorplans without finishing detailed routing, at best 1,278 violations after its third pass at 25% utilization. A fourth floorplan, with its cells spread over a 35% core, was taken to global routing only, with no overflow but -3.6 ps of setup slack at WC on the combinational path from ``rb_fill_i[21]`` to ``ct_walk_o[14]``, which needs 1,253.4 ps of the 1,249.8 ps that the port budgets leave. That path needs a register on ``ct_walk_o`` or a written budget. The large build is timed by ``make synth`` but not laid out whole.
+     - The large build is not laid out whole
+     - Every unit of ``PNR_UNITS`` has passed the layout checks (README, Layout). The tag table passed at ``209cfdf`` with 26,563 cells, +26.7 ps of setup slack at WC and no router violation after five passes (``make pnr-port_tags``), with a budget of 15% of the period on ``ct_walk_o``, which is loaded straight into the R sequencer's ``walk_q`` register. The queues, the scheduler, the write data path and the return buffer were laid out at the revisions given in the README, before the rest of inline ECC is built into them (K93). The large build is timed by ``make synth`` but not laid out whole.
 
 Failing tests
 -------------

@@ -1027,17 +1027,38 @@ The ECC cache has 53,437 cells after synthesis, of which 8,704 are flops without
      - 16.6 GB
      - 326
 
-The unit below has not passed layout. A floorplan setting in ``syn/config.mk`` is not a make dependency, so a unit's layout steps must be cleaned before a changed setting takes effect. The detailed router took 6.1 GB for the timing engine (14,062 cells) and up to 12.8 GB for the tag table at 25% utilization, so two routers of that size do not fit in 24 GB beside other work. The memory given below is the router's own figure at its last progress line.
+The tag table passed at ``209cfdf``. Its first three floorplans did not finish detailed routing. At 40% utilization (27,803 cells at ``919a65c``) its router was stopped in the first pass with 5,029 violations. At 25% (14,900 µm² core) it went from 10,945 to 1,709 and 1,278 violations in three passes and peaked at 12.8 GB before it was stopped. At 35% with every cell padded by two sites in global placement and one in detailed placement it was stopped 30% into the first pass with 2,243 violations. The fourth floorplan, which spreads the cells over the 35% core (placement density 0.05 above the lower bound) instead of padding them, was taken to global routing at ``919a65c`` with no overflow and -3.6 ps of setup slack at WC on ``rb_fill_i[21]`` to ``ct_walk_o[14]``.
+
+That path runs from a fill owner through the lookup of the filled tag and the lowest-channel pick to the walk of the cut-through piece. ``rb_fill_i`` does not come from a register. It is the return buffer's fill owner, selected between the PHY interface's read fill and the write data path's forward fill, and the read fill passes the decode stage's bypass when ECC is off. ``ct_walk_o`` goes only to the R sequencer's ``walk_q`` register, through its load selection. Mapped alone at ``d76ce43`` (``make synth-port_rseq``), the tightest of those paths at setup is four cells and 104.3 ps, with 34.1 ps of setup. ``syn/constraints.sdc`` therefore gives ``ct_walk_o`` an output budget of 15% of the period (312.5 ps) for the tag table alone. The R sequencer's own layout still times ``ct_walk_i`` with the generic 20% input budget, so the two budgets of this path overlap as the generic ones do, and the whole path is timed only in the assembled synthesis.
+
+Both runs below used the fourth floorplan unchanged, with the tag table at 26,563 cells and a 10,377.7 µm² core. In the first, at ``c3aecf1``, global routing had no overflow (M2 and M3 44.9% and 41.8% used), and timing repair left +5.0 ps after it, because the repair stops at zero slack. Detailed routing took 14 ps of that, and the unit failed only on setup at WC, by 9.1 ps on ``rb_fill_i[7]`` to ``ct_walk_o[25]`` (1,363.0 ps between the budgets). After the second pass 72% of its 1,494 violations were on M2, mostly end-of-line rules, spread over the core with 37 within 3 µm of an edge. The count kept falling, so the floorplan was kept. From ``209cfdf`` the tag table's timing repair aims 50 ps above zero slack (``SETUP_SLACK_MARGIN``), which left +52.8 ps after clock tree synthesis and +32.8 ps after global routing, and the routed unit has +26.7 ps.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Make target
-     - State
-   * - Tag table
-     - ``make pnr-port_tags``
-     - 27,803 cells. At 40% utilization it was stopped in the first pass of detailed routing with 5,029 violations. At 25% utilization (14,900 µm² core) the router went from 10,945 to 1,709 and 1,278 violations in its first three passes and had not finished. At 35% (10,643 µm² core) with every cell padded by two sites in global placement and one in detailed placement, global routing had no overflow, and the run was stopped unfinished 30% into the first detailed routing pass with 2,243 violations and 7.9 GB resident. After global routing its worst setup slack at WC was -0.01 ps, on the combinational path from ``rb_fill_i[7]`` to ``ct_walk_o[28]``, which has 1,250 ps of the period between the input and output budgets. A fourth floorplan at ``919a65c`` left the 35% core and spread the cells instead of padding them (placement density 0.05 above the lower bound, a target of 0.44). It was taken to global routing only: 38 hold buffers at clock tree synthesis, no overflow and no extra iteration, M2 and M3 45.7% and 43.0% used, the busiest tile just below the centre where the compare and pick logic meets, and a WC setup slack of -3.60 ps on ``rb_fill_i[21]`` to ``ct_walk_o[14]``, which needs 1,253.4 ps against the 1,249.8 ps between the two port budgets.
+   * - Run
+     - Violations after each pass of detailed routing
+     - Detailed routing
+     - Router peak
+     - Hold buffers at clock tree synthesis
+     - Setup slack WC / BC
+     - Hold slack WC / BC
+   * - Tag table, ``c3aecf1``
+     - 9,439, 1,494, 1,039, 4, 0
+     - 49 min
+     - 11.0 GB
+     - 49
+     - -9.1 / +709.1 ps
+     - +63.7 / +36.6 ps
+   * - Tag table, ``209cfdf``
+     - 9,230, 1,400, 903, 11, 0
+     - 34 min
+     - 11.0 GB
+     - 49
+     - +26.7 / +703.8 ps
+     - +60.7 / +36.5 ps
+
+A floorplan setting in ``syn/config.mk`` is not a make dependency, so a unit's layout steps must be cleaned before a changed setting takes effect. The SDC is a dependency of synthesis, so a change to it starts every unit's layout again from synthesis. The detailed router took 6.1 GB for the timing engine (14,062 cells), 11.0 GB for the tag table and 16.6 GB for the ECC cache, so two routers of the larger units do not fit in 24 GB beside other work. The router memory given is the router's own peak figure.
 
 Gate-level check
 ----------------

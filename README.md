@@ -122,11 +122,12 @@ At `919a65c`, the RTL of release 1.0, the channel and the assembled large build 
 | scheduler at reduced depths | `RDQ_DEPTH` 16, `WRQ_DEPTH` 12 | 20,529 | 6,710.5 | +108.8 / +721.5 ps | +35.0 / +34.8 ps | 0 | `make pnr-sched_reduced` | `919a65c` |
 | registers | `NUM_CHANNELS` 4, `NUM_PORTS` 6, `RDQ_DEPTH` 64, `WRQ_DEPTH` 48 | 24,666 | 9,048.0 | +666.7 / +1,138.6 ps | +50.8 / +37.7 ps | 0 | `make pnr-regs` | `919a65c` |
 | write data path | defaults, nine `fakeregfile_64x64` and thirteen `fakeregfile_32x46` macros | 23,230 | 15,641.0 | +399.1 / +845.3 ps | +60.0 / +8.7 ps | 0 | `make pnr-wrdata` | `32c2669` |
+| tag table | `PORT_INDEX` 0, `NUM_CHANNELS` 4 | 26,563 | 10,377.7 | +26.7 / +703.8 ps | +60.7 / +36.5 ps | 0 | `make pnr-port_tags` | `209cfdf` |
 | ECC cache | defaults (`MAX_READS` 64) | 53,437 | 18,239.6 | +450.7 / +891.0 ps | +81.5 / +36.4 ps | 0 | `make pnr-ecc_cache` | `209cfdf` |
 | ECC decoder, one 256-bit beat | defaults (one-bit tag) | 3,313 | 1,104.7 | +768.8 / +1,009.1 ps | +84.3 / +37.8 ps | 0 | `make pnr-ecc_dec` | `c3aecf1` |
 | ECC encoder, one piece | defaults (registered check bytes) | 1,330 | 541.7 | +1,343.3 / +1,524.7 ps | +100.7 / +49.7 ps | 0 | `make pnr-ecc_enc` | `c3aecf1` |
 
-Every unit in the table has no unrouted net. The PHY interface, the read return path and the R sequencer place a pin on every track of four layers, and the reduced queues, the reduced scheduler, the registers and the write data path on every second track of those layers, so their dies are sized by their cells rather than by their pins. The reduced scheduler's cells are padded by two sites in global placement and one in detailed placement. The first two rows were checked before the DRC report's lines and the router's count were compared. A revision in the last column is the one laid out, or for runs made before revisions were noted, the commit that recorded the run. The refresh engine's RTL changed after `a5e38ef` only in the reset value of one status flop. Every unit was laid out whole at its default parameters, which are those of the large build. The scheduler and the queues are laid out at reduced depths (16 read and 12 write entries, `sched_reduced` and `txq_reduced`), because at full depth each is past 40,000 cells. The write data path was laid out at `32c2669`, after release 1.0, but its RTL and the package types that it uses are those of `919a65c`. The ECC decoder and encoder were laid out at `c3aecf1`, whose RTL is that of `d76ce43`. Only the decoder is used in a channel so far (K93). The ECC cache was taken to global routing at `d76ce43` and routed and checked at `209cfdf`, which changes only the tag table's budget and timing repair. It is laid out whole at 53,437 cells, past the 40,000 at which other units are reduced, and its router needs 16.6 GB. The tag table has not passed (K4, and `doc/verification.rst`, Synthesis and layout runs). The assembled large build is timed by `make synth` and is not laid out whole (K4).
+Every unit in the table has no unrouted net. The PHY interface, the read return path and the R sequencer place a pin on every track of four layers, and the reduced queues, the reduced scheduler, the registers and the write data path on every second track of those layers, so their dies are sized by their cells rather than by their pins. The reduced scheduler's cells are padded by two sites in global placement and one in detailed placement. The first two rows were checked before the DRC report's lines and the router's count were compared. A revision in the last column is the one laid out, or for runs made before revisions were noted, the commit that recorded the run. The refresh engine's RTL changed after `a5e38ef` only in the reset value of one status flop. Every unit was laid out whole at its default parameters, which are those of the large build. The scheduler and the queues are laid out at reduced depths (16 read and 12 write entries, `sched_reduced` and `txq_reduced`), because at full depth each is past 40,000 cells. The write data path was laid out at `32c2669`, after release 1.0, but its RTL and the package types that it uses are those of `919a65c`. The ECC decoder and encoder were laid out at `c3aecf1`, whose RTL is that of `d76ce43`. Only the decoder is used in a channel so far (K93). The ECC cache was taken to global routing at `d76ce43` and routed and checked at `209cfdf`, which changes only the tag table's budget and timing repair. It is laid out whole at 53,437 cells, past the 40,000 at which other units are reduced, and its router needs 16.6 GB. The tag table passed at `209cfdf`, whose RTL is that of `d76ce43`, with its cells spread over a 35% core, the output budget above and a timing repair that aims 50 ps above zero slack (`doc/verification.rst`, Synthesis and layout runs). The assembled large build is timed by `make synth` and is not laid out whole (K4).
 
 ### Gate-level check
 
