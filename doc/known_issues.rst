@@ -15,7 +15,7 @@ Missing features
      - Reason
    * - K93
      - Inline ECC is built but not yet closed
-     - The interface specification states the feature (Interface specification, "Inline ECC") and every part of it is built: the registers, the address map with ``COLHI_POS`` and DECERR for check columns, the ECC cache with the lookup at insertion and check RDs, the decode stage and error reporting, check-pending writes with gathered check WRs and the injection, the zero fill at initialization, and partial words (fill reserve, fill reads, merge step, poison). One top-level ECC test is an expected failure: ``test_ecc_refresh_limit`` did not see, in 8,000 cycles, a refresh of its bank forced at the postpone limit while a write of the bank waited for its check WR, so that case is not shown. The hazard proof of ``make formal`` runs with ECC tied off, no deliberate test bug has been run on the ECC logic, and no ECC cover point is counted by ``make coverage``. Known limits: the ECC cache keeps its 8,192 bits in flops (about 30,000 generic cells per channel), the check WR payload FIFO (8 entries) relies on the scheduler waiting while ``ecc_wr_ready_o`` is low, a check WR at the head of the in-order FIFO relies on the write-to-read turnaround for its one update cycle, merges are made one at a time, so a burst of fills waits up to 9 cycles per merge ahead of it, and the poison bits are kept twice (in the merge step for forwards and in the check byte store for check WRs), each checked only by an assertion or a unit test.
+     - The interface specification states the feature (Interface specification, "Inline ECC") and every part of it is built: the registers, the address map with ``COLHI_POS`` and DECERR for check columns, the ECC cache with the lookup at insertion and check RDs, the decode stage and error reporting, check-pending writes with gathered check WRs and the injection, the zero fill at initialization, and partial words (fill reserve, fill reads, merge step, poison). One top-level ECC test is an expected failure: ``test_ecc_refresh_limit`` did not see, in 8,000 cycles, a refresh of its bank forced at the postpone limit while a write of the bank waited for its check WR, so that case is not shown. ``make formal`` checks the queue hazard rules with ECC on to a bounded depth of 12 cycles at its formal size, without induction, and 17 deliberate test bugs on the ECC logic are killed (``dv/mutants``). The ECC cache, decoder and encoder pass layout alone (README, Layout). ``make synth-channel`` with ECC, at ``41a09f8`` (before the partial words), gave 478,461 cells and -114.4 ps at WC on three endpoints, all on the write queue's count (``u_txq.u_wr/count_o[6:4]``, from the refresh request through the write mode), so 480 MHz is not met. ``make synth``, the layout of the changed units and ``make gls`` with ECC on have not been run. Known limits: the ECC cache keeps its 8,192 bits in flops (53,437 cells per channel in its layout), the check WR payload FIFO (8 entries) relies on the scheduler waiting while ``ecc_wr_ready_o`` is low, a check WR at the head of the in-order FIFO relies on the write-to-read turnaround for its one update cycle, merges are made one at a time, so a burst of fills waits up to 9 cycles per merge ahead of it, and the poison bits are kept twice (in the merge step for forwards and in the check byte store for check WRs), each checked only by an assertion or a unit test.
 
 Layout
 ------
@@ -28,8 +28,8 @@ Layout
      - Item
      - Reason
    * - K4
-     - ``make pnr`` has not passed on the tag table
-     - Every other unit of ``PNR_UNITS`` has passed the layout checks (README, Layout), the reduced queues, the reduced scheduler and the registers among them at ``919a65c`` and the write data path at ``32c2669``, whose RTL for that unit is that of ``919a65c``. The tag table has had three floorplans without finishing detailed routing, at best 1,278 violations after its third pass at 25% utilization. A fourth floorplan, with its cells spread over a 35% core, was taken to global routing only, with no overflow but -3.6 ps of setup slack at WC on the combinational path from ``rb_fill_i[21]`` to ``ct_walk_o[14]``, which needs 1,253.4 ps of the 1,249.8 ps that the port budgets leave. That path needs a register on ``ct_walk_o`` or a written budget. The large build is timed by ``make synth`` but not laid out whole.
+     - The large build is not laid out whole
+     - Every unit of ``PNR_UNITS`` has passed the layout checks (README, Layout). The tag table passed at ``209cfdf`` with 26,563 cells, +26.7 ps of setup slack at WC and no router violation after five passes (``make pnr-port_tags``), with a budget of 15% of the period on ``ct_walk_o``, which is loaded straight into the R sequencer's ``walk_q`` register. The queues, the scheduler, the write data path and the return buffer were laid out at the revisions given in the README, before the rest of inline ECC is built into them (K93). The large build is timed by ``make synth`` but not laid out whole.
 
 Failing tests
 -------------
