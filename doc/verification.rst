@@ -999,16 +999,16 @@ CI runs
      - 1,513 s
      - 5,596 s
    * - 8
-     - 446 s
-     - 1,408 s
-     - 2,785 s
-     - 13 s
-     - 128 s
-     - 563 s
-     - 3,489 s
-     - 5,480 s
+     - 66 s
+     - 159 s
+     - 542 s
+     - 20 s
+     - 270 s
+     - 219 s
+     - 1,051 s
+     - 5,716 s
 
-The eight-core run, not pinned, is the run of release 1.0. It was made at ``f431009``, whose RTL and tests are those of ``919a65c``, beside two detailed routers of eight threads each, ``make synth`` and the builds of other work, so its wall times are longer than on an idle machine. Every step passed, with 404 tests passing and 5 expected failures, coverage at 97.0% of lines and 98.2% of branches with all 73 cover properties hit, and 30 of 32 mutants killed and 2 waived. The earlier eight-core run at ``09db124``, beside synthesis and layout at a load of 11 to 15, took 2,621 s and 10,044 s of CPU time. A later clean-clone run at ``464c0d1``, which adds the first parts of inline ECC (K93), passed every step in 1,693 s and 4,951 s of CPU time on eight cores beside two detailed routers: lint 110 s, elaboration 259 s, test 1,002 s (452 passed and 16 expected failures), coverage 17 s (96.8% of lines and 97.7% of branches, all 73 cover properties hit), formal 233 s and mutants 441 s (30 of 32 killed and 2 waived). The two-core time is not measured. By the CPU time of these runs it is expected between 45 and 85 minutes.
+The eight-core run, not pinned, was made at ``92d9ac7``, with inline ECC built, on an otherwise idle machine. Every step passed, with 508 tests passing and 7 expected failures, coverage at 97.1% of lines and 97.9% of branches with all 89 cover properties hit, formal as expected, and 46 mutants killed, 2 waived and M12 with its line gone. The run of release 1.0 at ``f431009``, beside two detailed routers, ``make synth`` and other builds, took 3,489 s with 404 tests passing and 5 expected failures.
 
 The earlier runs took 25 minutes on six cores and 43 minutes on two. Lint and elaboration run beside the tests, so the whole run is about the sum of the test, coverage, formal and mutant steps.
 

@@ -20,7 +20,7 @@ The results come from one full run of `run.py` with three jobs on a shared machi
 
 M33 was not drawn. It was written by hand as a forward that takes the lower 32 bytes of its line from the forward before it, which is an older write when both forwards serve one block, and it names `test_forward_sources`. It was run alone with `run.py --ids M33` and killed by the reference model, which found the first read that shows the two writes of a round torn. With the earlier reference model, which let each byte come from its own write, the same test passes on the same copy.
 
-M34 to M51 were not drawn. They were written by hand for the inline ECC units and the queue logic of inline ECC, nine in control logic and eight in data, and each names the fastest test that reaches its logic: the check byte store (a partly written word taken as whole, an injection that ignores its allow input), the zero fill (an end that does not wait for the queue, a column that runs into the check columns), the cache (an LRU order that a data RD does not refresh), the insertion window of DR24 (the previous cycle's allocation dropped, a replaced line kept by a queued read), the write queue (a read's write left in a check WR against DR25, an urgent check WR that waits against DR27, a gather taken on a data WR), the decoder (a corrected word returned uncorrected), the read check (errors counted in words that the read does not need), and the partial words (a write that issues while it waits for its fill, a fill read that takes its write's sequence number, a merge that overwrites written bytes with the fill, a merge that takes its next fill only when idle, and a merge that drops the poison of a failed fill). Each group of rows was committed before its first run. The last run, `run.py --ids` with four jobs beside other builds after the partial words were merged, killed every row in 6 to 90 seconds, and M51 was run alone after it and killed in 30 seconds. M41, the DR25 row first written, lost its line when fills became readers of the insertion stage, so it left the table and M51 makes the same fault on the new line.
+In the clean-clone run of `.ci/run` after inline ECC was merged, M12 had lost its line, because the insertion stage's sequence counter now also counts a fill's second number, so M12 left the table. M34 to M51 were not drawn. They were written by hand for the inline ECC units and the queue logic of inline ECC, nine in control logic and eight in data, and each names the fastest test that reaches its logic: the check byte store (a partly written word taken as whole, an injection that ignores its allow input), the zero fill (an end that does not wait for the queue, a column that runs into the check columns), the cache (an LRU order that a data RD does not refresh), the insertion window of DR24 (the previous cycle's allocation dropped, a replaced line kept by a queued read), the write queue (a read's write left in a check WR against DR25, an urgent check WR that waits against DR27, a gather taken on a data WR), the decoder (a corrected word returned uncorrected), the read check (errors counted in words that the read does not need), and the partial words (a write that issues while it waits for its fill, a fill read that takes its write's sequence number, a merge that overwrites written bytes with the fill, a merge that takes its next fill only when idle, and a merge that drops the poison of a failed fill). Each group of rows was committed before its first run. The last run, `run.py --ids` with four jobs beside other builds after the partial words were merged, killed every row in 6 to 90 seconds, and M51 was run alone after it and killed in 30 seconds. M41, the DR25 row first written, lost its line when fills became readers of the insertion stage, so it left the table and M51 makes the same fault on the new line.
 
 | id | unit | kind | file | result | caught by |
 |---|---|---|---|---|---|
@@ -35,7 +35,7 @@ M34 to M51 were not drawn. They were written by hand for the inline ECC units an
 | M09 | refresh | control | `ydm_refresh_credit.sv` | killed | debt_o 1, model -3 |
 | M10 | datapath | control | `ydm_port_arb.sv` | killed | ins_valid_o |
 | M11 | refresh | data | `ydm_refresh.sv` | killed | bank 1 unrefreshed for 38 tREFIpb (bound 37) |
-| M12 | txq | data | `ydm_txq_ins.sv` | killed | queue model mismatch |
+| M12 | txq | data | `ydm_txq_ins.sv` | line gone, left the table | killed by a queue model mismatch before its line changed |
 | M13 | port | data | `ydm_port.sv` | killed | RTL assertion r_idle_count_a |
 | M14 | refresh | control | `ydm_refresh.sv` | killed | all-bank refresh without fallback |
 | M15 | seq | data | `ydm_seq.sv` | killed | condition not reached |
