@@ -296,19 +296,22 @@ module ydm_txq_wr
     end
   end
 
+  // The next count is formed with and without the pick, which arrives late from the scheduler,
+  // so the pick only selects between the two.
+  logic [IDX_W:0] count_keep;
+  logic [IDX_W:0] count_less;
+
+  assign count_keep = wr_count_q + (IDX_W + 1)'(alloc_i) - gather_rest_count
+      - (IDX_W + 1)'(release_kept);
+  assign count_less = count_keep - 1'b1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_count_q <= '0;
       gather_rest_q <= '0;
     end else begin
       gather_rest_q <= gather & ~pick_onehot & ~(pinned_o & ~last_unpin);
-      if (alloc_i && !pick_free) begin
-        wr_count_q <= wr_count_q + 1'b1 - gather_rest_count - (IDX_W + 1)'(release_kept);
-      end else if (!alloc_i && pick_free) begin
-        wr_count_q <= wr_count_q - 1'b1 - gather_rest_count - (IDX_W + 1)'(release_kept);
-      end else begin
-        wr_count_q <= wr_count_q - gather_rest_count - (IDX_W + 1)'(release_kept);
-      end
+      wr_count_q <= pick_free ? count_less : count_keep;
     end
   end
 
