@@ -1,10 +1,217 @@
 Release notes
 =============
 
+Release 1.1
+-----------
+
+Release 1.1 is not yet made. It adds inline ECC to release 1.0 (Interface specification, "Inline ECC"). Both builds contain it, and it is off after reset. Synthesis, layout and gate-level figures of release 1.1 are not yet recorded.
+
+Inline ECC
+~~~~~~~~~~
+
+LPDDR5X x16 devices have no ECC pins, so the check bits are kept in the same devices as the data. Every 64-bit word is protected by a (72,64) SECDED code whose check byte is stored in the last eighth of its row. Software switches the feature on with ``ECC_CTRL.ECC_EN``, a static setting written in the configuration state.
+
+Every data RD is decoded against the check bytes that the devices hold when it issues. A single-bit error is corrected on its way to the port and counted, and corrected data is not written back. A write issues its data WR and later its share of a check WR to the check piece of its ECC group, the eight data pieces of one row that share a check piece. One check WR carries the check bytes of every write of the group whose data WR has issued. Each channel caches the check pieces of 16 groups, so a sequential stream pays about one check CAS for every eight data CASes, and random traffic up to one check CAS per data CAS.
+
+Decoding delays every R beat by one cycle. An idle read to a closed bank returns its first R beat at RL + 15 cycles (at ratio 16 with a tRCD of 9 cycles) when its group is cached, and at RL + 15 + max(tCCD_L, P) when a check RD must go first. The forward progress bound with ECC on is ``B_E``, 432 cycles with the top point's test set and the reset values, against 402 for ``B``.
+
+Registers and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The fields are given in the Interface specification, "Inline ECC registers", and in ``sw/include/ydm_regs.h``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 12 46
+
+   * - Register
+     - Offset
+     - Access
+     - Contents
+   * - ECC_CTRL
+     - 0x0380
+     - RWS
+     - ``ECC_EN``, and ``COLHI_POS`` (reset 3), the position of column bit 3
+   * - ECC_FILL
+     - 0x0384
+     - RWS
+     - ``FILL_LINES`` (reset 4), return-buffer lines per channel reserved for fills
+   * - ECC_INIT
+     - 0x0388
+     - RWS
+     - ``INIT_ROWS`` (reset 262,144), rows of every bank filled with zero at initialization
+   * - ECC_INJECT
+     - 0x038C
+     - RW
+     - Inversion of one or two check bits in the next check WR of one channel, for tests of error handlers
+   * - ECC_LOG_ADDR[c]
+     - 0x03A0 + 0x8 * c
+     - RO
+     - Column, bank, bank group and row of the first error of channel c
+   * - ECC_LOG_INFO[c]
+     - 0x03A4 + 0x8 * c
+     - W1C, RO
+     - Valid, overflow, class, fill flag, word and syndrome of that error
+   * - ECC_CNT[c]
+     - 0x0800 + 0x20 * c
+     - RO
+     - Corrected and uncorrectable words, check RDs, cache hits and check WRs of channel c
+   * - IRQ_ENABLE, IRQ_STATUS
+     - 0x0008, 0x000C
+     - RW, W1C
+     - Bit 2, ``ECC_UNCORRECTABLE``, set when any channel decodes an uncorrectable word
+
+With ``ECC_EN`` clear the counters and logs stay at zero and ``ECC_UNCORRECTABLE`` is never set.
+
+Address map and capacity
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Column pieces 56 to 62 of every row hold check bytes and column piece 63 is not used. One eighth of the capacity of the devices is therefore given up. With ECC on, column bits 2:0 of a piece come from ``MAP_ROWCOL.COL_POS`` and column bits 5:3 from ``ECC_CTRL.COLHI_POS``. Software places ``COLHI_POS`` at the top three positions of the mapped range (``n - 3`` for devices of ``2^n`` pieces), keeps every other field below it and sets ``MEM_SIZE_MB`` to seven eighths of the capacity of the devices. A piece whose mapped column falls in 56 to 63 gets ``DECERR`` and enters no queue, so a wrong map leaves holes in the address space and never writes over check bytes. At the reset value of ``COLHI_POS`` the columns are those of ECC off, and every eighth piece of a row is such a hole.
+
+.. list-table:: Maps for devices of 2,048 MiB per channel
+   :header-rows: 1
+
+   * - Build
+     - Devices
+     - ``MEM_SIZE_MB``
+     - ``COLHI_POS``
+     - ``INIT_ROWS``
+   * - large
+     - 8,192 MiB
+     - 7168
+     - 24
+     - 32768
+   * - small
+     - 2,048 MiB
+     - 1792
+     - 22
+     - 32768
+
+Initialization
+~~~~~~~~~~~~~~
+
+Check bytes hold no valid code after power-up. With ECC on, every initialization therefore ends with a zero fill, which writes rows 0 to ``INIT_ROWS - 1`` of every bank through the ordinary write path, and the controller leaves the configuration state only when every channel has finished it (``CHAN_STATUS.INIT_DONE``). The reset value of ``INIT_ROWS`` covers 18-bit row addresses, so software should program the rows that its devices have. Outside the filled range, software must write whole words before it reads or partly writes, because a read there can return ``SLVERR`` and a partial write there poisons every word that it writes in part and that decodes as uncorrectable.
+
+Partial words
+~~~~~~~~~~~~~
+
+A write that writes some but not all bytes of a 64-bit word needs the old bytes of that word. The channel reads them with a fill, which follows the ordinary read rules and sees exactly the writes ahead of its write, merges them and writes those words whole. Such a write is granted only while a line of the channel's fill reserve (``FILL_LINES``) is free, and the reads of the ports then hold at most ``64 - FILL_LINES`` lines of a channel. To keep the shorter form of the aging bound, the ``RB_QUOTA`` values must add up to at most ``64 - FILL_LINES``. Writes of whole words or whole pieces need no fill and are merged as in release 1.0.
+
+Errors and poison
+~~~~~~~~~~~~~~~~~
+
+A fill that finds an uncorrectable word cannot give the merged word a valid code. The word is written with a fixed poison pattern in its check byte, which always decodes as uncorrectable, and stays poisoned until a write of all eight of its bytes. Poisoned data is never written with a valid check byte. The B response of a write is sent when it arrives and is not affected.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 26 40
+
+   * - Event
+     - Response
+     - Counter, log and interrupt
+   * - Read of a needed word with a single-bit error
+     - ``OKAY``, corrected data
+     - ``ECC_CORRECTED``, log if empty
+   * - Read of a needed word that is uncorrectable or poisoned at the devices
+     - ``SLVERR`` and zero data on every beat of the piece
+     - ``ECC_UNCORRECTABLE``, log if empty, ``IRQ_STATUS.ECC_UNCORRECTABLE``
+   * - Fill that finds an uncorrectable word
+     - The word is poisoned
+     - As for a read, with ``FILL`` in the log
+   * - Read forwarded from a queued write in which a needed word is poisoned
+     - ``SLVERR`` and zero data on every beat of the piece
+     - None
+
+The counters, the log and the interrupt bit are updated within 8 cycles of the last read data of the data RD at the PHY. Data forwarded from a queued write is not decoded.
+
+Measured results
+~~~~~~~~~~~~~~~~
+
+The traffic figures were measured with ``ECC_EN`` set on the large build at point 0, at ``5b70a6e``, before partial words were built. Each is taken over 3,000 cycles from the counters, and the devices start with valid check bytes everywhere and no zero fill runs. Utilization counts check CASes as busy cycles, and under random traffic they take about half of the busy cycles. No target is set for these figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 14 14 12 16
+
+   * - Traffic
+     - Data-bus utilization
+     - Check RDs per data RD
+     - Check WRs per data WR
+     - Make target
+     - Test
+   * - Sequential 64-byte reads, one port, one channel, refresh running
+     - 100%
+     - 0.124
+     -
+     - ``make test``
+     - ``test_ecc_sequential_stream``
+   * - Sequential 64-byte writes, one port, one channel, refresh running
+     - 100%
+     -
+     - 0.126
+     - ``make test``
+     - ``test_ecc_sequential_stream``
+   * - Six ports, uniform random 64-byte accesses, two reads per write
+     - 65.6% to 80.9% per channel
+     - 0.995 to 1.006
+     - 1.000 to 1.005
+     - ``make test``
+     - ``test_ecc_random_traffic``
+
+On the small build with RL 12 and tCCD_L 4, ``test_ecc_queue_idle_latency`` (``make test``) measured 27 cycles from the AR handshake to the first R beat for every idle read of a cached group and 31 cycles for every one that needed a check RD. Both are above the 1.0 target of RL + 14 cycles, which applies with ECC off.
+
+With ECC off
+~~~~~~~~~~~~
+
+With ``ECC_EN`` clear every added stage is bypassed, and every command, response and cycle at the AXI ports and the PHY interface is that of release 1.0. The target tests run with ECC off. Run again on the RTL of ``b8aa2a0``, they gave every target figure of release 1.0 (Measured results) unchanged, the misses of K32 and K84 included. The ECC logic is present in the netlist whether or not it is used, so the synthesis, layout and gate-level figures of release 1.0 do not carry over.
+
+Verification
+~~~~~~~~~~~~
+
+Inline ECC has unit testbenches of its codec, cache, read side, read queue, zero fill and write check bytes, and top-level tests in which an ECC command check watches every device model (Verification plan, "Inline ECC checks"). ``make formal`` adds the proofs of the codec and a bounded check of the queue hazard rules with ECC on, and ``make mutants`` adds 17 deliberate test bugs on the ECC logic, each killed. The last clean-clone CI run with inline ECC built, at ``92d9ac7``, passed every step with 508 tests passing and 7 expected failures (Verification plan, "CI runs").
+
+Known issues
+~~~~~~~~~~~~
+
+The lines below are those of Known issues that inline ECC adds or that its tests found. Every line of release 1.0 still stands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Id
+     - Class
+     - Summary
+   * - K93
+     - missing feature
+     - Inline ECC is built but not closed. ``test_ecc_refresh_limit`` is an expected failure, ``make formal`` checks the queue hazard rules with ECC on only to a bounded depth of 12 cycles, and synthesis, the layout of the changed units and the gate-level check with ECC on are still to be run
+   * - K94
+     - expected failure
+     - After a drain to the configuration state, a page-policy PRE can issue during the PHY initialization handshake. This is a fault of release 1.0 that ``test_ecc_zero_fill_again`` found
+   * - K95
+     - weakness
+     - A read whose cache line is replaced before its data RD issues a second check RD, which ``B_E`` does not count
+
+K93 also lists these limits of the design:
+
+* The ECC cache keeps its 8,192 bits in flops.
+* The check WR payload FIFO has 8 entries and relies on the scheduler waiting while ``ecc_wr_ready_o`` is low.
+* A check WR at the head of the in-order FIFO relies on the write-to-read turnaround for its one update cycle.
+* Merges are made one at a time, so a burst of fills waits up to 9 cycles for each merge ahead of it.
+* The poison bits are kept twice, in the merge step for forwards and in the check byte store for check WRs, and each copy is checked only by an assertion or a unit test.
+
+Outside release 1.1
+~~~~~~~~~~~~~~~~~~~
+
+Inline ECC is the first item of the later work. Activation counting with refresh management, data-link error detection with retry, per-port bandwidth regulators, asynchronous AXI clock bridges and partial-array self-refresh are not part of release 1.1.
+
+Release 1.0
+-----------
+
 Yarker-DMC 1.0 is the first release of the four-channel LPDDR5X-class memory controller for x16 devices, at revision ``42d2d5a``, whose RTL is that of ``919a65c``. It is written in SystemVerilog for ASAP7 with one 480 MHz clock and takes six 256-bit AXI4 ports down to a command-level PHY interface of the project's own design. The ports, registers and protocol are given in the Interface specification, which is the reference for verification.
 
 Contents
---------
+~~~~~~~~
 
 Both builds are tops of the same RTL with their own parameters and file lists.
 
@@ -82,7 +289,7 @@ Every unit of the requirements is in the RTL and runs in the top-level tests.
      - Make targets and the CI script
 
 Measured results
-----------------
+~~~~~~~~~~~~~~~~
 
 The targets were measured on the large build at operating point 0 of the project's own test timing sets (Verification plan, "Test timing sets"), which match no particular device.
 
@@ -178,7 +385,7 @@ The gate-level check runs on the netlist of the small build in Icarus Verilog 13
 The RTL of release 1.0 is that of ``919a65c``.
 
 Continuous integration
-----------------------
+~~~~~~~~~~~~~~~~~~~~~~
 
 ``.ci/run`` runs ``make lint elab test coverage formal mutants`` as separate steps and fails if any step fails. The run of the release was made on a clean clone at ``f431009``, whose RTL and tests are those of the release, with ``CI=true`` and an empty home directory. Every step passed in 3,489 s on eight cores beside layout and synthesis runs (Verification plan, "CI runs").
 
@@ -202,7 +409,7 @@ Continuous integration
      - 30 of the 32 one-line faults killed, and the two survivors (M20 and M28) waived because they change logic that reaches no output
 
 Runs outside CI
----------------
+~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -220,7 +427,7 @@ Runs outside CI
      - Passed at ``919a65c`` (table above)
 
 Layout
-------
+~~~~~~
 
 ``make pnr-<unit>`` runs the stock flow to the end on one unit of ``PNR_UNITS`` with the configuration and SDC of synthesis, and ``syn/pnr_check.tcl`` then checks the routed design with wire parasitics and propagated clocks. A unit passes with every net routed, no router DRC violation and no negative setup or hold slack at the slow (WC) and fast (BC) corners. Units are laid out whole at the parameters of the large build, except the scheduler and the queues, which are past 40,000 cells at full depth and are laid out with 16 read and 12 write entries. The assembled large build is not laid out whole. Slacks are given as WC / BC.
 
@@ -308,7 +515,7 @@ Layout
 A revision is the one laid out, or for runs made before revisions were noted, the commit that recorded the run. The refresh engine's RTL changed after ``a5e38ef`` only in the reset value of one status flop.
 
 Known issues
-------------
+~~~~~~~~~~~~
 
 Each line is given with its reason in Known issues. The expected failures of ``make test`` are those of K32, K77, K84 and K85.
 
@@ -384,6 +591,6 @@ Each line is given with its reason in Known issues. The expected failures of ``m
      - The Murphi models stop at a write queue of two, and the pipeline model runs in two cut-down settings
 
 Outside release 1.0
--------------------
+~~~~~~~~~~~~~~~~~~~
 
 Inline ECC with an ECC cache, activation counting with refresh management against row hammer, data-link error detection with retry, per-port bandwidth regulators, asynchronous AXI clock bridges and partial-array self-refresh are later work and are not part of release 1.0. The controller has one clock domain, so a reset of that domain is the full reset.

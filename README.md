@@ -1,6 +1,6 @@
 # Yarker-DMC
 
-Yarker-DMC is a four-channel LPDDR5X-class memory controller for x16 devices, written in SystemVerilog for ASAP7 at 480 MHz. It has six 256-bit AXI4 ports, a reordering scheduler per channel, four operating points that can be switched at run time, and a command-level PHY interface of its own.
+Yarker-DMC is a four-channel LPDDR5X-class memory controller for x16 devices, written in SystemVerilog for ASAP7 at 480 MHz. It has six 256-bit AXI4 ports, a reordering scheduler per channel, four operating points that can be switched at run time, inline ECC, and a command-level PHY interface of its own.
 
 ```
  AXI4 port 0..5                       channel 0..3
@@ -9,11 +9,12 @@ Yarker-DMC is a four-channel LPDDR5X-class memory controller for x16 devices, wr
  |  split, map    |                  |         -> scheduler (2 slots) -> PHY if  |--> PHY
  |  W staging     |<-- read lines ---| return buffer      write data buffer      |<-- PHY
  |  tags, R, B    |                  | timing, refresh, sequencer, counters      |
+ |                |                  | ECC cache, encode, decode, zero fill      |
  +----------------+                  +-------------------------------------------+
- APB4 -> registers (timing sets, map, sequence table, counters)
+ APB4 -> registers (timing sets, map, sequence table, ECC, counters)
 ```
 
-Release 1.0 is revision `42d2d5a`, described in the [release notes](doc/release_notes.rst). Later revisions add inline ECC (interface specification, "Inline ECC"), which is off by default. It is built and runs in the top-level tests, and its timing, layout and netlist test are still to come (K93). With it off, the controller behaves as release 1.0.
+Release 1.0 is revision `42d2d5a`. Release 1.1, not yet made, adds inline ECC (interface specification, "Inline ECC"), which is off after reset. Both are described in the [release notes](doc/release_notes.rst). Inline ECC is built and runs in the unit and top-level tests, and its timing, layout and gate-level check are still to come (K93). With it off, the controller behaves as release 1.0.
 
 ## Features
 
@@ -25,6 +26,7 @@ Release 1.0 is revision `42d2d5a`, described in the [release notes](doc/release_
 - Per-bank refresh with postpone and pull-in, all-bank fallback, temperature derating and periodic calibration. Refresh goes on while a drained channel waits for a switch, no PHY hold starts above the postpone limit, and the excess of a hold is repaid by a stated cycle.
 - Microcoded initialization, operating-point switch, power-down and self-refresh.
 - Decoded command slots to the PHY with programmable RL, WL and 16, 8 or 4 beats per cycle.
+- Inline ECC, a static setting. A (72,64) SECDED code protects every 64-bit word, with the check bytes in the last eighth of every row. Each channel caches 16 check pieces and gathers the check bytes of a group's writes into one check WR. Partial words are filled and merged, uncorrectable words are poisoned, and errors are corrected, counted, logged and signalled by an interrupt. The memory is zero-filled at initialization.
 
 ## Builds
 
@@ -67,15 +69,15 @@ These targets are not run in CI:
 - `doc/verification.rst`: test plan, cover points, and the records of the synthesis, layout, gate-level and CI runs
 - `doc/design_review.rst`: design review findings and their tests
 - `doc/protocol_models.rst`: the Murphi models, their sizes, counterexamples and the rules they gave the RTL
-- `doc/known_issues.rst`: layout misses, failing tests, missed targets and weaknesses
-- `doc/release_notes.rst`: contents, measured figures, layout state and known issues of release 1.0
+- `doc/known_issues.rst`: missing features, layout misses, failing tests, missed targets and weaknesses
+- `doc/release_notes.rst`: contents, measured figures, layout state and known issues of release 1.0, and what release 1.1 adds
 - `sw/include/ydm_regs.h`: register header for software
 
 The known-issues list is `doc/known_issues.rst`. Its ids (K4, K32 and so on) are cited below, and every failing test of `make test` is an expected failure that names its line there.
 
 ## Measured results
 
-Every target was measured on the large build, in the test named, from the device model's view of the PHY interface. The counters agree where the test also reads them. The timing sets are the project's own test sets in `dv/tests/cases/timing_sets.json` (listed in `doc/verification.rst`).
+Every target was measured on the large build with inline ECC off, in the test named, from the device model's view of the PHY interface. The counters agree where the test also reads them. The timing sets are the project's own test sets in `dv/tests/cases/timing_sets.json` (listed in `doc/verification.rst`).
 
 | target | requirement | measured | timing set | make target | test |
 |---|---|---|---|---|---|
@@ -137,7 +139,7 @@ At `919a65c`, the RTL of release 1.0, the channel and the assembled large build 
 | ECC decoder, one 256-bit beat | defaults (one-bit tag) | 3,313 | 1,104.7 | +768.8 / +1,009.1 ps | +84.3 / +37.8 ps | 0 | `make pnr-ecc_dec` | `c3aecf1` |
 | ECC encoder, one piece | defaults (registered check bytes) | 1,330 | 541.7 | +1,343.3 / +1,524.7 ps | +100.7 / +49.7 ps | 0 | `make pnr-ecc_enc` | `c3aecf1` |
 
-Every unit in the table has no unrouted net. The PHY interface, the read return path and the R sequencer place a pin on every track of four layers, and the reduced queues, the reduced scheduler, the registers and the write data path on every second track of those layers, so their dies are sized by their cells rather than by their pins. The reduced scheduler's cells are padded by two sites in global placement and one in detailed placement. The first two rows were checked before the DRC report's lines and the router's count were compared. A revision in the last column is the one laid out, or for runs made before revisions were noted, the commit that recorded the run. The refresh engine's RTL changed after `a5e38ef` only in the reset value of one status flop. Every unit was laid out whole at its default parameters, which are those of the large build. The scheduler and the queues are laid out at reduced depths (16 read and 12 write entries, `sched_reduced` and `txq_reduced`), because at full depth each is past 40,000 cells. The write data path was laid out at `32c2669`, after release 1.0, but its RTL and the package types that it uses are those of `919a65c`. The ECC decoder and encoder were laid out at `c3aecf1`, whose RTL is that of `d76ce43`. Only the decoder is used in a channel so far (K93). The ECC cache was taken to global routing at `d76ce43` and routed and checked at `209cfdf`, which changes only the tag table's budget and timing repair. It is laid out whole at 53,437 cells, past the 40,000 at which other units are reduced, and its router needs 16.6 GB. The tag table passed at `209cfdf`, whose RTL is that of `d76ce43`, with its cells spread over a 35% core, the output budget above and a timing repair that aims 50 ps above zero slack (`doc/verification.rst`, Synthesis and layout runs). The assembled large build is timed by `make synth` and is not laid out whole (K4).
+Every unit in the table has no unrouted net. The PHY interface, the read return path and the R sequencer place a pin on every track of four layers, and the reduced queues, the reduced scheduler, the registers and the write data path on every second track of those layers, so their dies are sized by their cells rather than by their pins. The reduced scheduler's cells are padded by two sites in global placement and one in detailed placement. The first two rows were checked before the DRC report's lines and the router's count were compared. A revision in the last column is the one laid out, or for runs made before revisions were noted, the commit that recorded the run. The refresh engine's RTL changed after `a5e38ef` only in the reset value of one status flop. Every unit was laid out whole at its default parameters, which are those of the large build. The scheduler and the queues are laid out at reduced depths (16 read and 12 write entries, `sched_reduced` and `txq_reduced`), because at full depth each is past 40,000 cells. The write data path was laid out at `32c2669`, after release 1.0, but its RTL and the package types that it uses are those of `919a65c`. The ECC decoder and encoder were laid out at `c3aecf1`, whose RTL is that of `d76ce43`. The channel now uses all three. The ECC cache was taken to global routing at `d76ce43` and routed and checked at `209cfdf`, which changes only the tag table's budget and timing repair. It is laid out whole at 53,437 cells, past the 40,000 at which other units are reduced, and its router needs 16.6 GB. The tag table passed at `209cfdf`, whose RTL is that of `d76ce43`, with its cells spread over a 35% core, the output budget above and a timing repair that aims 50 ps above zero slack (`doc/verification.rst`, Synthesis and layout runs). The assembled large build is timed by `make synth` and is not laid out whole (K4).
 
 ### Gate-level check
 
