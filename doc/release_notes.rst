@@ -95,7 +95,7 @@ Check bytes hold no valid code after power-up. With ECC on, every initialization
 Partial words
 ~~~~~~~~~~~~~
 
-A write that writes some but not all bytes of a 64-bit word needs the old bytes of that word. The channel reads them with a fill, which follows the ordinary read rules and sees exactly the writes ahead of its write, merges them and writes those words whole. Such a write is granted only while a line of the channel's fill reserve (``FILL_LINES``) is free, and the reads of the ports then hold at most ``64 - FILL_LINES`` lines of a channel. To keep the shorter form of the aging bound, the ``RB_QUOTA`` values must add up to at most ``64 - FILL_LINES``. Writes of whole words or whole pieces need no fill and are merged as in release 1.0.
+A write that writes some but not all bytes of a 64-bit word needs the old bytes of that word. The channel reads them with a fill, which follows the ordinary read rules and sees exactly the writes ahead of its write, merges them and writes those words whole. Such a write is granted only while a line of the channel's fill reserve is free. The reserve is ``FILL_LINES`` lines of the return buffer, and the reads of the ports hold at most ``64 - FILL_LINES`` lines of a channel. To keep the shorter form of the aging bound, the ``RB_QUOTA`` values must add up to at most ``64 - FILL_LINES``. A write that writes every word whole or not at all needs no fill.
 
 Errors and poison
 ~~~~~~~~~~~~~~~~~
@@ -184,7 +184,7 @@ The lines below are those of Known issues that inline ECC adds or that its tests
      - Summary
    * - K93
      - missing feature
-     - Inline ECC is built but not closed. ``test_ecc_refresh_limit`` is an expected failure, ``make formal`` checks the queue hazard rules with ECC on only to a bounded depth of 12 cycles, and synthesis, the layout of the changed units and the gate-level check with ECC on are still to be run
+     - Inline ECC is built but not closed. ``test_ecc_refresh_limit`` is an expected failure, ``make formal`` checks the queue hazard rules with ECC on only to a bounded depth of 12 cycles, the channel with ECC did not meet 480 MHz in its last synthesis, and ``make synth``, the layout of the changed units and ``make gls`` with ECC on are still to be run
    * - K94
      - expected failure
      - After a drain to the configuration state, a page-policy PRE can issue during the PHY initialization handshake. This is a fault of release 1.0 that ``test_ecc_zero_fill_again`` found
