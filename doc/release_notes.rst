@@ -163,7 +163,7 @@ On the small build with RL 12 and tCCD_L 4, ``test_ecc_queue_idle_latency`` (``m
 With ECC off
 ~~~~~~~~~~~~
 
-With ``ECC_EN`` clear every added stage is bypassed, and every command, response and cycle at the AXI ports and the PHY interface is that of release 1.0. The target tests run with ECC off. Run again on the RTL of ``b8aa2a0``, they gave every target figure of release 1.0 (Measured results) unchanged, the misses of K32 and K84 included. The ECC logic is present in the netlist whether or not it is used, so the synthesis, layout and gate-level figures of release 1.0 do not carry over.
+With ``ECC_EN`` clear every added stage is bypassed, and every command, response and cycle at the AXI ports and the PHY interface is that of release 1.0. The target tests run with ECC off. Run again on the RTL of ``b8aa2a0``, they gave every target figure of release 1.0 (Measured results) unchanged, the misses of K32 and K84 included, with one correction. The switch after self-refresh with a pay-down REFAB at the end of the drain takes 213 cycles, at ``42d2d5a`` as at ``b8aa2a0``, and not the 223 cycles given for release 1.0, which were recorded at ``6d83d6a`` before the release. The ECC logic is present in the netlist whether or not it is used, so the synthesis, layout and gate-level figures of release 1.0 do not carry over.
 
 Verification
 ~~~~~~~~~~~~

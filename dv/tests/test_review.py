@@ -60,7 +60,7 @@ def test_dr19_held_switch_short_window():
 
 
 @pytest.mark.xfail(reason="K84: in all-bank refresh the drain step of the slow channel ends "
-                          "with a REFAB after its last WR, and the switch overhead is 223 "
+                          "with a REFAB after its last WR, and the switch overhead is 213 "
                           "cycles against the target of 150.",
                    strict=False)
 def test_dr21_switch_after_self_refresh_paydown():
