@@ -104,6 +104,7 @@ module ydm_txq_wr
   logic [DEPTH-1:0] merge_onehot;
   logic [DEPTH-1:0] pin_onehot;
   logic [DEPTH-1:0] unpin_onehot;
+  logic [DEPTH-1:0] pick_hit;
   logic [DEPTH-1:0] pick_onehot;
   logic [RD_DEPTH-1:0] rd_pick_onehot;
   logic rd_picked_q;
@@ -114,9 +115,11 @@ module ydm_txq_wr
   logic [DEPTH-1:0] oldest;
   logic [DEPTH-1:0] fill_done_onehot;
   logic [DEPTH-1:0] base_ready;
+  logic [DEPTH-1:0] hit_check;
   logic [DEPTH-1:0] pick_check;
   logic [DEPTH-1:0] pick_data;
   logic [DEPTH-1:0] gather_members;
+  logic [DEPTH-1:0] gather_hit;
   logic [DEPTH-1:0] gather;
   logic [DEPTH-1:0] data_ready;
   logic [DEPTH-1:0] wait_d;
@@ -130,7 +133,8 @@ module ydm_txq_wr
     assign merge_onehot[entry] = merge_i && (merge_idx_i == IDX_W'(entry));
     assign pin_onehot[entry] = pin_i && (pin_idx_i == IDX_W'(entry));
     assign unpin_onehot[entry] = unpin_i && (unpin_idx_i == IDX_W'(entry));
-    assign pick_onehot[entry] = pick_valid_i && (pick_idx_i == IDX_W'(entry));
+    assign pick_hit[entry] = pick_idx_i == IDX_W'(entry);
+    assign pick_onehot[entry] = pick_valid_i && pick_hit[entry];
     assign chained[entry] = |wr_waw_q[entry];
     assign fill_done_onehot[entry] = fill_done_i && (fill_done_idx_i == IDX_W'(entry));
     assign match_o[entry] = wr_valid_q[entry] && (wr_addr_q[entry] == cam_addr_i);
@@ -142,10 +146,13 @@ module ydm_txq_wr
   // A picked write with ECC on issues its data WR first and stays queued. Its next pick is the
   // check WR, which frees every check-pending write of its group that insertion leaves alone.
   // A carried write that forwards still copy from keeps its slot until the last copy ends.
+  // The pick's valid comes late from the issue stage and its index early, so the gather and
+  // the freed slot are formed from the index and qualified by the valid last.
   assign pick_data  = ecc_en_i ? (pick_onehot & ~wr_sent_q) : '0;
-  assign pick_check = pick_onehot & wr_sent_q;
-  assign check_pick = |pick_check;
-  assign pick_free  = ecc_en_i ? check_pick : pick_valid_i;
+  assign hit_check  = pick_hit & wr_sent_q;
+  assign pick_check = pick_valid_i ? hit_check : '0;
+  assign check_pick = |hit_check;
+  assign pick_free  = pick_valid_i && (check_pick || !ecc_en_i);
 
   // Chains on the other writes of a check WR clear a cycle later from the registered gather,
   // which keeps the group matrix off the path from the pick to every chain bit.
@@ -154,12 +161,13 @@ module ydm_txq_wr
   always_comb begin
     gather_members = '0;
     for (int entry = 0; entry < DEPTH; entry++) begin
-      gather_members |= pick_check[entry] ? wr_group_q[entry] : '0;
+      gather_members |= hit_check[entry] ? wr_group_q[entry] : '0;
     end
   end
 
-  assign gather = ecc_en_i ? (pick_check | (gather_members & wr_valid_q & wr_sent_q & ~keep_i))
-      : pick_onehot;
+  assign gather_hit = ecc_en_i ? (hit_check | (gather_members & wr_valid_q & wr_sent_q & ~keep_i))
+      : pick_hit;
+  assign gather = pick_valid_i ? gather_hit : '0;
 
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_kept
     assign kept[entry] = !wr_valid_q[entry] && pinned_o[entry];
@@ -310,7 +318,7 @@ module ydm_txq_wr
       wr_count_q <= '0;
       gather_rest_q <= '0;
     end else begin
-      gather_rest_q <= gather & ~pick_onehot & ~(pinned_o & ~last_unpin);
+      gather_rest_q <= pick_valid_i ? (gather_hit & ~pick_hit & ~(pinned_o & ~last_unpin)) : '0;
       wr_count_q <= pick_free ? count_less : count_keep;
     end
   end
