@@ -17,7 +17,7 @@ from env.monitor import AxiPortsMonitor, read_int
 from env.scoreboard import Scoreboard
 from model.consistency import check_when_quiet
 from model.device import DeviceModel
-from model.ecc_commands import EccCommandCheck
+from model.ecc_commands import EccCommandCheck, PortPieces
 from model.phy import PhyModel
 from model.refresh_debt import RefreshDebt, debt_bound
 
@@ -105,6 +105,11 @@ class YdmEnv(uvm_env):
         self.scoreboard.start(settings.address_map(), settings.num_ports,
                               settings.interleave_disabled, monitor=self.monitor,
                               initial=settings.initial)
+        if self.ecc_checks:
+            port_pieces = PortPieces(self.scoreboard.model.map, settings.num_ports)
+            self.monitor.listeners.append(port_pieces.event)
+            for check in self.ecc_checks:
+                check.watch_ports(port_pieces)
         self.poisoned = set()
         self.tolerated = set()
         self.reset_handles = [getattr(dut, name) for name in RESET_LOW]

@@ -3,16 +3,29 @@
 The rules are those of the specification's Inline ECC sections "Writes", "Reads" and
 "Commands at the PHY". The checker watches a device model: it sees every command, the mask
 of every WR once its data has arrived, the cache flushes (reset and the start of every
-initialization) and the stored check bytes after each check WR.
+initialization) and the stored check bytes after each check WR. From the port handshakes
+(``PortPieces``) it learns which read pieces and partly written write pieces could be in
+insertion when a check WR leaves a write out.
 """
 
+from collections import deque
 from dataclasses import dataclass, field
 
 from model import ecc
+from model.burst import pieces, slverr
 
 CACHE_LINES = 16
 PIECE_WORDS = ecc.WORDS_PER_PIECE
 ALL_WORDS = (1 << PIECE_WORDS) - 1
+
+# A piece offered to the arbiter in the cycle after its address handshake (or its last W beat)
+# reaches insertion stage 2 two cycles after the grant, and a check WR chosen in that cycle
+# is on the PHY slots one cycle later. The idle read's ACT, 3 cycles after the handshake,
+# leaves from the stage 1 cycle of the same pipeline.
+INSERTION_DELAY = 4
+# B can leave in the cycle after the grant of the burst's last piece, which is two cycles
+# before that piece's stage 2 and three before a check WR chosen then reaches the PHY.
+B_LEAD = 2
 
 
 class EccCommandError(AssertionError):
@@ -51,6 +64,173 @@ class PieceState:
     carried: list = field(default_factory=list)
 
 
+@dataclass(eq=False)
+class Insertion:
+    """A read piece or a partly written write piece (whose fill can pin or hold) seen at a
+    port. A check WR on the PHY from cycle `first` to cycle `last` can have been chosen while
+    it was in insertion stage 2. `last` is None while the port has not answered it."""
+
+    kind: str
+    port: int
+    key: tuple
+    ready: int
+    last: int = None
+
+    @property
+    def first(self):
+        return self.ready + INSERTION_DELAY
+
+    def covers(self, cycle):
+        return self.first <= cycle and (self.last is None or cycle <= self.last)
+
+    def __str__(self):
+        end = "unanswered" if self.last is None else f"up to cycle {self.last}"
+        return f"{self.kind} of port {self.port} ready in cycle {self.ready}, {end}"
+
+
+@dataclass(eq=False)
+class _ReadBurst:
+    inserts: list
+    beat_piece: list
+    beats: int
+    seen: int = 0
+
+
+@dataclass(eq=False)
+class _WriteBurst:
+    t_aw: int
+    geometry: list
+    inserts: list
+    beat_piece: list
+    beats_left: list
+    masks: list
+    beats: int
+    seen: int = 0
+    done: list = field(default_factory=list)
+
+
+class PortPieces:
+    """Read pieces and partly written write pieces of every channel, from the handshakes of
+    every port (an AXI monitor listener). A write piece is known once its last beat is in.
+    The first R beat of a read piece, and the B of a write burst, end the cycles in which
+    the piece can be in insertion."""
+
+    def __init__(self, address_map, num_ports):
+        self.map = address_map
+        self.by_channel = {}
+        self._ports = [self._port_state() for _ in range(num_ports)]
+        self._cleared = None
+
+    @staticmethod
+    def _port_state():
+        return {"reads": {}, "awaiting_w": deque(), "early_w": deque(), "awaiting_b": deque()}
+
+    def reset(self, cycle):
+        """A controller reset drops every burst in flight (called by every channel's check)."""
+        if self._cleared != cycle:
+            self._cleared = cycle
+            self._ports = [self._port_state() for _ in self._ports]
+
+    def take(self, channel):
+        """The insertions of a channel since the last take, by piece key."""
+        return self.by_channel.pop(channel, {})
+
+    def of(self, channel):
+        return self.by_channel.setdefault(channel, {})
+
+    def add(self, kind, port, block, ready):
+        if not self.map.in_range(block):
+            return None
+        channel, bank, row, col = self.map.to_device(block)
+        insertion = Insertion(kind, port, (bank, row, col), ready)
+        self.of(channel).setdefault(insertion.key, []).append(insertion)
+        return insertion
+
+    def event(self, event):
+        state = self._ports[event.port]
+        kind = event.kind
+        if kind == "ar":
+            self._ar(state, event)
+        elif kind == "r":
+            self._r(state, event)
+        elif kind == "aw":
+            self._aw(state, event)
+        elif kind == "w":
+            if state["awaiting_w"]:
+                self._w(state, event.port, event.cycle, event.fields["strb"])
+            else:
+                state["early_w"].append((event.cycle, event.fields["strb"]))
+        elif kind == "b" and state["awaiting_b"]:
+            burst = state["awaiting_b"].popleft()
+            for insertion in burst.inserts:
+                if insertion is not None and insertion.last is None:
+                    insertion.last = event.cycle + B_LEAD
+
+    def _ar(self, state, event):
+        ax = event.fields["ax"]
+        inserts, beat_piece = [], []
+        if slverr(ax):
+            beat_piece = [None] * ax.beats
+        else:
+            for index, piece in enumerate(pieces(ax)):
+                inserts.append(self.add("read", event.port, piece.block, event.cycle))
+                beat_piece += [index] * len(piece.beats)
+        state["reads"].setdefault(ax.id, deque()).append(
+            _ReadBurst(inserts, beat_piece, ax.beats))
+
+    def _r(self, state, event):
+        queue = state["reads"].get(event.fields["id"])
+        if not queue:
+            return
+        burst = queue[0]
+        index = burst.beat_piece[burst.seen] if burst.seen < burst.beats else None
+        burst.seen += 1
+        if burst.seen >= burst.beats:
+            queue.popleft()
+        if index is None:
+            return
+        insertion = burst.inserts[index]
+        if insertion is not None and insertion.last is None:
+            # forwarded or served, its stage 2 was before this beat
+            insertion.last = event.cycle
+
+    def _aw(self, state, event):
+        ax = event.fields["ax"]
+        if slverr(ax):
+            geometry, beat_piece = [], [None] * ax.beats
+        else:
+            geometry = pieces(ax)
+            beat_piece = []
+            for index, piece in enumerate(geometry):
+                beat_piece += [index] * len(piece.beats)
+        burst = _WriteBurst(event.cycle, geometry, [], beat_piece,
+                            [len(piece.beats) for piece in geometry], [0] * len(geometry),
+                            ax.beats)
+        state["awaiting_w"].append(burst)
+        state["awaiting_b"].append(burst)
+        while state["early_w"] and state["awaiting_w"]:
+            cycle, strb = state["early_w"].popleft()
+            self._w(state, event.port, cycle, strb)
+
+    def _w(self, state, port, cycle, strb):
+        burst = state["awaiting_w"][0]
+        beat_index = burst.seen
+        burst.seen += 1
+        if burst.seen >= burst.beats:
+            state["awaiting_w"].popleft()
+        index = burst.beat_piece[beat_index] if beat_index < len(burst.beat_piece) else None
+        if index is None:
+            return
+        piece = burst.geometry[index]
+        beat = next(b for b in piece.beats if b.index == beat_index)
+        for lane in range(beat.lower, beat.upper + 1):
+            if (strb >> lane) & 1:
+                burst.masks[index] |= 1 << (beat.base + lane - piece.block)
+        burst.beats_left[index] -= 1
+        if burst.beats_left[index] == 0 and whole_words(burst.masks[index]) is None:
+            burst.inserts.append(self.add("fill", port, piece.block, max(burst.t_aw, cycle)))
+
+
 def whole_words(enabled):
     """Word mask of a 64-bit byte-enable mask, or None when a word is enabled in part."""
     words = 0
@@ -76,10 +256,20 @@ class EccCommandCheck:
     data WR and a check WR that carries it alternate, starting with the data WR, and the
     check WR enables exactly the check bytes of the words that the data WR wrote. A check WR
     carries every write of its group whose data WR has issued and is not yet carried, except
-    writes that a piece in insertion pins or holds a read on as it is chosen. Such a write is
-    carried by the next check WR of its group, so the WRs of a group start with a data WR
-    and hold two check WRs in a row only after a write was left out. No data RD of a piece
-    is issued between its data WR and its check WR.
+    a write that a piece in insertion pins or holds a read on as the check WR is chosen. Such
+    a write is carried by the next check WR of its group, so the WRs of a group start with a
+    data WR and hold two check WRs in a row only after a write was left out. No data RD of a
+    piece is issued between its data WR and its check WR.
+
+    Left-out writes: one piece is in insertion stage 2 per cycle and it pins or holds only
+    the latest write to its own address, so a check WR leaves out at most one write. The pin
+    or hold cannot be seen at the ports, so each left-out write is matched with its own read
+    piece, or write piece that writes a word in part (its fill), of the same location. The
+    piece's address handshake, and for a write its last beat in the piece, must be at least
+    INSERTION_DELAY cycles before the check WR, and its first R beat, or the B of its burst
+    less B_LEAD, must not be before the check WR. Which write the piece met, and whether it
+    was in insertion in exactly that cycle rather than within those bounds, cannot be seen.
+    A write left out of two check WRs of its group in a row fails.
 
     Reads: a data RD follows a check RD of its group since the last cache flush. A check RD
     is issued only for a group that holds no line, so a second check RD of a group since
@@ -100,10 +290,16 @@ class EccCommandCheck:
         self.since_reset = dict(self.stats)
         self.carried = {}
         self.data_reads = []
+        self.left_outs = []
+        self.ports = None
         self._open_row = {}
         self._wr_queue = []
         self._reset_state()
         device.watchers.append(self)
+
+    def watch_ports(self, port_pieces):
+        """Take the read and write pieces of this channel from a PortPieces."""
+        self.ports = port_pieces
 
     def _reset_state(self):
         self.pieces = {}
@@ -124,6 +320,12 @@ class EccCommandCheck:
         pass
 
     def reset(self, cycle):
+        # pieces in flight are dropped, so left-out writes are matched with what came before
+        self.errors += self._unmatched_left_outs()
+        self.left_outs = []
+        if self.ports is not None:
+            self.ports.reset(cycle)
+            self.ports.take(self.channel)
         self._open_row.clear()
         self.since_reset = dict.fromkeys(self.since_reset, 0)
         self._flush(cycle, "reset")
@@ -274,9 +476,38 @@ class EccCommandCheck:
                                     f"is the code of the data XOR {syndrome:#04x}")
             state.pending = None
             state.words = 0
+        if len(left_now) > 1:
+            self._fail(cas, f"leaves out {len(left_now)} writes, but one piece in insertion "
+                            f"pins or holds at most one")
         for state in left_now:
             state.left_out = True
+            self.left_outs.append((cas, state.pending))
         self._count("left_out", len(left_now))
+
+    def _unmatched_left_outs(self):
+        """Left-out writes for which no read or partial write of the piece can have been in
+        insertion, each piece matched once (earliest-ending first, which finds a match for
+        every write whenever one exists)."""
+        if not self.left_outs:
+            return []
+        found = self.ports.of(self.channel) if self.ports is not None else {}
+        used = set()
+        errors = []
+        for cas, data_wr in sorted(self.left_outs, key=lambda item: item[0].cycle):
+            key = (data_wr.bank, data_wr.row, data_wr.col)
+            choices = [piece for piece in found.get(key, [])
+                       if id(piece) not in used and piece.covers(cas.cycle)]
+            if choices:
+                best = min(choices, key=lambda piece: (piece.last is None,
+                                                       piece.last or 0, piece.ready))
+                used.add(id(best))
+                continue
+            near = [str(piece) for piece in found.get(key, [])][-3:]
+            seen = "; ".join(near) if near else "none"
+            errors.append(f"channel {self.channel}: {cas}: leaves out col {data_wr.col} "
+                          f"({data_wr}) with no read or partial write of the piece that "
+                          f"can be in insertion (pieces of the location: {seen})")
+        return errors
 
     # results
 
@@ -286,7 +517,7 @@ class EccCommandCheck:
     def check(self, write_queue_empty=False):
         """Raise on the first broken rule. With `write_queue_empty`, every data WR must
         also have been carried by a check WR."""
-        errors = list(self.errors)
+        errors = list(self.errors) + self._unmatched_left_outs()
         for read in self.data_reads:
             key = (read.bank, read.row, read.col)
             waits = list(self.carried.get(key, []))

@@ -2,9 +2,12 @@ import random
 
 import pytest
 
+from env.monitor import AxiEvent
 from model import ecc
+from model.addrmap import AddressMap
+from model.burst import Ax
 from model.device import CMD_NAMES, Command
-from model.ecc_commands import EccCommandCheck, EccCommandError
+from model.ecc_commands import INSERTION_DELAY, EccCommandCheck, EccCommandError, PortPieces
 
 ALL_BYTES = (1 << 64) - 1
 
@@ -22,12 +25,41 @@ class Device:
 
 
 class Stream:
-    def __init__(self, syndromes=(0, ecc.POISON)):
+    def __init__(self, syndromes=(0, ecc.POISON), ports=True):
         self.device = Device()
         self.check = EccCommandCheck(self.device, syndromes)
+        self.map = AddressMap(num_channels=1, ecc_en=1)
+        self.ports = PortPieces(self.map, num_ports=2)
+        if ports:
+            self.check.watch_ports(self.ports)
         self.cycle = 0
         self.rng = random.Random(3)
         self.open = {}
+
+    def port(self, kind, port=0, at=None, **fields):
+        self.ports.event(AxiEvent(kind, self.cycle if at is None else at, port, fields))
+
+    def read(self, col, bank=0, row=0, port=1, at=None):
+        """AR of one whole piece, answered later by `answer`."""
+        address = self.map.to_addr(0, bank, row, col)
+        self.port("ar", port, at, ax=Ax(id=port, addr=address, len=1, size=5))
+
+    def answer(self, port=1):
+        for last in (0, 1):
+            self.port("r", port, id=port, data=0, resp=0, last=last)
+
+    def write(self, col, bank=0, row=0, port=1, strobe=(1 << 32) - 1):
+        """AW and W of one piece with `strobe` on both beats, answered later by `respond`."""
+        address = self.map.to_addr(0, bank, row, col)
+        self.port("aw", port, ax=Ax(id=port, addr=address, len=1, size=5))
+        for last in (0, 1):
+            self.port("w", port, data=0, strb=strobe, last=last)
+
+    def respond(self, port=1):
+        self.port("b", port, id=port, resp=0)
+
+    def wait(self, cycles):
+        self.cycle += cycles
 
     def command(self, name, bank=0, row=0, col=0):
         self.cycle += 4
@@ -107,8 +139,10 @@ def test_write_left_out_goes_with_the_next_check_wr():
     stream = Stream()
     stream.data_wr(40)
     stream.data_wr(41)
+    stream.read(41)
     stream.check_wr(5, {40: 0xFF})
     stream.check_wr(5, {41: 0xFF})
+    stream.answer()
     assert stream.result()["left_out"] == 1
 
 
@@ -116,10 +150,132 @@ def test_write_left_out_twice_fails():
     stream = Stream()
     stream.data_wr(40)
     stream.data_wr(41)
+    stream.read(41)
+    stream.read(41, port=0)
     stream.check_wr(5, {40: 0xFF})
     stream.data_wr(42)
     stream.check_wr(5, {42: 0xFF})
     fails(stream, "leaves out col 41 again")
+
+
+def test_write_left_out_with_no_piece_in_flight_fails():
+    stream = Stream()
+    stream.data_wr(40)
+    stream.data_wr(41)
+    stream.read(42)
+    stream.write(41)
+    stream.check_wr(5, {40: 0xFF})
+    stream.check_wr(5, {41: 0xFF})
+    fails(stream, "no read or partial write of the piece")
+
+
+def test_write_left_out_without_port_record_fails():
+    stream = Stream(ports=False)
+    stream.data_wr(40)
+    stream.data_wr(41)
+    stream.read(41)
+    stream.check_wr(5, {40: 0xFF})
+    stream.check_wr(5, {41: 0xFF})
+    fails(stream, "no read or partial write of the piece")
+
+
+@pytest.mark.parametrize("lead", [INSERTION_DELAY, INSERTION_DELAY - 1])
+def test_read_handshake_before_the_check_wr(lead):
+    stream = Stream()
+    stream.data_wr(40)
+    stream.data_wr(41)
+    # the next command comes 4 cycles later
+    stream.read(41, at=stream.cycle + 4 - lead)
+    stream.check_wr(5, {40: 0xFF})
+    stream.check_wr(5, {41: 0xFF})
+    stream.answer()
+    if lead < INSERTION_DELAY:
+        fails(stream, "no read or partial write of the piece")
+    else:
+        stream.result()
+
+
+def test_read_answered_before_the_check_wr_fails():
+    stream = Stream()
+    stream.data_wr(40)
+    stream.data_wr(41)
+    stream.read(41)
+    stream.wait(10)
+    stream.answer()
+    stream.check_wr(5, {40: 0xFF})
+    stream.check_wr(5, {41: 0xFF})
+    fails(stream, "no read or partial write of the piece")
+
+
+def test_partial_write_in_flight_can_leave_a_write_out():
+    stream = Stream()
+    stream.data_wr(40)
+    stream.data_wr(41)
+    stream.write(41, strobe=0x0F)
+    stream.check_wr(5, {40: 0xFF})
+    stream.respond()
+    stream.check_wr(5, {41: 0xFF})
+    assert stream.result()["left_out"] == 1
+
+
+def test_whole_word_write_cannot_leave_a_write_out():
+    stream = Stream()
+    stream.data_wr(40)
+    stream.data_wr(41)
+    stream.write(41, strobe=0xFF)
+    stream.check_wr(5, {40: 0xFF})
+    stream.check_wr(5, {41: 0xFF})
+    fails(stream, "no read or partial write of the piece")
+
+
+def test_partial_write_answered_long_before_fails():
+    stream = Stream()
+    stream.data_wr(40)
+    stream.data_wr(41)
+    stream.write(41, strobe=0x0F)
+    stream.respond()
+    stream.wait(20)
+    stream.check_wr(5, {40: 0xFF})
+    stream.check_wr(5, {41: 0xFF})
+    fails(stream, "no read or partial write of the piece")
+
+
+def test_one_read_leaves_out_one_write_only():
+    stream = Stream()
+    stream.read(41)
+    stream.data_wr(40)
+    stream.data_wr(41)
+    stream.check_wr(5, {40: 0xFF})
+    stream.check_wr(5, {41: 0xFF})
+    stream.data_wr(41)
+    stream.data_wr(42)
+    stream.check_wr(5, {42: 0xFF})
+    stream.check_wr(5, {41: 0xFF})
+    stream.answer()
+    fails(stream, r"(?s)^1 inline ECC command rule.*no read or partial write")
+
+
+def test_two_writes_left_out_of_one_check_wr_fail():
+    stream = Stream()
+    stream.data_wr(40)
+    stream.data_wr(41)
+    stream.data_wr(42)
+    stream.read(41)
+    stream.read(42, port=0)
+    stream.check_wr(5, {40: 0xFF})
+    stream.check_wr(5, {41: 0xFF, 42: 0xFF})
+    fails(stream, "leaves out 2 writes")
+
+
+def test_reset_drops_the_pieces_in_flight():
+    stream = Stream()
+    stream.read(41)
+    stream.check.reset(stream.cycle)
+    stream.data_wr(40)
+    stream.data_wr(41)
+    stream.check_wr(5, {40: 0xFF})
+    stream.check_wr(5, {41: 0xFF})
+    fails(stream, "no read or partial write of the piece")
 
 
 def test_check_wr_before_data_wr_fails():

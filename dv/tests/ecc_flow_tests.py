@@ -690,6 +690,132 @@ class EccProgress(ProgressTest, EccTest):
 
 
 @pyuvm.test()
+class EccUrgentCheckWr(ProgressTest, EccTest):
+    """A stream of row-hit reads from port 1 keeps read mode while a whole write W to an ECC
+    group waits until it is urgent (age cap 128). A second whole write W2 to another piece
+    of the group follows from port 0 some cycles later, so that it is queued and young when
+    W's data WR issues. W is urgent, so its check WR must not wait for W2's data WR, and at
+    least one round must show this at the ports: W's check WR issues more than the age cap
+    after W's B, W2's B comes at least 3 cycles before it (so W2 is queued) and W2's data
+    WR after it. Then, with the reads stopped, pairs of whole writes to one group arrive
+    together from both ports. Neither is urgent, so a pair whose B handshakes both come at
+    least 3 cycles before its first data WR must share one check WR. Every write is held
+    to the bound with B_E and the consistency check compares the written pieces with the
+    reference model."""
+
+    preset_codes = True
+    stall_limit = 8000
+    delays = (24, 48, 72, 96, 120)
+    pairs = 4
+    read_banks = (8, 9, 12, 13)
+
+    def fresh(self, rng, channel=0, banks=range(16)):
+        while True:
+            key = (channel, rng.choice(list(banks)), rng.randrange(1, 1 << 12),
+                   rng.randrange(ecc.DATA_COLUMNS))
+            if key not in self.used:
+                self.used.add(key)
+                return self.address(*key)
+
+    def reads(self):
+        index = 0
+        while self.running:
+            bank = self.read_banks[index % len(self.read_banks)]
+            step = index // len(self.read_banks)
+            key = (0, bank, 2000 + step // ecc.DATA_COLUMNS, step % ecc.DATA_COLUMNS)
+            index += 1
+            if key in self.used:
+                continue
+            self.used.add(key)
+            yield read_item(piece_ax(self.address(*key), 1))
+
+    def group(self, rng, bank):
+        while True:
+            row, colhi = rng.randrange(1, 1 << 12), rng.randrange(7)
+            first, second = rng.sample(range(8), 2)
+            keys = [(0, bank, row, 8 * colhi + first), (0, bank, row, 8 * colhi + second)]
+            if not any(key in self.used for key in keys):
+                self.used.update(keys)
+                return [self.address(*key) for key in keys]
+
+    async def carried(self, pair, answered, ports):
+        """(data WR, check WR) of both writes of a pair and their B cycles."""
+        check = self.env.ecc_checks[0]
+        keys = [self.key_of(address)[1:] for address in pair]
+        for _ in range(2000):
+            if all(check.carried.get(key) for key in keys):
+                break
+            await self.env.clocks(4)
+        found = [check.carried.get(key) for key in keys]
+        assert all(found), f"a write of {keys} has no check WR"
+        return [cycles[0] for cycles in found], [answered[port][-1] for port in ports]
+
+    async def body(self):
+        env = self.env
+        self.setup_audit()
+        answered = {0: [], 1: []}
+        env.monitor.listeners.append(
+            lambda event: answered[event.port].append(event.cycle)
+            if event.kind == "b" else None)
+        rng = random.Random(self.rng.random())
+
+        # urgent W, young W2
+        self.running = True
+        traffic = cocotb.start_soon(play(env, {1: self.reads()}))
+        await env.clocks(200)
+        shown = []
+        for index, delay in enumerate(self.delays):
+            pair = self.group(rng, index % 4)
+            tasks = env.launch({0: [write_item(rng, piece_ax(pair[0], 0))]})
+            await env.clocks(delay)
+            tasks += env.launch({0: [write_item(rng, piece_ax(pair[1], 0))]})
+            for task in tasks:
+                await task
+            await env.clocks(1)
+            b_second = answered[0][-1]
+            b_first = answered[0][-2]
+            ((data, check), (data2, check2)), _ = await self.carried(pair, answered, (0, 0))
+            urgent = check - 1 > b_first + self.age_cap + self.audit.pause_overlap(
+                b_first, check)
+            queued = b_second <= check - 3
+            self.logger.info(f"delay {delay}: W data WR {data}, check WR {check} (B "
+                             f"{b_first}), W2 data WR {data2}, check WR {check2} (B "
+                             f"{b_second}), urgent {urgent}, W2 queued {queued}")
+            if urgent and queued and data2 > check:
+                shown.append(delay)
+        self.running = False
+        await traffic
+        assert shown, "no round issued an urgent check WR while a queued write of its group " \
+                      "still had its data WR to issue"
+
+        # neither urgent
+        shared, judged = 0, 0
+        for index in range(self.pairs):
+            pair = self.group(rng, index % 4)
+            tasks = env.launch({0: [write_item(rng, piece_ax(pair[0], 0))],
+                                1: [write_item(rng, piece_ax(pair[1], 1))]})
+            for task in tasks:
+                await task
+            await env.clocks(1)
+            cycles, answers = await self.carried(pair, answered, (0, 1))
+            first = min(data for data, _ in cycles)
+            together = cycles[0][1] == cycles[1][1]
+            self.logger.info(f"pair {index}: (data WR, check WR) {cycles}, B {answers}")
+            if max(answers) <= first - 3:
+                judged += 1
+                assert together, f"pair {index}: both writes queued before the first data " \
+                                 f"WR and neither urgent, but check WRs {cycles}"
+                shared += 1
+        assert judged, "no pair of writes was queued before its first data WR"
+
+        bound = self.bound()
+        figures = self.check(bound)
+        self.logger.info(f"urgent check WRs shown at delays {shown}, {shared} of "
+                         f"{self.pairs} pairs shared one check WR, B_E {bound}: {figures}")
+        assert figures["tracked_writes"] == 2 * (len(self.delays) + self.pairs), figures
+
+
+@pyuvm.test()
 class EccIrqTiming(EccTest):
     """Two data bits of one word are inverted at the device, and the piece is read with the
     interrupt enabled. The read answers SLVERR with zero data, and irq_o rises within 8

@@ -110,6 +110,10 @@ def test_ecc_progress():
     run_top("EccProgress", "small", "ecc_flow_tests")
 
 
+def test_ecc_urgent_check_wr():
+    run_top("EccUrgentCheckWr", "small", "ecc_flow_tests")
+
+
 def test_ecc_sequential_stream():
     run_top("EccSequentialStream", "large", "ecc_flow_tests")
 
