@@ -58,6 +58,9 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K94
      - ``test_ecc_zero_fill_again``
      - Command during the PHY initialization handshake. A drain to the configuration state does not close the open banks, and the scheduler's page-policy PREs are not held while the initialization sequence waits for ``phy_init_done_i``, as its ACTs are. When ``CTRL.INIT`` follows the drain before the page policy has closed every bank, a PRE issues between the PHY initialization start and done, which the specification forbids and the device model rejects. After a zero fill the adaptive page timeout stands at its maximum, so the test, a drain and a new initialization right after the fill, meets it in its first cycles. The timing engine also keeps those banks open across the handshake, which returns the device to its power-up state. The case is not specific to inline ECC.
+   * - K96
+     - ``test_ecc_left_out_again``
+     - A write left out of two check WRs of its group in a row. The specification (Inline ECC, Writes) leaves a write that a piece in insertion pins or holds in the cycle of a check WR to the next check WR of its group. With delays of 38 to 46 cycles, a read of the first piece pins or holds its write (bank 3 row 0 column 8, data WR in cycle 8589 at delay 38) as the group's first check WR is chosen (cycle 8621), and again as the check WR of a rewrite of column 10 is chosen (cycle 8629), so that write is carried only by a third check WR (cycle 8633). The same happens in four more rounds. Every left-out write was matched with a read in flight, and the data and check bytes are correct. The exception is worded for any check WR, but the same paragraph says that the next check WR carries the write, and the checker follows that. The microarchitecture lets a later check WR carry it, so either the design or that sentence must change.
 
 Weaknesses
 ----------

@@ -346,6 +346,10 @@ Top-level tests
      - One injected check bit gives corrected reads, two give SLVERR, and ``BIT_B`` equal to ``BIT_A`` corrupts nothing. ARM clears at the check WR, and an injection armed before initialization survives the zero fill.
    * - ``test_ecc_progress``
      - Reads, whole writes and 4-byte writes on fresh pieces for 5,000 cycles with an age cap of 128. The progress audit holds every tracked write's check WR to B_E (DR27).
+   * - ``test_ecc_urgent_check_wr``
+     - Row-hit reads from one port keep read mode while a whole write W waits until it is urgent (age cap 128), and a write W2 to another piece of its group follows 24 to 120 cycles later. Judged at the ports, a round shows the urgent check WR when W's check WR issues at least the age cap plus 4 cycles after W's B, W2's B is at least 4 cycles before it and W2's data WR after it, and at least one round must show it (DR27). With the reads stopped, pairs of whole writes to one group arrive together, and a pair whose B handshakes both come at least 4 cycles before its first data WR must share one check WR. Every write is held to B_E.
+   * - ``test_ecc_left_out_again``
+     - A burst writes the eight pieces of a group whole, four writes to its pieces follow at once, and 0 to 62 cycles after the burst 60 back-to-back reads of its first piece can pin that piece's write in the cycle of a check WR. At least one write must be left out, and the ECC command check requires every left-out write to be carried by the next check WR of its group (DR25).
 
 Progress audit
 ~~~~~~~~~~~~~~
@@ -359,11 +363,13 @@ Every top-level test holds every read and write to the aging bound of the specif
 Inline ECC checks
 ~~~~~~~~~~~~~~~~~
 
-Every top-level test with ``ECC_EN`` set attaches an ECC command check (``dv/model/ecc_commands.py``) to each device model. It sees every command, the byte mask of every WR once its data has arrived, the stored check bytes after each check WR, and the cache flushes at reset and at the start of every initialization. A CAS to column piece 56 to 62 is a check CAS of the group ``col - 56`` of its bank and row, and any other column below 56 is a data CAS. At the end of the test, and whenever a test asks, it fails on the first of these rules that was broken:
+Every top-level test with ``ECC_EN`` set attaches an ECC command check (``dv/model/ecc_commands.py``) to each device model. It sees every command, the byte mask of every WR once its data has arrived, the stored check bytes after each check WR, and the cache flushes at reset and at the start of every initialization. From the handshakes of every port it keeps the read pieces and the write pieces that write a word in part, with the channel, bank, row and column that the address map gives them, and a reset drops those in flight. A CAS to column piece 56 to 62 is a check CAS of the group ``col - 56`` of its bank and row, and any other column below 56 is a data CAS. At the end of the test, and whenever a test asks, it fails on the first of these rules that was broken:
 
 * no RD or WR reaches column piece 63;
 * a data WR enables whole words;
-* a check WR enables at least one check byte, and exactly the check bytes of the words written by the data WR of every piece of its group whose data WR has issued since that piece's last check WR, except pieces that it leaves out, so it carries such writes and none other. A write may be left out only because a piece in insertion pins it or holds a read on it as the check WR is chosen, which cannot be seen at the PHY, so any write may be left out once, and the next check WR of the group must carry it;
+* a check WR enables at least one check byte, and exactly the check bytes of the words written by the data WR of every piece of its group whose data WR has issued since that piece's last check WR, except a piece that it leaves out, so it carries such writes and none other;
+* a check WR leaves out at most one write, because one piece is in insertion stage 2 in a cycle and it pins or holds only the latest write to its own address, and the next check WR of the group carries that write;
+* every left-out write is matched with a piece of its own, a read piece or a write piece that writes a word in part (whose fill can pin or hold), of the same channel, bank, row and column, and no piece is matched twice. The pin or hold itself cannot be seen at the ports, so the piece's cycles bound it. Its AR handshake, or for a write the later of its AW handshake and its last W beat in the piece, must be at least 4 cycles before the check WR on the PHY slots, and its first R beat, or the B of its burst plus 3 cycles, must not be before the check WR. The 4 cycles are the shortest path of the microarchitecture (Read path), in which a piece is granted in the cycle after its handshake and reaches insertion stage 2 two cycles later, and a check WR chosen in that cycle is on the slots in the next. B can leave in the cycle of the grant. The idle read's ACT, 3 cycles after the handshake, leaves from the stage 1 cycle of the same pipeline. Whether the piece met that write, and whether it was in stage 2 in exactly that cycle rather than within these bounds, is not checked;
 * per group the WRs start with a data WR and hold two check WRs in a row only when the first left a write out, and per piece a data WR and the check WR that carries it alternate;
 * every check byte that a check WR writes is the code of the word as the device holds it, or the poison pattern, or the code XOR a syndrome that the test injects;
 * no data RD of a piece issues between its data WR and the check WR that carries it;
@@ -594,10 +600,10 @@ The tests must reach each of these. The queue unit test also asserts that it hit
      - ECC read queue unit test, ``test_ecc_cache_thrash``, ``test_ecc_queue_thrash``, ``test_ecc_read_window``, ``test_ecc_random_traffic``
    * - CP20
      - A check WR carrying two or more writes, and a check-pending write of its group left out because a read pins or holds it in the same cycle (DR25)
-     - queue unit test with inline ECC (both), ``test_ecc_gather_race`` (both), ``test_ecc_sequential`` and ``test_ecc_zero_fill`` (the first only)
+     - queue unit test with inline ECC (both), ``test_ecc_left_out_again`` (both), ``test_ecc_gather_race`` (both), ``test_ecc_sequential`` and ``test_ecc_zero_fill`` (the first only)
    * - CP21
      - An urgent check WR issued while a write of its group can still issue its data WR (DR27)
-     - queue unit test with inline ECC
+     - queue unit test with inline ECC, ``test_ecc_urgent_check_wr``
    * - CP22
      - The zero fill of inline ECC initialization granting pieces and ending
      - zero fill unit test, ``test_ecc_zero_fill`` and every ECC test that starts with a zero fill
@@ -608,7 +614,7 @@ The tests must reach each of these. The queue unit test also asserts that it hit
      - A write waiting for its fill, a fill returned and merged into its write, and a merged word poisoned by a failed fill
      - merge unit test (all but the first), queue unit test with fills (the first), ``test_ecc_partial_writes``, ``test_ecc_poison_chain``, ``test_ecc_fill_errors`` (each all four)
 
-At the top level, the left-out write of CP20 is reached only by ``test_ecc_gather_race``, and the urgent check WR of CP21 by no test, so the queue unit test with inline ECC is the only test that reaches CP21.
+The cover point of the left-out write in CP20 also counts a write of the group that is still pinned by an earlier forward. In ``test_ecc_gather_race`` (seed 1) it counts 2 while the ECC command check sees no write left out at the PHY, so the left-out write is shown at the top level by ``test_ecc_left_out_again``, in which the command check sees 13. ``test_ecc_urgent_check_wr`` reaches CP21 in each of its five urgent rounds.
 
 Coverage
 --------

@@ -18,14 +18,12 @@ CACHE_LINES = 16
 PIECE_WORDS = ecc.WORDS_PER_PIECE
 ALL_WORDS = (1 << PIECE_WORDS) - 1
 
-# A piece offered to the arbiter in the cycle after its address handshake (or its last W beat)
-# reaches insertion stage 2 two cycles after the grant, and a check WR chosen in that cycle
-# is on the PHY slots one cycle later. The idle read's ACT, 3 cycles after the handshake,
-# leaves from the stage 1 cycle of the same pipeline.
+# A piece is granted at the earliest in the cycle after its address handshake (or its last W
+# beat) and reaches insertion stage 2 two cycles later, and a check WR chosen in that cycle is
+# on the PHY slots in the next.
 INSERTION_DELAY = 4
-# B can leave in the cycle after the grant of the burst's last piece, which is two cycles
-# before that piece's stage 2 and three before a check WR chosen then reaches the PHY.
-B_LEAD = 2
+# B leaves at the earliest in the cycle in which the burst's last piece is granted.
+B_LEAD = 3
 
 
 class EccCommandError(AssertionError):
@@ -106,7 +104,6 @@ class _WriteBurst:
     masks: list
     beats: int
     seen: int = 0
-    done: list = field(default_factory=list)
 
 
 class PortPieces:
@@ -267,7 +264,7 @@ class EccCommandCheck:
     piece, or write piece that writes a word in part (its fill), of the same location. The
     piece's address handshake, and for a write its last beat in the piece, must be at least
     INSERTION_DELAY cycles before the check WR, and its first R beat, or the B of its burst
-    less B_LEAD, must not be before the check WR. Which write the piece met, and whether it
+    plus B_LEAD, must not be before the check WR. Which write the piece met, and whether it
     was in insertion in exactly that cycle rather than within those bounds, cannot be seen.
     A write left out of two check WRs of its group in a row fails.
 
@@ -291,6 +288,7 @@ class EccCommandCheck:
         self.carried = {}
         self.data_reads = []
         self.left_outs = []
+        self.left_out_leads = []
         self.ports = None
         self._open_row = {}
         self._wr_queue = []
@@ -501,6 +499,7 @@ class EccCommandCheck:
                 best = min(choices, key=lambda piece: (piece.last is None,
                                                        piece.last or 0, piece.ready))
                 used.add(id(best))
+                self.left_out_leads.append(cas.cycle - best.ready)
                 continue
             near = [str(piece) for piece in found.get(key, [])][-3:]
             seen = "; ".join(near) if near else "none"
@@ -538,4 +537,7 @@ class EccCommandCheck:
             shown = "\n".join(errors[:6])
             raise EccCommandError(f"{len(errors)} inline ECC command rule(s) broken:\n"
                                   f"{shown}")
-        return dict(self.stats)
+        figures = dict(self.stats)
+        if self.left_out_leads:
+            figures["left_out_lead_min"] = min(self.left_out_leads)
+        return figures

@@ -692,16 +692,16 @@ class EccProgress(ProgressTest, EccTest):
 @pyuvm.test()
 class EccUrgentCheckWr(ProgressTest, EccTest):
     """A stream of row-hit reads from port 1 keeps read mode while a whole write W to an ECC
-    group waits until it is urgent (age cap 128). A second whole write W2 to another piece
-    of the group follows from port 0 some cycles later, so that it is queued and young when
-    W's data WR issues. W is urgent, so its check WR must not wait for W2's data WR, and at
-    least one round must show this at the ports: W's check WR issues more than the age cap
-    after W's B, W2's B comes at least 3 cycles before it (so W2 is queued) and W2's data
-    WR after it. Then, with the reads stopped, pairs of whole writes to one group arrive
-    together from both ports. Neither is urgent, so a pair whose B handshakes both come at
-    least 3 cycles before its first data WR must share one check WR. Every write is held
-    to the bound with B_E and the consistency check compares the written pieces with the
-    reference model."""
+    group waits until it is urgent (age cap 128). A second whole write W2 to another piece of
+    the group follows from port 0 some cycles later, so that it is queued and young when W's
+    data WR issues. W is urgent, so its check WR must not wait for W2's data WR, and at
+    least one round must show this at the ports: W's check WR issues at least the age cap
+    plus 4 cycles after W's B, W2's B comes at least 4 cycles before it (so W2 is queued)
+    and W2's data WR after it. Then, with the reads stopped, pairs of whole writes to one
+    group arrive together from both ports. Neither is urgent, so a pair whose B handshakes
+    both come at least 4 cycles before its first data WR must share one check WR. Every
+    write is held to the bound with B_E and the consistency check compares the written
+    pieces with the reference model."""
 
     preset_codes = True
     stall_limit = 8000
@@ -775,9 +775,10 @@ class EccUrgentCheckWr(ProgressTest, EccTest):
             b_second = answered[0][-1]
             b_first = answered[0][-2]
             ((data, check), (data2, check2)), _ = await self.carried(pair, answered, (0, 0))
-            urgent = check - 1 > b_first + self.age_cap + self.audit.pause_overlap(
+            # W entered the queue at most 2 cycles after its B
+            urgent = check >= b_first + self.age_cap + 4 + self.audit.pause_overlap(
                 b_first, check)
-            queued = b_second <= check - 3
+            queued = b_second <= check - 4
             self.logger.info(f"delay {delay}: W data WR {data}, check WR {check} (B "
                              f"{b_first}), W2 data WR {data2}, check WR {check2} (B "
                              f"{b_second}), urgent {urgent}, W2 queued {queued}")
@@ -801,7 +802,7 @@ class EccUrgentCheckWr(ProgressTest, EccTest):
             first = min(data for data, _ in cycles)
             together = cycles[0][1] == cycles[1][1]
             self.logger.info(f"pair {index}: (data WR, check WR) {cycles}, B {answers}")
-            if max(answers) <= first - 3:
+            if max(answers) <= first - 4:
                 judged += 1
                 assert together, f"pair {index}: both writes queued before the first data " \
                                  f"WR and neither urgent, but check WRs {cycles}"
@@ -813,6 +814,39 @@ class EccUrgentCheckWr(ProgressTest, EccTest):
         self.logger.info(f"urgent check WRs shown at delays {shown}, {shared} of "
                          f"{self.pairs} pairs shared one check WR, B_E {bound}: {figures}")
         assert figures["tracked_writes"] == 2 * (len(self.delays) + self.pairs), figures
+
+
+@pyuvm.test()
+class EccLeftOutAgain(EccTest):
+    """One burst from port 0 writes the eight pieces of an ECC group whole, and writes to
+    four of those pieces follow it at once, so they wait for the burst's check WR and then
+    take a check WR of their own. 0 to 62 cycles after the burst, port 1 reads the first
+    piece 60 times back to back, and each read can pin that piece's write for a forward. A
+    check WR may leave a write out only in the cycle of such a pin, and the next check WR of
+    the group must carry it, which the ECC command check enforces. A fresh group is used for
+    every delay, and the reference model checks every read."""
+
+    delays = range(0, 64, 2)
+    polls = 60
+    rewrites = 4
+
+    async def body(self):
+        env = self.env
+        check = env.ecc_checks[0]
+        for index, delay in enumerate(self.delays):
+            bank, group = index % 16, (index // 16) % 7
+            pieces = [self.address(0, bank, 0, 8 * group + k) for k in range(8)]
+            writes = env.launch({0: [write_item(self.rng, piece_ax(pieces[0], 0, 8))]
+                                 + [write_item(self.rng, piece_ax(target, 0))
+                                    for target in pieces[1:1 + self.rewrites]]})
+            await env.clocks(delay)
+            polls = env.launch({1: [read_item(piece_ax(pieces[0], 1))
+                                    for _ in range(self.polls)]})
+            for task in writes + polls:
+                await task
+            await self.written()
+        self.logger.info(f"writes left out: {check.stats['left_out']}")
+        assert check.stats["left_out"], "no check WR left a write out"
 
 
 @pyuvm.test()

@@ -110,6 +110,10 @@ def test_ecc_progress():
     run_top("EccProgress", "small", "ecc_flow_tests")
 
 
+def test_ecc_left_out_again():
+    run_top("EccLeftOutAgain", "small", "ecc_flow_tests")
+
+
 def test_ecc_urgent_check_wr():
     run_top("EccUrgentCheckWr", "small", "ecc_flow_tests")
 
