@@ -614,7 +614,7 @@ The tests must reach each of these. The queue unit test also asserts that it hit
      - A write waiting for its fill, a fill returned and merged into its write, and a merged word poisoned by a failed fill
      - merge unit test (all but the first), queue unit test with fills (the first), ``test_ecc_partial_writes``, ``test_ecc_poison_chain``, ``test_ecc_fill_errors`` (each all four)
 
-The cover point of the left-out write in CP20 also counts a write of the group that is still pinned by an earlier forward. In ``test_ecc_gather_race`` (seed 1) it counts 2 while the ECC command check sees no write left out at the PHY, so the left-out write is shown at the top level by ``test_ecc_left_out_again``, in which the command check sees 13. ``test_ecc_urgent_check_wr`` reaches CP21 in each of its five urgent rounds.
+The cover point of the left-out write in CP20 also counts a write of the group that is still pinned by an earlier forward. In ``test_ecc_gather_race`` (seed 1) it counts 2 while the ECC command check sees no write left out at the PHY, so the left-out write is shown at the top level by ``test_ecc_left_out_again``, in which the command check sees 13. ``test_ecc_urgent_check_wr`` reaches CP21 in each of its five urgent rounds, and ``test_ecc_left_out_again`` also counts it.
 
 Coverage
 --------
