@@ -191,6 +191,9 @@ The lines below are those of Known issues that inline ECC adds or that its tests
    * - K95
      - weakness
      - A read whose cache line is replaced before its data RD issues a second check RD, which ``B_E`` does not count
+   * - K96
+     - expected failure
+     - A write pinned or held by insertion can be left out of two check WRs of its group in a row, where the specification has the next check WR carry it. The data and check bytes stay correct
 
 K93 also lists these limits of the design:
 
