@@ -139,7 +139,7 @@ Scheduler
 
 The scheduler is a two-stage pipeline. Stage 1 registers ready vectors from registered state: each entry's valid, eligible and row-hit bits, and the timing engine's bit for its command two cycles ahead. Stage 2 masks them with the commands on the slots in the current cycle (the entry just issued, its bank, every ACT candidate after an ACT or refresh, every CAS candidate after a CAS, and the bank of a PRE), picks the oldest ready entry through the age matrix and loads the slots. Every timing value is at least two cycles, so the one-cycle mask is exact.
 
-The candidate masks and the maintenance and fast-path grants of stage 2 wait for no pick. Urgent entries are ranked ahead of the others by a matrix formed from the registered urgent bits and the age matrix, so the pick is one search over the candidates. A sequencer request keeps every other command off the slots from the cycle it is raised until it is granted. ACTs are barred anyway while a sequence runs, and a switch drains or holds the queues first. A per-bank maintenance command (PRE or REFPB) waits while stage 1 registered a CAS candidate in its bank, and a PRE also while stage 1 registered an ACT candidate there, so the candidates need no mask from the maintenance timing check. A refresh never shares a cycle with an ACT. The refresh engine chooses between PRE and REFPB from the open banks of its cycle, so an ACT placed by stage 2 in that cycle can open the bank of an urgent REFPB under its hold. Stage 2 then closes that bank with a PRE of its own, because the hold keeps every CAS and PRE of the queues out of it and the REFPB would otherwise wait on the open bank. The fast-path ACT is taken only when stage 1 registered no ACT candidate, so the fast path and the maintenance grant are decided from registered state and the timing check alone.
+The candidate masks and the maintenance and fast-path grants of stage 2 wait for no pick. Urgent entries are ranked ahead of the others by a matrix formed from the registered urgent bits and the age matrix, so the pick is one search over the candidates. A sequencer request keeps every other command off the slots from the cycle it is raised until it is granted. ACTs are barred anyway while a sequence runs, and a switch drains or holds the queues first. An initialization sequence also bars the PREs of stage 1 (``pre_hold_i``, from the sequencer's ``init_own_o``), because no command may meet the PHY initialization handshake, and the timing engine marks every bank closed while ``phy_init_start_o`` is high, because the handshake resets the device. A per-bank maintenance command (PRE or REFPB) waits while stage 1 registered a CAS candidate in its bank, and a PRE also while stage 1 registered an ACT candidate there, so the candidates need no mask from the maintenance timing check. A refresh never shares a cycle with an ACT. The refresh engine chooses between PRE and REFPB from the open banks of its cycle, so an ACT placed by stage 2 in that cycle can open the bank of an urgent REFPB under its hold. Stage 2 then closes that bank with a PRE of its own, because the hold keeps every CAS and PRE of the queues out of it and the REFPB would otherwise wait on the open bank. The fast-path ACT is taken only when stage 1 registered no ACT candidate, so the fast path and the maintenance grant are decided from registered state and the timing check alone.
 
 At most one CAS and up to two commands issue per cycle. The CAS comes from the queue of the current mode, urgent entries first, then row hits, then age. A slot without a CAS carries a second row command. Sequencer commands come before maintenance commands, and maintenance commands before row commands. The hits that bar a conflict PRE are taken per bank from the ACT mode's queue.
 

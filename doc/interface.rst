@@ -537,6 +537,8 @@ Initialization
 
 The initialization sequence raises ``phy_init_start_o`` and holds it until ``phy_init_done_i`` is high. It then drops the start, and the PHY drops done in response. No command is issued between the start and the done. While the start is high, ``phy_freq_point_o`` and ``phy_freq_ratio_o`` are stable and give the point and ratio at which the PHY initializes. They are point 0 and the ratio of the active set, because every initialization runs at point 0, also one requested after a drain to the configuration state.
 
+The handshake returns the device to its power-up state, so every bank is closed after it, also when a drain to the configuration state left rows open. From the first cycle of an initialization sequence to its end the page policy issues no PRE, just as no ACT is issued, so a row that the drain left open stays open until the handshake closes it.
+
 Operating points
 ----------------
 

@@ -55,9 +55,6 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K85
      - ``test_dr19_held_switch_short_window``
      - Weakness of the specification. With ``UPD_WINDOW`` of 128 cycles, shorter than tRFCab, the acknowledge after a repayment REFAB cannot come within the window that the specification starts when the debt falls below the limit, because the acknowledge also waits for the REFAB to complete. The assertion ``upd_window_a`` stops the test. The specification gives ``UPD_WINDOW`` no lower limit.
-   * - K94
-     - ``test_ecc_zero_fill_again``
-     - Command during the PHY initialization handshake. A drain to the configuration state does not close the open banks, and the scheduler's page-policy PREs are not held while the initialization sequence waits for ``phy_init_done_i``, as its ACTs are. When ``CTRL.INIT`` follows the drain before the page policy has closed every bank, a PRE issues between the PHY initialization start and done, which the specification forbids and the device model rejects. After a zero fill the adaptive page timeout stands at its maximum, so the test, a drain and a new initialization right after the fill, meets it in its first cycles. The timing engine also keeps those banks open across the handshake, which returns the device to its power-up state. The case is not specific to inline ECC.
 
 Weaknesses
 ----------

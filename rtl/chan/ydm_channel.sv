@@ -205,6 +205,7 @@ module ydm_channel
   power_e                    power;
   logic                      upd_hold;
   logic                      seq_bus_own;
+  logic                      seq_init_own;
   logic                      refresh_quiet;
   logic                      refresh_open;
   logic                      pd_wait;
@@ -501,6 +502,7 @@ module ydm_channel
     .upd_hold_i     (upd_hold),
     .upd_prea_i     (upd_prea),
     .stop_i         (traffic_stop),
+    .pre_hold_i     (seq_init_own),
     .refresh_debt_i (refresh_debt),
     .refresh_cfg_i  (cfg_i.refresh),
     .rd_pick_valid_o(rd_pick_valid),
@@ -524,6 +526,7 @@ module ydm_channel
     .power_i     (power),
     .seq_busy_i  (seq_bus_own),
     .upd_hold_i  (upd_hold),
+    .init_i      (phy_init_start_o),
     .act_rdy_o   (act_rdy),
     .rd_rdy_o    (rd_rdy),
     .wr_rdy_o    (wr_rdy),
@@ -584,6 +587,7 @@ module ydm_channel
     .join_release_i  (join_release_i),
     .busy_o          (seq_busy),
     .bus_own_o       (seq_bus_own),
+    .init_own_o      (seq_init_own),
     .join_o          (seq_join_o),
     .refresh_open_o  (refresh_open),
     .chan_idle_i     (chan_idle),

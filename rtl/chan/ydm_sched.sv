@@ -66,6 +66,7 @@ module ydm_sched
     input logic upd_hold_i,
     input logic upd_prea_i,
     input logic stop_i,
+    input logic pre_hold_i,
     // the refresh debt and settings give the repayment after a hold, for the checks only
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [7:0] refresh_debt_i,
@@ -274,7 +275,9 @@ module ydm_sched
       current_has = act_write ? wr_has[b] : rd_has[b];
       chosen_hit = (act_write == current_has) ? wr_hit_bank[b] : rd_hit_bank[b];
       chosen_miss = (act_write == current_has) ? wr_miss_bank[b] : rd_miss_bank[b];
-      can_close = bank_open_i[b] && pre_rdy_i[b] && !bank_block_i[b];
+      // The PHY initialization handshake resets the device, and no command may meet it, so an
+      // initialization sequence holds the precharges as the timing engine holds its activates.
+      can_close = bank_open_i[b] && pre_rdy_i[b] && !bank_block_i[b] && !pre_hold_i;
       // only the oldest urgent miss closes a row out of turn, a kept row included
       pre_urgent_d[b] = can_close && oldest_miss_bank[b];
       pre_conflict_d[b] = can_close && chosen_miss && !chosen_hit && !fresh_q[b] &&

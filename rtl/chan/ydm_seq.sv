@@ -21,6 +21,7 @@ module ydm_seq
     input logic join_release_i,
     output logic busy_o,
     output logic bus_own_o,
+    output logic init_own_o,
     output logic join_o,
     output logic refresh_open_o,
     input logic chan_idle_i,
@@ -427,6 +428,7 @@ module ydm_seq
 
   // outputs
   assign bus_own_o = running && !(exec && ((op == OP_DRAIN) || (op == OP_HOLD)));
+  assign init_own_o = bus_own_o && (entry_q == SEQ_INIT);
   assign busy_o = running || pend_valid_q;
   assign join_o = exec && (op == OP_JOIN);
   // refreshes that fall due go on while a switch waits at the join or to raise its request

@@ -18,6 +18,7 @@ module ydm_timing_bank
     input  logic                     prea_i,
     input  logic                     refpb_i,
     input  logic                     refab_i,
+    input  logic                     init_i,
     output logic                     open_o,
     output logic         [ROW_W-1:0] row_o,
     output logic                     act_ok_o,
@@ -43,7 +44,7 @@ module ydm_timing_bank
 
   assign close = pre_i || prea_i;
 
-  // open row
+  // open row, closed by the device reset of a phy initialization too
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q <= 1'b0;
@@ -51,7 +52,7 @@ module ydm_timing_bank
     end else if (act_i) begin
       open_q <= 1'b1;
       row_q  <= act_row_i;
-    end else if (close) begin
+    end else if (close || init_i) begin
       open_q <= 1'b0;
     end
   end
@@ -162,5 +163,6 @@ module ydm_timing_bank
 
   // checks
   `YDM_ASSERT(one_row_command_a, $onehot0({act_i, close, refpb_i || refab_i}))
+  `YDM_ASSERT(no_activate_in_init_a, init_i |-> !act_i)
 
 endmodule

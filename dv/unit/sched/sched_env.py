@@ -402,6 +402,8 @@ class Harness:
         self.drain = 0
         self.upd_hold = 0
         self.seq_busy = 0
+        self.pre_hold = 0
+        self.init = 0
         self.power = PWR_ACTIVE
         self.bank_block = 0
         self.maint = None
@@ -473,8 +475,8 @@ class Harness:
                      "wr_cas_block_i", "wr_check_i", "rd_count_i", "wr_count_i", "fast_valid_i",
                      "fast_addr_i", "bank_block_i", "maint_req_i", "maint_cmd_i",
                      "maint_urgent_i", "seq_cmd_req_i", "seq_cmd_i", "hold_i", "drain_i",
-                     "upd_hold_i", "seq_busy_i", "power_i", "ecc_en_i", "rd_checked_i",
-                     "rd_ecc_line_i", "rd_own_check_i", "rd_need_i"):
+                     "upd_hold_i", "seq_busy_i", "pre_hold_i", "init_i", "power_i", "ecc_en_i",
+                     "rd_checked_i", "rd_ecc_line_i", "rd_own_check_i", "rd_need_i"):
             getattr(dut, name).value = 0
 
     # traffic
@@ -593,6 +595,8 @@ class Harness:
         dut.drain_i.value = self.drain
         dut.upd_hold_i.value = self.upd_hold
         dut.seq_busy_i.value = self.seq_busy
+        dut.pre_hold_i.value = self.pre_hold
+        dut.init_i.value = self.init
         dut.power_i.value = self.power
 
     def fail(self, text):
@@ -774,6 +778,12 @@ class Harness:
                 hook(self, "seq")
         self.upd_prev = self.upd_hold
         self.hold_prev = self.hold
+
+        # the PHY initialization handshake returns the device to its power-up state
+        if self.init:
+            self.open = [False] * NUM_BANKS
+            self.kept = [False] * NUM_BANKS
+            self.checker.open = [False] * NUM_BANKS
 
         # row-hit bits follow this cycle's commands
         for queue in (self.rdq, self.wrq):

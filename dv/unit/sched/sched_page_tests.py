@@ -197,3 +197,40 @@ async def page_limits_equal_or_crossed(dut):
         await check_close(h, bank, act, [rd], model.get(bank), what + ", after a conflict")
         bank = (bank + 3) % 16
     h.assert_clean()
+
+
+@cocotb.test()
+async def page_close_held_through_init(dut):
+    """A row still open when an initialization sequence takes the bus gets no PRE from the page
+    policy before or during the PHY handshake. The handshake closes every bank, so no PRE
+    follows it either, and the next read to the old row opens it again."""
+    h = Harness(dut, seed=304)
+    model = PageModel(h.sched)
+    await h.start(watchdog_cycles=3000)
+    bank, row = 6, 3
+    act, rd = await open_row(h, bank, row)
+    quiet = model.get(bank) + h.tset["t_ras"] + 4 * CLOSE_LAG
+
+    # the sequence owns the bus, well past the bank's timeout
+    h.seq_busy = 1
+    h.pre_hold = 1
+    await h.run(quiet)
+    assert not commands_since(h, rd + 1, bank, ("PRE",)), "PRE while initialization holds it"
+    assert (int(dut.bank_open_o.value) >> bank) & 1, "bank closed before the handshake"
+
+    # handshake
+    h.init = 1
+    await h.run(6)
+    h.init = 0
+    await h.run(4)
+    assert not (int(dut.bank_open_o.value) >> bank) & 1, "bank open after the handshake"
+
+    # sequence ends
+    h.seq_busy = 0
+    h.pre_hold = 0
+    await h.run(quiet)
+    closes = commands_since(h, rd + 1, bank, ("PRE", "PREA"))
+    assert not closes, f"{closes} after the handshake closed bank {bank}"
+    again, _ = await open_row(h, bank, row)
+    assert again > act
+    h.assert_clean()

@@ -133,6 +133,7 @@ class Bench:
         for c in range(NUM_CHANNELS):
             row = dict(
                 busy=self.field("busy_o", c), own=self.field("bus_own_o", c),
+                init_own=self.field("init_own_o", c),
                 join=self.field("join_o", c), open=self.field("refresh_open_o", c),
                 cmd_req=self.field("cmd_req_o", c),
                 cmd=self.field("cmd_o", c, 4), addr=self.field("cmd_mr_addr_o", c, 8),
@@ -314,6 +315,9 @@ class Bench:
                 for t in range(exec_cycle, e + 1):
                     assert trace[t]["open"] == int(t in open_cycles), \
                         f"{label}: refresh window {trace[t]['open']} at {t}"
+                    # precharges are held while an initialization owns the bus
+                    assert trace[t]["init_own"] == int(trace[t]["own"] and entry == SEQ_INIT), \
+                        f"{label}: initialization ownership {trace[t]['init_own']} at {t}"
                 return e
             else:
                 end = e + wait
