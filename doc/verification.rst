@@ -117,7 +117,7 @@ The hardest units have testbenches of their own, each with an independent Python
      - Insertion-table model, in-order specification memory and device memory, consistency check every 7 cycles. With ECC on, directed cases only (``txq_ecc_tests.py``): the DR25 and DR27 sequences, a check WR chosen while a forward copies from a write that it carries, the check WR wait rule and the payload room
    * - Scheduler and timing engine
      - ``dv/unit/sched``
-     - Queue stand-in, an independent device timing checker and a per-bank model of the adaptive page timeout. The stand-in can hold check-pending writes, whose check WR must reach column ``56 + (c >> 3)`` with the check bit of its ECC slot. With inline ECC on, the stand-in also keeps the reads' check-ready bits and plays the cache, and every RD's kind, column and ECC fields are checked against it
+     - Queue stand-in, an independent device timing checker and a per-bank model of the adaptive page timeout. The stand-in can hold check-pending writes, whose check WR must reach column ``56 + (c >> 3)`` with the check bit of its ECC slot. With inline ECC on, the stand-in also keeps the reads' check-ready bits and plays the cache, and every RD's kind, column and ECC fields are checked against it. The bank model closes every bank at the PHY initialization start, and a directed case holds a row open through an initialization sequence, which must issue no PRE to it before, during or after the handshake
    * - Channel data path
      - ``dv/unit/datapath``
      - Cycle model of the PHY interface, write data path and return buffer, and of the arbiter
@@ -126,7 +126,7 @@ The hardest units have testbenches of their own, each with an independent Python
      - Debt, rounds and per-bank refresh age, no credit before initialization, pull-in up to the limit after it, the hold for an idle read on its way in, temperature data taken only from the latest temperature read, the urgent threshold, and urgent refreshes granted only in the last cycle that the specification allows with the debt held to the postpone limit in every cycle
    * - Sequencer and coordinator
      - ``dv/unit/seq``
-     - Microcode walker with a PHY handshake model, which also checks the point and ratio presented with the PHY initialization start
+     - Microcode walker with a PHY handshake model, which also checks the point and ratio presented with the PHY initialization start, and that the precharge hold follows bus ownership in initialization sequences only
    * - Registers and counters
      - ``dv/unit/regs``
      - Register file model built from the register map
