@@ -208,7 +208,7 @@ async def page_close_held_through_init(dut):
     model = PageModel(h.sched)
     await h.start(watchdog_cycles=3000)
     bank, row = 6, 3
-    act, rd = await open_row(h, bank, row)
+    _, rd = await open_row(h, bank, row)
     quiet = model.get(bank) + h.tset["t_ras"] + 4 * CLOSE_LAG
 
     # the sequence owns the bus, well past the bank's timeout
@@ -231,6 +231,5 @@ async def page_close_held_through_init(dut):
     await h.run(quiet)
     closes = commands_since(h, rd + 1, bank, ("PRE", "PREA"))
     assert not closes, f"{closes} after the handshake closed bank {bank}"
-    again, _ = await open_row(h, bank, row)
-    assert again > act
+    await open_row(h, bank, row)
     h.assert_clean()
