@@ -127,7 +127,7 @@ The counters, the log and the interrupt bit are updated within 8 cycles of the l
 Measured results
 ~~~~~~~~~~~~~~~~
 
-The traffic figures were measured with ``ECC_EN`` set on the large build at point 0, at ``5b70a6e``, before partial words were built. Each is taken over 3,000 cycles from the counters, and the devices start with valid check bytes everywhere and no zero fill runs. Utilization counts check CASes as busy cycles, and under random traffic they take about half of the busy cycles. No target is set for these figures.
+The traffic figures were measured with ``ECC_EN`` set on the large build at point 0, at ``8658f0d``. Each is taken over 3,000 cycles from the counters, and the devices start with valid check bytes everywhere and no zero fill runs. Utilization counts check CASes as busy cycles, and under random traffic they take about half of the busy cycles. No target is set for these figures.
 
 .. list-table::
    :header-rows: 1
@@ -152,9 +152,9 @@ The traffic figures were measured with ``ECC_EN`` set on the large build at poin
      - ``make test``
      - ``test_ecc_sequential_stream``
    * - Six ports, uniform random 64-byte accesses, two reads per write
-     - 65.6% to 80.9% per channel
-     - 0.995 to 1.006
-     - 1.000 to 1.005
+     - 78.4% to 86.0% per channel
+     - 0.998 to 1.008
+     - 0.996 to 1.000
      - ``make test``
      - ``test_ecc_random_traffic``
 

@@ -431,7 +431,7 @@ Figures measured by the tests below on the stated build, with the seeds of the s
      - large
      - Data-bus utilization (check CASes included) and check CASes per data CAS of each channel under six ports of uniform random accesses, two reads per write, over 3,000 cycles
      - none stated, reported only
-     - 65.6% to 80.9%, 0.995 to 1.006 check RDs per data RD and 1.000 to 1.005 check WRs per data WR
+     - 78.4% to 86.0%, 0.998 to 1.008 check RDs per data RD and 0.996 to 1.000 check WRs per data WR (at ``8658f0d``)
    * - ``test_ecc_irq_timing``
      - small
      - Last cycle of read data of an uncorrectable piece's data RD to the rise of ``irq_o``

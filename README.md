@@ -88,13 +88,13 @@ Every target was measured on the large build with inline ECC off, in the test na
 
 ### Inline ECC traffic
 
-No target is set for these figures. They were measured with `ECC_EN` set on the large build at point 0, on the RTL of `5b70a6e`, over windows of 3,000 cycles, from the counters (`BUSY` over `CYCLES`, and the check CASes per data CAS as the interface specification's "Commands at the PHY" defines them). The devices start with a valid code everywhere, so no zero fill runs. Utilization counts the check CASes as busy cycles.
+No target is set for these figures. They were measured with `ECC_EN` set on the large build at point 0, on the RTL of `8658f0d`, over windows of 3,000 cycles, from the counters (`BUSY` over `CYCLES`, and the check CASes per data CAS as the interface specification's "Commands at the PHY" defines them). The devices start with a valid code everywhere, so no zero fill runs. Utilization counts the check CASes as busy cycles.
 
 | traffic | data-bus utilization | check RDs per data RD | check WRs per data WR | make target | test |
 |---|---|---|---|---|---|
 | sequential 64-byte reads, one port, one channel, refresh running | 100% | 0.124 | | `make test` | `test_ecc_sequential_stream` |
 | sequential 64-byte writes, one port, one channel, refresh running | 100% | | 0.126 | `make test` | `test_ecc_sequential_stream` |
-| six ports, uniform random 64-byte accesses, two reads per write | 65.6% to 80.9% per channel | 0.995 to 1.006 | 1.000 to 1.005 | `make test` | `test_ecc_random_traffic` |
+| six ports, uniform random 64-byte accesses, two reads per write | 78.4% to 86.0% per channel | 0.998 to 1.008 | 0.996 to 1.000 | `make test` | `test_ecc_random_traffic` |
 
 ### Timing at the slow corner
 
