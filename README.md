@@ -128,11 +128,11 @@ At `919a65c`, the RTL of release 1.0, the channel and the assembled large build 
 | port arbiter | `NUM_PORTS` 6 | 4,520 | 1,901.4 | +147.2 / +727.1 ps | +85.8 / +43.1 ps | 0 | `make pnr-port_arb` | `30afddc` |
 | timing engine | defaults | 14,062 | 5,016 | +367.7 / +836.8 ps | +42.0 / +34.8 ps | 0 | `make pnr-timing` | `48bbc81` |
 | PHY interface | none | 9,367 | 3,075.6 | +540.1 / +944.3 ps | +55.9 / +31.5 ps | 0 | `make pnr-phy_if` | `bf51faf` |
-| read return path | defaults, eight `fakeregfile_64x64` macros | 3,055 | 8,742.4 | +550.3 / +909.6 ps | +62.1 / +43.9 ps | 0 | `make pnr-rdret` | `e7a4d9f` |
-| R sequencer | `NUM_CHANNELS` 4 | 9,770 | 3,693.8 | +552.9 / +1,071.2 ps | +49.0 / +37.7 ps | 0 | `make pnr-port_rseq` | `88f1295` |
-| queues at reduced depths | `RDQ_DEPTH` 16, `WRQ_DEPTH` 12 | 20,956 | 8,787.9 | +531.5 / +1,080.0 ps | +62.2 / +36.8 ps | 0 | `make pnr-txq_reduced` | `919a65c` |
+| read return path | defaults, eight `fakeregfile_64x64` macros | 4,452 | 9,405.9 | +519.0 / +884.8 ps | +66.5 / +46.5 ps | 0 | `make pnr-rdret` | `f1bcf95` |
+| R sequencer | `NUM_CHANNELS` 4 | 9,796 | 3,697.1 | +492.6 / +1,078.1 ps | +45.0 / +37.8 ps | 0 | `make pnr-port_rseq` | `f1bcf95` |
+| queues at reduced depths | `RDQ_DEPTH` 16, `WRQ_DEPTH` 12 | 25,428 | 10,488.0 | +400.4 / +1,026.0 ps | +62.6 / +36.8 ps | 0 | `make pnr-txq_reduced` | `c3cb168` |
 | scheduler at reduced depths | `RDQ_DEPTH` 16, `WRQ_DEPTH` 12 | 20,529 | 6,710.5 | +108.8 / +721.5 ps | +35.0 / +34.8 ps | 0 | `make pnr-sched_reduced` | `919a65c` |
-| registers | `NUM_CHANNELS` 4, `NUM_PORTS` 6, `RDQ_DEPTH` 64, `WRQ_DEPTH` 48 | 24,666 | 9,048.0 | +666.7 / +1,138.6 ps | +50.8 / +37.7 ps | 0 | `make pnr-regs` | `919a65c` |
+| registers | `NUM_CHANNELS` 4, `NUM_PORTS` 6, `RDQ_DEPTH` 64, `WRQ_DEPTH` 48 | 26,361 | 9,669.6 | +623.8 / +1,121.3 ps | +52.7 / +38.3 ps | 0 | `make pnr-regs` | `f1bcf95` |
 | write data path | defaults, nine `fakeregfile_64x64` and thirteen `fakeregfile_32x46` macros | 23,230 | 15,641.0 | +399.1 / +845.3 ps | +60.0 / +8.7 ps | 0 | `make pnr-wrdata` | `32c2669` |
 | tag table | `PORT_INDEX` 0, `NUM_CHANNELS` 4 | 26,563 | 10,377.7 | +26.7 / +703.8 ps | +60.7 / +36.5 ps | 0 | `make pnr-port_tags` | `209cfdf` |
 | ECC cache | defaults (`MAX_READS` 64) | 53,437 | 18,239.6 | +450.7 / +891.0 ps | +81.5 / +36.4 ps | 0 | `make pnr-ecc_cache` | `209cfdf` |
