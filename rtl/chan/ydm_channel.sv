@@ -153,7 +153,16 @@ module ydm_channel
   logic [RDQ_DEPTH-1:0]                     rd_own_check;
   logic [RDQ_DEPTH-1:0][ECC_WORDS-1:0]      rd_need;
 
-  assign ecc_en = cfg_i.map.ecc_en;
+  // The enable is a static setting that reaches most of the channel, so the channel keeps its
+  // own copy. A single flop in the register block driving every channel and port did not meet
+  // the clock in the assembled build.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_en <= 1'b0;
+    end else begin
+      ecc_en <= cfg_i.map.ecc_en;
+    end
+  end
 
   // insertion into the write data buffer
   logic                      ins_s1_valid;
