@@ -165,6 +165,11 @@ With ECC off
 
 With ``ECC_EN`` clear every added stage is bypassed, and every command, response and cycle at the AXI ports and the PHY interface is that of release 1.0. The target tests run with ECC off. Run again on the RTL of ``b8aa2a0``, they gave every target figure of release 1.0 (Measured results) unchanged, the misses of K32 and K84 included, with one correction. The switch after self-refresh with a pay-down REFAB at the end of the drain takes 213 cycles, at ``42d2d5a`` as at ``b8aa2a0``, and not the 223 cycles given for release 1.0, which were recorded at ``6d83d6a`` before the release. The ECC logic is present in the netlist whether or not it is used, so the synthesis, layout and gate-level figures of release 1.0 do not carry over.
 
+Fixed from release 1.0
+~~~~~~~~~~~~~~~~~~~~~~
+
+After a drain to the configuration state, a page-policy PRE could issue between ``phy_init_start_o`` and ``phy_init_done_i`` of a following ``CTRL.INIT``, and the timing engine kept the drained banks open across the handshake, which resets the devices. ``test_ecc_zero_fill_again`` found it with ECC on, but the fault does not depend on ECC. PREs are now held from the start of an initialization sequence to its end, and every bank is taken as closed after the handshake (Interface specification, "Initialization").
+
 Verification
 ~~~~~~~~~~~~
 
@@ -185,9 +190,6 @@ The lines below are those of Known issues that inline ECC adds or that its tests
    * - K93
      - missing feature
      - Inline ECC is built but not closed. ``test_ecc_refresh_limit`` is an expected failure, ``make formal`` checks the queue hazard rules with ECC on only to a bounded depth of 12 cycles, the channel with ECC did not meet 480 MHz in its last synthesis, and ``make synth``, the layout of the changed units and ``make gls`` with ECC on are still to be run
-   * - K94
-     - expected failure
-     - After a drain to the configuration state, a page-policy PRE can issue during the PHY initialization handshake. This is a fault of release 1.0 that ``test_ecc_zero_fill_again`` found
    * - K95
      - weakness
      - A read whose cache line is replaced before its data RD issues a second check RD, which ``B_E`` does not count

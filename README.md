@@ -125,7 +125,7 @@ At `919a65c`, the RTL of release 1.0, the channel and the assembled large build 
 | sequencer | `CHANNEL_INDEX` 0 | 5,703 | 6,404.5 | +865.1 / +1,075.5 ps | +90.9 / +40.9 ps | 0 | `make pnr-seq` | `90a40bd` |
 | W staging | defaults | 14,571 | 5,050.1 | +531.4 / +1,128.7 ps | +50.7 / +38.9 ps | 0 | `make pnr-port_wstage` | `20c5357` |
 | burst splitter | defaults | 1,304 | 359.3 | +43.6 / +695.5 ps | +82.6 / +37.2 ps | 0 | `make pnr-port_split` | `95ad5f7` |
-| port arbiter | `NUM_PORTS` 6 | 4,520 | 1,901.4 | +147.2 / +727.1 ps | +85.8 / +43.1 ps | 0 | `make pnr-port_arb` | `30afddc` |
+| port arbiter | `NUM_PORTS` 6 | 6,765 | 2,662.3 | +51.9 / +700.2 ps | +87.4 / +39.1 ps | 0 | `make pnr-port_arb` | `f1bcf95` |
 | timing engine | defaults | 14,062 | 5,016 | +367.7 / +836.8 ps | +42.0 / +34.8 ps | 0 | `make pnr-timing` | `48bbc81` |
 | PHY interface | none | 9,367 | 3,075.6 | +540.1 / +944.3 ps | +55.9 / +31.5 ps | 0 | `make pnr-phy_if` | `bf51faf` |
 | read return path | defaults, eight `fakeregfile_64x64` macros | 4,452 | 9,405.9 | +519.0 / +884.8 ps | +66.5 / +46.5 ps | 0 | `make pnr-rdret` | `f1bcf95` |
