@@ -1329,6 +1329,54 @@ Both runs below used the fourth floorplan unchanged, with the tag table at 26,56
      - +26.7 / +703.8 ps
      - +60.7 / +36.5 ps
 
+Inline ECC changed the RTL of the reduced queues and scheduler, the read return path, the write data path, the PHY interface, the port arbiter, the R sequencer, the address map and the registers, and the hold of precharges through initialization changed the scheduler, the sequencer and the timing engine. These units were laid out again with their floorplans unchanged, up to three at once, with ``NUM_CORES`` 4 for the larger units and 2 for the smaller ones. Each was laid out at the revision given in the README, whose RTL of the unit is that of the current revision. The R sequencer's router was stopped by signal for about 20 minutes of its run while memory was short, and then went on. The passing runs went as below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Violations after each pass of detailed routing
+     - Detailed routing
+     - Router peak
+     - Hold buffers at clock tree synthesis
+   * - Read return path, ``f1bcf95``
+     - 1,844, 356, 231, 4, 0
+     - 24 min
+     - 5.7 GB
+     - 1
+   * - Registers, ``f1bcf95``
+     - 9,347, 1,354, 847, 32, 1, 0
+     - 59 min
+     - 11.4 GB
+     - 377
+   * - Queues at reduced depths, ``c3cb168``
+     - 7,821, 973, 581, 2, 1, 1, 0
+     - 39 min
+     - 10.6 GB
+     - 181
+   * - R sequencer, ``f1bcf95``
+     - 5,246, 1,095, 1,061, 54, 1, 1, 0
+     - 41 min
+     - 4.1 GB
+     - 0
+   * - Port arbiter, ``f1bcf95``
+     - 2,850, 505, 337, 2, 0
+     - 17 min
+     - 2.8 GB
+     - 0
+   * - Address map, ``f1bcf95``
+     - 611, 71, 43, 7, 4, 0
+     - 2 min
+     - 1.2 GB
+     - 0
+   * - Scheduler at reduced depths, ``8658f0d``
+     - 10,594, 2,723, 2,133, 99, 6, 5, 5, 0
+     - 47 min
+     - 8.1 GB
+     - 48
+
+The PHY interface now holds the ECC fields of its in-order FIFO and the check WR payload, and has 57,272 cells after synthesis where it had 9,367. At its unchanged floorplan (40%, 19,192.5 µm² core, pins on every track of four layers) clock tree synthesis added 3,629 hold buffers. Its router was killed by the kernel for lack of memory in both attempts, while other routers and the assembled synthesis ran beside it: 20% into its first pass with no violation counted yet at 12.6 GB, and 70% into its first pass with 4,224 violations at 14.2 GB (K4).
+
 A floorplan setting in ``syn/config.mk`` is not a make dependency, so a unit's layout steps must be cleaned before a changed setting takes effect. The SDC is a dependency of synthesis, so a change to it starts every unit's layout again from synthesis. The detailed router took 6.1 GB for the timing engine (14,062 cells), 11.0 GB for the tag table and 16.6 GB for the ECC cache, so two routers of the larger units do not fit in 24 GB beside other work. The router memory given is the router's own peak figure.
 
 Gate-level check

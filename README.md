@@ -120,7 +120,7 @@ At `919a65c`, the RTL of release 1.0, the channel and the assembled large build 
 | operating-point coordinator | `NUM_CHANNELS` 4, `NUM_PORTS` 6 | 97 | not recorded | +1,143.1 / +1,197.4 ps | +82.8 / +37.5 ps | 0 | `make pnr-opctl` | `9c405f0` |
 | counters | `RDQ_DEPTH` 64, `WRQ_DEPTH` 48 | 4,358 | not recorded | +1,277.1 / +1,503.6 ps | +48.8 / +37.0 ps | 0 | `make pnr-counters` | `9c405f0` |
 | refresh engine | none | 7,527 | 5,772.6 | +292.1 / +1,025.8 ps | +78.8 / +36.1 ps | 0 | `make pnr-refresh` | `a5e38ef` |
-| address map | `NUM_CHANNELS` 4 | 1,207 | 284.7 | +690.7 / +997.2 ps | +277.7 / +241.3 ps | 0 | `make pnr-addr_map` | `9c405f0` |
+| address map | `NUM_CHANNELS` 4 | 1,557 | 369.6 | +591.5 / +950.9 ps | +280.4 / +243.7 ps | 0 | `make pnr-addr_map` | `f1bcf95` |
 | B response FIFO | `DEPTH` 4 | 284 | 96.6 | +1,210.7 / +1,460.4 ps | +89.8 / +40.8 ps | 0 | `make pnr-port_bresp` | `9c405f0` |
 | sequencer | `CHANNEL_INDEX` 0 | 5,703 | 6,404.5 | +865.1 / +1,075.5 ps | +90.9 / +40.9 ps | 0 | `make pnr-seq` | `90a40bd` |
 | W staging | defaults | 14,571 | 5,050.1 | +531.4 / +1,128.7 ps | +50.7 / +38.9 ps | 0 | `make pnr-port_wstage` | `20c5357` |
@@ -131,7 +131,7 @@ At `919a65c`, the RTL of release 1.0, the channel and the assembled large build 
 | read return path | defaults, eight `fakeregfile_64x64` macros | 4,452 | 9,405.9 | +519.0 / +884.8 ps | +66.5 / +46.5 ps | 0 | `make pnr-rdret` | `f1bcf95` |
 | R sequencer | `NUM_CHANNELS` 4 | 9,796 | 3,697.1 | +492.6 / +1,078.1 ps | +45.0 / +37.8 ps | 0 | `make pnr-port_rseq` | `f1bcf95` |
 | queues at reduced depths | `RDQ_DEPTH` 16, `WRQ_DEPTH` 12 | 25,428 | 10,488.0 | +400.4 / +1,026.0 ps | +62.6 / +36.8 ps | 0 | `make pnr-txq_reduced` | `c3cb168` |
-| scheduler at reduced depths | `RDQ_DEPTH` 16, `WRQ_DEPTH` 12 | 20,529 | 6,710.5 | +108.8 / +721.5 ps | +35.0 / +34.8 ps | 0 | `make pnr-sched_reduced` | `919a65c` |
+| scheduler at reduced depths | `RDQ_DEPTH` 16, `WRQ_DEPTH` 12 | 21,016 | 6,875.2 | +79.6 / +678.1 ps | +35.9 / +34.5 ps | 0 | `make pnr-sched_reduced` | `8658f0d` |
 | registers | `NUM_CHANNELS` 4, `NUM_PORTS` 6, `RDQ_DEPTH` 64, `WRQ_DEPTH` 48 | 26,361 | 9,669.6 | +623.8 / +1,121.3 ps | +52.7 / +38.3 ps | 0 | `make pnr-regs` | `f1bcf95` |
 | write data path | defaults, nine `fakeregfile_64x64` and thirteen `fakeregfile_32x46` macros | 23,230 | 15,641.0 | +399.1 / +845.3 ps | +60.0 / +8.7 ps | 0 | `make pnr-wrdata` | `32c2669` |
 | tag table | `PORT_INDEX` 0, `NUM_CHANNELS` 4 | 26,563 | 10,377.7 | +26.7 / +703.8 ps | +60.7 / +36.5 ps | 0 | `make pnr-port_tags` | `209cfdf` |
