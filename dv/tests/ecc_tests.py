@@ -924,11 +924,14 @@ class EccGroupTraffic(EccTest):
                   for bank, group in ((2, 1), (2, 4), (13, 6)) for col in range(8)]
         before = await ecc_counters(env, 0)
         env.backpressure(rready=0.1, bready=0.1, wgap=0.1)
-        traffic = Traffic(self.rng, blocks, ids=4, read_share=0.5, sizes=(2, 3, 5),
-                          lengths=(1, 2))
-        await play(env, {port: traffic.items(self.items) for port in range(2)})
+        await play(env, self.traffic(blocks))
         await self.written()
         await self.read_pieces(blocks)
         change = delta(await ecc_counters(env, 0), before)
         assert change["ecc_corrected"] == 0 and change["ecc_uncorrectable"] == 0, change
         assert change["ecc_check_wrs"] > 0 and change["ecc_check_rds"] > 0, change
+
+    def traffic(self, blocks):
+        traffic = Traffic(self.rng, blocks, ids=4, read_share=0.5, sizes=(2, 3, 5),
+                          lengths=(1, 2))
+        return {port: traffic.items(self.items) for port in range(2)}

@@ -15,6 +15,7 @@ from cocotb_tools.runner import Icarus, get_results  # noqa: E402
 
 CELLS = Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "verilog" / "stdcell"
 PACKAGE = ROOT / "rtl" / "pkg" / "ydm_pkg.sv"
+TESTS = ("NetlistInitTraffic", "NetlistEccTraffic")
 
 
 def models():
@@ -23,20 +24,36 @@ def models():
     return cells + macros
 
 
-def top_test(netlist):
-    # Verilator ran out of memory in its front end on this netlist, so the test runs on
+def top_tests(netlist):
+    # Verilator ran out of memory in its front end on this netlist, so the tests run on
     # Icarus through a wrapper of plain vectors
     build = ROOT / "build" / "gls" / "top"
     runner = Icarus()
+    start = time.monotonic()
     runner.build(sources=[PACKAGE, netlist, *models(), HERE / "ydm_gls_tb.sv"],
                  hdl_toplevel="ydm_gls_tb", build_args=["-g2012"], build_dir=build,
                  timescale=("1ns", "1ps"))
-    results = runner.test(test_module="gls_tests", hdl_toplevel="ydm_gls_tb", build_dir=build,
-                          test_dir=build / "NetlistInitTraffic", testcase="NetlistInitTraffic",
-                          seed=1, extra_env={"YDM_TB_BUILD": "small", "YDM_TB_SEED": "1"})
-    tests, failed = get_results(results)
-    if tests == 0 or failed:
-        sys.exit("NetlistInitTraffic failed")
+    print(f"compile on Icarus: {time.monotonic() - start:.0f} s")
+
+    failed = []
+    for test in TESTS:
+        start = time.monotonic()
+        try:
+            results = runner.test(test_module="gls_tests", hdl_toplevel="ydm_gls_tb",
+                                  build_dir=build, test_dir=build / test, testcase=test,
+                                  seed=1, extra_env={"YDM_TB_BUILD": "small",
+                                                     "YDM_TB_SEED": "1"})
+            tests, failures = get_results(results)
+            passed = tests == 1 and not failures
+        except RuntimeError as error:
+            print(error)
+            passed = False
+        print(f"{test} on Icarus: {'passed' if passed else 'failed'} in "
+              f"{time.monotonic() - start:.0f} s")
+        if not passed:
+            failed.append(test)
+    if failed:
+        sys.exit(f"{', '.join(failed)} failed or did not run")
 
 
 def x_start(netlist):
@@ -54,11 +71,10 @@ def x_start(netlist):
 
 def main():
     netlist = Path(sys.argv[1]).resolve()
-    for name, check in (("start from X on Icarus", x_start),
-                        ("NetlistInitTraffic on Icarus", top_test)):
-        start = time.monotonic()
-        check(netlist)
-        print(f"{name}: passed in {time.monotonic() - start:.0f} s")
+    start = time.monotonic()
+    x_start(netlist)
+    print(f"start from X on Icarus: passed in {time.monotonic() - start:.0f} s")
+    top_tests(netlist)
 
 
 if __name__ == "__main__":
