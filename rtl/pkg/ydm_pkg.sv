@@ -487,17 +487,27 @@ package ydm_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // column bits 2:0 select the data piece inside its group
+  // The group is built field by field because Icarus, which reads this package for the
+  // gate-level check, does not parse assignment patterns with member names. Column bits 2:0
+  // select the data piece inside its group.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic ecc_group_t ecc_group_of(dram_addr_t a);
-    return '{bank: {a.bg, a.ba}, row: a.row, colhi: a.col[COL_W-1-:ECC_COLHI_W]};
+    ecc_group_t group;
+    group.bank  = {a.bg, a.ba};
+    group.row   = a.row;
+    group.colhi = a.col[COL_W-1-:ECC_COLHI_W];
+    return group;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // a check piece sits at column 56 + (c >> 3), so its low column bits name the group
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic ecc_group_t ecc_check_group_of(dram_addr_t a);
-    return '{bank: {a.bg, a.ba}, row: a.row, colhi: a.col[ECC_COLHI_W-1:0]};
+    ecc_group_t group;
+    group.bank  = {a.bg, a.ba};
+    group.row   = a.row;
+    group.colhi = a.col[ECC_COLHI_W-1:0];
+    return group;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
