@@ -487,15 +487,18 @@ package ydm_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The group is built field by field because Icarus, which reads this package for the
-  // gate-level check, does not parse assignment patterns with member names. Column bits 2:0
-  // select the data piece inside its group.
+  // Icarus reads this package for the gate-level check. It neither parses an assignment
+  // pattern with member names nor elaborates a part-select of a struct member, so the group
+  // is built field by field from a copy of the column. Column bits 2:0 select the data piece
+  // inside its group.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic ecc_group_t ecc_group_of(dram_addr_t a);
-    ecc_group_t group;
+    logic       [COL_W-1:0] column;
+    ecc_group_t             group;
+    column      = a.col;
     group.bank  = {a.bg, a.ba};
     group.row   = a.row;
-    group.colhi = a.col[COL_W-1-:ECC_COLHI_W];
+    group.colhi = column[COL_W-1-:ECC_COLHI_W];
     return group;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -503,10 +506,12 @@ package ydm_pkg;
   // a check piece sits at column 56 + (c >> 3), so its low column bits name the group
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic ecc_group_t ecc_check_group_of(dram_addr_t a);
-    ecc_group_t group;
+    logic       [COL_W-1:0] column;
+    ecc_group_t             group;
+    column      = a.col;
     group.bank  = {a.bg, a.ba};
     group.row   = a.row;
-    group.colhi = a.col[ECC_COLHI_W-1:0];
+    group.colhi = column[ECC_COLHI_W-1:0];
     return group;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
