@@ -40,21 +40,24 @@
 
 // slices of the per-port vectors, first struct member most significant
 `define YDM_GLS_AXI_CONNECT(n) \
-  assign aw[n*AX_W+:AX_W] = {s``n``_axi_awid, s``n``_axi_awaddr, s``n``_axi_awlen, \
-                             s``n``_axi_awsize, s``n``_axi_awburst, s``n``_axi_awlock, \
-                             s``n``_axi_awcache, s``n``_axi_awprot, s``n``_axi_awqos}; \
+  assign aw_port[n*AX_W+:AX_W] = {s``n``_axi_awid, s``n``_axi_awaddr, s``n``_axi_awlen, \
+                                  s``n``_axi_awsize, s``n``_axi_awburst, s``n``_axi_awlock, \
+                                  s``n``_axi_awcache, s``n``_axi_awprot, s``n``_axi_awqos}; \
+  assign aw[n*AX_W+:AX_W] = aw_port[n*AX_W+:AX_W] & {AX_W{awvalid[n]}}; \
   assign awvalid[n] = s``n``_axi_awvalid; \
   assign s``n``_axi_awready = awready[n]; \
-  assign w[n*W_W+:W_W] = {s``n``_axi_wdata, s``n``_axi_wstrb, s``n``_axi_wlast}; \
+  assign w_port[n*W_W+:W_W] = {s``n``_axi_wdata, s``n``_axi_wstrb, s``n``_axi_wlast}; \
+  assign w[n*W_W+:W_W] = w_port[n*W_W+:W_W] & {W_W{wvalid[n]}}; \
   assign wvalid[n] = s``n``_axi_wvalid; \
   assign s``n``_axi_wready = wready[n]; \
   assign {s``n``_axi_bid, s``n``_axi_bresp} = b_port[n*B_W+:B_W]; \
   assign b[n*B_W+:B_W] = b_port[n*B_W+:B_W] & {B_W{bvalid[n]}}; \
   assign s``n``_axi_bvalid = bvalid[n]; \
   assign bready[n] = s``n``_axi_bready; \
-  assign ar[n*AX_W+:AX_W] = {s``n``_axi_arid, s``n``_axi_araddr, s``n``_axi_arlen, \
-                             s``n``_axi_arsize, s``n``_axi_arburst, s``n``_axi_arlock, \
-                             s``n``_axi_arcache, s``n``_axi_arprot, s``n``_axi_arqos}; \
+  assign ar_port[n*AX_W+:AX_W] = {s``n``_axi_arid, s``n``_axi_araddr, s``n``_axi_arlen, \
+                                  s``n``_axi_arsize, s``n``_axi_arburst, s``n``_axi_arlock, \
+                                  s``n``_axi_arcache, s``n``_axi_arprot, s``n``_axi_arqos}; \
+  assign ar[n*AX_W+:AX_W] = ar_port[n*AX_W+:AX_W] & {AX_W{arvalid[n]}}; \
   assign arvalid[n] = s``n``_axi_arvalid; \
   assign s``n``_axi_arready = arready[n]; \
   assign {s``n``_axi_rid, s``n``_axi_rdata, s``n``_axi_rresp, s``n``_axi_rlast} = \
@@ -131,10 +134,15 @@ module ydm_gls_tb
   logic [   NUM_PORTS-1:0] rvalid;
   logic [   NUM_PORTS-1:0] rready;
 
-  // The monitors read every port's response payload in one vector, so a payload is
-  // shown to them only while its valid is asserted. A port's response flops stay X
-  // on Icarus until the port first answers, where Verilator gives them a random value.
+  // The monitors read every port's payload of a channel in one vector, so a payload is
+  // shown to them only while its valid is asserted. On Icarus a port's response flops
+  // stay X until the port first answers, and the AXI masters drive their payloads X
+  // until their first transfer. The netlist still receives the request payloads as
+  // driven.
+  logic [NUM_PORTS*AX_W-1:0] aw_port;
+  logic [ NUM_PORTS*W_W-1:0] w_port;
   logic [ NUM_PORTS*B_W-1:0] b_port;
+  logic [NUM_PORTS*AX_W-1:0] ar_port;
   logic [ NUM_PORTS*R_W-1:0] r_port;
 
   `YDM_GLS_AXI_CONNECT(0)
@@ -151,16 +159,16 @@ module ydm_gls_tb
   ydm_top u_top (
     .clk_i             (core_clk),
     .rst_ni            (rst_ni),
-    .s_axi_aw_i        (aw),
+    .s_axi_aw_i        (aw_port),
     .s_axi_awvalid_i   (awvalid),
     .s_axi_awready_o   (awready),
-    .s_axi_w_i         (w),
+    .s_axi_w_i         (w_port),
     .s_axi_wvalid_i    (wvalid),
     .s_axi_wready_o    (wready),
     .s_axi_b_o         (b_port),
     .s_axi_bvalid_o    (bvalid),
     .s_axi_bready_i    (bready),
-    .s_axi_ar_i        (ar),
+    .s_axi_ar_i        (ar_port),
     .s_axi_arvalid_i   (arvalid),
     .s_axi_arready_o   (arready),
     .s_axi_r_o         (r_port),
