@@ -156,6 +156,16 @@ module ydm_gls_tb
 
   assign core_clk = clk_i & clk_run;
 
+  // A masked byte of write data may be X, for example a byte of a write data buffer
+  // entry that no strobe has written. The PHY model reads the data of a whole cycle, so
+  // masked bytes reach it as zero. An unknown bit in an unmasked byte or in the mask
+  // still fails the test.
+  logic [NUM_CHANNELS*PHY_DATA_W-1:0] phy_wrdata;
+
+  for (genvar lane = 0; lane < NUM_CHANNELS * PHY_MASK_W; lane++) begin : g_wrdata_lane
+    assign phy_wrdata_o[8*lane+:8] = phy_wrdata[8*lane+:8] & {8{~phy_wrmask_o[lane]}};
+  end
+
   ydm_top u_top (
     .clk_i             (core_clk),
     .rst_ni            (rst_ni),
@@ -187,7 +197,7 @@ module ydm_gls_tb
     .irq_o             (irq_o),
     .phy_cmd_o         (phy_cmd_o),
     .phy_wrdata_valid_o(phy_wrdata_valid_o),
-    .phy_wrdata_o      (phy_wrdata_o),
+    .phy_wrdata_o      (phy_wrdata),
     .phy_wrmask_o      (phy_wrmask_o),
     .phy_rddata_valid_i(phy_rddata_valid_i),
     .phy_rddata_i      (phy_rddata_i),
