@@ -15,7 +15,7 @@ Missing features
      - Reason
    * - K93
      - Inline ECC is built but not yet closed
-     - The interface specification states the feature (Interface specification, "Inline ECC") and every part of it is built: the registers, the address map with ``COLHI_POS`` and DECERR for check columns, the ECC cache with the lookup at insertion and check RDs, the decode stage and error reporting, check-pending writes with gathered check WRs and the injection, the zero fill at initialization, and partial words (fill reserve, fill reads, merge step, poison). One top-level ECC test is an expected failure: ``test_ecc_refresh_limit`` did not see, in 8,000 cycles, a refresh of its bank forced at the postpone limit while a write of the bank waited for its check WR, so that case is not shown. ``make formal`` checks the queue hazard rules with ECC on to a bounded depth of 12 cycles at its formal size, without induction, and 17 deliberate test bugs on the ECC logic are killed (``dv/mutants``). The ECC cache, decoder and encoder pass layout alone (README, Layout). ``make synth-channel`` with ECC, at ``41a09f8`` (before the partial words), gave 478,461 cells and -114.4 ps at WC on three endpoints, all on the write queue's count (``u_txq.u_wr/count_o[6:4]``, from the refresh request through the write mode), so 480 MHz is not met. ``make synth``, the layout of the changed units and ``make gls`` with ECC on have not been run. Known limits: the ECC cache keeps its 8,192 bits in flops (53,437 cells per channel in its layout), the check WR payload FIFO (8 entries) relies on the scheduler waiting while ``ecc_wr_ready_o`` is low, a check WR at the head of the in-order FIFO relies on the write-to-read turnaround for its one update cycle, merges are made one at a time, so a burst of fills waits up to 9 cycles per merge ahead of it, and the poison bits are kept twice (in the merge step for forwards and in the check byte store for check WRs), each checked only by an assertion or a unit test.
+     - The interface specification states the feature (Interface specification, "Inline ECC") and every part of it is built: the registers, the address map with ``COLHI_POS`` and DECERR for check columns, the ECC cache with the lookup at insertion and check RDs, the decode stage and error reporting, check-pending writes with gathered check WRs and the injection, the zero fill at initialization, and partial words (fill reserve, fill reads, merge step, poison). One top-level ECC test is an expected failure: ``test_ecc_refresh_limit`` did not see, in 8,000 cycles, a refresh of its bank forced at the postpone limit while a write of the bank waited for its check WR, so that case is not shown. ``make formal`` checks the queue hazard rules with ECC on to a bounded depth of 12 cycles at its formal size, without induction, and 17 deliberate test bugs on the ECC logic are killed (``dv/mutants``). The ECC cache, decoder and encoder pass layout alone (README, Layout). ``make synth-channel`` with ECC, at ``41a09f8`` (before the partial words), gave 478,461 cells and -114.4 ps at WC on three endpoints, all on the write queue's count (``u_txq.u_wr/count_o[6:4]``, from the refresh request through the write mode), so 480 MHz is not met. ``make synth`` and the layout of the changed units have not been run. The gate-level check passed a test with ECC on, on a netlist synthesized before two package functions were rewritten for Icarus with the same results (Verification plan, "Gate-level check"). Known limits: the ECC cache keeps its 8,192 bits in flops (53,437 cells per channel in its layout), the check WR payload FIFO (8 entries) relies on the scheduler waiting while ``ecc_wr_ready_o`` is low, a check WR at the head of the in-order FIFO relies on the write-to-read turnaround for its one update cycle, merges are made one at a time, so a burst of fills waits up to 9 cycles per merge ahead of it, and the poison bits are kept twice (in the merge step for forwards and in the check byte store for check WRs), each checked only by an assertion or a unit test.
 
 Layout
 ------

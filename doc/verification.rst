@@ -1316,11 +1316,13 @@ Gate-level check
 
 ``make gls`` runs ``syn/gls/run.py`` on the netlist of the small build in Icarus Verilog 13. The cell models are the ASAP7 RVT models of the flow (``asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_TT_201020.v``, ``asap7sc7p5t_SEQ_RVT_TT_220101.v`` and ``empty.v``), and the register-file macros use the project's models in ``rtl/prim/asap7``. Every flop starts at X.
 
-``NetlistInitTraffic`` (``syn/gls/gls_tests.py``) reuses ``InitTraffic`` without the queue consistency check, which reads RTL registers by name that the netlist does not keep. The start from X (``syn/gls/ydm_gls_x.sv``) checks that every control output is known in each of 400 cycles after reset is released, across one APB read. The outputs checked are AXI valid and ready, PHY command slot valid, write data valid, the frequency, update and retraining handshakes, PHY init start, APB ready and the interrupt.
+``syn/gls/run.py`` runs the start from X and then two top-level tests on one compiled image, and it fails if either test fails or does not run. ``NetlistInitTraffic`` (``syn/gls/gls_tests.py``) reuses ``InitTraffic``. ``NetlistEccTraffic`` reuses ``EccGroupTraffic`` with inline ECC on. ``ECC_EN`` is a register setting, so the small build's netlist already contains the ECC logic. The zero fill of one row of every bank (896 data WRs and their check WRs) takes most of the test's cycles, and its traffic is cut to 16 random bursts per port, which must write words both whole and in part. Every read is checked against the reference model, the reads at the end cover every piece of the three groups, and the inline ECC command check watches the PHY commands. Neither test runs the queue consistency check, which reads RTL registers by name that the netlist does not keep. Instead, ``NetlistEccTraffic`` waits until ``CHAN_STATUS`` reads the write queue empty, then compares the device model's memory with the reference model and every written word with its check byte. The start from X (``syn/gls/ydm_gls_x.sv``) checks that every control output is known in each of 400 cycles after reset is released, across one APB read. The outputs checked are AXI valid and ready, PHY command slot valid, write data valid, the frequency, update and retraining handshakes, PHY init start, APB ready and the interrupt.
 
-Icarus does not pass a netlist port's value to an array of packed structs, so both checks use harnesses of plain vectors. The test's harness (``syn/gls/ydm_gls_tb.sv``) keeps the signal names of ``dv/tb/ydm_tb.sv`` for the small build. The port monitors read the B and R payloads of all ports as one vector, and the response flops of a port that has not yet answered stay at X. The harness therefore shows the monitors each port's payload only while its valid is asserted. A payload whose valid is asserted reaches them unchanged, so an unknown bit in a response still fails the test.
+Icarus does not pass a netlist port's value to an array of packed structs, so both checks use harnesses of plain vectors. The test's harness (``syn/gls/ydm_gls_tb.sv``) keeps the signal names of ``dv/tb/ydm_tb.sv`` for the small build. The port monitors read the payloads of all ports of an AXI channel as one vector. On Icarus the response flops of a port stay at X until the port first answers, and the AXI masters drive their request payloads X until their first transfer. The harness therefore shows the monitors each port's payload only while its valid is asserted, and the netlist receives the request payloads as driven. Write data bytes that the mask disables can also be X, for example bytes of a write data buffer entry that no strobe has written, and the harness gives them to the PHY model as zero. A payload whose valid is asserted, an unmasked data byte and the mask reach the testbench unchanged, so an unknown bit in any of them still fails the test. Icarus also neither parses an assignment pattern with member names nor elaborates a part-select of a struct member, so the package avoids both.
 
-``make gls`` was run at ``10cf268``, at ``9070052``, at ``6c1ca13`` and at ``919a65c``, and all four runs passed. The table gives the run at ``919a65c``, the RTL of release 1.0, which took 25 minutes with ``NUM_CORES=2`` beside two layout runs: 17 minutes of synthesis at 1.6 GB peak, 3 minutes for the start from X and 5 minutes for the test. Its netlist has the same 292,054 cells as at ``6c1ca13``. The run at ``6c1ca13`` took 46 minutes and peaked at 3.7 GB resident, and the runs at ``10cf268`` and ``9070052`` took 43 and 51 minutes. Every run's test passed in 726 cycles. At ``9070052`` the small build had 285,101 cells. The Verilator row is an earlier run of the same test, in which Verilator ran out of memory. It was not tried again with other options, because the test completes on Icarus in minutes.
+At ``b8aa2a0`` the synthesis step of ``make gls`` wrote the netlist, but Icarus could not read the package, so no check ran. ``9381754`` and ``a21b446`` rewrite two functions of the package, with the same results, so that Icarus reads them, and ``7ad7bfe`` and ``2eef074`` change only the harness. Two runs of ``make gls`` at ``9381754`` and a synthesis at ``a21b446`` were killed when the machine ran out of memory beside layout runs. The table therefore gives ``syn/gls/run.py`` at ``2eef074`` on the netlist of ``b8aa2a0``, which took 20 minutes. The start from X and ``NetlistInitTraffic`` also passed on that netlist at ``a21b446`` and ``7ad7bfe``. ``NetlistEccTraffic`` failed there 3 cycles into its traffic at ``a21b446``, because a port monitor read a request payload that an AXI master still drove X, and in cycle 2,813 at ``7ad7bfe``, because the PHY model read write data with an unknown bit. The test passes at ``2eef074``, so the unknown bits lay only in masked bytes. On Verilator the same test passes on the RTL of ``a21b446`` in the same 3,190 cycles, with the same command counts.
+
+Earlier runs of ``make gls`` passed at ``10cf268``, ``9070052``, ``6c1ca13`` and ``919a65c`` with ``NetlistInitTraffic`` alone, in 726 cycles each. At ``919a65c``, the RTL of release 1.0, the netlist had 292,054 cells (34 register-file macros, 42,277.1 µm²), and the run took 25 minutes with ``NUM_CORES=2`` beside two layout runs: 17 minutes of synthesis at 1.6 GB peak, 3 minutes for the start from X and 5 minutes for the test. The Verilator row is an earlier run of ``NetlistInitTraffic``, in which Verilator ran out of memory. It was not tried again with other options, because the tests complete on Icarus in minutes.
 
 .. list-table::
    :header-rows: 1
@@ -1328,15 +1330,18 @@ Icarus does not pass a netlist port's value to an array of packed structs, so bo
    * - Run
      - Result
      - Time
-   * - Synthesis of the small build
-     - Netlist written, 292,054 cells (34 register-file macros), 42,277.1 µm²
-     - 36 min on one core, beside other runs
+   * - Synthesis of the small build at ``b8aa2a0``
+     - Netlist written, 452,833 cells (34 register-file macros), 63,786.8 µm²
+     - 19 min on one core at 1.8 GB peak, beside other runs
    * - Start from X on Icarus
      - Passed, 400 cycles
-     - 3.5 min for compile and simulation
+     - 2.8 min for compile and simulation
    * - ``NetlistInitTraffic`` on Icarus
      - Passed in 726 cycles, every one of the 24 reads matching the reference model
-     - 1.5 min compile and 3.8 min simulation
+     - 0.7 min compile and 2.9 min simulation
+   * - ``NetlistEccTraffic`` on Icarus
+     - Passed in 3,190 cycles, 2,657 of them before the traffic. The traffic wrote 20 words whole and 16 in part, and all 43 read pieces matched the reference model. The 896 data pieces held by the device model matched the reference model, every written word matched its check byte, and the command check saw 913 data WRs, 120 check WRs, 57 data RDs and 4 check RDs with no rule broken
+     - 13 min simulation
    * - ``NetlistInitTraffic`` on Verilator 5.052
      - Not completed, because Verilator was killed when the machine ran out of memory, 50 min into its front end with 7.1 GB resident and before any C++ was written
      - 50 min

@@ -56,7 +56,7 @@ These targets are not run in CI:
 | `make synth` | synthesis of a channel, a port and the top-level glue at large parameters with the OpenROAD flow scripts on ASAP7, and timing of the large build linked from them |
 | `make synth-units` | synthesis and timing of a channel and a port at large parameters and of the register blocks, one unit at a time (`make synth-channel` and so on) |
 | `make pnr` | place and route of selected units from one config and SDC in `syn/` |
-| `make gls` | synthesis of the small build and the gate-level check of its netlist (one top-level test, and a start from X) |
+| `make gls` | synthesis of the small build and the gate-level check of its netlist (a start from X and two top-level tests, one with inline ECC on) |
 
 `YDM_JOBS` sets the compile jobs of the shared top-level builds, and `YDM_COVERAGE=0` builds the test models without coverage. The durations of the last CI runs are listed in `doc/verification.rst` (CI runs).
 
@@ -148,3 +148,4 @@ Every unit in the table has no unrouted net. The PHY interface, the read return 
 | synthesis of the small build | 292,054 cells, 42,277.1 µm², 34 register-file macros | `make gls` | synthesis only |
 | start from X | passed, every control output known in each of 400 cycles after reset is released | `make gls` | `syn/gls/ydm_gls_x.sv` |
 | initialization, then eight 64-byte writes and twelve 64-byte reads on each of the two ports | passed in 726 cycles, every one of the 24 reads matching the reference model | `make gls` | `NetlistInitTraffic` (`syn/gls/gls_tests.py`) |
+| inline ECC on, zero fill of one row, then random whole and partial writes and reads on both ports over three ECC groups (at `2eef074`, on the netlist of `b8aa2a0`) | passed in 3,190 cycles, every one of the 43 read pieces matching the reference model | `make gls` | `NetlistEccTraffic` (`syn/gls/gls_tests.py`) |
