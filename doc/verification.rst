@@ -1374,6 +1374,11 @@ Inline ECC changed the RTL of the reduced queues and scheduler, the read return 
      - 47 min
      - 8.1 GB
      - 48
+   * - Sequencer, ``8658f0d``
+     - 1,535, 180, 64, 2, 2, 0
+     - 10 min
+     - 4.7 GB
+     - 0
 
 The PHY interface now holds the ECC fields of its in-order FIFO and the check WR payload, and has 57,272 cells after synthesis where it had 9,367. At its unchanged floorplan (40%, 19,192.5 µm² core, pins on every track of four layers) clock tree synthesis added 3,629 hold buffers. Its router was killed by the kernel for lack of memory in both attempts, while other routers and the assembled synthesis ran beside it: 20% into its first pass with no violation counted yet at 12.6 GB, and 70% into its first pass with 4,224 violations at 14.2 GB (K4).
 

@@ -122,7 +122,7 @@ At `919a65c`, the RTL of release 1.0, the channel and the assembled large build 
 | refresh engine | none | 7,527 | 5,772.6 | +292.1 / +1,025.8 ps | +78.8 / +36.1 ps | 0 | `make pnr-refresh` | `a5e38ef` |
 | address map | `NUM_CHANNELS` 4 | 1,557 | 369.6 | +591.5 / +950.9 ps | +280.4 / +243.7 ps | 0 | `make pnr-addr_map` | `f1bcf95` |
 | B response FIFO | `DEPTH` 4 | 284 | 96.6 | +1,210.7 / +1,460.4 ps | +89.8 / +40.8 ps | 0 | `make pnr-port_bresp` | `9c405f0` |
-| sequencer | `CHANNEL_INDEX` 0 | 5,703 | 6,404.5 | +865.1 / +1,075.5 ps | +90.9 / +40.9 ps | 0 | `make pnr-seq` | `90a40bd` |
+| sequencer | `CHANNEL_INDEX` 0 | 5,653 | 6,391.5 | +811.5 / +1,092.0 ps | +89.3 / +39.2 ps | 0 | `make pnr-seq` | `8658f0d` |
 | W staging | defaults | 14,571 | 5,050.1 | +531.4 / +1,128.7 ps | +50.7 / +38.9 ps | 0 | `make pnr-port_wstage` | `20c5357` |
 | burst splitter | defaults | 1,304 | 359.3 | +43.6 / +695.5 ps | +82.6 / +37.2 ps | 0 | `make pnr-port_split` | `95ad5f7` |
 | port arbiter | `NUM_PORTS` 6 | 6,765 | 2,662.3 | +51.9 / +700.2 ps | +87.4 / +39.1 ps | 0 | `make pnr-port_arb` | `f1bcf95` |
