@@ -102,14 +102,14 @@ Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libr
 
 | design | revision | make target | cells | area (µm²) | worst setup slack (WC) | failing endpoints |
 |---|---|---|---|---|---|---|
-| large build, assembled | `919a65c` | `make synth` | 1,547,666 (120 macros) | 220,859.0 | +80.2 ps | 0 |
-| channel | `919a65c` | `make synth-channel` | 292,216 (30 macros) | 42,384.6 | +101.3 ps | 0 |
-| port | `919a65c` | `make synth` | 57,820 | 7,909.4 | no failing endpoint in the assembly | 0 |
-| top-level glue | `919a65c` | `make synth` | 31,892 | 3,863.8 | no failing endpoint in the assembly | 0 |
+| large build, assembled | `cfe6e92` | `make synth` | 2,390,594 (120 macros) | 331,453.2 | -416.8 ps (missed, K93) | 7,344 |
+| channel | `8658f0d` | `make synth-channel` | 501,565 (30 macros) | 69,804.0 | +85.9 ps | 0 |
+| port | `cfe6e92` | `make synth` | 58,795 | 8,003.0 | fails in the assembly only on paths from a channel | 7,344 (in the tag table and R sequencer) |
+| top-level glue | `cfe6e92` | `make synth` | 35,666 | 4,272.8 | no failing endpoint in the assembly | 0 |
 | port arbiter | `1a7a221` | `make synth-port_arb` | 4,520 | 574.9 | +377.2 ps | 0 |
 | refresh engine, with the urgent threshold | `35ad4cb` | `make synth-refresh` | 7,250 | 832.1 | +604.8 ps | 0 |
 
-At `919a65c`, the RTL of release 1.0, the channel and the assembled large build meet 480 MHz at the slow corner after synthesis. The tightest path runs from a port's read request through the refresh engine's hold for an idle read into the scheduler's issue stage. The port arbiter and the refresh engine were last synthesized alone at the revisions given. At `10cf268` the channel and the large build missed the clock by 37 ps on a path from insertion stage 2 through the port arbiter to the return buffer's quota flags, which the return buffer now forms on both sides of the grant. The earlier runs are listed in `doc/verification.rst` (Synthesis and layout runs). No timing exception is set apart from the false path on the asynchronous assertion of `rst_ni` at the top, which the reset synchronizer re-times. The registers and the operating-point coordinator are timed inside the glue of the assembly.
+With inline ECC built, the channel meets 480 MHz at the slow corner after synthesis, and its tightest path runs from the refresh engine's request through the write CAS pick into the write queue's count. The assembled large build misses by 416.8 ps on the read fill's cut-through path, from a channel's in-order FIFO through the decode stage's bypass and the return buffer's fill owner into every port's tag table and R sequencer (K93). At `919a65c`, the RTL of release 1.0, the assembled large build met the clock with +80.2 ps and the channel with +101.3 ps (release notes). The port arbiter and the refresh engine were last synthesized alone at the revisions given. At `10cf268` the channel and the large build missed the clock by 37 ps on a path from insertion stage 2 through the port arbiter to the return buffer's quota flags, which the return buffer now forms on both sides of the grant. The earlier runs are listed in `doc/verification.rst` (Synthesis and layout runs). No timing exception is set apart from the false path on the asynchronous assertion of `rst_ni` at the top, which the reset synchronizer re-times. The registers and the operating-point coordinator are timed inside the glue of the assembly.
 
 ### Layout
 
