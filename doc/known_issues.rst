@@ -14,8 +14,8 @@ Missing features
      - Item
      - Reason
    * - K93
-     - Inline ECC is built but not yet closed
-     - The interface specification states the feature (Interface specification, "Inline ECC") and every part of it is built: the registers, the address map with ``COLHI_POS`` and DECERR for check columns, the ECC cache with the lookup at insertion and check RDs, the decode stage and error reporting, check-pending writes with gathered check WRs and the injection, the zero fill at initialization, and partial words (fill reserve, fill reads, merge step, poison). One top-level ECC test is an expected failure: ``test_ecc_refresh_limit`` did not see, in 8,000 cycles, a refresh of its bank forced at the postpone limit while a write of the bank waited for its check WR, so that case is not shown. ``make formal`` checks the queue hazard rules with ECC on to a bounded depth of 12 cycles at its formal size, without induction, and 17 deliberate test bugs on the ECC logic are killed (``dv/mutants``). The ECC cache, decoder and encoder pass layout alone (README, Layout). ``make synth-channel`` with ECC, at ``41a09f8`` (before the partial words), gave 478,461 cells and -114.4 ps at WC on three endpoints, all on the write queue's count (``u_txq.u_wr/count_o[6:4]``, from the refresh request through the write mode), so 480 MHz is not met. ``make synth`` and the layout of the changed units have not been run. The gate-level check passed a test with ECC on, on a netlist synthesized before two package functions were rewritten for Icarus with the same results (Verification plan, "Gate-level check"). Known limits: the ECC cache keeps its 8,192 bits in flops (53,437 cells per channel in its layout), the check WR payload FIFO (8 entries) relies on the scheduler waiting while ``ecc_wr_ready_o`` is low, a check WR at the head of the in-order FIFO relies on the write-to-read turnaround for its one update cycle, merges are made one at a time, so a burst of fills waits up to 9 cycles per merge ahead of it, and the poison bits are kept twice (in the merge step for forwards and in the check byte store for check WRs), each checked only by an assertion or a unit test.
+     - Inline ECC misses the clock in the assembled large build, and two units of its channel are not laid out
+     - The interface specification states the feature (Interface specification, "Inline ECC") and every part of it is built and tested. ``make synth-channel`` meets 480 MHz at the slow corner with ECC built (+85.9 ps at ``8658f0d``), but ``make synth`` does not. In its second attempt, at ``cfe6e92``, the assembled large build missed by 416.8 ps at 7,344 endpoints, every one on the read fill's cut-through path from a channel's in-order FIFO through the decode stage's bypass and the return buffer's fill owner into each port's tag table and R sequencer (``walk_q``). The first attempt missed by 1,351.3 ps on the fan-out of the register block's ECC enable, which each channel now copies (Verification plan, "Synthesis and layout runs"). The layout of the PHY interface and the write data path has not passed with ECC built (K4). ``test_ecc_refresh_limit`` is an expected failure: in 8,000 cycles it did not see a refresh of its bank forced at the postpone limit while a write of the bank waited for its check WR, so that case is not shown. ``make formal`` checks the queue hazard rules with ECC on to a bounded depth of 12 cycles at its formal size, without induction. Known limits, each checked only by an assertion or a unit test: the ECC cache keeps its 8,192 bits in flops (53,437 cells per channel in its layout), the check WR payload FIFO (8 entries) relies on the scheduler waiting while ``ecc_wr_ready_o`` is low, a check WR at the head of the in-order FIFO relies on the write-to-read turnaround for its one update cycle, merges are made one at a time, so a burst of fills waits up to 9 cycles per merge ahead of it, and the poison bits are kept twice (in the merge step for forwards and in the check byte store for check WRs).
 
 Layout
 ------
@@ -28,8 +28,8 @@ Layout
      - Item
      - Reason
    * - K4
-     - The large build is not laid out whole
-     - Every unit of ``PNR_UNITS`` has passed the layout checks (README, Layout). The tag table passed at ``209cfdf`` with 26,563 cells, +26.7 ps of setup slack at WC and no router violation after five passes (``make pnr-port_tags``), with a budget of 15% of the period on ``ct_walk_o``, which is loaded straight into the R sequencer's ``walk_q`` register. The queues, the scheduler, the write data path and the return buffer were laid out at the revisions given in the README, before the rest of inline ECC is built into them (K93). The large build is timed by ``make synth`` but not laid out whole.
+     - The PHY interface and the write data path have not passed layout with inline ECC, and the large build is not laid out whole
+     - Every other unit of ``PNR_UNITS`` has passed the layout checks with its current RTL (README, Layout). The PHY interface has 57,272 cells with ECC, where it had 9,367, because its in-order FIFO carries the ECC fields and it holds the check WR payload. Its router was killed by the kernel for lack of memory in both attempts, beside other layout runs and the assembled synthesis, at best 70% into its first pass with 4,224 violations and 14.2 GB (``make pnr-phy_if``). A run alone needs more than the 16.6 GB of the ECC cache's router. The write data path, at 27,094 cells, was started once with its floorplan unchanged and had not finished global routing, which needed extra iterations to remove overflow, when the runs were recorded. Both units keep their release 1.0 layouts in the README. The large build is timed by ``make synth`` but not laid out whole.
 
 Failing tests
 -------------
