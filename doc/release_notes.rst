@@ -173,7 +173,12 @@ After a drain to the configuration state, a page-policy PRE could issue between 
 Verification
 ~~~~~~~~~~~~
 
-Inline ECC has unit testbenches of its codec, cache, read side, read queue, zero fill and write check bytes, and top-level tests in which an ECC command check watches every device model (Verification plan, "Inline ECC checks"). ``make formal`` adds the proofs of the codec and a bounded check of the queue hazard rules with ECC on, and ``make mutants`` adds 17 deliberate test bugs on the ECC logic, each killed. The last clean-clone CI run with inline ECC built, at ``92d9ac7``, passed every step with 508 tests passing and 7 expected failures (Verification plan, "CI runs").
+Inline ECC has unit testbenches of its codec, cache, read side, read queue, zero fill and write check bytes, and top-level tests in which an ECC command check watches every device model (Verification plan, "Inline ECC checks"). ``make formal`` adds the proofs of the codec and a bounded check of the queue hazard rules with ECC on, and ``make mutants`` adds 17 deliberate test bugs on the ECC logic, each killed. A clean-clone CI run at ``cfe6e92`` passed every step with 521 tests passing and 7 expected failures, 97.0% line and 97.9% branch coverage and 89 of 89 cover properties (Verification plan, "CI runs").
+
+Timing and layout
+~~~~~~~~~~~~~~~~~
+
+With inline ECC built, ``make synth-channel`` gives 501,565 cells and +85.9 ps at the slow corner (``8658f0d``), and the tightest path ends in the write queue's count. ``make synth`` gives 2,390,594 cells for the assembled large build and misses by 416.8 ps (``cfe6e92``, K93). Every unit of ``PNR_UNITS`` that inline ECC changed passes ``make pnr`` with its current RTL except the PHY interface and the write data path (K4), and the ECC cache, decoder and encoder pass as units of their own (README, Layout). ``make gls`` runs a top-level test with ECC on, a zero fill and whole and partial writes, on the netlist of the small build (README, Gate-level check).
 
 Known issues
 ~~~~~~~~~~~~
@@ -189,7 +194,10 @@ The lines below are those of Known issues that inline ECC adds or that its tests
      - Summary
    * - K93
      - missing feature
-     - Inline ECC is built but not closed. ``test_ecc_refresh_limit`` is an expected failure, ``make formal`` checks the queue hazard rules with ECC on only to a bounded depth of 12 cycles, the channel with ECC did not meet 480 MHz in its last synthesis, and ``make synth``, the layout of the changed units and ``make gls`` with ECC on are still to be run
+     - The assembled large build misses 480 MHz by 416.8 ps on the read fill's cut-through path into the ports, ``test_ecc_refresh_limit`` is an expected failure, and ``make formal`` checks the queue hazard rules with ECC on only to a bounded depth of 12 cycles
+   * - K4
+     - layout miss
+     - The PHY interface and the write data path have not passed layout with inline ECC, and the large build is not laid out whole
    * - K95
      - weakness
      - A read whose cache line is replaced before its data RD issues a second check RD, which ``B_E`` does not count
