@@ -1025,7 +1025,7 @@ CI runs
 
 The eight-core run, not pinned, was made at ``92d9ac7``, with inline ECC built, on an otherwise idle machine. Every step passed, with 508 tests passing and 7 expected failures, coverage at 97.1% of lines and 97.9% of branches with all 89 cover properties hit, formal as expected, and 46 mutants killed, 2 waived and M12 with its line gone. The run of release 1.0 at ``f431009``, beside two detailed routers, ``make synth`` and other builds, took 3,489 s with 404 tests passing and 5 expected failures.
 
-The loaded eight-core run was made at ``cfe6e92`` beside layout runs, the assembled synthesis and the gate-level check, at a load of about 12. Every step passed, with 521 tests passing and 7 expected failures, coverage at 97.0% of lines and 97.9% of branches, 89 of 89 cover properties, and 45 mutants killed, 2 waived and one row whose line had gone (M43, moved since to the gather's new line and killed alone in 16 s by ``dv/mutants/run.py --ids M43``).
+The loaded eight-core run was made at ``cfe6e92`` beside layout runs, the assembled synthesis and the gate-level check. Every step passed, with 521 tests passing and 7 expected failures, coverage at 97.0% of lines and 97.9% of branches, 89 of 89 cover properties, and 45 mutants killed, 2 waived and one row whose line had gone (M43, moved since to the gather's new line and killed alone in 16 s by ``dv/mutants/run.py --ids M43``).
 
 The earlier runs took 25 minutes on six cores and 43 minutes on two. Lint and elaboration run beside the tests, so the whole run is about the sum of the test, coverage, formal and mutant steps.
 
