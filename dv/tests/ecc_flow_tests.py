@@ -644,15 +644,8 @@ class EccSequentialStream(EccTest):
                         build=self.build, **figures)
 
 
-@pyuvm.test()
-class EccProgress(ProgressTest, EccTest):
-    """Reads, whole writes and 4-byte writes on fresh pieces from every port for 5,000
-    cycles, with an age cap of 128. Every tracked write must have its check WR within the
-    bound of the specification with B replaced by B_E, counted from the cycle by which it is
-    the oldest urgent entry, and every request is held to the aging bound."""
-
-    preset_codes = True
-    stall_limit = 8000
+class FreshPieces:
+    """Picks data pieces of a channel that the test has not used yet."""
 
     def fresh(self, rng, channel=0, banks=range(16)):
         while True:
@@ -661,6 +654,17 @@ class EccProgress(ProgressTest, EccTest):
             if key not in self.used:
                 self.used.add(key)
                 return self.address(*key)
+
+
+@pyuvm.test()
+class EccProgress(FreshPieces, ProgressTest, EccTest):
+    """Reads, whole writes and 4-byte writes on fresh pieces from every port for 5,000
+    cycles, with an age cap of 128. Every tracked write must have its check WR within the
+    bound of the specification with B replaced by B_E, counted from the cycle by which it is
+    the oldest urgent entry, and every request is held to the aging bound."""
+
+    preset_codes = True
+    stall_limit = 8000
 
     def stream(self, rng):
         index = 0
@@ -690,7 +694,7 @@ class EccProgress(ProgressTest, EccTest):
 
 
 @pyuvm.test()
-class EccUrgentCheckWr(ProgressTest, EccTest):
+class EccUrgentCheckWr(FreshPieces, ProgressTest, EccTest):
     """A stream of row-hit reads from port 1 keeps read mode while a whole write W to an ECC
     group waits until it is urgent (age cap 128). A second whole write W2 to another piece of
     the group follows from port 0 some cycles later, so that it is queued and young when W's
@@ -708,14 +712,6 @@ class EccUrgentCheckWr(ProgressTest, EccTest):
     delays = (24, 48, 72, 96, 120)
     pairs = 4
     read_banks = (8, 9, 12, 13)
-
-    def fresh(self, rng, channel=0, banks=range(16)):
-        while True:
-            key = (channel, rng.choice(list(banks)), rng.randrange(1, 1 << 12),
-                   rng.randrange(ecc.DATA_COLUMNS))
-            if key not in self.used:
-                self.used.add(key)
-                return self.address(*key)
 
     def reads(self):
         index = 0
