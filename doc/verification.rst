@@ -1413,6 +1413,11 @@ Inline ECC changed the RTL of the reduced queues and scheduler, the read return 
      - 10 min
      - 4.7 GB
      - 0
+   * - Timing engine, ``8658f0d``
+     - 3,771, 280, 159, 4, 0
+     - 22 min
+     - 5.6 GB
+     - 0
 
 The PHY interface now holds the ECC fields of its in-order FIFO and the check WR payload, and has 57,272 cells after synthesis where it had 9,367. At its unchanged floorplan (40%, 19,192.5 µm² core, pins on every track of four layers) clock tree synthesis added 3,629 hold buffers. Its router was killed by the kernel for lack of memory in both attempts, while other routers and the assembled synthesis ran beside it: 20% into its first pass with no violation counted yet at 12.6 GB, and 70% into its first pass with 4,224 violations at 14.2 GB (K4).
 

@@ -126,7 +126,7 @@ With inline ECC built, the channel meets 480 MHz at the slow corner after synthe
 | W staging | defaults | 14,571 | 5,050.1 | +531.4 / +1,128.7 ps | +50.7 / +38.9 ps | 0 | `make pnr-port_wstage` | `20c5357` |
 | burst splitter | defaults | 1,304 | 359.3 | +43.6 / +695.5 ps | +82.6 / +37.2 ps | 0 | `make pnr-port_split` | `95ad5f7` |
 | port arbiter | `NUM_PORTS` 6 | 6,765 | 2,662.3 | +51.9 / +700.2 ps | +87.4 / +39.1 ps | 0 | `make pnr-port_arb` | `f1bcf95` |
-| timing engine | defaults | 14,062 | 5,016 | +367.7 / +836.8 ps | +42.0 / +34.8 ps | 0 | `make pnr-timing` | `48bbc81` |
+| timing engine | defaults | 14,243 | 5,050.1 | +362.5 / +854.1 ps | +47.5 / +30.5 ps | 0 | `make pnr-timing` | `8658f0d` |
 | PHY interface | none | 9,367 | 3,075.6 | +540.1 / +944.3 ps | +55.9 / +31.5 ps | 0 | `make pnr-phy_if` | `bf51faf`, before inline ECC (K4) |
 | read return path | defaults, eight `fakeregfile_64x64` macros | 4,452 | 9,405.9 | +519.0 / +884.8 ps | +66.5 / +46.5 ps | 0 | `make pnr-rdret` | `f1bcf95` |
 | R sequencer | `NUM_CHANNELS` 4 | 9,796 | 3,697.1 | +492.6 / +1,078.1 ps | +45.0 / +37.8 ps | 0 | `make pnr-port_rseq` | `f1bcf95` |
