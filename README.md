@@ -143,11 +143,11 @@ Every unit in the table has no unrouted net. The PHY interface, the read return 
 
 ### Gate-level check
 
-`make gls` synthesizes the small build with the same config and runs `syn/gls/run.py` on the netlist in Icarus Verilog 13, with every flop starting at X. The cells are simulated with the flow's ASAP7 RVT models and the register-file macros with the project's own models in `rtl/prim/asap7`. The figures below are of `919a65c`, the RTL of release 1.0, and the run took 25 minutes (17 of them in synthesis).
+`make gls` synthesizes the small build with the same config and runs `syn/gls/run.py` on the netlist in Icarus Verilog 13, with every flop starting at X. The cells are simulated with the flow's ASAP7 RVT models and the register-file macros with the project's own models in `rtl/prim/asap7`. The figures below are of `3cac7a6`, with inline ECC built, and the run took about 35 minutes (15 of them in synthesis) beside layout runs.
 
 | check | result | make target | test |
 |---|---|---|---|
-| synthesis of the small build | 292,054 cells, 42,277.1 µm², 34 register-file macros | `make gls` | synthesis only |
+| synthesis of the small build | 456,191 cells, 63,938.6 µm², 34 register-file macros | `make gls` | synthesis only |
 | start from X | passed, every control output known in each of 400 cycles after reset is released | `make gls` | `syn/gls/ydm_gls_x.sv` |
 | initialization, then eight 64-byte writes and twelve 64-byte reads on each of the two ports | passed in 726 cycles, every one of the 24 reads matching the reference model | `make gls` | `NetlistInitTraffic` (`syn/gls/gls_tests.py`) |
-| inline ECC on, zero fill of one row, then random whole and partial writes and reads on both ports over three ECC groups (at `2eef074`, on the netlist of `b8aa2a0`) | passed in 3,190 cycles, every one of the 43 read pieces matching the reference model | `make gls` | `NetlistEccTraffic` (`syn/gls/gls_tests.py`) |
+| inline ECC on, zero fill of one row, then random whole and partial writes and reads on both ports over three ECC groups | passed in 3,190 cycles, every one of the 43 read pieces and the 896 written pieces in the device model matching the reference model, with no ECC command rule broken | `make gls` | `NetlistEccTraffic` (`syn/gls/gls_tests.py`) |
