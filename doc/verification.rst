@@ -1421,6 +1421,8 @@ Inline ECC changed the RTL of the reduced queues and scheduler, the read return 
 
 The PHY interface now holds the ECC fields of its in-order FIFO and the check WR payload, and has 57,272 cells after synthesis where it had 9,367. At its unchanged floorplan (40%, 19,192.5 µm² core, pins on every track of four layers) clock tree synthesis added 3,629 hold buffers. Its router was killed by the kernel for lack of memory in both attempts, while other routers and the assembled synthesis ran beside it: 20% into its first pass with no violation counted yet at 12.6 GB, and 70% into its first pass with 4,224 violations at 14.2 GB (K4).
 
+The write data path has 27,094 cells with ECC, where it had 23,230. With its floorplan unchanged (40%, 4 x 2 µm macro halos, pins on every second track) global routing stopped with congestion after 30 extra iterations, with 3,821 overflows, 1,911 of them on M6, 651 on M4 and 445 on M5 (K4). Its layout was not tried again.
+
 A floorplan setting in ``syn/config.mk`` is not a make dependency, so a unit's layout steps must be cleaned before a changed setting takes effect. The SDC is a dependency of synthesis, so a change to it starts every unit's layout again from synthesis. The detailed router took 6.1 GB for the timing engine (14,062 cells), 11.0 GB for the tag table and 16.6 GB for the ECC cache, so two routers of the larger units do not fit in 24 GB beside other work. The router memory given is the router's own peak figure.
 
 Gate-level check
