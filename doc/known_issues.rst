@@ -57,7 +57,7 @@ Each test below fails and stays in the suite as an expected failure of ``make te
      - Weakness of the specification. With ``UPD_WINDOW`` of 128 cycles, shorter than tRFCab, the acknowledge after a repayment REFAB cannot come within the window that the specification starts when the debt falls below the limit, because the acknowledge also waits for the REFAB to complete. The assertion ``upd_window_a`` stops the test. The specification gives ``UPD_WINDOW`` no lower limit.
    * - K96
      - ``test_ecc_left_out_again``
-     - A write left out of two check WRs of its group in a row. The specification (Inline ECC, Writes) leaves a write that a piece in insertion pins or holds in the cycle of a check WR to the next check WR of its group. With delays of 38 to 46 cycles, a read of the first piece pins or holds its write (bank 3 row 0 column 8, data WR in cycle 8589 at delay 38) as the group's first check WR is chosen (cycle 8621), and again as the check WR of a rewrite of column 10 is chosen (cycle 8629), so that write is carried only by a third check WR (cycle 8633). The same happens in four more rounds. Every left-out write was matched with a read in flight, and the data and check bytes are correct. The exception is worded for any check WR, but the same paragraph says that the next check WR carries the write, and the checker follows that. The microarchitecture lets a later check WR carry it, so either the design or that sentence must change.
+     - A write left out of two check WRs of its group in a row. The specification (Inline ECC, Writes) leaves a write that a piece in insertion pins or holds in the cycle of a check WR to the next check WR of its group. With delays of 38 to 46 cycles, a read of the first piece pins or holds its write (bank 3 row 0 column 8, data WR in cycle 8589 at delay 38) as the group's first check WR is chosen (cycle 8621), and again as the check WR of a rewrite of column 10 is chosen (cycle 8629), so that write is carried only by a third check WR (cycle 8633). The same happens in four more rounds. Every left-out write was matched with a read in flight, and the data and check bytes are correct. The exception is worded for any check WR, but the same paragraph says that the next check WR carries the write, and the checker follows that. The microarchitecture lets a later check WR carry it, so either the design or that sentence must change. Found by reading: reads of the piece that pin its write in the cycle of every check WR of the group could keep the write out of each, and no test shows whether the bound with ``B_E`` then holds.
 
 Weaknesses
 ----------
