@@ -1005,14 +1005,14 @@ CI runs
      - 1,513 s
      - 5,596 s
    * - 8
-     - 66 s
-     - 159 s
-     - 542 s
-     - 20 s
-     - 270 s
-     - 219 s
-     - 1,051 s
-     - 5,716 s
+     - 63 s
+     - 158 s
+     - 483 s
+     - 19 s
+     - 280 s
+     - 211 s
+     - 993 s
+     - 5,509 s
    * - 8, loaded
      - 267 s
      - 627 s
@@ -1023,7 +1023,7 @@ CI runs
      - 2,196 s
      - 6,212 s
 
-The eight-core run, not pinned, was made at ``92d9ac7``, with inline ECC built, on an otherwise idle machine. Every step passed, with 508 tests passing and 7 expected failures, coverage at 97.1% of lines and 97.9% of branches with all 89 cover properties hit, formal as expected, and 46 mutants killed, 2 waived and M12 with its line gone. The run of release 1.0 at ``f431009``, beside two detailed routers, ``make synth`` and other builds, took 3,489 s with 404 tests passing and 5 expected failures.
+The eight-core run, not pinned, was made at ``4ce4c14``, with inline ECC built, on an otherwise idle machine. Every step passed, with 521 tests passing and 7 expected failures, coverage at 97.0% of lines and 97.9% of branches, 89 of 89 cover properties, formal as expected, and 46 mutants killed and 2 waived.
 
 The loaded eight-core run was made at ``cfe6e92`` beside layout runs, the assembled synthesis and the gate-level check. Every step passed, with 521 tests passing and 7 expected failures, coverage at 97.0% of lines and 97.9% of branches, 89 of 89 cover properties, and 45 mutants killed, 2 waived and one row whose line had gone (M43, moved since to the gather's new line and killed alone in 16 s by ``dv/mutants/run.py --ids M43``).
 
