@@ -142,10 +142,19 @@ ydm_utilization_rdret := 25
 # 5,302 pins, mostly the sequence tables, configuration and counters
 ydm_utilization_regs := 35
 
-# 4,698 pins beside 22 register file macros with their halos. At 25% the core
+# 7,452 pins beside 22 register file macros with their halos. At 25% the core
 # was eight times the cell area, and hold repair after clock tree synthesis
-# added 6,645 buffers.
-ydm_utilization_wrdata := 40
+# added 6,645 buffers. At 40% global routing overflowed 3,821 times, mostly
+# horizontally along the right edge and the bottom middle, where the macro
+# placer had set a column and a row of macros against the core edge: their M1
+# to M4 blockage lay across the escape routes of about 2,300 pins on the right
+# edge, which then all had to climb to M6. At 30% the die is 158 um wide, and
+# the macros are placed by hand in the middle (syn/wrdata_macros.tcl), since
+# the macro placer's fence held them inside it in x but not in y.
+ydm_utilization_wrdata := 30
+ifeq ($(YDM_UNIT),wrdata)
+export MACRO_PLACEMENT_TCL = $(ydm_syn_dir)/wrdata_macros.tcl
+endif
 
 # 2,628 pins on the reduced queues
 ydm_utilization_txq_reduced := 35
