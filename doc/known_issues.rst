@@ -28,8 +28,8 @@ Layout
      - Item
      - Reason
    * - K4
-     - The PHY interface and the write data path have not passed layout with inline ECC, and the large build is not laid out whole
-     - Every other unit of ``PNR_UNITS`` has passed the layout checks with its current RTL (README, Layout). The PHY interface has 57,272 cells with ECC, where it had 9,367, because its in-order FIFO carries the ECC fields and it holds the check WR payload. Its router was killed by the kernel for lack of memory in both attempts, beside other layout runs and the assembled synthesis, at best 70% into its first pass with 4,224 violations and 14.2 GB (``make pnr-phy_if``). A run alone needs more than the 16.6 GB of the ECC cache's router. The write data path, at 27,094 cells, was run once with its floorplan unchanged, and global routing stopped with congestion (GRT-0116) after 30 extra iterations with 3,821 overflows, 1,911 of them on M6, so it needs a new floorplan. Both units keep their release 1.0 layouts in the README. The large build is timed by ``make synth`` but not laid out whole.
+     - The write data path has not passed layout with inline ECC, and the large build is not laid out whole
+     - Every other unit of ``PNR_UNITS`` has passed the layout checks with its current RTL (README, Layout). The write data path, at 27,094 cells, was run once with its floorplan unchanged, and global routing stopped with congestion (GRT-0116) after 30 extra iterations with 3,821 overflows, 1,911 of them on M6, so it needs a new floorplan. Its row in the README is the layout of release 1.0. The large build is timed by ``make synth`` but not laid out whole.
 
 Failing tests
 -------------
