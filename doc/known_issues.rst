@@ -15,7 +15,7 @@ Missing features
      - Reason
    * - K93
      - Inline ECC misses the clock in the assembled large build, and two units of its channel are not laid out
-     - The interface specification states the feature (Interface specification, "Inline ECC") and every part of it is built and tested. ``make synth-channel`` meets 480 MHz at the slow corner with ECC built (+85.9 ps at ``8658f0d``), but ``make synth`` does not. In its second attempt, at ``cfe6e92``, the assembled large build missed by 416.8 ps at 7,344 endpoints, every one on the read fill's cut-through path from a channel's in-order FIFO through the decode stage's bypass and the return buffer's fill owner into each port's tag table and R sequencer (``walk_q``). The first attempt missed by 1,351.3 ps on the fan-out of the register block's ECC enable, which each channel now copies (Verification plan, "Synthesis and layout runs"). The layout of the PHY interface and the write data path has not passed with ECC built (K4). ``test_ecc_refresh_limit`` is an expected failure: in 8,000 cycles it did not see a refresh of its bank forced at the postpone limit while a write of the bank waited for its check WR, so that case is not shown. ``make formal`` checks the queue hazard rules with ECC on to a bounded depth of 12 cycles at its formal size, without induction. Known limits, each checked only by an assertion or a unit test: the ECC cache keeps its 8,192 bits in flops (53,437 cells per channel in its layout), the check WR payload FIFO (8 entries) relies on the scheduler waiting while ``ecc_wr_ready_o`` is low, a check WR at the head of the in-order FIFO relies on the write-to-read turnaround for its one update cycle, merges are made one at a time, so a burst of fills waits up to 9 cycles per merge ahead of it, and the poison bits are kept twice (in the merge step for forwards and in the check byte store for check WRs).
+     - The interface specification states the feature (Interface specification, "Inline ECC") and every part of it is built and tested. ``make synth-channel`` meets 480 MHz at the slow corner with ECC built (+85.9 ps at ``8658f0d``), but ``make synth`` does not. In its second attempt, at ``cfe6e92``, the assembled large build missed by 416.8 ps at 7,344 endpoints, every one on the read fill's cut-through path from a channel's in-order FIFO through the decode stage's bypass and the return buffer's fill owner into each port's tag table and R sequencer (``walk_q``). The first attempt missed by 1,351.3 ps on the fan-out of the register block's ECC enable, which each channel now copies (Verification plan, "Synthesis and layout runs"). The layout of the write data path has not passed with ECC built (K4). ``test_ecc_refresh_limit`` is an expected failure: in 8,000 cycles it did not see a refresh of its bank forced at the postpone limit while a write of the bank waited for its check WR, so that case is not shown. ``make formal`` checks the queue hazard rules with ECC on to a bounded depth of 12 cycles at its formal size, without induction. Known limits, each checked only by an assertion or a unit test: the ECC cache keeps its 8,192 bits in flops (53,437 cells per channel in its layout), the check WR payload FIFO (8 entries) relies on the scheduler waiting while ``ecc_wr_ready_o`` is low, a check WR at the head of the in-order FIFO relies on the write-to-read turnaround for its one update cycle, merges are made one at a time, so a burst of fills waits up to 9 cycles per merge ahead of it, and the poison bits are kept twice (in the merge step for forwards and in the check byte store for check WRs).
 
 Layout
 ------
@@ -29,7 +29,7 @@ Layout
      - Reason
    * - K4
      - The write data path has not passed layout with inline ECC, and the large build is not laid out whole
-     - Every other unit of ``PNR_UNITS`` has passed the layout checks with its current RTL (README, Layout). The write data path, at 27,094 cells, was run once with its floorplan unchanged, and global routing stopped with congestion (GRT-0116) after 30 extra iterations with 3,821 overflows, 1,911 of them on M6, so it needs a new floorplan. Its row in the README is the layout of release 1.0. The large build is timed by ``make synth`` but not laid out whole.
+     - Every other unit of ``PNR_UNITS`` has passed the layout checks with its current RTL (README, Layout). The write data path has 27,094 cells with ECC and two attempts (``make pnr-wrdata``). With its release 1.0 floorplan global routing stopped with 3,821 overflows (GRT-0116), 1,911 of them on M6, because macros set against the core edge blocked the pins' escape routes. With its register files placed by hand in the middle, hold repair at clock tree synthesis stopped at the flow's buffer limit, at best with -2.5 ps of hold slack left at 40% utilization after 8,099 buffers (-89.3 ps at 30%), so neither reached global routing. Its row in the README is the layout of release 1.0. The large build is timed by ``make synth`` but not laid out whole.
 
 Failing tests
 -------------

@@ -178,7 +178,7 @@ Inline ECC has unit testbenches of its codec, cache, read side, read queue, zero
 Timing and layout
 ~~~~~~~~~~~~~~~~~
 
-With inline ECC built, ``make synth-channel`` gives 501,565 cells and +85.9 ps at the slow corner (``8658f0d``), and the tightest path ends in the write queue's count. ``make synth`` gives 2,390,594 cells for the assembled large build and misses by 416.8 ps (``cfe6e92``, K93). Every unit of ``PNR_UNITS`` that inline ECC changed passes ``make pnr`` with its current RTL except the PHY interface and the write data path (K4), and the ECC cache, decoder and encoder pass as units of their own (README, Layout). ``make gls`` runs a top-level test with ECC on, a zero fill and whole and partial writes, on the netlist of the small build (README, Gate-level check).
+With inline ECC built, ``make synth-channel`` gives 501,565 cells and +85.9 ps at the slow corner (``8658f0d``), and the tightest path ends in the write queue's count. ``make synth`` gives 2,390,594 cells for the assembled large build and misses by 416.8 ps (``cfe6e92``, K93). Every unit of ``PNR_UNITS`` that inline ECC changed passes ``make pnr`` with its current RTL except the write data path (K4), and the ECC cache, decoder and encoder pass as units of their own (README, Layout). ``make gls`` runs a top-level test with ECC on, a zero fill and whole and partial writes, on the netlist of the small build (README, Gate-level check).
 
 Known issues
 ~~~~~~~~~~~~
@@ -197,7 +197,7 @@ The lines below are those of Known issues that inline ECC adds or that its tests
      - The assembled large build misses 480 MHz by 416.8 ps on the read fill's cut-through path into the ports, ``test_ecc_refresh_limit`` is an expected failure, and ``make formal`` checks the queue hazard rules with ECC on only to a bounded depth of 12 cycles
    * - K4
      - layout miss
-     - The PHY interface and the write data path have not passed layout with inline ECC, and the large build is not laid out whole
+     - The write data path has not passed layout with inline ECC, and the large build is not laid out whole
    * - K95
      - weakness
      - A read whose cache line is replaced before its data RD issues a second check RD, which ``B_E`` does not count

@@ -972,7 +972,7 @@ Debt kept through self-refresh
 CI runs
 -------
 
-``.ci/run`` runs lint and elaboration beside the tests and writes each step's wall time and CPU time (summed over its processes) to ``build/ci_times.txt``. Each test model is compiled once per run, with coverage on, and shared by the tests that use it, and the 20,000-cycle target tests run on the large build only. Verilator splits the generated functions at 300 statements and compiles them at ``-O1``, and ccache keeps the Verilator run-time objects. The last clean-clone runs of ``.ci/run`` were these, each with ``CI=true`` and an empty home directory, beside layout runs and other builds on the same eight-core machine. The two-core run was pinned with ``taskset -c 0,1`` and made at ``d76ce43``, the release 1.0 suite with the first parts of inline ECC, while five other builds and simulations and two detailed routers ran on the other cores at a load of about 28, so it bounds the time on an idle two-core machine from above. Every step passed. The six-core run, pinned with ``taskset -c 2-7``, is of an earlier suite and passed every step.
+``.ci/run`` runs lint and elaboration beside the tests and writes each step's wall time and CPU time (summed over its processes) to ``build/ci_times.txt``. Each test model is compiled once per run, with coverage on, and shared by the tests that use it, and the 20,000-cycle target tests run on the large build only. Verilator splits the generated functions at 300 statements and compiles them at ``-O1``, and ccache keeps the Verilator run-time objects. The last clean-clone runs of ``.ci/run`` were these, each with ``CI=true`` and an empty home directory, beside layout runs and other builds on the same eight-core machine. The two-core run was pinned with ``taskset -c 6,7`` and made at ``8dc3c31``, the current suite, while the write data path's layout and four helpers' builds and simulations ran on the other cores, so it bounds the time on an idle two-core machine from above. Every step passed, with 521 tests passing and 7 expected failures. Every step passed. The six-core run, pinned with ``taskset -c 2-7``, is of an earlier suite and passed every step.
 
 .. list-table::
    :header-rows: 1
@@ -987,14 +987,14 @@ CI runs
      - Whole run
      - CPU time
    * - 2
-     - 118 s
-     - 267 s
-     - 2,249 s
-     - 17 s
-     - 304 s
-     - 1,004 s
-     - 3,574 s
-     - 4,780 s
+     - 111 s
+     - 218 s
+     - 1,701 s
+     - 20 s
+     - 279 s
+     - 681 s
+     - 2,681 s
+     - 5,396 s
    * - 6
      - 106 s
      - 342 s
@@ -1421,7 +1421,7 @@ Inline ECC changed the RTL of the reduced queues and scheduler, the read return 
 
 The PHY interface now holds the ECC fields of its in-order FIFO and the check WR payload, and has 57,272 cells after synthesis where it had 9,367. At its unchanged floorplan (40%, 19,192.5 µm² core, pins on every track of four layers) clock tree synthesis added 3,629 hold buffers. Its router was killed by the kernel for lack of memory in its first two runs, while other routers and the assembled synthesis ran beside it: 20% into its first pass with no violation counted yet at 12.6 GB, and 70% into its first pass with 4,224 violations at 14.2 GB. The third run took the same global route (``f1bcf95``) through detailed routing with no other large job on the machine and passed every check, with 11,291, 837, 307, 4 and 0 violations after its five passes, 21 minutes of detailed routing and a router peak of 20.1 GB. Setup slack is +101.6 ps at WC and +736.6 ps at BC, and hold slack +80.0 ps and +31.0 ps. ``ydm_phy_if.sv`` has not changed since ``f1bcf95``. The package functions that it uses were rewritten since for Icarus, field by field, to give the same group, which was read and not checked by an equivalence run.
 
-The write data path has 27,094 cells with ECC, where it had 23,230. With its floorplan unchanged (40%, 4 x 2 µm macro halos, pins on every second track) global routing stopped with congestion after 30 extra iterations, with 3,821 overflows, 1,911 of them on M6, 651 on M4 and 445 on M5 (K4). Its layout was not tried again.
+The write data path has 27,094 cells with ECC, where it had 23,230. With its floorplan unchanged (40%, 4 x 2 µm macro halos, pins on every second track) global routing stopped with congestion after 30 extra iterations, with 3,821 overflows, 1,911 of them on M6, 651 on M4 and 445 on M5. The overflows lay along the right edge and in the bottom middle, where the macro placer had set a column and a row of register files against the core edge. Their M1 to M4 blockage lay across the escape routes of about 2,300 pins on the right edge, and an RTLMP fence kept them from the edges in x but not in y. In the second attempt the register files are placed by hand in columns in the middle (``syn/wrdata_macros.tcl``), each with a channel on its left for its pin column. At 30% utilization (a 158 µm die) clock tree synthesis found 2,213 hold violations, the worst -203 ps, and hold repair stopped at its buffer limit after 8,201 buffers with -89.3 ps left. At 40% it found 2,017, the worst -178 ps, and stopped at that limit after 8,099 buffers with -2.5 ps and -45.3 ps of total hold slack left, so neither run reached global routing (K4). The flow sets the limit as a share of the instances, and no setting was changed to raise it.
 
 A floorplan setting in ``syn/config.mk`` is not a make dependency, so a unit's layout steps must be cleaned before a changed setting takes effect. The SDC is a dependency of synthesis, so a change to it starts every unit's layout again from synthesis. The detailed router took 6.1 GB for the timing engine (14,062 cells), 11.0 GB for the tag table and 16.6 GB for the ECC cache, so two routers of the larger units do not fit in 24 GB beside other work. The router memory given is the router's own peak figure.
 

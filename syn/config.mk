@@ -148,10 +148,12 @@ ydm_utilization_regs := 35
 # horizontally along the right edge and the bottom middle, where the macro
 # placer had set a column and a row of macros against the core edge: their M1
 # to M4 blockage lay across the escape routes of about 2,300 pins on the right
-# edge, which then all had to climb to M6. At 30% the die is 158 um wide, and
-# the macros are placed by hand in the middle (syn/wrdata_macros.tcl), since
-# the macro placer's fence held them inside it in x but not in y.
-ydm_utilization_wrdata := 30
+# edge, which then all had to climb to M6. The macros are therefore placed by
+# hand in the middle (syn/wrdata_macros.tcl). At 30% with that placement the
+# longer clock tree left 2,213 hold violations of up to 203 ps, and
+# hold repair stopped at its buffer limit, so the core stays at 40%. At 40% with
+# the same placement hold repair also stopped at that limit (K4).
+ydm_utilization_wrdata := 40
 ifeq ($(YDM_UNIT),wrdata)
 export MACRO_PLACEMENT_TCL = $(ydm_syn_dir)/wrdata_macros.tcl
 endif

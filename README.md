@@ -14,7 +14,7 @@ Yarker-DMC is a four-channel LPDDR5X-class memory controller for x16 devices, wr
  APB4 -> registers (timing sets, map, sequence table, ECC, counters)
 ```
 
-Release 1.0 is revision `42d2d5a`. Release 1.1, not yet made, adds inline ECC (interface specification, "Inline ECC"), which is off after reset. Both are described in the [release notes](doc/release_notes.rst). Inline ECC is built and runs in the unit and top-level tests and in the gate-level check. A channel with it meets 480 MHz after synthesis, but the assembled large build misses by 416.8 ps on the read fill's cut-through path, and the PHY interface and the write data path have not passed layout with it (K93, K4). With it off, the controller behaves as release 1.0.
+Release 1.0 is revision `42d2d5a`. Release 1.1, not yet made, adds inline ECC (interface specification, "Inline ECC"), which is off after reset. Both are described in the [release notes](doc/release_notes.rst). Inline ECC is built and runs in the unit and top-level tests and in the gate-level check. A channel with it meets 480 MHz after synthesis, but the assembled large build misses by 416.8 ps on the read fill's cut-through path, and the write data path has not passed layout with it (K93, K4). The ECC logic is built whatever `ECC_EN` holds, so the 480 MHz of release 1.0 is not met by the current large build even with ECC off. With it off, the controller behaves as release 1.0.
 
 ## Features
 
