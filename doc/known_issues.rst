@@ -113,7 +113,7 @@ Weaknesses
      - In ``test_refresh_limit_fallback_repayment`` a REFPB issues in the idle gap after each repayment REFAB (cycles 4826, 10800, 16832 and 22806), and ``test_refresh_limit_fallback`` shows more, with no bank near its window. The specification allows a REFPB at a bank's own deadline at any debt but does not state that deadline, so the checker records these and does not fail on them. The extra refreshes cost bandwidth, not correctness.
    * - K95
      - With ECC on, a read whose cache line is replaced before its data RD issues a second check RD, which ``B_E`` does not count
-     - A line is protected only by issued data RDs and check RDs in flight (Inline ECC, Reads), so a read whose data RD is delayed after its check RD's data has returned, for example by a refresh of its bank or the other mode, can lose its line to the check RDs of 16 other groups and fetch it again. The forward progress bound ``B_E`` counts one check RD per entry. Found by reading the specification. ``test_ecc_cache_thrash`` replaces lines under load but does not measure whether an urgent read is refetched, and ``urgent_bound_a`` has not failed in any ECC test run.
+     - A line is protected only by issued data RDs and check RDs in flight (Inline ECC, Reads), so a read whose data RD is delayed after its check RD can lose its line to the check RDs of 16 other groups and fetch it again. The forward progress bound ``B_E`` counts one check RD per entry. ``test_ecc_refetch_bound`` shows the refetch: 19 of 1,088 reads took a second check RD, at most 2 per read, each after the read was urgent, and every read kept ``B_E`` + S (432 cycles, largest wait from the oldest-urgent cycle 2 cycles). No read was seen to be refetched after it had become the oldest urgent entry, which needs a refresh of its bank between its check RD and data RD, so that case of the bound is not measured.
 
 Weaknesses of the protocol models
 ---------------------------------

@@ -334,6 +334,8 @@ Top-level tests
      - Two ports send random reads and writes, full and narrow, to the pieces of three groups with backpressure. No word decodes with an error and check RDs and check WRs are counted.
    * - ``test_ecc_cache_thrash``, ``test_ecc_read_window``
      - Reads of 24 written groups, twice, and, on devices that start with a valid code, back-to-back reads of one group's eight pieces beside reads of 20 other groups, in three rounds. Every group holds distinct data, so a read decoded against another group's line reports an error. The second pass of the thrash must miss at least 8 groups, and the window test must see a check RD replace a line (DR24).
+   * - ``test_ecc_refetch_bound``
+     - On channel 0 of the small build, 32 rounds in which port 0 reads 24 fresh ECC groups in rows that six banks of bank groups 1 to 3 must first precharge, and port 1 reads two fresh groups in open rows of banks 0 and 1, 16 to 47 cycles later, under the open page policy and an age cap of 64. Every group is read by one piece only, so every check RD of its group between the AR handshake and the data RD is counted for that piece. At least one read must take a second check RD, and every read is held to B_E + S from the cycle by which it is the oldest urgent entry (K95).
    * - ``test_ecc_switch[drain]``, ``test_ecc_switch[hold]``
      - A switch to point 1 requested in a cycle with check WRs and fills pending under mixed traffic that goes on at the new point. With drain nothing is pending at the frequency request, and with hold something is.
    * - ``test_ecc_refresh_limit``
@@ -442,6 +444,11 @@ Figures measured by the tests below on the stated build, with the seeds of the s
      - Check RDs and cache hits for 84 data RDs of 21 groups in three rounds
      - none stated, reported only
      - 60 check RDs (44 of them replacing a line) and 24 cache hits
+   * - ``test_ecc_refetch_bound``
+     - small
+     - Reads that took a second check RD of their group before their data RD, the largest number of check RDs per read, and the largest wait from the oldest-urgent cycle to the data RD, over 1,088 reads
+     - B_E + S, with B_E 432 cycles
+     - 19 reads refetched, all after they were urgent and none after they were the oldest urgent entry, at most 2 check RDs per read, largest wait 2 cycles, smallest margin 430 cycles
    * - ``test_update_mid_switch``
      - small and large
      - Update grant after the end of the switch, for a request in the drain, precharge, mode-register, frequency and load steps

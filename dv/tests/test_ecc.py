@@ -124,3 +124,7 @@ def test_ecc_sequential_stream():
 
 def test_ecc_irq_timing():
     run_top("EccIrqTiming", "small", "ecc_flow_tests")
+
+
+def test_ecc_refetch_bound():
+    run_top("EccRefetchBound", "small", "ecc_refetch_tests")
