@@ -153,7 +153,9 @@ module ydm_txq_ecc_fv
       .rd_checked_o    (rd_checked),
       .rd_ecc_line_o   (),
       .rd_own_check_o  (),
-      .rd_need_o       ()
+      .rd_need_o       (),
+      .ecc_keep_o      (),
+      .ecc_keep_line_o ()
   );
 
   // decisions of insertion stage 2, read for bookkeeping only

@@ -156,7 +156,9 @@ module ydm_txq_fv
       .rd_checked_o   (),
       .rd_ecc_line_o  (),
       .rd_own_check_o (),
-      .rd_need_o      ()
+      .rd_need_o      (),
+      .ecc_keep_o     (),
+      .ecc_keep_line_o()
   );
 
   // decisions of insertion stage 2, read for bookkeeping only

@@ -9,6 +9,7 @@ module ydm_txq_wr_cover #(
     input logic [DEPTH-1:0] pending_i,
     input logic [DEPTH-1:0] pinned_i,
     input logic [DEPTH-1:0] keep_i,
+    input logic [DEPTH-1:0] left_i,
     input logic [DEPTH-1:0][DEPTH-1:0] group_i,
     input logic [DEPTH-1:0] data_ready_i,
     input logic [DEPTH-1:0] urgent_i,
@@ -31,6 +32,8 @@ module ydm_txq_wr_cover #(
       (pick_check_i != '0) && !$onehot(gather_i));
   gather_left_out_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
       (pick_check_i != '0) && ((members_i & pending_i & (pinned_i | keep_i) & ~pick_check_i) != '0));
+  left_out_carried_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
+      (pick_check_i != '0) && ((gather_i & left_i) != '0));
 
   // urgent check wr
   urgent_check_wr_c: cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -53,6 +56,7 @@ bind ydm_txq_wr ydm_txq_wr_cover #(
     .pending_i     (wr_valid_q & wr_sent_q),
     .pinned_i      (pinned_o),
     .keep_i        (keep_i),
+    .left_i        (wr_left_q),
     .group_i       (wr_group_q),
     .data_ready_i  (data_ready),
     .urgent_i      (urgent_i),

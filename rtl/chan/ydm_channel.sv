@@ -148,6 +148,8 @@ module ydm_channel
   ecc_alloc_t                               ecc_alloc_prev;
   logic                                     ecc_evict;
   logic [ECC_LINE_W-1:0]                    ecc_evict_line;
+  logic                                     ecc_keep;
+  logic [ECC_LINE_W-1:0]                    ecc_keep_line;
   logic [RDQ_DEPTH-1:0]                     rd_checked;
   logic [RDQ_DEPTH-1:0][ECC_LINE_W-1:0]     rd_ecc_line;
   logic [RDQ_DEPTH-1:0]                     rd_own_check;
@@ -449,7 +451,9 @@ module ydm_channel
     .rd_checked_o   (rd_checked),
     .rd_ecc_line_o  (rd_ecc_line),
     .rd_own_check_o (rd_own_check),
-    .rd_need_o      (rd_need)
+    .rd_need_o      (rd_need),
+    .ecc_keep_o     (ecc_keep),
+    .ecc_keep_line_o(ecc_keep_line)
   );
 
   ydm_sched #(
@@ -698,7 +702,9 @@ module ydm_channel
     .alloc_o       (ecc_alloc),
     .alloc_prev_o  (ecc_alloc_prev),
     .evict_o       (ecc_evict),
-    .evict_line_o  (ecc_evict_line)
+    .evict_line_o  (ecc_evict_line),
+    .keep_i        (ecc_keep),
+    .keep_line_i   (ecc_keep_line)
   );
 
   ydm_phy_if u_phy_if (

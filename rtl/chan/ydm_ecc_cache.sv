@@ -30,6 +30,10 @@ module ydm_ecc_cache
     output logic                        evict_o,
     output logic       [ECC_LINE_W-1:0] evict_line_o,
 
+    // line of the oldest urgent read, registered
+    input logic                  keep_i,
+    input logic [ECC_LINE_W-1:0] keep_line_i,
+
     // head of the in-order fifo
     input  logic                            retire_i,
     input  logic       [    ECC_LINE_W-1:0] retire_line_i,
@@ -71,18 +75,21 @@ module ydm_ecc_cache
   logic [ECC_LINES-1:0] check_match;
   logic [ECC_LINES-1:0] update_match;
   logic [ECC_LINES-1:0] unpinned;
+  logic [ECC_LINES-1:0] replaceable;
 
   for (genvar line = 0; line < ECC_LINES; line++) begin : g_match
     assign lookup_match[line] = valid_q[line] && (tag_q[line] == lookup_group_i);
     assign check_match[line]  = valid_q[line] && (tag_q[line] == check_rd_group_i);
     assign update_match[line] = valid_q[line] && (tag_q[line] == update_group_i);
     assign unpinned[line]     = (pins_q[line] == '0);
+    assign replaceable[line]  = unpinned[line] && !(keep_i && (keep_line_i == ECC_LINE_W'(line)));
   end
 
   assign lookup_hit_o  = |lookup_match;
   assign lookup_line_o = line_index(lookup_match);
 
-  // victim, the least recently used line that no read in flight references
+  // victim, the least recently used line that no read in flight references and that the
+  // oldest urgent read does not hold
   logic [ECC_LINES-1:0] victim;
   logic [ECC_LINE_W-1:0] victim_line;
   logic check_held;
@@ -93,7 +100,7 @@ module ydm_ecc_cache
   assign victim_line = line_index(victim);
   assign check_held = |check_match;
   assign alloc_new = check_rd_i && !check_held;
-  assign alloc_ready_o = |unpinned;
+  assign alloc_ready_o = |replaceable;
 
   assign alloc_o.valid = check_rd_i;
   assign alloc_o.group = check_rd_group_i;
@@ -112,7 +119,7 @@ module ydm_ecc_cache
       .rst_ni     (rst_ni),
       .alloc_i    (touch),
       .alloc_idx_i(touch_line),
-      .req_i      (unpinned),
+      .req_i      (replaceable),
       .oldest_o   (victim),
       // the order is only used through the victim
       /* verilator lint_off PINCONNECTEMPTY */
@@ -238,6 +245,7 @@ module ydm_ecc_cache
   `YDM_ASSERT(one_read_a, !(check_rd_i && data_rd_i))
   `YDM_ASSERT(alloc_has_line_a, alloc_new |-> alloc_ready_o)
   `YDM_ASSERT(alloc_unpinned_a, alloc_new |-> (pins_q[victim_line] == '0))
+  `YDM_ASSERT(alloc_not_kept_a, alloc_new && keep_i |-> (victim_line != keep_line_i))
   `YDM_ASSERT(alloc_valid_a, alloc_new |=> valid_q[$past(victim_line)])
   `YDM_ASSERT(alloc_tagged_a, alloc_new |=> (tag_q[$past(victim_line)] == $past(check_rd_group_i)))
   `YDM_ASSERT(data_rd_held_a,

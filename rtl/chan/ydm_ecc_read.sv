@@ -17,6 +17,8 @@ module ydm_ecc_read
     output ecc_alloc_t                  alloc_prev_o,
     output logic                        evict_o,
     output logic       [ECC_LINE_W-1:0] evict_line_o,
+    input  logic                        keep_i,
+    input  logic       [ECC_LINE_W-1:0] keep_line_i,
 
     // command slots, and their ecc side with the line of a check rd filled in
     input  slot_cmd_t [1:0] slot_i,
@@ -83,6 +85,8 @@ module ydm_ecc_read
       .alloc_prev_o    (alloc_prev_o),
       .evict_o         (evict_o),
       .evict_line_o    (evict_line_o),
+      .keep_i          (keep_i),
+      .keep_line_i     (keep_line_i),
       .retire_i        (retire_i),
       .retire_line_i   (line_i),
       .fill_i          (fill_i),

@@ -80,7 +80,9 @@ module ydm_txq
     output logic [RDQ_DEPTH-1:0] rd_checked_o,
     output logic [RDQ_DEPTH-1:0][ECC_LINE_W-1:0] rd_ecc_line_o,
     output logic [RDQ_DEPTH-1:0] rd_own_check_o,
-    output logic [RDQ_DEPTH-1:0][ECC_WORDS-1:0] rd_need_o
+    output logic [RDQ_DEPTH-1:0][ECC_WORDS-1:0] rd_need_o,
+    output logic ecc_keep_o,
+    output logic [ECC_LINE_W-1:0] ecc_keep_line_o
 );
 
   localparam int unsigned AGE_W = $bits(sched_cfg_i.age_cap);
@@ -113,6 +115,7 @@ module ydm_txq
   logic [WRQ_DEPTH-1:0][WRQ_DEPTH-1:0] wr_waw;
   logic [WRQ_DEPTH-1:0] wr_age_urgent;
   logic [WRQ_DEPTH-1:0] wr_refuse;
+  logic [WRQ_DEPTH-1:0] wr_left;
   logic wr_alloc;
   logic [WRQ_W-1:0] wr_alloc_idx;
   logic [RDQ_DEPTH-1:0] wr_alloc_war;
@@ -177,6 +180,7 @@ module ydm_txq
       .wr_pinned_i    (wr_pinned),
       .wr_pin_full_i  (wr_pin_full),
       .wr_refuse_i    (wr_refuse | wr_fill),
+      .wr_left_i      (wr_left),
       .wr_free_i      (wr_free),
       .wr_count_i     (wr_count_o),
       .wr_alloc_o     (wr_alloc),
@@ -251,6 +255,7 @@ module ydm_txq
       .wr_pick_valid_i (wr_pick_valid_i),
       .wr_pick_idx_i   (wr_pick_idx_i),
       .wr_gone_i       (wr_gather_o),
+      .urgent_i        (rd_urgent_o),
       .valid_o         (rd_valid_o),
       .ready_o         (rd_ready_o),
       .hit_o           (rd_hit_o),
@@ -267,7 +272,9 @@ module ydm_txq
       .line_o          (rd_ecc_line_o),
       .own_check_o     (rd_own_check_o),
       .need_o          (rd_need_o),
-      .fill_o          (rd_fill_o)
+      .fill_o          (rd_fill_o),
+      .keep_o          (ecc_keep_o),
+      .keep_line_o     (ecc_keep_line_o)
   );
 
   // write queue
@@ -329,7 +336,8 @@ module ydm_txq
       .age_urgent_o    (wr_age_urgent),
       .check_o         (wr_check_o),
       .fill_o          (wr_fill),
-      .gather_o        (wr_gather_o)
+      .gather_o        (wr_gather_o),
+      .left_o          (wr_left)
   );
 
   assign wb_merge_o = wr_merge;

@@ -50,6 +50,7 @@ module ydm_txq_ins
     input logic [WRQ_DEPTH-1:0] wr_pinned_i,
     input logic [WRQ_DEPTH-1:0] wr_pin_full_i,
     input logic [WRQ_DEPTH-1:0] wr_refuse_i,
+    input logic [WRQ_DEPTH-1:0] wr_left_i,
     input logic [WRQ_DEPTH-1:0] wr_free_i,
     input logic [WRQ_W:0] wr_count_i,
     output logic wr_alloc_o,
@@ -262,7 +263,7 @@ module ydm_txq_ins
   // into, so a target outside that block takes neither and the piece is queued instead.
   logic [WRQ_DEPTH-1:0] block_ahead_q;
 
-  assign refused = |(latest & (wr_refuse_i | ~block_ahead_q));
+  assign refused = |(latest & (wr_refuse_i | wr_left_i | ~block_ahead_q));
   assign merge_ok = s2_wr && has_latest && full_mask && !(|(latest & wr_pinned_i)) && !(|rd_match)
       && !refused && !(|(latest & wr_check_i));
   assign fwd_ok = s2_reader && has_latest && covered && !(|(latest & wr_pin_full_i))
@@ -313,8 +314,9 @@ module ydm_txq_ins
   assign wr_waw_o = latest;
   assign wr_group_o = s2_wr ? ((s2_wr_group_q | wr_ahead_group) & wr_valid_i) : '0;
 
-  // a write that a read pins or holds in this cycle stays out of this cycle's check WR
-  assign wr_keep_o = s2_reader ? latest : '0;
+  // A write that a read pins or holds in this cycle stays out of this cycle's check WR, once.
+  // A read held on a write that the check WR carries is released a cycle later.
+  assign wr_keep_o = s2_reader ? (latest & ~wr_left_i) : '0;
   assign wr_merge_o = s2_wr && merge;
   assign wr_pin_o = fwd;
   assign latest_idx_o = latest_idx;
@@ -343,7 +345,7 @@ module ydm_txq_ins
   end
 
   assign block_target = (ahead_same && s2_wr) ? ahead_slot
-      : (wr_match_i & wr_latest_i & ~wr_refuse_i);
+      : (wr_match_i & wr_latest_i & ~wr_refuse_i & ~wr_left_i);
   assign block_cover = (ahead_same && s2_wr) ? ahead_cover : |(block_target & wr_cover_i);
   assign block_take = (s1_wr && (&ins_i.mask)) || ((s1_rd || s1_fill) && block_cover);
   assign block_ahead_d = block_take ? block_target : '0;
@@ -436,7 +438,7 @@ module ydm_txq_ins
   // checks
   logic target_open;
 
-  assign target_open = s2_valid_q && has_latest && (|(latest & ~wr_refuse_i))
+  assign target_open = s2_valid_q && has_latest && (|(latest & ~wr_refuse_i & ~wr_left_i))
       && (s2_wr ? full_mask : covered);
 
   logic wr_picked_q;

@@ -48,6 +48,7 @@ module ydm_txq_rd
     input logic wr_pick_valid_i,
     input logic [WR_IDX_W-1:0] wr_pick_idx_i,
     input logic [WR_DEPTH-1:0] wr_gone_i,
+    input logic [DEPTH-1:0] urgent_i,
 
     // entry state
     output logic [DEPTH-1:0] valid_o,
@@ -66,7 +67,9 @@ module ydm_txq_rd
     output logic [DEPTH-1:0][ECC_LINE_W-1:0] line_o,
     output logic [DEPTH-1:0] own_check_o,
     output logic [DEPTH-1:0][ECC_WORDS-1:0] need_o,
-    output logic [DEPTH-1:0] fill_o
+    output logic [DEPTH-1:0] fill_o,
+    output logic keep_o,
+    output logic [ECC_LINE_W-1:0] keep_line_o
 );
 
   localparam int unsigned WORD_BYTES = PIECE_BYTES / ECC_WORDS;
@@ -217,8 +220,9 @@ module ydm_txq_rd
     end
   end
 
-  // age order, the scheduler does its own oldest pick
-  /* verilator lint_off PINCONNECTEMPTY */
+  // age order, and the oldest urgent entry for the cache
+  logic [DEPTH-1:0] oldest_urgent;
+
   ydm_age_matrix #(
       .DEPTH(DEPTH)
   ) u_age (
@@ -226,11 +230,40 @@ module ydm_txq_rd
       .rst_ni     (rst_ni),
       .alloc_i    (alloc_i),
       .alloc_idx_i(alloc_idx_i),
-      .req_i      (rd_valid_q),
-      .oldest_o   (),
+      .req_i      (rd_valid_q & urgent_i),
+      .oldest_o   (oldest_urgent),
       .older_o    (older_o)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
+
+  // The cache does not replace the line of the oldest urgent entry, so that entry needs at
+  // most one check rd. The line is registered to keep it off the victim path, and it is let
+  // go in the cycle after the entry's data rd, which pins the line by itself.
+  logic keep_d;
+  logic [ECC_LINE_W-1:0] keep_line_d;
+  logic keep_q;
+  logic [ECC_LINE_W-1:0] keep_line_q;
+
+  always_comb begin
+    keep_d = 1'b0;
+    keep_line_d = '0;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      if (oldest_urgent[entry] && rd_check_ready_q[entry]
+          && !(pick_onehot[entry] && !pick_check_i)) begin
+        keep_d = 1'b1;
+        keep_line_d |= rd_line_q[entry];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keep_q <= 1'b0;
+      keep_line_q <= '0;
+    end else begin
+      keep_q <= keep_d;
+      keep_line_q <= keep_line_d;
+    end
+  end
 
   // outputs
   assign valid_o = rd_valid_q;
@@ -250,6 +283,8 @@ module ydm_txq_rd
   assign own_check_o = rd_valid_q & rd_own_check_q;
   assign need_o = rd_need_q;
   assign fill_o = rd_valid_q & rd_fill_q;
+  assign keep_o = keep_q;
+  assign keep_line_o = keep_line_q;
 
   // checks
   if (2 ** IDX_W > DEPTH) begin : g_idx_check
@@ -266,5 +301,6 @@ module ydm_txq_rd
   `YDM_ASSERT(ecc_off_ready_a, !ecc_en_i |-> (rd_check_ready_q == '0) && (rd_line_q == '0))
   `YDM_ASSERT(ecc_off_fields_a, !ecc_en_i |-> (rd_own_check_q == '0) && (rd_need_q == '0))
   `YDM_ASSERT(fetch_evict_apart_a, (line_fetched & line_evicted) == '0)
+  `YDM_ASSERT(keep_off_a, !ecc_en_i |-> !keep_q)
 
 endmodule

@@ -71,7 +71,8 @@ module ydm_txq_wr
     output logic [DEPTH-1:0] age_urgent_o,
     output logic [DEPTH-1:0] check_o,
     output logic [DEPTH-1:0] fill_o,
-    output logic [DEPTH-1:0] gather_o
+    output logic [DEPTH-1:0] gather_o,
+    output logic [DEPTH-1:0] left_o
 );
 
   // the testbench reads these four arrays by name
@@ -95,6 +96,7 @@ module ydm_txq_wr
   logic [DEPTH-1:0] wr_fill_q;
   logic [DEPTH-1:0][DEPTH-1:0] wr_group_q;
   logic [DEPTH-1:0] wr_wait_q;
+  logic [DEPTH-1:0] wr_left_q;
   logic [DEPTH-1:0] gather_rest_q;
   logic [DEPTH-1:0] kept;
   logic [DEPTH-1:0] last_unpin;
@@ -121,6 +123,7 @@ module ydm_txq_wr
   logic [DEPTH-1:0] gather_members;
   logic [DEPTH-1:0] gather_hit;
   logic [DEPTH-1:0] gather;
+  logic [DEPTH-1:0] left_out;
   logic [DEPTH-1:0] data_ready;
   logic [DEPTH-1:0] wait_d;
   logic check_pick;
@@ -168,6 +171,10 @@ module ydm_txq_wr
   assign gather_hit = ecc_en_i ? (hit_check | (gather_members & wr_valid_q & wr_sent_q & ~keep_i))
       : pick_hit;
   assign gather = pick_valid_i ? gather_hit : '0;
+
+  // A write that a read in insertion keeps out of a check WR is marked, and insertion neither
+  // pins nor keeps a marked write, so the next check WR of its group carries it.
+  assign left_out = gather_members & wr_valid_q & wr_sent_q & keep_i & ~hit_check;
 
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_kept
     assign kept[entry] = !wr_valid_q[entry] && pinned_o[entry];
@@ -235,19 +242,24 @@ module ydm_txq_wr
       end
     end
 
-    // check-pending and fill-pending bits
+    // check-pending, left-out and fill-pending bits
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         wr_sent_q[entry] <= 1'b0;
+        wr_left_q[entry] <= 1'b0;
         wr_fill_q[entry] <= 1'b0;
       end else if (alloc_onehot[entry]) begin
         wr_sent_q[entry] <= 1'b0;
+        wr_left_q[entry] <= 1'b0;
         wr_fill_q[entry] <= alloc_fill_i;
       end else begin
         if (gather[entry]) begin
           wr_sent_q[entry] <= 1'b0;
+          wr_left_q[entry] <= 1'b0;
         end else if (pick_data[entry]) begin
           wr_sent_q[entry] <= 1'b1;
+        end else if (pick_valid_i && left_out[entry]) begin
+          wr_left_q[entry] <= 1'b1;
         end
         if (fill_done_onehot[entry]) begin
           wr_fill_q[entry] <= 1'b0;
@@ -379,6 +391,7 @@ module ydm_txq_wr
   assign check_o = wr_valid_q & wr_sent_q;
   assign fill_o = wr_valid_q & wr_fill_q;
   assign gather_o = wr_picked_q;
+  assign left_o = wr_left_q;
 
   // checks
 `ifdef YDM_ASSERT_ON
@@ -446,7 +459,13 @@ module ydm_txq_wr
   `YDM_ASSERT(sent_unchained_a, (wr_sent_q & chained & ~chained_stale) == '0)
   `YDM_ASSERT(sent_valid_a, (wr_sent_q & ~wr_valid_q) == '0)
   `YDM_ASSERT(ecc_off_state_a, ecc_en_i || ((wr_sent_q == '0) && (wr_group_q == '0)
-                                            && (wr_wait_q == '0) && (gather_rest_q == '0)))
+                                            && (wr_wait_q == '0) && (gather_rest_q == '0)
+                                            && (wr_left_q == '0)))
+  `YDM_ASSERT(left_pending_a, (wr_left_q & ~(wr_valid_q & wr_sent_q)) == '0)
+  `YDM_ASSERT(left_not_kept_a, (wr_left_q & keep_i) == '0)
+  `YDM_ASSERT(left_unpinned_a, (pin_onehot & wr_left_q) == '0)
+  `YDM_ASSERT(left_carried_a,
+              !(pick_valid_i && check_pick) || ((gather_members & wr_left_q & ~gather) == '0))
   `YDM_ASSERT(group_symmetric_a, wr_group_q == group_transposed)
 
 endmodule

@@ -23,6 +23,7 @@ class Cycle:
     update: tuple = None           # (group, {byte index: value})
     read: tuple = None             # (line, word)
     flush: bool = False            # empty the cache, RDs in flight stay counted
+    keep: int = None               # line of the oldest urgent read, never the victim
 
 
 @dataclass
@@ -66,9 +67,12 @@ class EccCacheModel:
         assert len(lines) <= 1, f"model holds {group} in lines {lines}"
         return lines[0] if lines else None
 
-    def victim(self):
+    def replaceable(self, line, keep=None):
+        return self.pins[line] == 0 and line != keep
+
+    def victim(self, keep=None):
         for line in self.recency:
-            if self.pins[line] == 0:
+            if self.replaceable(line, keep):
                 return line
         return None
 
@@ -79,7 +83,7 @@ class EccCacheModel:
             line = self.held(cyc.lookup)
             out.lookup_hit = line is not None
             out.lookup_line = line
-        out.ready = any(pin == 0 for pin in self.pins)
+        out.ready = any(self.replaceable(line, cyc.keep) for line in range(LINES))
         out.alloc_prev = self.alloc_prev
 
         # check rd: the group's own line, or the victim
@@ -88,8 +92,8 @@ class EccCacheModel:
         if cyc.check_rd is not None:
             line = self.held(cyc.check_rd)
             if line is None:
-                line = self.victim()
-                assert line is not None, "check RD with every line pinned"
+                line = self.victim(cyc.keep)
+                assert line is not None, "check RD with every line pinned or kept"
                 if self.tag[line] is not None:
                     out.evict = line
                 new_tag = (line, cyc.check_rd)

@@ -109,6 +109,11 @@ class Bench:
         self.p_stale = 0.03
         self.queue_depth = 24
         self.head_snapshot = None
+        # the oldest urgent read, and the line that the queue names to the cache a cycle later
+        self.p_urgent = 0.0
+        self.urgent = None
+        self.urgent_checks = 0
+        self.keep_next = None
 
     # device
     def piece(self, group):
@@ -130,7 +135,7 @@ class Bench:
                      "retire_line_i", "fill_i", "fill_line_i", "fill_word_en_i", "fill_data_i",
                      "update_i", "update_group_i", "update_mask_i", "update_data_i", "read_i",
                      "read_line_i", "read_word_i", "w_group_i", "w_hit_i", "w_line_i",
-                     "w_alloc_prev_i", "w_alloc_i"):
+                     "w_alloc_prev_i", "w_alloc_i", "keep_i", "keep_line_i"):
             getattr(dut, name).value = 0
 
     async def reset(self, cycles):
@@ -151,6 +156,8 @@ class Bench:
         self.read_snapshot = None
         self.next_cas = 0
         self.next_rd = 0
+        self.urgent = None
+        self.keep_next = None
         self.cov["reset"] += 1
 
     def fail(self, message):
@@ -210,7 +217,9 @@ class Bench:
             # a check RD picked from a stale ready vector, for a group that holds a line
             cyc.check_rd = self.rng.choice(ready).group
         elif ready and (not waiting or self.rng.random() < 0.7):
-            entry = self.rng.choice(ready[:4])
+            entry = self.rng.choice([e for e in ready if e is not self.urgent][:4] or ready)
+            if self.urgent is not None and self.urgent.ready and self.rng.random() < 0.02:
+                entry = self.urgent
             self.queue.remove(entry)
             cyc.data_rd = (entry.group, entry.line)
             return entry
@@ -251,8 +260,21 @@ class Bench:
             self.read_snapshot = None
             self.cov["read"] += 1
 
-        cyc = Cycle(flush=flush)
+        cyc = Cycle(flush=flush, keep=self.keep_next)
         self.head(cyc)
+
+        if self.urgent is not None and not any(e is self.urgent for e in self.queue):
+            self.urgent = None
+        if self.p_urgent and self.urgent is None and self.queue \
+                and self.rng.random() < self.p_urgent:
+            # mostly an entry whose line is old, so that it is the least recently used
+            ready = [e for e in self.queue if e.ready]
+            self.urgent = ready[0] if ready and self.rng.random() < 0.8 else self.queue[0]
+            self.urgent_checks = 0
+            self.cov["urgent"] += 1
+        urgent = self.urgent
+        urgent_ready = urgent is not None and urgent.ready
+        urgent_line = urgent.line if urgent_ready else None
 
         if self.auto and ins is None and len(self.queue) + 2 < self.queue_depth \
                 and self.rng.random() < self.p_ins:
@@ -265,6 +287,16 @@ class Bench:
         held_before = self.model.held(cyc.check_rd) if cyc.check_rd is not None else None
         if cyc.check_rd is not None and held_before is None and not ready_line:
             self.fail("bench issued a check RD with no free line")
+        if cyc.check_rd is not None and held_before is None and cyc.keep is not None \
+                and self.model.victim() == cyc.keep:
+            self.cov["keep_skip"] += 1
+        if cyc.keep is not None and not ready_line \
+                and any(self.model.replaceable(line) for line in range(LINES)):
+            self.cov["keep_only_free"] += 1
+        if urgent is not None and cyc.check_rd == urgent.group and not urgent_ready:
+            self.urgent_checks += 1
+            if self.urgent_checks > 1:
+                self.fail(f"oldest urgent read of {urgent.group} issues a second check RD")
 
         # drive
         dut.flush_i.value = int(flush)
@@ -304,6 +336,8 @@ class Bench:
         dut.read_i.value = int(cyc.read is not None)
         dut.read_line_i.value = cyc.read[0] if cyc.read else 0
         dut.read_word_i.value = cyc.read[1] if cyc.read else 0
+        dut.keep_i.value = int(cyc.keep is not None)
+        dut.keep_line_i.value = cyc.keep or 0
         await Timer(1, unit="ns")
 
         # combinational outputs against the model
@@ -392,6 +426,19 @@ class Bench:
             self.next_cas = self.cycle + 2
         if cyc.read is not None:
             self.read_snapshot = int.from_bytes(bytes(self.head_snapshot), "little")
+
+        # the queue registers the line of its oldest urgent read, and lets it go after the
+        # data RD
+        if urgent is not None and cyc.keep is not None and cyc.keep == urgent.line \
+                and urgent_ready and not urgent.ready:
+            self.fail(f"kept line {cyc.keep} of the oldest urgent read replaced")
+        if data_entry is not None and data_entry is urgent:
+            self.urgent = None
+            self.keep_next = None
+        else:
+            self.keep_next = urgent_line
+        if cyc.flush:
+            self.keep_next = None
 
         self.stage2 = (ins[0], ins[1], bool(dut.s1_hit_o.value), int(dut.s1_line_o.value)) \
             if ins else None
@@ -517,6 +564,52 @@ async def lru_and_pins(dut):
     assert bench.model.held(groups[30]) == 7
     await drain(bench)
     expect(bench, "no_free_line", "reuse", "evict")
+
+
+@cocotb.test()
+async def oldest_urgent_line(dut):
+    """The line of the oldest urgent read is never the victim, also when it is the only line
+    that no RD in flight pins, and it is let go in the cycle after that read's data RD."""
+    groups = make_groups(random.Random(21), 40)
+    bench = await make_bench(dut, 21, groups, rl=60, auto=False)
+    await fill_all(bench, groups[:16])
+
+    # a read of the group in line 0, the least recently used line, becomes urgent
+    await bench.step(ins=(groups[0], 2))
+    await bench.step()
+    bench.urgent = bench.queue[0]
+    assert bench.urgent.ready and bench.urgent.line == 0
+    await bench.step()
+    assert bench.keep_next == 0
+    await bench.step(check=groups[16])
+    assert bench.model.held(groups[16]) == 1, "the kept line was replaced"
+
+    # every other line pinned, so no line may be replaced
+    for group in groups[17:31]:
+        await bench.step(check=group)
+    await bench.step()
+    assert all(bench.model.pins[line] for line in range(1, LINES))
+    assert bench.model.pins[0] == 0
+    assert int(dut.alloc_ready_o.value) == 0, "the kept line counts as free"
+
+    # the first pin to drop frees line 1, which the next check RD takes
+    await bench.step(ins=(groups[31], 0))
+    waited = 0
+    while not int(dut.alloc_ready_o.value):
+        await bench.step()
+        waited += 1
+    assert waited < bench.rl + 4, f"no line freed after {waited} cycles"
+    await bench.step(check=groups[31])
+    assert bench.model.held(groups[31]) == 1
+    assert bench.urgent.ready and bench.urgent.line == 0
+
+    # the data RD pins line 0, and the line is no longer kept from the next cycle
+    await bench.step(data=groups[0])
+    assert bench.urgent is None and bench.keep_next is None
+    await bench.step()
+    assert int(dut.keep_i.value) == 0
+    await drain(bench)
+    expect(bench, "keep_skip", "keep_only_free", "no_free_line", "evict")
 
 
 @cocotb.test()
@@ -701,6 +794,23 @@ async def random_pinned(dut):
         bench.p_cas = 0.9
     bench = await random_run(dut, 18, groups, 2500, setup=setup, rl=60)
     expect(bench, "no_free_line", "evict", "read")
+
+
+@cocotb.test()
+@cocotb.parametrize(rl=[10, 60])
+async def random_urgent(dut, rl):
+    """Thrash with an oldest urgent read whose line is kept. It issues at most one check RD,
+    and only when its line was replaced in the cycle in which it became urgent."""
+    groups = make_groups(random.Random(22), 40)
+    def setup(bench):
+        bench.p_urgent = 0.05
+        bench.p_hot = 0.05
+        bench.p_ins = 0.8
+        bench.p_cas = 0.9
+    bench = await random_run(dut, 22 + rl, groups, 3000, setup=setup, rl=rl)
+    # with the long latency the kept line is mostly pinned by RDs of its own group
+    expect(bench, "urgent", "evict", "lost_ready", "read",
+           "keep_only_free" if rl == 60 else "keep_skip")
 
 
 @cocotb.test()

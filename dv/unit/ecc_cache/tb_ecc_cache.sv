@@ -30,6 +30,8 @@ module tb_ecc_cache
     output ecc_alloc_t                  alloc_prev_o,
     output logic                        evict_o,
     output logic       [ECC_LINE_W-1:0] evict_line_o,
+    input  logic                        keep_i,
+    input  logic       [ECC_LINE_W-1:0] keep_line_i,
 
     // fifo head
     input  logic                            retire_i,
@@ -90,6 +92,8 @@ module tb_ecc_cache
       .alloc_prev_o    (alloc_prev_o),
       .evict_o         (evict_o),
       .evict_line_o    (evict_line_o),
+      .keep_i          (keep_i),
+      .keep_line_i     (keep_line_i),
       .retire_i        (retire_i),
       .retire_line_i   (retire_line_i),
       .fill_i          (fill_i),

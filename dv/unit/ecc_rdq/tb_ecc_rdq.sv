@@ -72,6 +72,8 @@ module tb_ecc_rdq
   logic [ECC_LINE_W-1:0] lookup_line;
   ecc_alloc_t alloc;
   ecc_alloc_t alloc_prev;
+  logic keep;
+  logic [ECC_LINE_W-1:0] keep_line;
 
   always_comb begin
     sched_cfg = '0;
@@ -187,7 +189,9 @@ module tb_ecc_rdq
       .rd_checked_o   (rd_checked),
       .rd_ecc_line_o  (rd_line),
       .rd_own_check_o (rd_own_check),
-      .rd_need_o      (rd_need)
+      .rd_need_o      (rd_need),
+      .ecc_keep_o     (keep),
+      .ecc_keep_line_o(keep_line)
   );
 
   ydm_ecc_read u_ecc_read (
@@ -203,6 +207,8 @@ module tb_ecc_rdq
       .alloc_prev_o  (alloc_prev),
       .evict_o       (evict),
       .evict_line_o  (evict_line),
+      .keep_i        (keep),
+      .keep_line_i   (keep_line),
       .slot_i        (slot),
       .ecc_slot_i    (ecc_slot),
       .ecc_slot_o    (),

@@ -143,6 +143,8 @@ module tb_ecc_read
       .alloc_prev_o  (),
       .evict_o       (),
       .evict_line_o  (),
+      .keep_i        (1'b0),
+      .keep_line_i   ('0),
       .slot_i        (slot),
       .ecc_slot_i    (ecc_slot),
       .ecc_slot_o    (ecc_slot_phy),

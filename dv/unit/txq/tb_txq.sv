@@ -96,6 +96,8 @@ module tb_txq
   logic [RDQ_DEPTH-1:0][ECC_LINE_W-1:0] rd_ecc_line_o;
   logic [RDQ_DEPTH-1:0] rd_own_check_o;
   logic [RDQ_DEPTH-1:0][ECC_WORDS-1:0] rd_need_o;
+  logic ecc_keep_o;
+  logic [ECC_LINE_W-1:0] ecc_keep_line_o;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // partial writes make fills only in the benches that drive them
