@@ -799,7 +799,7 @@ Writes
 
 A write piece at column ``c`` is written to the device by two WR commands to the same bank and row. Its data WR writes the piece at column ``c``, and a later check WR writes its check bytes into the check piece of its ECC group. The data WR writes every byte of each word of which the piece writes at least one byte, and no byte of the other words, so the write mask at the PHY is the same for the eight bytes of a word. The check WR writes check byte ``8 * (c & 7) + i`` for each such word ``i``, with the value ``encode`` of the word as written by the data WR, or the poison pattern (Partial words). Its other bytes carry mask bits of 1.
 
-One check WR carries the check bytes of every write of its ECC group whose data WR has issued and whose check bytes have not yet been written, and its mask enables the check bytes of all of them. The one exception is a write that a piece in insertion pins for a forward, or holds a read on, in the cycle in which the check WR is chosen. That write is left to the next check WR of its group, which can follow with no data WR in between. A check WR is issued after the data WRs of the writes that it carries. While another write of its group has a data WR ready in the current write mode, it waits for that data WR, unless one of the writes it carries is urgent.
+One check WR carries the check bytes of every write of its ECC group whose data WR has issued and whose check bytes have not yet been written, and its mask enables the check bytes of all of them. The one exception is a write that a piece in insertion pins for a forward, or holds a read on, in the cycle in which the check WR is chosen. That write is left to the next check WR of its group, which can follow with no data WR in between and carries it whatever pieces arrive in its cycle, so a write is left out of at most one check WR. From the cycle after it was left out, such a write takes no new forward, and a read or fill of its piece waits for its check WR instead. A check WR is issued after the data WRs of the writes that it carries. While another write of its group has a data WR ready in the current write mode, it waits for that data WR, unless one of the writes it carries is urgent.
 
 The eight whole-piece writes of a group therefore get one check WR when all of them are queued before the first of their data WRs issues and none of them becomes urgent. A group gets more than one check WR when one of its writes reaches the queue or becomes ready only after the check WR of earlier ones has issued, which is common when a write stream is longer than the write queue, and also when one of its writes is urgent or a second write to one of its pieces waits for the first. Each check WR carries at least one write whose data WR issued after the previous check WR of its group, unless it carries only writes left out of that check WR as above. At the PHY the WRs of one group therefore start with a data WR and contain two check WRs in a row only after such a write was left out, and once the write queue is empty the last WR of every written group is a check WR. A stream of writes to ``N`` groups and ``D`` pieces issues between ``N`` and ``D`` check WRs.
 
@@ -829,7 +829,7 @@ Reads
 
 Each channel has a cache of 16 lines, each of which holds the check piece of one ECC group. A read piece or fill whose group has no line first issues a check RD, a RD of the group's check piece in the row that its data RD needs, and then its data RD. A check RD serves every queued read and fill of its group, and also those that reach the channel while it is being issued. The cache is emptied by reset and at the start of every initialization, and a check WR updates the bytes that it writes in a cached check piece but never takes a line.
 
-A check RD is issued only for a group that holds no line. It takes an empty line if there is one, and otherwise replaces the line of another group that no issued data RD still needs. When a line is replaced, the reads and fills that still need it for their data RD issue a check RD again. A group therefore gets a second check RD only after its line has been replaced, and that happens only when a check RD finds all 16 lines holding other groups. After the cache has been emptied, reads and fills of at most 16 groups issue exactly one check RD per group. The choice among the lines that may be replaced is not specified.
+A check RD is issued only for a group that holds no line. It takes an empty line if there is one, and otherwise replaces a line of another group that no issued data RD still needs, other than the line of the oldest urgent read or fill. That is the urgent read queue entry that arrived first, as it was in the previous cycle, so its line is excluded from the cycle after it takes that place up to the cycle of its data RD. While every line that is not excluded is needed by an issued RD, a check RD waits. When a line is replaced, the reads and fills that still need it for their data RD issue a check RD again. A group therefore gets a second check RD only after its line has been replaced, and that happens only when a check RD finds all 16 lines holding other groups. After the cache has been emptied, reads and fills of at most 16 groups issue exactly one check RD per group. The choice among the lines that may be replaced is not specified.
 
 At the ports the cache is seen only in the check RDs at the PHY and in the ECC counters. The data of every data RD is decoded against the check bytes that the device holds when the data RD is issued.
 
@@ -911,7 +911,7 @@ Scheduling and bounds with ECC
 
 A check RD counts as a RD of the read queue and a check WR as a WR of the write queue in every rule of Scheduler: in ``MIN_BATCH``, in the rule that a mode issues one CAS before the other queue's oldest urgent entry ends it, and as the CAS that uses a row after its ACT. A write whose check WR has not issued keeps its queue entry and counts as a queued write to its bank and row, for the watermarks, the fast path, the page policy and the choice of a PRE. A read entry or fill has issued when its data RD has issued, and a write when the check WR that carries it has issued. The mode of the oldest urgent entry is kept until then.
 
-A write issues one CAS more than with ECC off, its share of a check WR. A read or fill issues one check RD when its group has no line, and one more each time its line is replaced before its data RD has issued (Reads), which needs check RDs of 16 other groups in between. The bound below counts one check RD per entry. With ECC on the forward progress bound applies to the entry's last CAS (the data RD of a read or fill, the check WR that carries a write), with ``B`` replaced by
+A write issues one CAS more than with ECC off, its share of a check WR. A write left out of a check WR (Writes) is carried by the next check WR of its group, and an urgent write's check WR does not wait for data WRs, so being left out once does not add to the bound below. A read or fill issues one check RD when its group has no line, and one more each time its line is replaced before its data RD has issued (Reads), which needs check RDs of 16 other groups in between. The line of the oldest urgent read or fill is not replaced (Reads), so from the cycle in which an entry becomes the oldest urgent entry it issues at most one check RD, which the bound below counts. The exclusion starts a cycle late, so its line can still be replaced once, and the entry then issues that one check RD. Such a check RD can wait one cycle for the line that was excluded for the entry ahead of it. With ECC on the forward progress bound applies to the entry's last CAS (the data RD of a read or fill, the check WR that carries a write), with ``B`` replaced by
 
 ``B_E = B + RL + 3 * P + tCCD_L + 8``
 

@@ -83,7 +83,8 @@ run_eccq() {
   # Deliberate test bugs, applied to copies only: the gather takes a write that a read pins or
   # holds in the same cycle, a full write merges into a check-pending write, a held read is
   # released by the data WR, a chain is released by the data WR, a read or fill is forwarded
-  # from a fill-pending write, and a fill-pending write is ready.
+  # from a fill-pending write, a fill-pending write is ready, and a write left out of one
+  # check WR still takes forwards.
   make_bug ydm_txq_wr.sv ydm_txq_wr_keep_bug.sv 's/ & wr_sent_q & ~keep_i))$/ \& wr_sent_q))/' \
     || return
   make_bug ydm_txq_ins.sv ydm_txq_ins_merge_bug.sv \
@@ -100,12 +101,15 @@ run_eccq() {
   make_bug ydm_txq_wr.sv ydm_txq_wr_fill_issue_bug.sv \
     's/assign ready_o\[entry\] = base_ready\[entry\] \&\& !wr_fill_q\[entry\]/assign ready_o[entry] = base_ready[entry]/' \
     || return
+  make_bug ydm_txq_ins.sv ydm_txq_ins_left_bug.sv \
+    's/ | wr_left_i | ~block_ahead_q));/ | ~block_ahead_q));/; s/ \& ~wr_refuse_i \& ~wr_left_i);/ \& ~wr_refuse_i);/' \
+    || return
 
   # the bounded check in a second lane, so the run stays on two cores
   local task
   timeout 600 sby -f -d "$out/eccq_hazard" ydm_txq_ecc.sby hazard > "$out/eccq_hazard.log" 2>&1 &
   local lane_pid=$!
-  for task in reach keep_bug merge_bug hold_bug waw_bug fill_refuse_bug fill_issue_bug; do
+  for task in reach keep_bug merge_bug hold_bug waw_bug fill_refuse_bug fill_issue_bug left_bug; do
     timeout 600 sby -f -d "$out/eccq_$task" ydm_txq_ecc.sby "$task" > "$out/eccq_$task.log" 2>&1
   done
   wait "$lane_pid"
@@ -118,7 +122,8 @@ run_eccq() {
   fi
   local pair
   for pair in keep_bug:gather_exact_a merge_bug:merge_unsent_a hold_bug:read_after_check_a \
-    waw_bug:write_after_check_a fill_refuse_bug:fill_no_forward_a fill_issue_bug:fill_no_issue_a; do
+    waw_bug:write_after_check_a fill_refuse_bug:fill_no_forward_a fill_issue_bug:fill_no_issue_a \
+    left_bug:forward_latest_a; do
     check "eccq_${pair%%:*}" FAIL
     if ! grep -q "failed assertion .*${pair##*:}" "$out/eccq_${pair%%:*}.log"; then
       echo "formal: the test bug ${pair%%:*} was not caught by ${pair##*:}"

@@ -344,18 +344,20 @@ module ydm_txq_ecc_fv
   end
 
   // The check WR frees the picked write and every other check-pending write of its group,
-  // less the latest write of a read in stage 2. A write pinned by a forward in flight is
-  // carried, and its slot stays taken until the forward is done.
+  // less the latest write of a read in stage 2. A write left out in this way once is carried
+  // by the next check WR of its group whatever stage 2 holds. A write pinned by a forward in
+  // flight is carried, and its slot stays taken until the forward is done.
   logic check_pick;
   logic [DEPTH-1:0] data_pick;
   logic [CODE_W-2:0] pick_group;
   logic [DEPTH-1:0][CODE_W-2:0] entry_group;
   logic [DEPTH-1:0] kept;
   logic [DEPTH-1:0] gather;
+  logic [DEPTH-1:0] left_q;
 
   assign check_pick = wr_pick_valid_i && wr_sent_q[wr_pick_idx_i];
   assign data_pick = wr_pick_onehot & ~wr_sent_q;
-  assign kept = s2_reader ? s2_latest : '0;
+  assign kept = s2_reader ? (s2_latest & ~left_q) : '0;
 
   assign pick_group = group_of(wr_code_q[wr_pick_idx_i]);
 
@@ -377,6 +379,7 @@ module ydm_txq_ecc_fv
       wr_code_q <= '0;
       wr_before_wr_q <= '0;
       rd_before_wr_q <= '0;
+      left_q <= '0;
     end else begin
       for (int entry = 0; entry < DEPTH; entry++) begin
         if (rd_data_pick && rd_pick_idx_i == IDX_W'(entry)) begin
@@ -385,8 +388,12 @@ module ydm_txq_ecc_fv
         if (gather[entry]) begin
           wr_live_q[entry] <= 1'b0;
           wr_sent_q[entry] <= 1'b0;
+          left_q[entry] <= 1'b0;
         end else if (data_pick[entry]) begin
           wr_sent_q[entry] <= 1'b1;
+        end else if (check_pick && wr_live_q[entry] && wr_sent_q[entry]
+                     && (entry_group[entry] == pick_group)) begin
+          left_q[entry] <= 1'b1;
         end
         if (fill_done_i && fill_done_slot_i == IDX_W'(entry)) begin
           wr_fill_q[entry] <= 1'b0;
@@ -404,6 +411,7 @@ module ydm_txq_ecc_fv
       if (wr_alloc) begin
         wr_live_q[wr_alloc_idx] <= 1'b1;
         wr_sent_q[wr_alloc_idx] <= 1'b0;
+        left_q[wr_alloc_idx] <= 1'b0;
         wr_fill_q[wr_alloc_idx] <= s2_fill_q;
         wr_code_q[wr_alloc_idx] <= s2_code_q;
         for (int entry = 0; entry < DEPTH; entry++) begin
@@ -502,6 +510,9 @@ module ydm_txq_ecc_fv
       fill_no_merge_a : assert (!(wb_we && wb_merge) || !wr_fill_q[wb_slot]);
       fill_no_forward_a : assert (!fwd_req_valid || !wr_fill_q[fwd_req_slot]);
       fill_pending_a : assert (u_dut.u_wr.fill_o == (wr_live_q & wr_fill_q));
+
+      // the queue marks exactly the writes that the shadow left out
+      left_marked_a : assert (u_dut.u_wr.left_o == left_q);
     end
   end
 
@@ -523,6 +534,8 @@ module ydm_txq_ecc_fv
     if (rst_ni) begin
       gather_two_c : cover ($countones(gather) >= 2);
       gather_kept_c : cover ((group_pending & kept) != '0);
+      left_carried_c : cover ((gather & left_q) != '0);
+      left_held_c : cover ((group_pending & s2_latest & left_q) != '0 && s2_reader);
       gather_pinned_c : cover ((group_pending & pinned) != '0);
       forward_pending_c : cover (fwd_req_valid && wr_sent_q[fwd_req_slot]);
       merge_refused_c :

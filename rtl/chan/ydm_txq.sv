@@ -319,7 +319,7 @@ module ydm_txq
       .rd_pick_idx_i   (rd_pick_idx_i),
       .pick_valid_i    (wr_pick_valid_i),
       .pick_idx_i      (wr_pick_idx_i),
-      .keep_i          (wr_keep),
+      .keep_i          (wr_keep & ~wr_left),
       .valid_o         (wr_valid_o),
       .ready_o         (wr_ready_o),
       .hit_o           (wr_hit_o),

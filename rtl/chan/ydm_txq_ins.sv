@@ -314,9 +314,8 @@ module ydm_txq_ins
   assign wr_waw_o = latest;
   assign wr_group_o = s2_wr ? ((s2_wr_group_q | wr_ahead_group) & wr_valid_i) : '0;
 
-  // A write that a read pins or holds in this cycle stays out of this cycle's check WR, once.
-  // A read held on a write that the check WR carries is released a cycle later.
-  assign wr_keep_o = s2_reader ? (latest & ~wr_left_i) : '0;
+  // a write that a read pins or holds in this cycle stays out of this cycle's check WR
+  assign wr_keep_o = s2_reader ? latest : '0;
   assign wr_merge_o = s2_wr && merge;
   assign wr_pin_o = fwd;
   assign latest_idx_o = latest_idx;

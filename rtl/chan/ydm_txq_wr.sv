@@ -172,8 +172,9 @@ module ydm_txq_wr
       : pick_hit;
   assign gather = pick_valid_i ? gather_hit : '0;
 
-  // A write that a read in insertion keeps out of a check WR is marked, and insertion neither
-  // pins nor keeps a marked write, so the next check WR of its group carries it.
+  // A write that a read in insertion keeps out of a check WR is marked. A marked write takes
+  // no new pin and is not kept out again, so the next check WR of its group carries it, and a
+  // read held on it in that cycle is released a cycle later from the registered gather.
   assign left_out = gather_members & wr_valid_q & wr_sent_q & keep_i & ~hit_check;
 
   for (genvar entry = 0; entry < DEPTH; entry++) begin : g_kept

@@ -180,6 +180,83 @@ async def dr25_reads_and_write_meet_check_wr(dut):
 
 
 @cocotb.test()
+async def left_out_write_goes_with_next_check_wr(dut):
+    """W1 is left out of the check WR through W0 because a read pins it in that cycle. A second
+    read of W1's piece is then not forwarded but held, and it reaches insertion stage 2 in the
+    cycle of the check WR through W2 of the same group. That check WR carries W1 all the same,
+    and the held read is released a cycle later. W1's slot stays taken until the first
+    forward ends."""
+    drv = Driver(dut)
+    await drv.start()
+
+    # two whole-piece writes of one group, and their data WRs
+    drv.insert(True, A0)
+    await drv.cycle()
+    drv.insert(True, A1)
+    await drv.cycle()
+    await settle(drv)
+    w0, w1 = drv.write_index(A0), drv.write_index(A1)
+    for index in (w0, w1):
+        drv.pick_write(index)
+        await drv.cycle()
+        await drv.cycle()
+
+    # R1 pins W1 in the cycle of the check WR through W0
+    drv.insert(False, A1)
+    await drv.cycle()
+    drv.pick_write(w0)
+    await ReadOnly()
+    assert int(dut.fwd_req_valid_o.value) == 1 and int(dut.fwd_req_slot_o.value) == w1, \
+        "the read of W1's piece was not forwarded from W1"
+    await drv.cycle()
+    await ReadOnly()
+    assert int(dut.wr_gather_o.value) == 1 << w0, \
+        f"the check WR carried {int(dut.wr_gather_o.value):#x}, not W0 alone"
+    await FallingEdge(dut.clk_i)
+
+    # a third write of the group issues its data WR
+    drv.insert(True, A2)
+    await drv.cycle()
+    await settle(drv)
+    w2 = drv.write_index(A2)
+    drv.pick_write(w2)
+    await drv.cycle()
+    await drv.cycle()
+    await ReadOnly()
+    assert bit(dut.wr_check_o.value, w1) and bit(dut.wr_check_o.value, w2)
+    assert bit(dut.wr_ready_o.value, w2), "W2 is not ready for its check WR"
+    await FallingEdge(dut.clk_i)
+
+    # R2 of W1's piece in stage 2 with the check WR through W2
+    drv.insert(False, A1)
+    await drv.cycle()
+    drv.pick_write(w2)
+    await ReadOnly()
+    assert int(dut.fwd_req_valid_o.value) == 0, "the left-out W1 took a second forward"
+    await drv.cycle()
+    await ReadOnly()
+    assert int(dut.wr_gather_o.value) == (1 << w1) | (1 << w2), \
+        f"the check WR carried {int(dut.wr_gather_o.value):#x}, not W1 and W2"
+    assert int(dut.wr_valid_o.value) == 0, "a write is still queued after the check WR"
+    reads = drv.read_indices()
+    assert len(reads) == 1, f"{len(reads)} read entries, expected R2 held"
+    assert not bit(dut.rd_ready_o.value, reads[0]), "R2 entered clean while W1 was queued"
+    await FallingEdge(dut.clk_i)
+    await drv.cycle()
+    await ReadOnly()
+    assert bit(dut.rd_ready_o.value, reads[0]), "R2 is still held on the carried W1"
+    assert int(dut.wr_count_o.value) == 1, "W1's slot is not counted while R1's copy is in flight"
+    await FallingEdge(dut.clk_i)
+
+    # the first forward ends and W1's slot is free
+    drv.finish_forward(w1)
+    await drv.cycle()
+    await settle(drv, 2)
+    await ReadOnly()
+    assert int(dut.wr_count_o.value) == 0
+
+
+@cocotb.test()
 async def check_wr_carries_write_with_forward_in_flight(dut):
     """W0 and W1 of one group have issued their data WRs and a read of W1's piece is forwarded
     from W1. The check WR through W0, chosen while the forward copy is still in flight and no
