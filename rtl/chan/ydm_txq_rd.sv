@@ -237,23 +237,29 @@ module ydm_txq_rd
 
   // The cache does not replace the line of the oldest urgent entry, so that entry needs at
   // most one check rd. The line is registered to keep it off the victim path, and it is let
-  // go in the cycle after the entry's data rd, which pins the line by itself.
+  // go in the cycle after the entry's data rd, which pins the line by itself. The late pick
+  // valid only gates the result.
+  logic keep_any;
+  logic keep_picked;
   logic keep_d;
   logic [ECC_LINE_W-1:0] keep_line_d;
   logic keep_q;
   logic [ECC_LINE_W-1:0] keep_line_q;
 
   always_comb begin
-    keep_d = 1'b0;
+    keep_any = 1'b0;
+    keep_picked = 1'b0;
     keep_line_d = '0;
     for (int entry = 0; entry < DEPTH; entry++) begin
-      if (oldest_urgent[entry] && rd_check_ready_q[entry]
-          && !(pick_onehot[entry] && !pick_check_i)) begin
-        keep_d = 1'b1;
+      if (oldest_urgent[entry] && rd_check_ready_q[entry]) begin
+        keep_any = 1'b1;
+        keep_picked |= pick_idx_i == IDX_W'(entry);
         keep_line_d |= rd_line_q[entry];
       end
     end
   end
+
+  assign keep_d = keep_any && !(data_pick && keep_picked);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

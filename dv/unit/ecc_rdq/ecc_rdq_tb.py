@@ -62,6 +62,7 @@ class Bench:
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
         dut.ecc_en.value = 1
+        dut.age_cap.value = 1000
         self.idle()
         dut.rst_ni.value = 0
         for _ in range(4):
@@ -333,6 +334,44 @@ async def lines_all_pinned(dut):
     await bench.drain()
     assert bench.stats["check_rds"] == LINES + 1, dict(bench.stats)
     dut._log.info(dict(bench.stats))
+
+
+@cocotb.test()
+async def urgent_line_kept(dut):
+    """A read of the least recently used line waits until it is the oldest urgent read. The
+    check RD of another group then replaces another line, and the urgent read keeps its check
+    bytes and issues no check RD of its own."""
+    bench = Bench(dut, seed=9)
+    await bench.start()
+    groups = [(b, 3, 2) for b in range(LINES)]
+    await fill_cache(bench, groups)
+    kept_line = bench.held()[groups[0]]
+
+    dut.age_cap.value = 12
+    await bench.step(insert=((groups[0][0], groups[0][1], (groups[0][2] << 3) | 4), FULL))
+    await bench.step()
+    dut.age_cap.value = 1000
+    newcomer = (6, 30, 1)
+    await bench.step(insert=((newcomer[0], newcomer[1], newcomer[2] << 3), FULL))
+    await bench.settle(3)
+    urgent = next(e for e in bench.entries() if group_of(e["addr"]) == groups[0])
+    target = next(e for e in bench.entries() if group_of(e["addr"]) == newcomer)
+    assert urgent["checked"] and urgent["line"] == kept_line
+    await bench.settle(16)
+    assert (int(dut.u_txq.rd_urgent_o.value) >> urgent["index"]) & 1, "the read is not urgent"
+
+    before = bench.stats["check_rds"]
+    await bench.step(choose=lambda entries: (target["index"], True))
+    line = int(dut.alloc_line.value)
+    assert int(dut.alloc_valid.value) and line != kept_line, \
+        f"the check RD took line {line} of the oldest urgent read"
+    await bench.settle(3)
+    urgent = next(e for e in bench.entries() if group_of(e["addr"]) == groups[0])
+    assert urgent["checked"] and urgent["line"] == kept_line
+    await bench.step(choose=lambda entries: (urgent["index"], False))
+    await bench.settle(2)
+    await bench.drain()
+    assert bench.stats["check_rds"] == before + 1, dict(bench.stats)
 
 
 @cocotb.test()

@@ -10,6 +10,7 @@ module tb_ecc_rdq
     input logic clk_i,
     input logic rst_ni,
     input logic ecc_en,
+    input logic [11:0] age_cap,
 
     // read pieces into insertion stage 1
     input logic                   ins_valid,
@@ -77,7 +78,7 @@ module tb_ecc_rdq
 
   always_comb begin
     sched_cfg = '0;
-    sched_cfg.age_cap = 12'd1000;
+    sched_cfg.age_cap = age_cap;
     ins = '0;
     ins.addr = '{row: ins_row, bg: ins_bank[BANK_W-1-:BG_W], ba: ins_bank[BA_W-1:0], col: ins_col};
     ins.mask = ins_need;
