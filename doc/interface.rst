@@ -801,7 +801,7 @@ A write piece at column ``c`` is written to the device by two WR commands to the
 
 One check WR carries the check bytes of every write of its ECC group whose data WR has issued and whose check bytes have not yet been written, and its mask enables the check bytes of all of them. The one exception is a write that a piece in insertion pins for a forward, or holds a read on, in the cycle in which the check WR is chosen. That write is left to the next check WR of its group, which can follow with no data WR in between and carries it whatever pieces arrive in its cycle, so a write is left out of at most one check WR. From the cycle after it was left out, such a write takes no new forward, and a read or fill of its piece waits for its check WR instead. A check WR is issued after the data WRs of the writes that it carries. While another write of its group has a data WR ready in the current write mode, it waits for that data WR, unless one of the writes it carries is urgent.
 
-The eight whole-piece writes of a group therefore get one check WR when all of them are queued before the first of their data WRs issues and none of them becomes urgent. A group gets more than one check WR when one of its writes reaches the queue or becomes ready only after the check WR of earlier ones has issued, which is common when a write stream is longer than the write queue, and also when one of its writes is urgent or a second write to one of its pieces waits for the first. Each check WR carries at least one write whose data WR issued after the previous check WR of its group, unless it carries only writes left out of that check WR as above. At the PHY the WRs of one group therefore start with a data WR and contain two check WRs in a row only after such a write was left out, and once the write queue is empty the last WR of every written group is a check WR. A stream of writes to ``N`` groups and ``D`` pieces issues between ``N`` and ``D`` check WRs.
+The eight whole-piece writes of a group therefore get one check WR when all of them are queued before the first of their data WRs issues and none of them becomes urgent. A group gets more than one check WR when one of its writes reaches the queue or becomes ready only after the check WR of earlier ones has issued, which is common when a write stream is longer than the write queue, and also when one of its writes is urgent or a second write to one of its pieces waits for the first. Each check WR carries at least one write whose data WR issued after the previous check WR of its group, unless it carries only writes left out of that check WR as above. At the PHY the WRs of one group therefore start with a data WR and contain two check WRs in a row only after such a write was left out, never three, and once the write queue is empty the last WR of every written group is a check WR. A stream of writes to ``N`` groups and ``D`` pieces issues between ``N`` and ``D`` check WRs.
 
 A second write to a piece issues its data WR only after the check WR that carries the first, so at the PHY the WRs to one piece alternate between a data WR and a check WR that carries it. A read of a piece that arrives after a write to it returns the write's bytes, whether the write's data WR and check WR have issued or not (Outcomes on one address). Until the check WR has issued, such a read is forwarded from the write or waits for it, so no RD of the piece is issued between the data WR and the check WR of a write to it.
 
