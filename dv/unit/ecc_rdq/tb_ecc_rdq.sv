@@ -10,6 +10,7 @@ module tb_ecc_rdq
     input logic clk_i,
     input logic rst_ni,
     input logic ecc_en,
+    input logic [11:0] age_cap,
 
     // read pieces into insertion stage 1
     input logic                   ins_valid,
@@ -72,10 +73,12 @@ module tb_ecc_rdq
   logic [ECC_LINE_W-1:0] lookup_line;
   ecc_alloc_t alloc;
   ecc_alloc_t alloc_prev;
+  logic keep;
+  logic [ECC_LINE_W-1:0] keep_line;
 
   always_comb begin
     sched_cfg = '0;
-    sched_cfg.age_cap = 12'd1000;
+    sched_cfg.age_cap = age_cap;
     ins = '0;
     ins.addr = '{row: ins_row, bg: ins_bank[BANK_W-1-:BG_W], ba: ins_bank[BA_W-1:0], col: ins_col};
     ins.mask = ins_need;
@@ -187,7 +190,9 @@ module tb_ecc_rdq
       .rd_checked_o   (rd_checked),
       .rd_ecc_line_o  (rd_line),
       .rd_own_check_o (rd_own_check),
-      .rd_need_o      (rd_need)
+      .rd_need_o      (rd_need),
+      .ecc_keep_o     (keep),
+      .ecc_keep_line_o(keep_line)
   );
 
   ydm_ecc_read u_ecc_read (
@@ -203,6 +208,8 @@ module tb_ecc_rdq
       .alloc_prev_o  (alloc_prev),
       .evict_o       (evict),
       .evict_line_o  (evict_line),
+      .keep_i        (keep),
+      .keep_line_i   (keep_line),
       .slot_i        (slot),
       .ecc_slot_i    (ecc_slot),
       .ecc_slot_o    (),
