@@ -59,6 +59,7 @@ class PieceState:
     pending: Cas = None
     words: int = 0
     left_out: bool = False
+    left_by: Cas = None
     carried: list = field(default_factory=list)
 
 
@@ -289,6 +290,8 @@ class EccCommandCheck:
         self.data_reads = []
         self.left_outs = []
         self.left_out_leads = []
+        # (data WR, check WR that left it out, check WR that carried it)
+        self.carries = []
         self.ports = None
         self._open_row = {}
         self._wr_queue = []
@@ -449,12 +452,18 @@ class EccCommandCheck:
             if not enabled:
                 # a pin or hold as the check WR is chosen leaves the write to the next one
                 if state.left_out:
-                    self._fail(cas, f"leaves out col {col} again, whose data WR "
-                                    f"({state.pending}) the previous check WR of the group "
-                                    f"left out")
+                    self.errors.append(
+                        f"channel {self.channel}: cycle {cas.cycle}: the check WR of group "
+                        f"(bank {bank}, row {row:#x}, group {index}) leaves out the write to "
+                        f"col {col} (data WR in cycle {state.pending.cycle}) again. The check "
+                        f"WR of the group in cycle {state.left_by.cycle} left it out, so "
+                        f"this one must carry it")
                 left_now.append(state)
                 continue
+            if state.left_out:
+                self.carries.append((state.pending, state.left_by, cas))
             state.left_out = False
+            state.left_by = None
             if enabled != state.words:
                 self._fail(cas, f"col {col}: enables the check bytes of words "
                                 f"{enabled:#04x}, its data WR ({state.pending}) wrote words "
@@ -478,6 +487,8 @@ class EccCommandCheck:
             self._fail(cas, f"leaves out {len(left_now)} writes, but one piece in insertion "
                             f"pins or holds at most one")
         for state in left_now:
+            if not state.left_out:
+                state.left_by = cas
             state.left_out = True
             self.left_outs.append((cas, state.pending))
         self._count("left_out", len(left_now))

@@ -139,23 +139,50 @@ def test_write_left_out_goes_with_the_next_check_wr():
     stream = Stream()
     stream.data_wr(40)
     stream.data_wr(41)
+    data_wr = stream.cycle
     stream.read(41)
     stream.check_wr(5, {40: 0xFF})
+    left = stream.cycle
     stream.check_wr(5, {41: 0xFF})
     stream.answer()
     assert stream.result()["left_out"] == 1
+    (carried_data, left_by, carrier), = stream.check.carries
+    assert (carried_data.cycle, left_by.cycle, carrier.cycle) == (data_wr, left, stream.cycle)
 
 
 def test_write_left_out_twice_fails():
     stream = Stream()
     stream.data_wr(40)
     stream.data_wr(41)
+    data_wr = stream.cycle
     stream.read(41)
     stream.read(41, port=0)
     stream.check_wr(5, {40: 0xFF})
+    first = stream.cycle
     stream.data_wr(42)
     stream.check_wr(5, {42: 0xFF})
-    fails(stream, "leaves out col 41 again")
+    fails(stream, rf"cycle {stream.cycle}: the check WR of group \(bank 0, row 0x0, group 5\) "
+                  rf"leaves out the write to col 41 \(data WR in cycle {data_wr}\) again\. The "
+                  rf"check WR of the group in cycle {first} left it out")
+
+
+def test_write_left_out_twice_fails_after_being_carried_once():
+    stream = Stream()
+    stream.data_wr(40)
+    stream.data_wr(41)
+    stream.read(41)
+    stream.check_wr(5, {40: 0xFF})
+    stream.check_wr(5, {41: 0xFF})
+    stream.answer()
+    stream.data_wr(41)
+    stream.data_wr(43)
+    stream.read(41)
+    stream.read(41, port=0)
+    stream.check_wr(5, {43: 0xFF})
+    stream.data_wr(44)
+    stream.check_wr(5, {44: 0xFF})
+    stream.check_wr(5, {41: 0xFF})
+    fails(stream, "leaves out the write to col 41")
 
 
 def test_write_left_out_with_no_piece_in_flight_fails():
