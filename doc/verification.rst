@@ -352,6 +352,10 @@ Top-level tests
      - Row-hit reads from one port keep read mode while a whole write W waits until it is urgent (age cap 128), and a write W2 to another piece of its group follows 24 to 120 cycles later. Judged at the ports, a round shows the urgent check WR when W's check WR issues at least the age cap plus 4 cycles after W's B, W2's B is at least 4 cycles before it and W2's data WR after it, and at least one round must show it (DR27). With the reads stopped, pairs of whole writes to one group arrive together, and a pair whose B handshakes both come at least 4 cycles before its first data WR must share one check WR. Every write is held to B_E.
    * - ``test_ecc_left_out_again``
      - A burst writes the eight pieces of a group whole, four writes to its pieces follow at once, and 0 to 62 cycles after the burst 60 back-to-back reads of its first piece can pin that piece's write in the cycle of a check WR. At least one write must be left out, and the ECC command check requires every left-out write to be carried by the next check WR of its group (DR25).
+   * - ``test_ecc_left_out_carried``
+     - 18 rounds on a fresh group each. Port 0 writes the group's eight pieces in one burst and rewrites its first four pieces at once, and from 50 to 67 cycles after the burst (one value per round) port 1 reads the first piece back to back until the write queue holds no entry, so a read of the piece is in flight at every later check WR of the group. Each round reports its check WRs, those with a read of the piece in flight, its left-out writes and those carried by the next check WR of the group. Every left-out write must be carried by that next check WR and is held to B_E + S from the cycle by which it is the oldest urgent entry (age cap 128), the device's data and check bytes are compared with the reference model after every round, and at least one write must be left out (DR25).
+   * - ``test_ecc_oldest_urgent_line``
+     - A read V of a fresh group in bank 15 whose bank is refreshed between its check RD and its data RD while it is the oldest urgent entry, with check RDs of 20 other groups in between. The postpone limit is G + 1 with no pull-in, so every refresh is urgent at the credit that brings the debt to 1, and banks 0 to 14 are idle and closed when they fall due, so bank 15 is the last bank of each round. After the REFPB of the fifteenth bank the test opens rows in banks 2 to 11, sends V 2 to 29 cycles (one value per round) before the credit of bank 15 and, once V's check RD is on the slots, reads 20 fresh groups in those rows. The age cap is 16. A round reaches the case when a REFPB of bank 15 falls between V's check RD and data RD, V is the oldest urgent entry before that refresh ends, and check RDs of at least 16 other groups follow. V must then issue exactly one check RD, every V is held to B_E + S, and at least one round must reach the case (DR27).
 
 Progress audit
 ~~~~~~~~~~~~~~
@@ -379,7 +383,9 @@ Every top-level test with ``ECC_EN`` set attaches an ECC command check (``dv/mod
 * a second check RD of a group since the flush follows a check RD issued with 16 groups fetched since the flush, which is the only one that can replace a line, so reads of at most 16 groups issue exactly one check RD per group;
 * once the write queues are empty at the end of the test, every data WR has its check WR.
 
-At the end of the test, with every read issued, a SNAPSHOT must show ``ECC_CHECK_RDS`` equal to the check RDs issued since the last reset, ``RD_CAS`` equal to all RDs, and ``ECC_CHECK_RDS + ECC_CACHE_HITS`` at least the data RDs. The choice among replaceable lines is free, so the check cannot tell which group lost its line and accepts a second check RD of any group after a replacement. ``dv/model/test_ecc_commands.py`` runs the check on scripted command streams and shows that it fails each rule. The consistency check then compares the check bytes of every written word with its data once the write queues are empty.
+A write left out of two check WRs of its group in a row fails with the cycle of the second check WR, the group, the column and data WR cycle of the write, and the cycle of the check WR that left it out first. The check keeps, for every left-out write, the check WR that carried it, which ``test_ecc_left_out_carried`` reports.
+
+At the end of the test, with every read issued, a SNAPSHOT must show ``ECC_CHECK_RDS`` equal to the check RDs issued since the last reset, ``RD_CAS`` equal to all RDs, and ``ECC_CHECK_RDS + ECC_CACHE_HITS`` at least the data RDs. The choice among replaceable lines is free, so the check cannot tell which group lost its line and accepts a second check RD of any group after a replacement. The line of the channel's oldest urgent read may not be replaced before its data RD, but which entry is the oldest urgent one cannot be seen at the ports, so that rule is checked only where a test builds the case (``test_ecc_oldest_urgent_line``). ``dv/model/test_ecc_commands.py`` runs the check on scripted command streams and shows that it fails each rule. The consistency check then compares the check bytes of every written word with its data once the write queues are empty.
 
 Results
 -------
@@ -449,6 +455,16 @@ Figures measured by the tests below on the stated build, with the seeds of the s
      - Reads that took a second check RD of their group before their data RD, the largest number of check RDs per read, and the largest wait from the oldest-urgent cycle to the data RD, over 1,088 reads
      - B_E + S, with B_E 432 cycles
      - 19 reads refetched, all after they were urgent and none after they were the oldest urgent entry, at most 2 check RDs per read, largest wait 2 cycles, smallest margin 430 cycles
+   * - ``test_ecc_left_out_carried``
+     - small
+     - Writes left out of a check WR over 18 rounds of back-to-back reads of a written piece, the rounds in which one was left out, the check WR that carried each, and the smallest margin to the oldest-urgent bound
+     - carried by the next check WR of the group, B_E + S with B_E 432 cycles
+     - 12 writes left out in 12 rounds (delays 53 to 64 cycles), every one carried by the next check WR of its group, smallest margin 502 cycles (RTL at ``f095e3f``)
+   * - ``test_ecc_oldest_urgent_line``
+     - small
+     - Rounds in which V's bank was refreshed between its check RD and its data RD while V was the oldest urgent entry, with check RDs of at least 16 other groups in between, V's check RDs in those rounds, and the largest wait of any V from the cycle by which it was the oldest urgent entry
+     - one check RD, B_E + S with B_E 432 cycles
+     - 6 of 28 rounds (V sent 9 to 12, 16 and 18 cycles before the credit), one check RD in each, largest wait 82 cycles (RTL at ``f095e3f``). On the RTL before that change the same rounds took two check RDs
    * - ``test_update_mid_switch``
      - small and large
      - Update grant after the end of the switch, for a request in the drain, precharge, mode-register, frequency and load steps

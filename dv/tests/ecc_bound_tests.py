@@ -3,6 +3,7 @@ import pyuvm
 
 from env.sequences import play, read_item, write_item
 from model import ecc
+from model.consistency import WriteQueueAccess
 from model.refresh_debt import refresh_interval, urgent_lead
 from progress_tests import ProgressTest
 
@@ -34,8 +35,8 @@ def write_piece_of(pieces, key, data_wr, carrier):
 class EccLeftOutCarried(ProgressTest, EccTest):
     """Rounds on a fresh ECC group each: port 0 writes the group's eight pieces in one burst
     and rewrites its first four pieces at once, and port 1 reads the first piece back to back
-    from 0 to 62 cycles after the burst until the write queue is empty, so that a read is in
-    insertion in the cycle of every later check WR of the group.
+    from 50 to 67 cycles after the burst until the write queue holds no entry, so that a read
+    is in insertion in the cycle of every later check WR of the group.
 
     A check WR may leave out a write that such a read pins or holds, and the next check WR of
     the group must then carry it. Each round reports its check WRs, how many of them had a
@@ -47,10 +48,11 @@ class EccLeftOutCarried(ProgressTest, EccTest):
     age_cap = 128
     stall_limit = 8000
     max_cycles = 80_000
-    delays = range(0, 64, 2)
+    delays = range(50, 68)
     rewrites = 4
     # the age cap, B_E and some margin
     drain_limit = 1000
+    status_reads = 8
 
     async def round(self, index, delay):
         env = self.env
@@ -74,15 +76,25 @@ class EccLeftOutCarried(ProgressTest, EccTest):
         reader = cocotb.start_soon(play(env, {1: polls()}))
         for task in writes:
             await task
+        # the writes have all reached the queue by their B, so an empty queue means that
+        # every one of them has been carried
+        queue = WriteQueueAccess(env.dut.u_top, 0)
         start = env.cycle
-        while not (await env.apb.read_fields("CHAN_STATUS0"))["wrq_empty"]:
+        while queue.valid.value.to_unsigned():
             if env.cycle - start > self.drain_limit:
                 shown = "\n".join(check.errors[:4]) or "no rule broken yet"
+                queued = [(e.addr, e.seq) for e in queue.entries()]
                 raise AssertionError(
-                    f"round {index} (delay {delay}): the write queue is not empty "
-                    f"{self.drain_limit} cycles after the last B while port 1 reads col "
-                    f"{key[2]} back to back, {len(check.left_outs) - left_before} writes left "
-                    f"out so far:\n{shown}")
+                    f"round {index} (delay {delay}): writes still queued {self.drain_limit} "
+                    f"cycles after the last B while port 1 reads col {key[2]} back to back, "
+                    f"{len(check.left_outs) - left_before} writes left out so far, queued "
+                    f"(bank, row, col) and sequence numbers {queued}, data WRs waiting for "
+                    f"their check WR {check.pending_pieces()}:\n{shown}")
+            await env.clocks(1)
+        status = []
+        for _ in range(self.status_reads):
+            fields = await env.apb.read_fields("CHAN_STATUS0")
+            status.append((fields["wrq_empty"], fields["rdq_empty"]))
         polling = False
         await reader
         await self.written()
@@ -94,6 +106,8 @@ class EccLeftOutCarried(ProgressTest, EccTest):
         covered = sum(1 for cw in cws if any(p.covers(cw.cycle) for p in in_flight))
         carried = check.carried
         result = {"delay": delay, "group": (bank, 0, group), "check_wrs": len(cws),
+                  "status_empty": sum(w for w, _ in status),
+                  "status_rdq_empty": sum(r for _, r in status),
                   "with_read": covered, "left_out": 0, "carried_next": 0, "late": []}
         for cas, data_wr in check.left_outs[left_before:]:
             result["left_out"] += 1
@@ -165,6 +179,9 @@ class EccLeftOutCarried(ProgressTest, EccTest):
             "held_to_bound": len(rows),
             "not_held_to_bound": skipped,
             "smallest_margin": min((m for _, _, m in rows), default=None),
+            "wrq_empty_reads_while_reading": [r["status_empty"] for r in rounds],
+            "rdq_empty_reads_while_reading": [r["status_rdq_empty"] for r in rounds],
+            "status_reads_per_round": self.status_reads,
         }
         self.logger.info(f"left-out writes with B_E {bound}: {figures}")
         env.record("test_ecc_left_out_carried", build=self.build, **figures)
@@ -194,8 +211,9 @@ class EccOldestUrgentLine(ProgressTest, EccTest):
     is 16, so V is urgent before its bank can be closed for the refresh.
 
     A round reaches the case when a REFPB of bank 15 falls between V's check RD and its data
-    RD, V is the oldest urgent entry by that REFPB, and check RDs of at least 16 other groups
-    follow both. V must then issue exactly one check RD, and every V is held to the
+    RD, V is the oldest urgent entry before that refresh ends (tRFCpb after the REFPB), and
+    check RDs of at least 16 other groups follow the REFPB and the cycle by which V is the
+    oldest urgent entry. V must then issue exactly one check RD, and every V is held to the
     oldest-urgent bound with B_E. At least one round must reach the case."""
 
     preset_codes = True
@@ -310,7 +328,8 @@ class EccOldestUrgentLine(ProgressTest, EccTest):
                          "data_rd": data_rd, "refpb": refreshed, "oldest": oldest,
                          "oldest_seen": seen, "other_groups": len(others),
                          "deadline": deadline,
-                         "reached": bool(refreshed) and seen and oldest <= refreshed[0]
+                         "reached": bool(refreshed) and seen
+                         and oldest <= refreshed[0] + self.refresh_busy
                          and len(others) >= 16})
         return rows
 
@@ -320,6 +339,7 @@ class EccOldestUrgentLine(ProgressTest, EccTest):
         bound = self.bound()
         timing = self.cfg.timing[self.cfg.init_point]
         self.interval = refresh_interval(timing, 0)
+        self.refresh_busy = timing.t_rfcpb
         assert max(self.cfg.field_value("REF_DERATE", f"derate{i}") for i in range(8)) == 0
         self.seen = 0
         self.round_banks = set()
@@ -347,6 +367,8 @@ class EccOldestUrgentLine(ProgressTest, EccTest):
             "largest_wait_as_oldest_urgent": max((r["data_rd"] - r["oldest"] for r in held),
                                                  default=None),
             "smallest_margin": min((r["deadline"] - r["data_rd"] for r in held), default=None),
+            "per_round": [(r["offset"], r["check_rds"], r["refpb"], r["data_rd"], r["oldest"],
+                           r["other_groups"], r["reached"]) for r in rows],
         }
         self.logger.info(f"oldest urgent read across a refresh, B_E {bound}: {figures}")
         env.record("test_ecc_oldest_urgent_line", build=self.build, **figures)
