@@ -211,7 +211,7 @@ The inline ECC plan (code and layout, data and check WRs with gathered check WRs
      - Writes W0 and W1 of group G have issued their data WRs. A read of W1's piece in insertion stage 2 pins W1 for a forward while the check WR through W0 gathers W1. Both entries are freed, a new write takes W1's slot and the forward copies the wrong data. Had the read entered held on W1, or a write chained behind it, the dependency would never clear and the channel would hang.
      - data corruption, hang
      - The gather vector is the issue set. A pin or hold decided in the same cycle takes its write out of the gather, and insertion stage 2 and the clearing one cycle later use the registered gather vector. A write that is carried while earlier forwards still copy from it keeps its slot until the last copy ends.
-     - queue cases ``dr25_reads_and_write_meet_check_wr`` and ``check_wr_carries_write_with_forward_in_flight`` (``dv/unit/txq``), ``gather_left_alone_a`` and ``count_matches_a`` in every test, ``test_ecc_gather_race`` (reads and writes to one group arriving while its check WR issues), ``test_ecc_left_out_again`` (writes left out by reads that pin them, each of which the ECC command check matches with a read in flight and requires in the next check WR of the group), ``test_ecc_left_out_carried`` (back-to-back reads of a piece through every check WR of its group in 18 rounds, every left-out write carried by the next check WR and within B_E), and ``gather_exact_a`` in the bounded ECC queue check of ``make formal`` (depth 12)
+     - queue cases ``dr25_reads_and_write_meet_check_wr`` and ``check_wr_carries_write_with_forward_in_flight`` (``dv/unit/txq``), ``gather_left_alone_a`` and ``count_matches_a`` in every test, ``test_ecc_gather_race`` (reads and writes to one group arriving while its check WR issues), ``test_ecc_left_out_again`` (writes left out by reads that pin them, each of which the ECC command check matches with a read in flight and requires in the next check WR of the group), ``test_ecc_left_out_carried`` (back-to-back reads of a piece through the check WRs of its group in 22 rounds, every left-out write carried by the next check WR and within B_E), and ``gather_exact_a`` in the bounded ECC queue check of ``make formal`` (depth 12)
    * - DR26
      - Word 3 of piece A has a double-bit error. The fill of partial write W finds it and the merge poisons word 3. A read of word 3 is forwarded from W without decode and gets corrupt bytes with OKAY. The fill of a second partial write is forwarded from W, and its merge encodes the corrupt word with valid check bytes.
      - silent data corruption

@@ -353,7 +353,7 @@ Top-level tests
    * - ``test_ecc_left_out_again``
      - A burst writes the eight pieces of a group whole, four writes to its pieces follow at once, and 0 to 62 cycles after the burst 60 back-to-back reads of its first piece can pin that piece's write in the cycle of a check WR. At least one write must be left out, and the ECC command check requires every left-out write to be carried by the next check WR of its group (DR25).
    * - ``test_ecc_left_out_carried``
-     - 18 rounds on a fresh group each. Port 0 writes the group's eight pieces in one burst and rewrites its first four pieces at once, and from 50 to 67 cycles after the burst (one value per round) port 1 reads the first piece back to back until the write queue holds no entry, so a read of the piece is in flight at every later check WR of the group. Each round reports its check WRs, those with a read of the piece in flight, its left-out writes and those carried by the next check WR of the group. Every left-out write must be carried by that next check WR and is held to B_E + S from the cycle by which it is the oldest urgent entry (age cap 128), the device's data and check bytes are compared with the reference model after every round, and at least one write must be left out (DR25).
+     - 22 rounds on a fresh group each. Port 0 writes the group's eight pieces in one burst and rewrites pieces 1 to 4 at once, and from 28 to 49 cycles after the burst (one value per round) port 1 reads piece 0 back to back until the write queue holds no entry, so a read of the piece is in flight at the later check WRs of the group. Each round reports its check WRs, those with a read of the piece in flight, its left-out writes and those carried by the next check WR of the group. Every left-out write must be carried by that next check WR and is held to B_E + S from the cycle by which it is the oldest urgent entry (age cap 128), the device's data and check bytes are compared with the reference model after every round, and at least one write must be left out (DR25).
    * - ``test_ecc_oldest_urgent_line``
      - A read V of a fresh group in bank 15 whose bank is refreshed between its check RD and its data RD while it is the oldest urgent entry, with check RDs of 20 other groups in between. The postpone limit is G + 1 with no pull-in, so every refresh is urgent at the credit that brings the debt to 1, and banks 0 to 14 are idle and closed when they fall due, so bank 15 is the last bank of each round. After the REFPB of the fifteenth bank the test opens rows in banks 2 to 11, sends V 2 to 29 cycles (one value per round) before the credit of bank 15 and, once V's check RD is on the slots, reads 20 fresh groups in those rows. The age cap is 16. A round reaches the case when a REFPB of bank 15 falls between V's check RD and data RD, V is the oldest urgent entry before that refresh ends, and check RDs of at least 16 other groups follow. V must then issue exactly one check RD, every V is held to B_E + S, and at least one round must reach the case (DR27).
 
@@ -457,9 +457,9 @@ Figures measured by the tests below on the stated build, with the seeds of the s
      - 19 reads refetched, all after they were urgent and none after they were the oldest urgent entry, at most 2 check RDs per read, largest wait 2 cycles, smallest margin 430 cycles
    * - ``test_ecc_left_out_carried``
      - small
-     - Writes left out of a check WR over 18 rounds of back-to-back reads of a written piece, the rounds in which one was left out, the check WR that carried each, and the smallest margin to the oldest-urgent bound
+     - Writes left out of a check WR over 22 rounds of back-to-back reads of a written piece, the rounds in which one was left out, the check WR that carried each, and the smallest margin to the oldest-urgent bound
      - carried by the next check WR of the group, B_E + S with B_E 432 cycles
-     - 12 writes left out in 12 rounds (delays 53 to 64 cycles), every one carried by the next check WR of its group, smallest margin 502 cycles (RTL at ``f095e3f``)
+     - 17 writes left out in 17 rounds (one each), every one carried by the next check WR of its group, 41 of 42 check WRs with a read of the piece in flight, smallest margin 519 cycles (RTL at ``f095e3f``). On the RTL before that change 27 writes were left out and 10 of them, at delays of 38 to 47 cycles, again by the next check WR
    * - ``test_ecc_oldest_urgent_line``
      - small
      - Rounds in which V's bank was refreshed between its check RD and its data RD while V was the oldest urgent entry, with check RDs of at least 16 other groups in between, V's check RDs in those rounds, and the largest wait of any V from the cycle by which it was the oldest urgent entry

@@ -34,9 +34,9 @@ def write_piece_of(pieces, key, data_wr, carrier):
 @pyuvm.test()
 class EccLeftOutCarried(ProgressTest, EccTest):
     """Rounds on a fresh ECC group each: port 0 writes the group's eight pieces in one burst
-    and rewrites its first four pieces at once, and port 1 reads the first piece back to back
-    from 50 to 67 cycles after the burst until the write queue holds no entry, so that a read
-    is in insertion in the cycle of every later check WR of the group.
+    and rewrites pieces 1 to 4 at once, and port 1 reads piece 0 back to back from 28 to 49
+    cycles after the burst until the write queue holds no entry, so that a read can be in
+    insertion in the cycle of every later check WR of the group.
 
     A check WR may leave out a write that such a read pins or holds, and the next check WR of
     the group must then carry it. Each round reports its check WRs, how many of them had a
@@ -48,7 +48,7 @@ class EccLeftOutCarried(ProgressTest, EccTest):
     age_cap = 128
     stall_limit = 8000
     max_cycles = 80_000
-    delays = range(50, 68)
+    delays = range(28, 50)
     rewrites = 4
     # the age cap, B_E and some margin
     drain_limit = 1000
@@ -65,7 +65,7 @@ class EccLeftOutCarried(ProgressTest, EccTest):
 
         writes = env.launch({0: [write_item(self.rng, piece_ax(pieces[0], 0, 8))]
                              + [write_item(self.rng, piece_ax(target, 0))
-                                for target in pieces[:self.rewrites]]})
+                                for target in pieces[1:1 + self.rewrites]]})
         polling = True
 
         def polls():
@@ -124,6 +124,17 @@ class EccLeftOutCarried(ProgressTest, EccTest):
                     f"{[c for d, c in pairs if d == data_wr.cycle] or 'none'}")
         return result
 
+    @staticmethod
+    def departure(piece, check):
+        """The cycle by which a piece had left its queue. A write merged into another entry is
+        not resolved by the audit, and every group is written in one round only, so the last
+        check WR that carried a data WR of its piece after its handshake is taken for it."""
+        if piece.done is not None or piece.kind != "aw":
+            return piece.done
+        carriers = [carrier for data, carrier in check.carried.get(piece.key, [])
+                    if data >= piece.handshake]
+        return max(carriers) if carriers else None
+
     def bounds(self, bound):
         """(carrier, deadline, margin) of every left-out write, held to the oldest-urgent
         bound from the later of its urgent cycle and the departure of every piece handed
@@ -142,11 +153,12 @@ class EccLeftOutCarried(ProgressTest, EccTest):
             arrived = min(piece.burst.answered, data_wr.cycle)
             before = [q for q in every if q.channel == 0 and q.handshake <= arrived
                       and q is not piece and not (q.kind == "aw" and q.key == key)]
-            if any(q.done is None for q in before):
+            departures = [self.departure(q, check) for q in before]
+            if any(d is None for d in departures):
                 skipped += 1
                 continue
             urgent = arrived + self.age_cap + self.audit.pause_overlap(arrived, carrier.cycle)
-            oldest = max([urgent] + [q.done for q in before])
+            oldest = max([urgent] + departures)
             deadline = oldest + bound + self.stretch(oldest, carrier.cycle)
             rows.append((carrier.cycle, deadline, deadline - carrier.cycle))
         return rows, skipped
