@@ -400,3 +400,53 @@ class EccOldestUrgentLine(ProgressTest, EccTest):
         late = [r for r in held if r["data_rd"] > r["deadline"]]
         assert not late, f"{len(late)} reads past B_E + S, first: data RD in cycle " \
                          f"{late[0]['data_rd']}, deadline {late[0]['deadline']}"
+
+
+@pyuvm.test()
+class EccWriteQueueStatus(EccTest):
+    """CHAN_STATUS.WRQ_EMPTY while only reads reach channel 0. One whole write is issued
+    and carried first, then port 1 reads another piece back to back. Every CHAN_STATUS read
+    taken while no write queue entry is valid (the consistency check's view of the queue) and
+    no write is offered must show WRQ_EMPTY set, and the same reads with the port idle are
+    the reference."""
+
+    status_reads = 16
+
+    async def sample(self, queue):
+        shown, taken = 0, 0
+        for _ in range(self.status_reads):
+            fields = await self.env.apb.read_fields("CHAN_STATUS0")
+            if not queue.valid.value.to_unsigned():
+                taken += 1
+                shown += fields["wrq_empty"]
+        return shown, taken
+
+    async def body(self):
+        env = self.env
+        queue = WriteQueueAccess(env.dut.u_top, 0)
+        written = self.address(0, 3, 0, 5)
+        await self.write_pieces([written])
+        await self.written()
+        idle = await self.sample(queue)
+
+        polling = True
+        target = self.address(0, 4, 0, 9)
+
+        def polls():
+            while polling:
+                yield read_item(piece_ax(target, 1))
+
+        env.agent(1).driver.limit = 64
+        reader = cocotb.start_soon(play(env, {1: polls()}))
+        await env.clocks(100)
+        busy = await self.sample(queue)
+        polling = False
+        await reader
+        after = await self.sample(queue)
+        self.logger.info(f"WRQ_EMPTY set in (reads, reads with no valid entry): idle {idle}, "
+                         f"back-to-back reads {busy}, after the reads {after}")
+        assert idle[0] == idle[1] == self.status_reads, f"idle: {idle}"
+        assert busy[1], "the write queue held an entry at every status read"
+        assert busy[0] == busy[1], \
+            f"CHAN_STATUS.WRQ_EMPTY read 0 in {busy[1] - busy[0]} of {busy[1]} reads taken " \
+            f"with no write queue entry valid while port 1 read back to back"
