@@ -39,7 +39,9 @@ class EccLeftOutCarried(ProgressTest, EccTest):
     insertion in the cycle of every later check WR of the group.
 
     A check WR may leave out a write that such a read pins or holds, and the next check WR of
-    the group must then carry it. Each round reports its check WRs, how many of them had a
+    the group must then carry it. A read of the piece that arrives after that cycle takes no
+    forward from the write, so its first R beat comes RL or more cycles after the carrying
+    check WR. Each round reports its check WRs, how many of them had a
     read of the piece in flight, its left-out writes and the check WRs that carried them.
     Every carried write is held to the oldest-urgent bound with B_E, the data and check bytes
     at the device are compared with the reference model after every round, and at least one
@@ -109,6 +111,8 @@ class EccLeftOutCarried(ProgressTest, EccTest):
                   "status_empty": sum(w for w, _ in status),
                   "status_rdq_empty": sum(r for _, r in status),
                   "with_read": covered, "left_out": 0, "carried_next": 0, "late": []}
+        rl = env.devices[0].t.rl
+        result["waited"], result["forwarded"] = 0, []
         for cas, data_wr in check.left_outs[left_before:]:
             result["left_out"] += 1
             later = [cw for cw in cws if cw.cycle > cas.cycle]
@@ -116,6 +120,19 @@ class EccLeftOutCarried(ProgressTest, EccTest):
             pairs = carried.get(piece, [])
             if later and (data_wr.cycle, later[0].cycle) in pairs:
                 result["carried_next"] += 1
+                # reads that reach insertion after the left-out cycle take no forward from
+                # the write and wait for its check WR and a data RD
+                carrier = later[0].cycle
+                for read in in_flight:
+                    if read.kind != "read" or not cas.cycle <= read.ready <= carrier - 4:
+                        continue
+                    result["waited"] += 1
+                    if read.last is None or read.last < carrier + rl:
+                        result["forwarded"].append(
+                            f"read of col {piece[2]} with AR in cycle {read.ready}, after the "
+                            f"check WR of cycle {cas.cycle} left its write out, answered in "
+                            f"cycle {read.last}, before the carrying check WR of cycle "
+                            f"{carrier} plus RL")
             else:
                 result["late"].append(
                     f"cycle {cas.cycle}: group {cas.group} left out the write to col "
@@ -186,6 +203,8 @@ class EccLeftOutCarried(ProgressTest, EccTest):
             "left_out": left_out,
             "left_out_per_round": [r["left_out"] for r in rounds],
             "carried_by_next": sum(r["carried_next"] for r in rounds),
+            "reads_after_left_out": sum(r["waited"] for r in rounds),
+            "reads_served_before_carrier": sum(len(r["forwarded"]) for r in rounds),
             "check_wrs": sum(r["check_wrs"] for r in rounds),
             "check_wrs_with_read": sum(r["with_read"] for r in rounds),
             "held_to_bound": len(rows),
@@ -202,6 +221,9 @@ class EccLeftOutCarried(ProgressTest, EccTest):
         assert not late, f"{len(late)} of {left_out} left-out writes not carried by the next " \
                          f"check WR of their group: " + " | ".join(late[:4])
         assert left_out, f"no check WR left a write out in {len(rounds)} rounds: {figures}"
+        forwarded = [text for r in rounds for text in r["forwarded"]]
+        assert not forwarded, f"{len(forwarded)} reads answered before the check WR that " \
+                              f"carried the write they met: " + " | ".join(forwarded[:3])
         past = [(c, d) for c, d, m in rows if m < 0]
         assert not past, f"{len(past)} left-out writes carried past the oldest-urgent bound " \
                          f"(carrier, deadline): {past[:4]}"
@@ -210,7 +232,7 @@ class EccLeftOutCarried(ProgressTest, EccTest):
 @pyuvm.test()
 class EccOldestUrgentLine(ProgressTest, EccTest):
     """A read V of a fresh ECC group in bank 15 whose bank is refreshed between its check RD
-    and its data RD while it is the oldest urgent entry of channel 0, with check RDs of 20
+    and its data RD while it is the oldest urgent entry of channel 0, with check RDs of 30
     other groups in between.
 
     The postpone limit is G + 1, so every refresh is urgent from a debt of 1 and is issued at
@@ -218,18 +240,21 @@ class EccOldestUrgentLine(ProgressTest, EccTest):
     closed when their refresh falls due, so bank 15, which V keeps open, is the last bank of
     every round. Once the REFPB of the fifteenth bank of a round is seen, the test predicts
     the credit of bank 15 one refresh interval later, opens rows in banks 2 to 11 with one
-    read each, and sends V a swept number of cycles before that credit. When V's check RD is
-    on the slots, port 0 reads 20 fresh groups in the open rows of banks 2 to 11. The age cap
-    is 16, so V is urgent before its bank can be closed for the refresh.
+    read each, and sends V a swept number of cycles before that credit. The age cap is 8.
+    Once V's check RD is on the slots and V is the oldest urgent entry, port 0 reads 30 fresh
+    groups in the open rows of banks 2 to 11.
 
     A round reaches the case when a REFPB of bank 15 falls between V's check RD and its data
-    RD, V is the oldest urgent entry before that refresh ends (tRFCpb after the REFPB), and
-    check RDs of at least 16 other groups follow the REFPB and the cycle by which V is the
-    oldest urgent entry. V must then issue exactly one check RD, and every V is held to the
+    RD, V is the oldest urgent entry before that refresh ends (tRFCpb after the REFPB), no
+    other group is fetched between V's check RD and the cycle after the one by which V is
+    the oldest urgent entry, and check RDs of at least 16 other groups follow the REFPB and
+    that cycle. V's line is then kept from the moment any other line could be replaced, so
+    V must issue exactly one check RD. In every round V may issue at most one check RD from
+    the cycle by which it is the oldest urgent entry, and every V is held to the
     oldest-urgent bound with B_E. At least one round must reach the case."""
 
     preset_codes = True
-    age_cap = 16
+    age_cap = 8
     stall_limit = 8000
     max_cycles = 150_000
     victim_bank = 15
@@ -301,8 +326,11 @@ class EccOldestUrgentLine(ProgressTest, EccTest):
         await self.wait_for(lambda c: c.name == "RD" and c.bank == self.victim_bank
                             and c.col == column, due + 40)
 
+        # no other group is fetched before V is the oldest urgent entry, so that no line
+        # can be replaced before V's line is kept
+        await env.clocks(self.age_cap + 2)
         others = [self.address(0, bank, open_row, 8 * other + index % 8)
-                  for other in (1, 2) for bank in self.open_banks]
+                  for other in (1, 2, 3) for bank in self.open_banks]
         tasks += env.launch({0: [read_item(piece_ax(a, 0)) for a in others]})
         for task in tasks:
             await task
@@ -335,12 +363,16 @@ class EccOldestUrgentLine(ProgressTest, EccTest):
             start = max([first, oldest] + refreshed[:1])
             others = {g for g, cycles in checks.items() if g != group
                       and any(start < c < data_rd for c in cycles)}
+            early = [c for g, cycles in checks.items() if g != group
+                     for c in cycles if first < c <= oldest + 1]
+            kept = [c for c in fetched if c >= oldest]
             deadline = oldest + bound + self.stretch(oldest, data_rd) if seen else None
             rows.append({**entry, "ar": piece.handshake, "check_rds": fetched,
                          "data_rd": data_rd, "refpb": refreshed, "oldest": oldest,
                          "oldest_seen": seen, "other_groups": len(others),
+                         "early_fetches": len(early), "after_oldest": kept,
                          "deadline": deadline,
-                         "reached": bool(refreshed) and seen
+                         "reached": bool(refreshed) and seen and not early
                          and oldest <= refreshed[0] + self.refresh_busy
                          and len(others) >= 16})
         return rows
@@ -380,7 +412,7 @@ class EccOldestUrgentLine(ProgressTest, EccTest):
                                                  default=None),
             "smallest_margin": min((r["deadline"] - r["data_rd"] for r in held), default=None),
             "per_round": [(r["offset"], r["check_rds"], r["refpb"], r["data_rd"], r["oldest"],
-                           r["other_groups"], r["reached"]) for r in rows],
+                           r["other_groups"], r["early_fetches"], r["reached"]) for r in rows],
         }
         self.logger.info(f"oldest urgent read across a refresh, B_E {bound}: {figures}")
         env.record("test_ecc_oldest_urgent_line", build=self.build, **figures)
@@ -388,6 +420,9 @@ class EccOldestUrgentLine(ProgressTest, EccTest):
         assert reached, f"no round refreshed bank {self.victim_bank} between V's check RD and " \
                         f"data RD while V was the oldest urgent entry, with 16 other groups " \
                         f"fetched in between: {figures}"
+        again = [r for r in rows if r["oldest_seen"] and len(r["after_oldest"]) > 1]
+        assert not again, f"{len(again)} reads issued more than one check RD after they were " \
+                          f"the oldest urgent entry, first: {again[0]}"
         refetched = [r for r in reached if len(r["check_rds"]) != 1]
         if refetched:
             r = refetched[0]
