@@ -353,11 +353,11 @@ Top-level tests
    * - ``test_ecc_left_out_again``
      - A burst writes the eight pieces of a group whole, four writes to its pieces follow at once, and 0 to 62 cycles after the burst 60 back-to-back reads of its first piece can pin that piece's write in the cycle of a check WR. At least one write must be left out, and the ECC command check requires every left-out write to be carried by the next check WR of its group (DR25).
    * - ``test_ecc_left_out_carried``
-     - 22 rounds on a fresh group each. Port 0 writes the group's eight pieces in one burst and rewrites pieces 1 to 4 at once, and from 28 to 49 cycles after the burst (one value per round) port 1 reads piece 0 back to back until the write queue holds no entry, so a read of the piece is in flight at the later check WRs of the group. Each round reports its check WRs, those with a read of the piece in flight, its left-out writes and those carried by the next check WR of the group. Every left-out write must be carried by that next check WR and is held to B_E + S from the cycle by which it is the oldest urgent entry (age cap 128), the device's data and check bytes are compared with the reference model after every round, and at least one write must be left out (DR25).
+     - 22 rounds on a fresh group each. Port 0 writes the group's eight pieces in one burst and rewrites pieces 1 to 4 at once, and from 28 to 49 cycles after the burst (one value per round) port 1 reads piece 0 back to back until the write queue holds no entry, so a read of the piece is in flight at the later check WRs of the group. Each round reports its check WRs, those with a read of the piece in flight, its left-out writes and those carried by the next check WR of the group. Every left-out write must be carried by that next check WR and is held to B_E + S from the cycle by which it is the oldest urgent entry (age cap 128). A read of the piece whose AR handshake comes in or after the cycle of the check WR that left the write out, and at least 4 cycles before the carrying check WR, takes no forward from the write, so its first R beat must come RL or more cycles after the carrying check WR. The device's data and check bytes are compared with the reference model after every round, and at least one write must be left out (DR25).
    * - ``test_ecc_write_queue_status``
      - One whole write is issued and carried on channel 0, then port 1 reads another piece back to back. ``CHAN_STATUS.WRQ_EMPTY`` is read 16 times with the port idle, during the reads and after them, and every read taken while no write queue entry is valid (the consistency check's view of the queue) must show it set (K97).
    * - ``test_ecc_oldest_urgent_line``
-     - A read V of a fresh group in bank 15 whose bank is refreshed between its check RD and its data RD while it is the oldest urgent entry, with check RDs of 20 other groups in between. The postpone limit is G + 1 with no pull-in, so every refresh is urgent at the credit that brings the debt to 1, and banks 0 to 14 are idle and closed when they fall due, so bank 15 is the last bank of each round. After the REFPB of the fifteenth bank the test opens rows in banks 2 to 11, sends V 2 to 29 cycles (one value per round) before the credit of bank 15 and, once V's check RD is on the slots, reads 20 fresh groups in those rows. The age cap is 16. A round reaches the case when a REFPB of bank 15 falls between V's check RD and data RD, V is the oldest urgent entry before that refresh ends, and check RDs of at least 16 other groups follow. V must then issue exactly one check RD, every V is held to B_E + S, and at least one round must reach the case (DR27).
+     - A read V of a fresh group in bank 15 whose bank is refreshed between its check RD and its data RD while it is the oldest urgent entry, with check RDs of other groups in between. The postpone limit is G + 1 with no pull-in, so every refresh is urgent at the credit that brings the debt to 1, and banks 0 to 14 are idle and closed when they fall due, so bank 15 is the last bank of each round. After the REFPB of the fifteenth bank the test opens rows in banks 2 to 11 and sends V 2 to 29 cycles (one value per round) before the credit of bank 15. The age cap is 8, and once V's check RD is on the slots and V is the oldest urgent entry, port 0 reads 30 fresh groups in the open rows. A round reaches the case when a REFPB of bank 15 falls between V's check RD and data RD, V is the oldest urgent entry before that refresh ends, no other group is fetched before the cycle after the one by which V is the oldest urgent entry, and check RDs of at least 16 other groups follow. V must then issue exactly one check RD. In every round V may issue at most one check RD from the cycle by which it is the oldest urgent entry, every V is held to B_E + S, and at least one round must reach the case (DR27).
 
 Progress audit
 ~~~~~~~~~~~~~~
@@ -459,14 +459,14 @@ Figures measured by the tests below on the stated build, with the seeds of the s
      - 19 reads refetched, all after they were urgent and none after they were the oldest urgent entry, at most 2 check RDs per read, largest wait 2 cycles, smallest margin 430 cycles
    * - ``test_ecc_left_out_carried``
      - small
-     - Writes left out of a check WR over 22 rounds of back-to-back reads of a written piece, the rounds in which one was left out, the check WR that carried each, and the smallest margin to the oldest-urgent bound
-     - carried by the next check WR of the group, B_E + S with B_E 432 cycles
-     - 17 writes left out in 17 rounds (one each), every one carried by the next check WR of its group, 41 of 42 check WRs with a read of the piece in flight, smallest margin 519 cycles (RTL at ``f095e3f``). On the RTL before that change 27 writes were left out and 10 of them, at delays of 38 to 47 cycles, again by the next check WR
+     - Writes left out of a check WR over 22 rounds of back-to-back reads of a written piece, the rounds in which one was left out, the check WR that carried each, the reads that arrived while a write was left out, and the smallest margin to the oldest-urgent bound
+     - carried by the next check WR of the group, no read answered from the write before it is carried, B_E + S with B_E 432 cycles
+     - 17 writes left out in 17 rounds (one each), every one carried by the next check WR of its group, 41 of 42 check WRs with a read of the piece in flight, 87 reads after a left-out cycle and none answered before the carrying check WR plus RL, smallest margin 519 cycles (RTL at ``01f2987``). On the RTL before the change to carry left-out writes, 27 writes were left out and 10 of them, at delays of 38 to 47 cycles, again by the next check WR
    * - ``test_ecc_oldest_urgent_line``
      - small
-     - Rounds in which V's bank was refreshed between its check RD and its data RD while V was the oldest urgent entry, with check RDs of at least 16 other groups in between, V's check RDs in those rounds, and the largest wait of any V from the cycle by which it was the oldest urgent entry
+     - Rounds in which V's bank was refreshed between its check RD and its data RD while V was the oldest urgent entry, with no other group fetched before that and check RDs of at least 16 other groups after it, V's check RDs in those rounds, and the largest wait of any V from the cycle by which it was the oldest urgent entry
      - one check RD, B_E + S with B_E 432 cycles
-     - 6 of 28 rounds (V sent 9 to 12, 16 and 18 cycles before the credit), one check RD in each, largest wait 82 cycles (RTL at ``f095e3f``). On the RTL before that change the same rounds took two check RDs
+     - 6 of 28 rounds (V sent 9 to 12, 16 and 18 cycles before the credit, 18 or 19 other groups fetched), one check RD in each, largest wait 90 cycles (RTL at ``01f2987``). On the RTL before the change to keep that line, the same rounds took two check RDs
    * - ``test_update_mid_switch``
      - small and large
      - Update grant after the end of the switch, for a request in the drain, precharge, mode-register, frequency and load steps
