@@ -232,8 +232,8 @@ class EccLeftOutCarried(ProgressTest, EccTest):
 @pyuvm.test()
 class EccOldestUrgentLine(ProgressTest, EccTest):
     """A read V of a fresh ECC group in bank 15 whose bank is refreshed between its check RD
-    and its data RD while it is the oldest urgent entry of channel 0, with check RDs of 30
-    other groups in between.
+    and its data RD while it is the oldest urgent entry of channel 0, with check RDs of other
+    groups in between.
 
     The postpone limit is G + 1, so every refresh is urgent from a debt of 1 and is issued at
     the credit that brings it there, and there is no pull-in. Banks 0 to 14 are idle and
