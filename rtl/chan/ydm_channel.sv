@@ -957,6 +957,9 @@ module ydm_channel
   end
 `endif
 
+  // The zero fill's grants do not stop for the merge step's hole, which is safe only because
+  // no fill is merged before initialization ends.
+  `YDM_ASSERT(merge_zero_apart_a, !(merge_hole && zero_gnt))
   `YDM_ASSERT(ecc_line_held_a, !ecc_en || (ecc_line_wrong == '0))
   `YDM_ASSERT(check_rd_unheld_a,
               !(u_ecc_read.u_cache.check_rd_i && u_ecc_read.u_cache.check_held))

@@ -60,37 +60,39 @@ module ydm_ecc_merge
     logic [ECC_WORDS-1:0] poison;
   } pending_t;
 
-  typedef enum logic [2:0] {
-    MERGE_IDLE     = 3'd0,
-    MERGE_SLOT_RD  = 3'd1,
-    MERGE_LINE_RD  = 3'd2,
-    MERGE_LINE_CAP = 3'd3,
-    MERGE_WRITE    = 3'd4
-  } merge_state_e;
-
-  merge_state_e state_d, state_q;
   pending_t pending_in;
-  pending_t pending_head;
+  pending_t head;
+  logic head_valid;
   logic pending_empty;
   logic pending_full;
-  logic pending_pop;
-  pending_t current_q;
-  wr_line_t piece_q;
-  logic [ECC_WORDS-1:0] partial_q;
+  logic head_leave;
+  logic slot_busy;
+  logic slot_taken;
+  logic line_taken;
+  logic slot_done_q;
+  logic line_done_q;
+  logic slot_fresh_q;
+  logic line_fresh_q;
+  wr_line_t slot_hold_q;
+  logic [PIECE_W-1:0] line_hold_q;
+  wr_line_t piece;
+  logic [PIECE_W-1:0] fill_data;
+  logic merge_valid_q;
+  logic [WRQ_W-1:0] merge_slot_q;
+  logic [ECC_WORDS-1:0] merge_poison_q;
   logic [ECC_WORDS-1:0] partial;
   wr_line_t merged;
-  logic encode_valid;
+  logic write_valid_q;
+  logic [WRQ_W-1:0] write_slot_q;
+  logic [ECC_WORDS-1:0] write_poison_q;
+  logic [ECC_WORDS-1:0] write_words_q;
+  wr_line_t write_line_q;
   logic check_ready;
   logic [ECC_PIECE_CHECK_W-1:0] check;
-  logic hole_q;
-  logic slot_fresh_q;
-  logic write_done;
   logic [WRQ_DEPTH-1:0][ECC_WORDS-1:0] poison_q;
 
   // completed fills, at most one per reserve line
-  assign pending_in  = '{line: fill_i.line, slot: fill_i.ptag[WRQ_W-1:0], poison: fill_poison_i};
-  assign write_done  = (state_q == MERGE_WRITE) && slot_wr_gnt_i;
-  assign pending_pop = ((state_q == MERGE_IDLE) || write_done) && !pending_empty;
+  assign pending_in = '{line: fill_i.line, slot: fill_i.ptag[WRQ_W-1:0], poison: fill_poison_i};
 
   ydm_fifo #(
       .data_t(pending_t),
@@ -102,8 +104,8 @@ module ydm_ecc_merge
       .push_i (fill_valid_i),
       .data_i (pending_in),
       .full_o (pending_full),
-      .pop_i  (pending_pop),
-      .data_o (pending_head),
+      .pop_i  (head_leave),
+      .data_o (head),
       .empty_o(pending_empty),
       // only empty and full are needed
       /* verilator lint_off PINCONNECTEMPTY */
@@ -111,125 +113,129 @@ module ydm_ecc_merge
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // steps of one merge
-  always_comb begin
-    state_d = state_q;
-    unique case (state_q)
-      MERGE_IDLE: begin
-        if (!pending_empty) begin
-          state_d = MERGE_SLOT_RD;
-        end
-      end
-      MERGE_SLOT_RD: begin
-        if (slot_rd_gnt_i) begin
-          state_d = MERGE_LINE_RD;
-        end
-      end
-      MERGE_LINE_RD: begin
-        if (line_rd_gnt_i) begin
-          state_d = MERGE_LINE_CAP;
-        end
-      end
-      MERGE_LINE_CAP: state_d = MERGE_WRITE;
-      MERGE_WRITE: begin
-        if (slot_wr_gnt_i) begin
-          state_d = pending_empty ? MERGE_IDLE : MERGE_SLOT_RD;
-        end
-      end
-      default: state_d = MERGE_IDLE;
-    endcase
-  end
+  // slot and line reads of the head
+  // The head does not read a slot that a merge ahead of it has yet to write back, because the
+  // read would miss the merged words.
+  assign head_valid = !pending_empty;
+  assign slot_busy = (merge_valid_q && (merge_slot_q == head.slot)) ||
+      (write_valid_q && (write_slot_q == head.slot));
+
+  assign slot_rd_req_o = head_valid && !slot_done_q && !slot_busy;
+  assign slot_rd_slot_o = head.slot;
+  assign line_rd_req_o = head_valid && !line_done_q;
+  assign line_rd_line_o = head.line;
+
+  assign slot_taken = slot_done_q || slot_rd_gnt_i;
+  assign line_taken = line_done_q || line_rd_gnt_i;
+  assign head_leave = head_valid && slot_taken && line_taken;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= MERGE_IDLE;
-      current_q <= '0;
-      partial_q <= '0;
-      hole_q    <= 1'b0;
-      slot_fresh_q <= 1'b0;
+      slot_done_q    <= 1'b0;
+      line_done_q    <= 1'b0;
+      slot_fresh_q   <= 1'b0;
+      line_fresh_q   <= 1'b0;
+      merge_valid_q  <= 1'b0;
+      merge_slot_q   <= '0;
+      merge_poison_q <= '0;
+      write_valid_q  <= 1'b0;
+      write_slot_q   <= '0;
+      write_poison_q <= '0;
+      write_words_q  <= '0;
     end else begin
-      state_q <= state_d;
-      hole_q <= (state_q == MERGE_WRITE) && !slot_wr_gnt_i;
-      slot_fresh_q <= (state_q == MERGE_SLOT_RD) && slot_rd_gnt_i;
-      if (pending_pop) begin
-        current_q <= pending_head;
+      slot_done_q   <= head_valid && slot_taken && !head_leave;
+      line_done_q   <= head_valid && line_taken && !head_leave;
+      slot_fresh_q  <= slot_rd_gnt_i;
+      line_fresh_q  <= line_rd_gnt_i;
+      merge_valid_q <= head_leave;
+      write_valid_q <= merge_valid_q;
+      if (head_leave) begin
+        merge_slot_q   <= head.slot;
+        merge_poison_q <= head.poison;
       end
-      if (slot_fresh_q) begin
-        partial_q <= partial;
+      if (merge_valid_q) begin
+        write_slot_q   <= merge_slot_q;
+        write_poison_q <= merge_poison_q;
+        write_words_q  <= partial;
       end
     end
   end
 
+  // Each read's data is on the buffer output only in the cycle after its grant, so it is kept
+  // for a merge whose other read is granted later.
+  always_ff @(posedge clk_i) begin
+    if (slot_fresh_q) begin
+      slot_hold_q <= slot_rd_data_i;
+    end
+    if (line_fresh_q) begin
+      line_hold_q <= line_rd_data_i;
+    end
+  end
+
+  assign piece     = slot_fresh_q ? slot_rd_data_i : slot_hold_q;
+  assign fill_data = line_fresh_q ? line_rd_data_i : line_hold_q;
+
   // words that the write writes in part
   always_comb begin
     for (int w = 0; w < ECC_WORDS; w++) begin
-      partial[w] = (|slot_rd_data_i.strb[w*WORD_BYTES+:WORD_BYTES]) &&
-          !(&slot_rd_data_i.strb[w*WORD_BYTES+:WORD_BYTES]);
+      partial[w] = (|piece.strb[w*WORD_BYTES+:WORD_BYTES]) &&
+          !(&piece.strb[w*WORD_BYTES+:WORD_BYTES]);
     end
   end
 
   // fill bytes into the unwritten bytes of those words, which are then written whole
   always_comb begin
-    merged = piece_q;
+    merged = piece;
     for (int w = 0; w < ECC_WORDS; w++) begin
       for (int b = w * WORD_BYTES; b < (w + 1) * WORD_BYTES; b++) begin
-        if (partial_q[w] && !piece_q.strb[b]) begin
-          merged.data[b*8+:8] = line_rd_data_i[b*8+:8];
+        if (partial[w] && !piece.strb[b]) begin
+          merged.data[b*8+:8] = fill_data[b*8+:8];
         end
-        if (partial_q[w]) begin
+        if (partial[w]) begin
           merged.strb[b] = 1'b1;
         end
       end
     end
   end
 
-  // The slot's data is taken in the cycle after its read, which is the first cycle that waits
-  // for the line, and the line's data is merged in the cycle after the line read.
   always_ff @(posedge clk_i) begin
-    if (slot_fresh_q) begin
-      piece_q <= slot_rd_data_i;
-    end else if (state_q == MERGE_LINE_CAP) begin
-      piece_q <= merged;
+    if (merge_valid_q) begin
+      write_line_q <= merged;
     end
   end
 
-  // Check bytes of the merged words. The check byte store applies the poison pattern when it
-  // builds the check WR, so the words to poison are passed beside the code.
-  assign encode_valid = (state_q == MERGE_LINE_CAP);
-
+  // The check byte store applies the poison pattern when it builds the check WR, so the words
+  // to poison are passed beside the code.
   ydm_ecc_enc #(
       .REGISTERED(1'b1)
   ) u_enc (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .valid_i (encode_valid),
+      .valid_i (merge_valid_q),
       .data_i  (merged.data),
       .poison_i('0),
       .valid_o (check_ready),
       .check_o (check)
   );
 
-  // buffer requests
-  assign slot_rd_req_o  = (state_q == MERGE_SLOT_RD);
-  assign slot_rd_slot_o = current_q.slot;
-  assign line_rd_req_o  = (state_q == MERGE_LINE_RD);
-  assign line_rd_line_o = current_q.line;
-  assign slot_wr_req_o  = (state_q == MERGE_WRITE);
-  assign slot_wr_slot_o = current_q.slot;
-  assign slot_wr_line_o = piece_q;
+  // write back
+  assign slot_wr_req_o  = write_valid_q;
+  assign slot_wr_slot_o = write_slot_q;
+  assign slot_wr_line_o = write_line_q;
 
-  // An insertion write waits for nothing, so a waiting merge write closes the arbiter to
-  // every grant, which leaves the write port free two cycles later.
-  assign hole_o         = hole_q;
+  // A write back comes two cycles after the last read grant of its merge, as an insertion
+  // write comes two cycles after its arbiter grant. Stopping the arbiter while a head waits
+  // therefore keeps the write port free for every write back.
+  assign hole_o         = head_valid;
 
   // results, in the cycle of the write back
-  assign check_valid_o  = slot_wr_req_o && slot_wr_gnt_i;
-  assign check_slot_o   = current_q.slot;
+  assign check_valid_o  = write_valid_q && slot_wr_gnt_i;
+  assign check_slot_o   = write_slot_q;
   assign check_o        = check;
-  assign check_words_o  = partial_q;
-  assign check_poison_o = current_q.poison & partial_q;
+  assign check_words_o  = write_words_q;
+  assign check_poison_o = write_poison_q & write_words_q;
   assign done_o         = check_valid_o;
-  assign done_slot_o    = current_q.slot;
+  assign done_slot_o    = write_slot_q;
 
   // poison per word of every slot, cleared by the insertion write of a new entry or of a
   // full overwrite, which writes every word whole
@@ -241,7 +247,7 @@ module ydm_ecc_merge
         poison_q[wb_slot_i] <= '0;
       end
       if (check_valid_o) begin
-        poison_q[current_q.slot] <= current_q.poison & partial_q;
+        poison_q[write_slot_q] <= check_poison_o;
       end
     end
   end
@@ -251,6 +257,8 @@ module ydm_ecc_merge
   // checks
 `ifdef YDM_ASSERT_ON
   logic [ECC_WORDS-1:0] whole_words;
+  logic slot_wait_q;
+  logic line_wait_q;
 
   always_comb begin
     for (int w = 0; w < ECC_WORDS; w++) begin
@@ -258,20 +266,35 @@ module ydm_ecc_merge
           !(|slot_wr_line_o.strb[w*WORD_BYTES+:WORD_BYTES]);
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_wait_q <= 1'b0;
+      line_wait_q <= 1'b0;
+    end else begin
+      slot_wait_q <= slot_rd_req_o && !slot_rd_gnt_i;
+      line_wait_q <= line_rd_req_o && !line_rd_gnt_i;
+    end
+  end
 `endif
 
   `YDM_ASSERT(pending_room_a, fill_valid_i |-> !pending_full)
-  `YDM_ASSERT(off_idle_a, !enable_i |-> !fill_valid_i && (state_q == MERGE_IDLE))
-  `YDM_ASSERT(encode_before_write_a, (state_q == MERGE_WRITE) && $past(state_q == MERGE_LINE_CAP)
-                                     |-> check_ready)
+  `YDM_ASSERT(off_idle_a,
+              !enable_i |-> !fill_valid_i && !head_valid && !merge_valid_q && !write_valid_q)
+  `YDM_ASSERT(encode_before_write_a, write_valid_q |-> check_ready)
+  `YDM_ASSERT(write_never_waits_a, slot_wr_req_o |-> slot_wr_gnt_i)
+  `YDM_ASSERT(slot_wait_once_a, slot_wait_q && slot_rd_req_o |-> slot_rd_gnt_i)
+  `YDM_ASSERT(line_wait_once_a, line_wait_q && line_rd_req_o |-> line_rd_gnt_i)
   `YDM_ASSERT(write_whole_words_a, slot_wr_req_o |-> (whole_words == '1))
   `YDM_ASSERT(write_not_inserted_a, check_valid_o |-> !wb_we_i)
   `YDM_ASSERT(poison_in_part_a, (check_poison_o & ~check_words_o) == '0)
-  `YDM_ASSERT(one_merge_per_entry_a, check_valid_o |-> (poison_q[current_q.slot] == '0))
+  `YDM_ASSERT(one_merge_per_entry_a, check_valid_o |-> (poison_q[write_slot_q] == '0))
+  `YDM_ASSERT(slot_read_after_write_a,
+              slot_rd_gnt_i |-> !(write_valid_q && (write_slot_q == slot_rd_slot_o)))
   if (2 ** WRQ_W > WRQ_DEPTH) begin : g_slot_check
     `YDM_ASSERT(fill_slot_range_a, fill_valid_i |-> (fill_i.ptag[WRQ_W-1:0] < WRQ_W'(WRQ_DEPTH)))
   end
-  `YDM_ASSERT_KNOWN(state_known_a, state_q)
+  `YDM_ASSERT_KNOWN(head_known_a, head_valid)
   `YDM_ASSERT_KNOWN(done_known_a, done_o)
 
 endmodule

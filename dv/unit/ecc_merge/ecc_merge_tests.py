@@ -26,7 +26,9 @@ RB_DEPTH = 64
 PIECE_BYTES = 64
 WORDS = 8
 WL = 3
-MERGE_BOUND = 10
+# a merge ends within 4 cycles of its fill's data, plus 2 for each merge waiting ahead of it
+MERGE_BOUND = 4
+MERGE_AHEAD = 2
 BYTE = 0xFF
 
 
@@ -96,12 +98,13 @@ class Bench:
         self.forwards = []
         self.issues = []
         self.last_wr = -100
+        # fills seen at the merge step and not yet merged: slot -> [(cycle, merges ahead)]
         self.merges = {}
-        self.lone = {}
+        self.done_log = []
         self.stats = dict.fromkeys(
             ["merges", "dram_fills", "fwd_fills", "poisoned_words", "port_reads",
              "port_forwards", "forward_errors", "issues", "holes", "max_merge_wait",
-             "max_lone_wait"], 0)
+             "max_ahead"], 0)
 
     # ------------------------------------------------------------------ setup
     PULSES = ("ins_s1_valid", "wb_we", "wr_cmd_valid", "wd_start", "rb_alloc", "reserve_alloc",
@@ -158,10 +161,34 @@ class Bench:
             return False
         return True
 
+    async def granted(self, action, policy=None):
+        """Run an action in the first cycle in which the arbiter may grant, and return its
+        result. The policy, if any, runs in every cycle until then."""
+        result = []
+
+        def step_policy():
+            self.drive_fills()
+            if policy is not None:
+                policy()
+            if not result and self.grant_free():
+                result.append(action())
+
+        while not result:
+            await self.step(step_policy)
+        return result[0]
+
+    def take_reserve_line(self):
+        """Grant a reserve line on its own, as for a second fill of a slot."""
+        if not self.out("reserve_ok"):
+            return None
+        self.dut.reserve_alloc.value = 1
+        return self.out("reserve_line")
+
     # ------------------------------------------------------------------ writes
-    def insert_write(self, partial, strb=None, plan=None):
+    def insert_write(self, partial, strb=None, plan=None, fill_later=False):
         """Grant a write now: stage 1 next cycle, the buffer write the cycle after. A plan
-        names the fill of a partial write: ("dram", poison) or ("fwd", source slot)."""
+        names the fill of a partial write: ("dram", poison) or ("fwd", source slot). With
+        fill_later the test starts the fill itself."""
         rng = self.rng
         if not self.free_slots:
             return None
@@ -180,7 +207,7 @@ class Bench:
                 f"reserve line {line} outside the reserve"
             self.dut.reserve_alloc.value = 1
         self.slots[slot] = {"data": data, "strb": strb, "words": words, "line": line,
-                            "state": "inserting", "forwards": 0}
+                            "state": "inserting", "forwards": 0, "fills": []}
 
         def stage1():
             self.dut.ins_s1_valid.value = 1
@@ -202,7 +229,7 @@ class Bench:
                 self.slots[slot]["state"] = "fill" if partial else "ready"
 
             self.at(self.cycle + 1, settled)
-            if partial:
+            if partial and not fill_later:
                 self.at(self.cycle + rng.randrange(2, 12), lambda: self.start_fill(slot, plan))
 
         self.at(self.cycle + 1, stage1)
@@ -212,10 +239,12 @@ class Bench:
     def sources(self):
         return [s for s, e in self.slots.items() if e["state"] == "ready"]
 
-    def start_fill(self, slot, plan=None):
+    def start_fill(self, slot, plan=None, line=None):
         """Deliver the fill of a partial write, from the device or forwarded from a slot."""
         rng = self.rng
         entry = self.slots[slot]
+        if line is None:
+            line = entry["line"]
         sources = [s for s in self.sources() if s != slot]
         if plan is not None:
             sources = [plan[1]] if plan[0] == "fwd" else []
@@ -223,9 +252,8 @@ class Bench:
             source = rng.choice(sources)
             self.slots[source]["forwards"] += 1
             src = self.slots[source]
-            entry["fill"] = src["data"]
-            entry["fill_poison"] = self.poison[source] & entry["words"]
-            self.forwards.append((source, (0, slot, entry["line"]), entry["words"]))
+            entry["fills"].append((src["data"], self.poison[source] & entry["words"]))
+            self.forwards.append((source, (0, slot, line), entry["words"]))
             self.stats["fwd_fills"] += 1
         else:
             fill = rng.getrandbits(512)
@@ -234,11 +262,9 @@ class Bench:
                 poison = plan[1]
             elif rng.random() < 0.3:
                 poison = rng.getrandbits(8) & entry["words"]
-            entry["fill"] = fill
-            entry["fill_poison"] = poison
-            self.dram_fills.append(((0, slot, entry["line"]), fill, poison))
+            entry["fills"].append((fill, poison))
+            self.dram_fills.append(((0, slot, line), fill, poison))
             self.stats["dram_fills"] += 1
-        entry["fill_cycle"] = None
 
     def issue_slot(self, slot):
         """A WR of the slot, with its data checked at the PHY WL cycles later."""
@@ -319,9 +345,6 @@ class Bench:
             reserve = line >= RB_DEPTH - max(self.fill_lines, 1) and self.ecc_en
             dut.rd_fill_error.value = 0 if reserve else int(extra)
             dut.rd_fill_poison.value = extra if reserve else 0
-            if reserve:
-                self.merges[ptag] = self.cycle
-                self.lone[ptag] = len(self.merges) == 1
         if self.forwards and self.out("fwd_req_ready"):
             source, (port, ptag, line), need = self.forwards.pop(0)
             dut.fwd_req_valid.value = 1
@@ -330,9 +353,6 @@ class Bench:
             dut.fwd_req_ptag.value = ptag
             dut.fwd_req_line.value = line
             dut.fwd_req_need.value = need
-            if self.ecc_en and line >= RB_DEPTH - max(self.fill_lines, 1):
-                self.merges[ptag] = self.cycle
-                self.lone[ptag] = False
 
     # ------------------------------------------------------------------ checks
     def check_outputs(self):
@@ -394,17 +414,18 @@ class Bench:
                     assert byte_of(got, b) == byte_of(half_data, b), \
                         f"cycle {cycle}: write data of slot {slot} beat {index} byte {b}"
 
-        # merge results
+        # merge results, each applied to the slot as the merges ahead of it left it
         assert self.out("check_valid") == self.out("done"), f"cycle {cycle}: done and check"
         if self.out("done"):
             slot = self.out("done_slot")
             assert self.out("check_slot") == slot, f"cycle {cycle}: check slot"
             entry = self.slots.get(slot)
-            assert entry is not None and entry["state"] == "fill", \
+            assert entry is not None and entry["state"] == "fill" and entry["fills"], \
                 f"cycle {cycle}: merge of slot {slot} that waits for no fill"
-            words = entry["words"]
-            merged, strb = merge(entry["data"], entry["strb"], entry["fill"], words)
-            poison = entry["fill_poison"] & words
+            fill, fill_poison = entry["fills"].pop(0)
+            words = partial_words(entry["strb"])
+            merged, strb = merge(entry["data"], entry["strb"], fill, words)
+            poison = fill_poison & words
             assert self.out("check_words") == words, \
                 f"cycle {cycle}: merged words {self.out('check_words'):02x}, expected {words:02x}"
             assert self.out("check_poison") == poison, \
@@ -414,24 +435,34 @@ class Bench:
                 if words >> w & 1:
                     assert byte_of(check, w) == encode(word_of(merged, w)), \
                         f"cycle {cycle}: check byte of word {w} of slot {slot}"
-            entry.update(data=merged, strb=strb, state="merged")
+            entry.update(data=merged, strb=strb)
             self.poison[slot] = poison
+            if not entry["fills"]:
+                entry["state"] = "merged"
 
-            def settled():
-                self.slots[slot]["state"] = "ready"
+                def settled(slot=slot):
+                    self.slots[slot]["state"] = "ready"
 
-            self.at(cycle + 1, settled)
+                self.at(cycle + 1, settled)
             self.stats["merges"] += 1
             self.stats["poisoned_words"] += bin(poison).count("1")
-            wait = cycle - self.merges.pop(slot)
+            assert self.merges.get(slot), f"cycle {cycle}: merge of slot {slot} before its fill"
+            fill_cycle, ahead = self.merges[slot].pop(0)
+            if not self.merges[slot]:
+                del self.merges[slot]
+            wait = cycle - fill_cycle
+            self.done_log.append((slot, cycle, words))
             self.stats["max_merge_wait"] = max(self.stats["max_merge_wait"], wait)
-            if self.lone.pop(slot):
-                # a device fill with no other merge waiting, the bound of the specification
-                self.stats["max_lone_wait"] = max(self.stats["max_lone_wait"], wait)
-                assert wait <= MERGE_BOUND, \
-                    f"cycle {cycle}: merge of slot {slot} done {wait} cycles after its fill"
-            assert wait <= MERGE_BOUND + 9 * max(self.fill_lines, 1) + 8, \
-                f"cycle {cycle}: merge of slot {slot} took {wait} cycles"
+            assert wait <= MERGE_BOUND + MERGE_AHEAD * ahead, \
+                f"cycle {cycle}: merge of slot {slot} done {wait} cycles after its fill, " \
+                f"with {ahead} merges ahead"
+
+        # fills reaching a reserve line, counted against the merges still waiting
+        if self.out("merge_fill_valid"):
+            filled = (self.out("merge_fill") >> 6) & 0x3F
+            ahead = sum(len(waiting) for waiting in self.merges.values())
+            self.merges.setdefault(filled, []).append((cycle, ahead))
+            self.stats["max_ahead"] = max(self.stats["max_ahead"], ahead)
 
 
     # ------------------------------------------------------------------ traffic
@@ -558,15 +589,8 @@ async def merge_poison_chain(dut):
         return strb
 
     async def once(action):
-        """Run an action in the policy of one cycle and return its result."""
-        result = []
-
-        def policy():
-            bench.drive_fills()
-            result.append(action())
-
-        await bench.step(policy)
-        return result[0]
+        """Run an action in the first cycle that the arbiter may grant and return its result."""
+        return await bench.granted(action)
 
     await settle(3)
     first = await once(lambda: bench.insert_write(True, strb=word3_part(0, 4),
@@ -592,3 +616,106 @@ async def merge_poison_chain(dut):
     assert bench.poison[whole] == 0, "a write of whole words"
     assert not bench.merges and not bench.line_expect
     dut._log.info(f"poison chain: slots {first} {again} {other} {whole}, {bench.stats}")
+
+
+async def quiet_cycles(bench, cycles, policy=None):
+    """Let the work in flight finish, with no new grant."""
+
+    def step_policy():
+        bench.drive_fills()
+        if policy is not None:
+            policy()
+
+    for _ in range(cycles):
+        await bench.step(step_policy)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def merge_back_to_back(dut):
+    """Fills of eight partial writes to different slots reach the reserve in consecutive
+    cycles, first with the buffer ports idle, then under continuous port read-out and a write
+    issued every other cycle. Every merge is compared with the model and held to the bound for
+    the merges ahead of it."""
+    bench = Bench(dut, 81, 8)
+    await bench.start()
+    bench.read_rate = 0.0
+    await quiet_cycles(bench, 3)
+    earlier = []
+
+    def issue_earlier():
+        ready = [slot for slot in earlier if slot in bench.slots
+                 and bench.slots[slot]["state"] == "ready"]
+        if ready and bench.cycle - bench.last_wr >= 2:
+            bench.issue_slot(ready[0])
+
+    for busy in (False, True):
+        slots = []
+        while len(slots) < 8:
+            slot = await bench.granted(lambda: bench.insert_write(True, fill_later=True))
+            if slot is not None:
+                slots.append(slot)
+        if busy:
+            # lines for the ports, read out only once the fills start
+            lines = 0
+            while lines < 24:
+                lines += await bench.granted(bench.alloc_port_line) is not None
+        await quiet_cycles(bench, 40)
+        first = len(bench.done_log)
+
+        def plan_fills():
+            for slot in slots:
+                bench.start_fill(slot, plan=("dram", 0))
+            bench.read_rate = 1.0 if busy else 0.0
+
+        await bench.granted(plan_fills)
+        await quiet_cycles(bench, 60, issue_earlier if busy else None)
+        merged = bench.done_log[first:]
+        assert sorted(slot for slot, _, _ in merged) == sorted(slots), \
+            f"merged slots {merged}, expected {slots}"
+        assert all(bench.slots[slot]["state"] == "ready" for slot in slots)
+        assert not bench.merges and not bench.line_expect
+        span = merged[-1][1] - merged[0][1]
+        dut._log.info(f"eight merges, ports {'busy' if busy else 'idle'}: done over {span + 1} "
+                      f"cycles, largest wait {bench.stats['max_merge_wait']}, "
+                      f"merges ahead up to {bench.stats['max_ahead']}")
+        assert bench.stats["max_ahead"] >= 2, "no merge waited behind another"
+        bench.read_rate = 0.0
+        earlier = slots
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def merge_same_slot(dut):
+    """A second fill of one slot reaches the merge step in the cycle after the first. Its
+    merge waits for the first one's write back, so it finds every word of the slot whole,
+    merges nothing, and the slot keeps the data of the first merge."""
+    bench = Bench(dut, 91, 4)
+    await bench.start()
+    bench.read_rate = 0.0
+    await quiet_cycles(bench, 3)
+
+    slot = await bench.granted(lambda: bench.insert_write(True, fill_later=True))
+    second_line = None
+    while second_line is None:
+        second_line = await bench.granted(bench.take_reserve_line)
+    await quiet_cycles(bench, 6)
+    expected_words = bench.slots[slot]["words"]
+
+    def plan_fills():
+        bench.start_fill(slot, plan=("dram", 0))
+        bench.start_fill(slot, plan=("dram", 0), line=second_line)
+
+    await bench.granted(plan_fills)
+    await quiet_cycles(bench, 30)
+    merges = [(cycle, words) for merged_slot, cycle, words in bench.done_log
+              if merged_slot == slot]
+    assert len(merges) == 2, f"merges of slot {slot}: {merges}"
+    assert merges[0][1] == expected_words and merges[1][1] == 0, \
+        f"merged words of slot {slot}: {merges}, first expected {expected_words:02x}"
+    assert merges[1][0] > merges[0][0]
+    assert bench.slots[slot]["state"] == "ready" and not bench.merges
+
+    # the write data at the phy is the first merge's
+    await bench.step(lambda: bench.issue_slot(slot))
+    await quiet_cycles(bench, 8)
+    assert slot not in bench.slots, "the merged slot was not issued"
+    dut._log.info(f"slot {slot}: merges done in cycles {merges[0][0]} and {merges[1][0]}")
