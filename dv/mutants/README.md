@@ -22,6 +22,8 @@ M33 was not drawn. It was written by hand as a forward that takes the lower 32 b
 
 In the clean-clone run of `.ci/run` after inline ECC was merged, M12 had lost its line, because the insertion stage's sequence counter now also counts a fill's second number, so M12 left the table. M34 to M51 were not drawn. They were written by hand for the inline ECC units and the queue logic of inline ECC, nine in control logic and eight in data, and each names the fastest test that reaches its logic: the check byte store (a partly written word taken as whole, an injection that ignores its allow input), the zero fill (an end that does not wait for the queue, a column that runs into the check columns), the cache (an LRU order that a data RD does not refresh), the insertion window of DR24 (the previous cycle's allocation dropped, a replaced line kept by a queued read), the write queue (a read's write left in a check WR against DR25, an urgent check WR that waits against DR27, a gather taken on a data WR), the decoder (a corrected word returned uncorrected), the read check (errors counted in words that the read does not need), and the partial words (a write that issues while it waits for its fill, a fill read that takes its write's sequence number, a merge that overwrites written bytes with the fill, a merge that takes its next fill only when idle, and a merge that drops the poison of a failed fill). Each group of rows was committed before its first run. The last run, `run.py --ids` with four jobs beside other builds after the partial words were merged, killed every row in 6 to 90 seconds, and M51 was run alone after it and killed in 30 seconds. M41, the DR25 row first written, lost its line when fills became readers of the insertion stage, so it left the table and M51 makes the same fault on the new line.
 
+M48, M49 and M50, the three rows in the merge step, lost their lines when the merge step became a pipeline, so they left the table. No rows were drawn or written to replace them.
+
 | id | unit | kind | file | result | caught by |
 |---|---|---|---|---|---|
 | M01 | regs | control | `ydm_regs.sv` | killed | register model mismatch |
@@ -69,7 +71,4 @@ In the clean-clone run of `.ci/run` after inline ECC was merged, M12 had lost it
 | M45 | ecc | control | `ydm_ecc_read_check.sv` | killed | `decode_at_ratio_16`: error |
 | M46 | txq | control | `ydm_txq_wr.sv` | killed | `test_txq_fill`: a write waiting for its fill is ready |
 | M47 | txq | data | `ydm_txq_ins.sv` | killed | `test_txq_fill`: RTL assertion wr_seq_a |
-| M48 | ecc | data | `ydm_ecc_merge.sv` | killed | check byte of word 5 of slot 18 |
-| M49 | ecc | control | `ydm_ecc_merge.sv` | killed | RTL assertion release_filled_a |
-| M50 | ecc | data | `ydm_ecc_merge.sv` | killed | poisoned words 00, expected 04 |
 | M51 | txq | control | `ydm_txq_ins.sv` | killed | `dr25_reads_and_write_meet_check_wr`: the check WR carried 0x3, not W0 alone |
