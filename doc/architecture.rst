@@ -362,22 +362,24 @@ The reserve is the top ``FILL_LINES`` lines of the return buffer (one line when 
 
 Insertion stage 2 makes the fill and the write in one cycle. The fill takes the first of two sequence numbers and the write the second. A fill that is not forwarded becomes a read entry with its fill flag set, and its owner carries the reserve line and, in the tag field, the write's slot, because a fill returns nothing to a port. The write is marked fill-pending, which keeps it unready and refused, so it serves no forward and takes no merge. A fill's data RD carries the fill flag in its ``ecc_slot_t`` and its needed words are the partly written words, so the decode stage counts, logs and reports exactly those words.
 
-The return buffer sends a fill of a reserve line to the merge step instead of the ports, with the words that are poisoned: the uncorrectable needed words of a data RD, or, for a forward, the poison bits of the source slot that the fill needs. ``ydm_ecc_merge`` queues completed fills in order and merges one at a time, starting the next one in the cycle after a write back.
+The return buffer sends a fill of a reserve line to the merge step instead of the ports, with the words that are poisoned: the uncorrectable needed words of a data RD, or, for a forward, the poison bits of the source slot that the fill needs. ``ydm_ecc_merge`` queues completed fills in order in a 16-entry FIFO, which cannot overflow because each fill holds its own reserve line. A merge moves through three stages, and a new merge can enter the first stage in every cycle.
 
 .. list-table::
    :header-rows: 1
    :widths: 20 80
 
-   * - Step
+   * - Stage
      - Action
-   * - slot read
-     - The write's slot is read through the write data buffer's read port, in a cycle without a write fetch, ahead of forward copies.
-   * - line read
-     - The slot's data is registered, and the reserve line is read through the return buffer's read port in a cycle that port read-out leaves free or, after one cycle of waiting, ahead of it. The read frees the line.
+   * - read
+     - The head of the FIFO requests the write data buffer's read port for its slot and the return buffer's read port for its line, both in the same cycle. The slot read is granted in a cycle without a write fetch, ahead of forward copies. The line read is granted in a cycle that port read-out leaves free or, after one cycle of waiting, ahead of it, and it frees the line. The head leaves in the cycle of its later grant. Each buffer's data is on its output only in the cycle after the grant, so it is also registered for a head whose other read is granted later.
    * - merge and encode
-     - The line's bytes fill the unwritten bytes of the partly written words, whose strobes are then all set, and the check bytes of the merged words are registered with the merged piece.
+     - The line's bytes fill the unwritten bytes of the partly written words, whose strobes are then all set. The merged piece and the check bytes of the merged words are registered.
    * - write back
-     - The slot is written through the write data buffer's write port in a cycle without an insertion write. While the merge waits for the port, it closes the arbiter, so the port is free two cycles later. The check byte store takes the check bytes of the merged words and their poison, and the write's fill-pending mark is cleared.
+     - The slot is written through the write data buffer's write port. The check byte store takes the check bytes of the merged words and their poison, and the write's fill-pending mark is cleared.
+
+The write back comes two cycles after the head's last grant, as an insertion write comes two cycles after its arbiter grant. The merge step therefore holds the channel arbiter closed (``hole_o``) in every cycle in which the FIFO is not empty, and the write port is always free for a write back (``write_never_waits_a``). The zero fill's grants bypass that block, which is safe because no fill is merged before initialization ends (``merge_zero_apart_a`` in ``ydm_channel``). Each read of the head waits at most one cycle: write fetches are at least one piece apart, and the return buffer gives its port to a merge that has waited one cycle. So the head leaves within two cycles of reaching the front, and a merge ends two cycles after that.
+
+A head does not read a slot that a merge in the merge or write-back stage is about to write, because the read would miss the merged words. In the channel this never happens, since the slot of a write with a fill is not handed out again before its check WR, which follows its merge. The unit test makes it happen to show the wait.
 
 The merge step keeps a poison bit per word of every slot, cleared by any insertion write to the slot and set by the merge. The forward engine reads the bits of its source slot when it reads the slot, masked with the words that the read or fill needs, and a poisoned word sets the error bit of a port line. The check byte store applies the poison pattern when it builds a check WR, so the merge passes the code of the merged data and the poisoned words apart.
 

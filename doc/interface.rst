@@ -818,7 +818,7 @@ A piece that writes a word in part makes two queue entries, a fill read of its p
 
 A read or fill whose latest matching write is still waiting for its own fill is not forwarded from that write. It waits until the write's check WR has issued and is then served by the device.
 
-Merges are made one at a time, in the order in which the fills' data reaches their reserve lines. A merge ends within 10 cycles of its fill's data when no other merge is waiting, and each merge waiting ahead of it adds at most 9 cycles. To keep this bound, a merge that has waited one cycle for the return buffer's read port takes that port for one cycle ahead of the ports' read-out, and a merge that waits for the write data buffer stops the arbiter's grants of the channel for at most three cycles.
+Merges are made in the order in which the fills' data reaches their reserve lines, and consecutive merges overlap. A merge ends within 4 cycles of the cycle in which its fill's data reaches its reserve line when no other merge is waiting, and each merge waiting ahead of it adds at most 2 cycles. Every waiting merge holds a reserve line, so at most ``F - 1`` merges wait ahead of one, where ``F`` is ``FILL_LINES`` and a ``FILL_LINES`` of 0 counts as 1. To keep this bound, a merge that has waited one cycle for the return buffer's read port takes that port for one cycle ahead of the ports' read-out, and the channel's arbiter grants nothing while a merge waits to read its write's data or its reserve line. That stop lasts at most 2 cycles for each merge.
 
 A fill decodes the words that its write writes in part. When one of them is uncorrectable, poisoned included, that word is poisoned: the write's data WR writes the merged bytes as they are, and its check WR writes the poison pattern for that word. The error is counted and logged and the interrupt is raised as for a read (Errors). A fill forwarded from a queued write in which a word that the fill needs is poisoned poisons that word again, and is neither counted nor logged. A word stays poisoned until a write that writes all eight of its bytes gives it valid check bytes. Poisoned data is never written with valid check bytes.
 
@@ -913,9 +913,9 @@ A check RD counts as a RD of the read queue and a check WR as a WR of the write 
 
 A write issues one CAS more than with ECC off, its share of a check WR. A read or fill issues one check RD when its group has no line, and one more each time its line is replaced before its data RD has issued (Reads), which needs check RDs of 16 other groups in between. The bound below counts one check RD per entry. With ECC on the forward progress bound applies to the entry's last CAS (the data RD of a read or fill, the check WR that carries a write), with ``B`` replaced by
 
-``B_E = B + RL + 3 * P + tCCD_L + 8``
+``B_E = B + RL + 3 * P + tCCD_L + max(8, 2 * F)``
 
-which adds the entry's own extra CAS and a wait of at most ``RL + 2 * P + 8`` cycles for a free cache line, or for its fill's data and merge. With the top point's test set and the reset values ``B_E`` is 432 cycles. ``B_E`` also replaces ``B`` in Rows and in the aging bound, where ``RL + 16`` in ``G`` becomes ``RL + 17`` for the decode cycle and ``L`` is 0 only when the quotas add up to at most ``64 - FILL_LINES``. A write piece that writes a word in part can in addition wait for a reserve line, and for a read queue entry, so the write bound adds ``4 * (NUM_PORTS * (D + RL + 2 * P + 16) + D)``. The reserve lines are held by the fills of at most ``NUM_PORTS - 1`` write heads aged before it and by queued fills, each line is freed within ``D + RL + 2 * P + 16`` cycles of its grant, and a read queue entry is freed within ``D``.
+which adds the entry's own extra CAS and a wait of at most ``RL + 2 * P + 8`` cycles for a free cache line, or of at most ``RL + 2 * P + 2 * F`` cycles for its fill's data and merge, with ``F`` as in Partial words. The second wait counts the ``F - 1`` merges that can wait ahead of the fill's own. With the top point's test set and the reset values ``B_E`` is 432 cycles, and ``B_E`` does not depend on ``FILL_LINES`` while it is at most 4. ``B_E`` also replaces ``B`` in Rows and in the aging bound, where ``RL + 16`` in ``G`` becomes ``RL + 17`` for the decode cycle and ``L`` is 0 only when the quotas add up to at most ``64 - FILL_LINES``. A write piece that writes a word in part can in addition wait for a reserve line, and for a read queue entry, so the write bound adds ``4 * (NUM_PORTS * (D + RL + 2 * P + max(16, 2 * F + 2)) + D)``. The reserve lines are held by the fills of at most ``NUM_PORTS - 1`` write heads aged before it and by queued fills, each line is freed within ``D + RL + 2 * P + max(16, 2 * F + 2)`` cycles of its grant, and a read queue entry is freed within ``D``. The line is freed when its merge reads it, at most ``2 * F`` cycles after the fill's data reaches it. Both terms are the same as with ``16`` while ``FILL_LINES`` is at most 7.
 
 Registers
 ---------
