@@ -9,9 +9,7 @@ from env.monitor import read_int
 from env.sequences import play, read_item, write_item
 from model import ecc
 from model.burst import Ax
-from model.refresh_debt import urgent_threshold
 from ops_tests import switch
-from progress_audit import forced_refresh_cycles
 from progress_tests import ProgressTest
 
 from ecc_tests import EccTest, delta, ecc_counters, piece_ax
@@ -163,45 +161,6 @@ class EccSwitchHold(EccSwitch):
     pending. Some of them stay pending across the frequency change and issue at point 1."""
 
     hold = True
-
-
-@pyuvm.test()
-class EccRefreshLimit(EccFlowTest):
-    """The mixed traffic on one bank at a postpone limit of 8 with no pull-in, so the bank's
-    refresh is postponed until it cannot be any longer and cuts into writes waiting for
-    their check WR and fills waiting for their merge. The debt check holds the postpone
-    limit throughout."""
-
-    banks = (3,)
-    stream_cycles = 8000
-
-    def settings(self):
-        settings = super().settings()
-        settings.fields["REF_CTRL"] = {"enable": 1, "per_bank": 1, "postpone_limit": 8,
-                                       "pullin_limit": 0}
-        return settings
-
-    async def body(self):
-        env = self.env
-        self.build_pieces()
-        start = env.cycle
-        traffic = self.start_traffic()
-        await env.clocks(self.stream_cycles)
-        end = env.cycle
-        await self.stop_traffic(traffic)
-        forced = set(forced_refresh_cycles(env, 0, urgent_threshold(self.cfg)))
-        rows = []
-        for cycle, _, cmd in env.commands[0]:
-            if cmd.name == "REFPB" and cmd.bank == 3 and start < cycle < end:
-                rows.append((cycle, cycle in forced, self.pending(cycle, banks={3})))
-        self.logger.info(f"refreshes of bank 3 in the stream (cycle, forced, (check WRs, "
-                         f"fills)): {rows}")
-        assert any(is_forced and waiting for _, is_forced, (waiting, _) in rows), \
-            "no refresh of bank 3 was forced at the postpone limit with a write of the bank " \
-            "waiting for its check WR"
-        assert any(fills for _, _, (_, fills) in rows), \
-            "no refresh of bank 3 issued with a fill of the bank waiting for its merge"
-        await self.no_errors()
 
 
 @pyuvm.test()

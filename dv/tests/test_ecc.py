@@ -2,9 +2,6 @@ import pytest
 
 from top_runner import run_top
 
-NOT_BUILT = pytest.mark.xfail(reason="K93: the test does not reach the case it is written "
-                                     "for", strict=True)
-
 
 def test_ecc_reset_values():
     run_top("EccResetValues", "small", "ecc_tests")
@@ -73,9 +70,8 @@ def test_ecc_switch(hold):
     run_top(f"EccSwitch{hold.capitalize()}", "small", "ecc_flow_tests")
 
 
-@NOT_BUILT
 def test_ecc_refresh_limit():
-    run_top("EccRefreshLimit", "small", "ecc_flow_tests")
+    run_top("EccRefreshLimit", "small", "ecc_stream_tests")
 
 
 def test_ecc_update_mid_stream():
