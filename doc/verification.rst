@@ -339,7 +339,7 @@ Top-level tests
    * - ``test_ecc_switch[drain]``, ``test_ecc_switch[hold]``
      - A switch to point 1 requested in a cycle with check WRs and fills pending under mixed traffic that goes on at the new point. With drain nothing is pending at the frequency request, and with hold something is.
    * - ``test_ecc_refresh_limit``
-     - Mixed traffic on one bank for 8,000 cycles at a postpone limit of 8 with no pull-in. A refresh of the bank must be forced at the limit while a write of the bank waits for its check WR, and some refresh of the bank must issue while a fill of the bank waits for its merge.
+     - Port 0 writes the 56 data pieces of row 0 of bank 3 whole, in order and over again, and port 1 reads pieces of the same row, at a postpone limit of 8 with no pull-in. The other banks are idle, so the engine refreshes them as their credits come and the refresh of bank 3 waits until the debt reaches the urgent threshold (5 with the top point's set). A refresh of bank 3 counts as forced when the debt counted from the command log has been at the threshold since at least 5 cycles before it. The stream runs until three refreshes of bank 3 have been forced and one of them has met a write of the bank waiting for its check WR, for at most 14,000 cycles, and the test fails unless both happened. Every forced refresh must issue within D_ref of the credit that brought the debt to the threshold, and the check WR of every waiting write must follow it. Where a waiting write is the last write of its piece, the device must hold the reference model's data and the code of that data in the check piece.
    * - ``test_ecc_update_mid_stream``
      - A PHY update requested with check WRs and fills pending, and still something pending at its acknowledge.
    * - ``test_ecc_reset_pending``
@@ -568,7 +568,7 @@ The tests must reach each of these. The queue unit test also asserts that it hit
      - ``test_switch_full_queues_in_hold``
    * - CP7
      - A row-hit stream that meets a refresh that can no longer be postponed
-     - scheduler unit test, ``test_dr5_refresh_meets_hits``, ``test_refresh_meets_row_hits``, ``test_refresh_limit_per_bank``
+     - scheduler unit test, ``test_dr5_refresh_meets_hits``, ``test_refresh_meets_row_hits``, ``test_refresh_limit_per_bank``, ``test_ecc_refresh_limit`` (with inline ECC)
    * - CP8
      - A PHY update request arriving in each step of a switch
      - ``test_update_mid_switch``
