@@ -232,3 +232,119 @@ class EccRefreshLimit(EccTest):
     async def no_errors(self):
         _, counters = await snapshot(self.env, 0)
         assert counters["ecc_corrected"] == 0 and counters["ecc_uncorrectable"] == 0, counters
+
+
+@pyuvm.test()
+class EccPartialStream(EccTest):
+    """One port streams sequential 64-byte writes to channel 0 at point 0, each with one
+    byte of one word not strobed, so every write needs a fill and a merge. The devices start
+    with seeded data and its code. The test reports the channel's data-bus utilization and
+    its fills per data WR over a window after a warm-up, from the counters and from the
+    command log. No target is set for them. Every piece must take exactly one fill RD
+    before its one data WR, and every piece must read back as the reference model holds it,
+    with the code of that data in its check piece."""
+
+    preset_codes = True
+    max_cycles = 40_000
+    warmup = 1000
+    window = 4000
+
+    def item(self, rng, index):
+        ax = Ax(id=index % 8, addr=stream_address(self.line_map, self.cfg.num_channels, index),
+                len=1, size=5)
+        word = index % ecc.WORDS_PER_PIECE
+        byte = 8 * word + (index // ecc.WORDS_PER_PIECE) % 8
+        strobe = PIECE_STROBE & ~(1 << byte)
+        beats = [(rng.getrandbits(256), (strobe >> (32 * beat)) & FULL_STROBE)
+                 for beat in range(2)]
+        return BurstItem("write", write=True, ax=ax, beats=beats)
+
+    async def body(self):
+        env = self.env
+        timing = self.cfg.timing[0]
+        env.agent(0).driver.limit = 64
+        self.running = True
+        addresses = []
+
+        def stream(rng):
+            index = 0
+            while self.running:
+                addresses.append(stream_address(self.line_map, self.cfg.num_channels, index))
+                yield self.item(rng, index)
+                index += 1
+
+        traffic = cocotb.start_soon(play(env, {0: stream(random.Random(self.rng.random()))}))
+        await env.clocks(self.warmup)
+        first, before = await snapshot(env, 0)
+        await env.clocks(self.window)
+        last, after = await snapshot(env, 0)
+        self.running = False
+        await traffic
+        await self.written()
+
+        # counters
+        change = delta(after, before)
+        data_rds = change["rd_cas"] - change["ecc_check_rds"]
+        data_wrs = change["wr_cas"] - change["ecc_check_wrs"]
+        assert data_wrs > 0 and data_rds > 0, change
+        assert change["ecc_corrected"] == 0 and change["ecc_uncorrectable"] == 0, change
+
+        # command log
+        log = env.commands[0]
+        window = [cmd for cycle, _, cmd in log if first < cycle <= last]
+        log_rds = sum(1 for c in window if c.name == "RD" and not ecc.is_check_column(c.col))
+        log_wrs = sum(1 for c in window if c.name == "WR" and not ecc.is_check_column(c.col))
+        log_busy = timing.n * sum(1 for c in window if c.name in ("RD", "WR"))
+        reads, writes = piece_commands(log)
+        keys = [self.key_of(address)[1:] for address in addresses]
+        written = [key for key in keys if writes.get(key) and first < writes[key][0] <= last]
+        filled = [writes[key][0] - reads[key][0] for key in written
+                  if reads.get(key) and reads[key][0] < writes[key][0]]
+        figures = {
+            "utilization": round(change["busy"] / change["cycles"], 4),
+            "fills_per_data_wr": round(data_rds / data_wrs, 4),
+            "data_wrs": data_wrs, "fills": data_rds,
+            "cycles_per_data_wr": round(change["cycles"] / data_wrs, 2),
+            "check_rds": change["ecc_check_rds"], "check_wrs": change["ecc_check_wrs"],
+            "turnarounds": change["turnarounds"], "refreshes": change["refreshes"],
+            "log_utilization": round(log_busy / (last - first), 4),
+            "log_fills_per_data_wr": round(log_rds / log_wrs, 4) if log_wrs else None,
+            "data_wrs_after_fill": round(len(filled) / len(written), 4) if written else None,
+            "fill_to_data_wr_median": sorted(filled)[len(filled) // 2] if filled else None,
+            "fill_lines": self.cfg.field_value("ECC_FILL", "fill_lines"),
+        }
+        self.logger.info(f"partial-word write stream with ECC, channel 0 over "
+                         f"{change['cycles']} cycles: {figures}")
+        env.record(f"test_ecc_partial_stream_{self.build}", window=self.window,
+                   build=self.build, **figures)
+
+        assert 0 < figures["utilization"] <= 1, figures
+        assert abs(figures["utilization"] - figures["log_utilization"]) <= 0.01, \
+            f"utilization from the counters and from the command log differ: {figures}"
+        # fills run ahead of their writes by at most the write queue
+        assert abs(data_rds - data_wrs) <= BUILDS[self.build]["wrq_depth"], figures
+
+        # every write got its fill
+        assert len(set(keys)) == len(keys), "the stream wrote a piece twice"
+        wrong = [(key, reads.get(key), writes.get(key)) for key in keys
+                 if len(writes.get(key, [])) != 1 or len(reads.get(key, [])) != 1
+                 or reads[key][0] > writes[key][0]]
+        assert not wrong, f"{len(wrong)} of {len(keys)} pieces without exactly one fill RD " \
+                          f"before one data WR, first (key, data RDs, data WRs): {wrong[:4]}"
+        assert figures["data_wrs_after_fill"] == 1, figures
+
+        # data at the devices
+        device = env.devices[0]
+        model = env.scoreboard.model
+        for address, key in zip(addresses, keys):
+            expected = model.expected(address)
+            assert expected is not None, f"{key}: reference model content not settled"
+            check_col, _ = ecc.check_location(key[2])
+            stored = ecc.checks_of(device.peek(key[0], key[1], check_col), key[2])
+            assert device.peek(*key) == expected, f"{key}: device data differs from the " \
+                                                  f"reference model"
+            assert stored == ecc.encode_piece(expected), \
+                f"{key}: check bytes {stored.hex()} at the device, the code of the reference " \
+                f"model's data is {ecc.encode_piece(expected).hex()}"
+        self.logger.info(f"{len(keys)} pieces written, each with one fill, and compared at "
+                         f"the device")

@@ -74,6 +74,10 @@ def test_ecc_refresh_limit():
     run_top("EccRefreshLimit", "small", "ecc_stream_tests")
 
 
+def test_ecc_partial_stream():
+    run_top("EccPartialStream", "large", "ecc_stream_tests")
+
+
 def test_ecc_update_mid_stream():
     run_top("EccUpdateMidStream", "small", "ecc_flow_tests")
 
