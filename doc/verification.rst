@@ -314,6 +314,8 @@ Top-level tests
      - One port writes and reads 16 whole ECC groups in address order. One check RD per group, the check CASes at the device equal to ``ECC_CHECK_RDS`` and ``ECC_CHECK_WRS``, and the data CASes to ``RD_CAS`` and ``WR_CAS`` less them. Utilization and the check ratios are reported.
    * - ``test_ecc_sequential_stream``
      - One port of the large build streams sequential 64-byte reads to channel 0, and then writes, under the recommended map with refresh running. The devices start with seeded data and its code, and nothing is filled. Utilization and check ratios over 3,000 cycles of each stream are written to ``build/results/test_ecc_sequential_stream_large.json``. No target is set.
+   * - ``test_ecc_partial_stream``
+     - One port of the large build streams sequential 64-byte writes to channel 0 at point 0 with the reset scheduler settings and ``FILL_LINES`` of 4, each with one byte of one word not strobed, so every write needs a fill and a merge. The devices start with seeded data and its code, and nothing is filled. Data-bus utilization and fills per data WR over 4,000 cycles after a warm-up of 1,000 are taken from the counters (the stream has no reads, so the fills are ``RD_CAS`` less ``ECC_CHECK_RDS``) and from the command log, and written to ``build/results/test_ecc_partial_stream_large.json``. No target is set. The two utilization figures must agree within 0.01, and the fills and data WRs of the window may differ by at most the write queue depth, because fills run ahead of their writes. Every piece of the stream must take exactly one fill RD before its one data WR, and once the write queue is empty the device must hold every piece as the reference model does, with the code of that data in its check piece.
    * - ``test_ecc_random_traffic``
      - Six ports of the large build send uniform random 64-byte accesses, two reads per write, over the whole memory at point 0 with the scheduler settings recommended for bandwidth. The devices start with seeded data and its code, and nothing is filled. Each channel's utilization and check ratios over 3,000 cycles are written to ``build/results/test_ecc_random_large.json``. No target is set.
    * - ``test_ecc_single_bit``, ``test_ecc_double_bit``
@@ -429,11 +431,21 @@ Figures measured by the tests below on the stated build, with the seeds of the s
      - Data-bus utilization (check CASes included) and check CASes per data CAS of sequential 64-byte reads, then writes, from one port to one channel, over 3,000 cycles each
      - none stated, reported only
      - 100% and 0.124 check RDs per data RD, 100% and 0.126 check WRs per data WR
+   * - ``test_ecc_partial_stream``
+     - large
+     - Data-bus utilization (check CASes included) and fills per data WR of sequential 64-byte writes with one byte of one word not strobed, from one port to one channel, over 4,000 cycles (``make test``)
+     - none stated, reported only
+     - 34.0% and 1.004 fills per data WR (290 fills, 289 data WRs, one data WR every 14.0 cycles, median 23 cycles from fill RD to data WR, 0.249 check WRs per data WR, at ``7f14dd7``)
    * - ``test_ecc_random_traffic``
      - large
      - Data-bus utilization (check CASes included) and check CASes per data CAS of each channel under six ports of uniform random accesses, two reads per write, over 3,000 cycles
      - none stated, reported only
      - 78.4% to 86.0%, 0.998 to 1.008 check RDs per data RD and 0.996 to 1.000 check WRs per data WR (at ``8658f0d``)
+   * - ``test_ecc_refresh_limit``
+     - small
+     - Cycles from the credit that brought the debt to the urgent threshold to each forced refresh of the streamed bank, and the writes of the bank waiting for their check WR at it
+     - D_ref, 289 cycles
+     - 35, 36 and 39 cycles, with 8, 3 and 7 writes waiting (at ``7f14dd7``)
    * - ``test_ecc_irq_timing``
      - small
      - Last cycle of read data of an uncorrectable piece's data RD to the rise of ``irq_o``
