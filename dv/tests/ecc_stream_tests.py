@@ -91,9 +91,9 @@ class EccRefreshLimit(EccTest):
     of that bank once it can no longer be postponed, with ECC on.
 
     The other fifteen banks are idle, so the engine refreshes them as their credits come
-    and leaves the streamed bank for the end of each round. Its refresh then waits until
-    the debt reaches the urgent threshold U, which with a postpone limit of 8, no pull-in
-    and the top point's set is 5, once every 16 credits. Port 0 writes the 56 data pieces
+    and the streamed bank is usually the last of its round. Its refresh then waits until
+    the debt reaches the urgent threshold U, which is 5 with a postpone limit of 8, no
+    pull-in and the top point's set. Port 0 writes the 56 data pieces
     of the row in order, so a group's check WR is pending through most of the group's
     eight data WRs, and port 1 reads pieces of the row. The stream stops once enough
     forced refreshes have been seen.
