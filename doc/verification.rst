@@ -435,7 +435,7 @@ Figures measured by the tests below on the stated build, with the seeds of the s
      - large
      - Data-bus utilization (check CASes included) and fills per data WR of sequential 64-byte writes with one byte of one word not strobed, from one port to one channel, over 4,000 cycles (``make test``)
      - none stated, reported only
-     - 34.0% and 1.004 fills per data WR (290 fills, 289 data WRs, one data WR every 14.0 cycles, median 23 cycles from fill RD to data WR, 0.249 check WRs per data WR, at ``7f14dd7``)
+     - 34.0% and 0.990 fills per data WR (288 fills, 291 data WRs, one data WR every 13.9 cycles, median 22 cycles from fill RD to data WR, 0.247 check WRs per data WR, at ``476c005``). Before the merge step was pipelined, 34.0% and 1.004 (290 fills, 289 data WRs, median 23 cycles, at ``7f14dd7``)
    * - ``test_ecc_random_traffic``
      - large
      - Data-bus utilization (check CASes included) and check CASes per data CAS of each channel under six ports of uniform random accesses, two reads per write, over 3,000 cycles
@@ -445,7 +445,7 @@ Figures measured by the tests below on the stated build, with the seeds of the s
      - small
      - Cycles from the credit that brought the debt to the urgent threshold to each forced refresh of the streamed bank, and the writes of the bank waiting for their check WR at it
      - D_ref, 289 cycles
-     - 35, 36 and 39 cycles, with 8, 3 and 7 writes waiting (at ``7f14dd7``)
+     - 35, 36 and 39 cycles, with 8, 3 and 7 writes waiting (at ``7f14dd7`` and ``476c005``)
    * - ``test_ecc_irq_timing``
      - small
      - Last cycle of read data of an uncorrectable piece's data RD to the rise of ``irq_o``
