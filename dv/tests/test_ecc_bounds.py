@@ -1,5 +1,3 @@
-import pytest
-
 from top_runner import run_top
 
 
@@ -11,7 +9,5 @@ def test_ecc_oldest_urgent_line():
     run_top("EccOldestUrgentLine", "small", "ecc_bound_tests")
 
 
-@pytest.mark.xfail(reason="K97: CHAN_STATUS.WRQ_EMPTY reads 0 while reads are inserted back "
-                          "to back with no write queued", strict=False)
 def test_ecc_write_queue_status():
     run_top("EccWriteQueueStatus", "small", "ecc_bound_tests")

@@ -314,6 +314,13 @@ module ydm_channel
   assign refresh_quiet = (seq_bus_own && !refresh_open) || !seq_status.init_done;
 
   assign chan_idle = (rd_count == '0) && (wr_count == '0) && !ins_valid;
+
+  // queue status, a partial write's fill counts as a read
+  logic rdq_empty;
+  logic wrq_empty;
+
+  assign rdq_empty = (rd_count == '0) && !(ins_valid && (!ins.is_write || ins_fill));
+  assign wrq_empty = (wr_count == '0) && !(ins_valid && ins.is_write);
   assign empty_o = chan_idle && phy_idle;
 
   // Sequence numbers order the queued entries only while they span less than half their range.
@@ -660,6 +667,8 @@ module ydm_channel
     status_o = seq_status;
     status_o.init_done = seq_status.init_done && !zero_busy;
     status_o.ref_limit_low = refresh_limit_low;
+    status_o.rdq_empty = rdq_empty;
+    status_o.wrq_empty = wrq_empty;
   end
 
   // inline ecc read side

@@ -453,8 +453,6 @@ module ydm_seq
     status_o.seq_busy = busy_o;
     status_o.init_done = init_done_q;
     status_o.switch_ignored = ignored_q;
-    status_o.rdq_empty = chan_idle_i;
-    status_o.wrq_empty = chan_idle_i;
   end
 
   logic unused_inputs;
