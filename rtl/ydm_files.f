@@ -3,6 +3,7 @@ pkg/ydm_pkg.sv
 pkg/ydm_ecc_pkg.sv
 prim/ydm_reset_sync.sv
 prim/ydm_fifo.sv
+prim/ydm_fifo_head.sv
 prim/ydm_skid.sv
 prim/ydm_age_matrix.sv
 prim/ydm_rr_arb.sv

@@ -230,6 +230,8 @@ module ydm_channel
   logic                      wd_start;
   logic                      rd_fill_valid;
   rb_owner_t                 rd_fill_owner;
+  logic                      rd_fill_merge;
+  logic [RB_FILL_COPIES-1:0] rd_fill_select;
   logic [PIECE_W-1:0]        rd_fill_data;
   logic                      rd_fill_error;
   logic [ECC_WORDS-1:0]      rd_fill_poison;
@@ -717,6 +719,8 @@ module ydm_channel
     .phy_rddata_i      (phy_rddata_i),
     .rd_fill_valid_o   (rd_fill_valid),
     .rd_fill_owner_o   (rd_fill_owner),
+    .rd_fill_merge_o   (rd_fill_merge),
+    .rd_fill_select_o  (rd_fill_select),
     .rd_fill_data_o    (rd_fill_data),
     .rd_fill_error_o   (rd_fill_error),
     .rd_fill_poison_o  (rd_fill_poison),
@@ -766,6 +770,8 @@ module ydm_channel
     .reserve_line_o  (reserve_line),
     .rd_fill_valid_i (rd_fill_valid),
     .rd_fill_owner_i (rd_fill_owner),
+    .rd_fill_merge_i (rd_fill_merge),
+    .rd_fill_select_i(rd_fill_select),
     .rd_fill_data_i  (rd_fill_data),
     .rd_fill_error_i (rd_fill_error),
     .rd_fill_poison_i(rd_fill_poison),

@@ -20,6 +20,7 @@ module ydm_ecc_read_check
     // return line, one cycle later with ecc on and in the same cycle with it off
     output logic                      valid_o,
     output rb_owner_t                 owner_o,
+    output logic                      fill_o,
     output logic      [  PIECE_W-1:0] data_o,
     output logic                      error_o,
     output logic      [ECC_WORDS-1:0] bad_o,
@@ -89,6 +90,7 @@ module ydm_ecc_read_check
 
   assign valid_o = valid_half[0];
   assign owner_o = tag_out.owner;
+  assign fill_o  = tag_out.fill;
 
   // needed words by class
   logic [ECC_PIECE_WORDS-1:0] bad;

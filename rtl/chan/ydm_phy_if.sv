@@ -22,6 +22,8 @@ module ydm_phy_if
     input logic [PHY_DATA_W-1:0] phy_rddata_i,
     output logic rd_fill_valid_o,
     output rb_owner_t rd_fill_owner_o,
+    output logic rd_fill_merge_o,
+    output logic [RB_FILL_COPIES-1:0] rd_fill_select_o,
     output logic [PIECE_W-1:0] rd_fill_data_o,
     output logic rd_fill_error_o,
     output logic [ECC_WORDS-1:0] rd_fill_poison_o,
@@ -95,9 +97,11 @@ module ydm_phy_if
   logic order_pop;
 
   // read data alignment
-  logic [GROUP_W-1:0] group_q;
+  logic [GROUP_W-1:0] group_d, group_q;
   logic [GROUP_W-1:0] last_group;
-  logic in_last;
+  logic in_last_q;
+  logic data_last_d, data_last_q;
+  logic [RB_FILL_COPIES-1:0] fill_select_q;
   logic last_data;
   logic [NUM_SEGS-2:0][SEG_W-1:0] assembly_q;
   logic [NUM_SEGS-1:0] seg_load;
@@ -175,7 +179,7 @@ module ydm_phy_if
     end
   end
 
-  ydm_fifo #(
+  ydm_fifo_head #(
       .data_t(rd_order_t),
       .DEPTH (PHY_ORDER_DEPTH)
   ) u_order (
@@ -195,21 +199,48 @@ module ydm_phy_if
   );
 
   // read data groups of a piece
-  // The groups of a piece arrive in consecutive cycles, so the last group is
-  // known from the group count alone. The fill control then starts at flops
-  // and only the data comes from the phy input.
+  // The groups of a piece arrive in consecutive cycles, so the last group is known a cycle
+  // ahead from the group count alone. A piece has at least two groups, so the head entry does
+  // not change between that cycle and the last group, and the fill control starts at flops.
   assign last_group = GROUP_W'(burst_cycles(tset_i.ratio) - 1'b1);
-  assign in_last    = (group_q == last_group);
-  assign last_data  = phy_rddata_valid_i && in_last;
+  assign last_data  = phy_rddata_valid_i && in_last_q;
   assign order_pop  = last_data || check_wr_head;
+
+  always_comb begin
+    group_d = group_q;
+    if (phy_rddata_valid_i) begin
+      group_d = last_data ? '0 : group_q + 1'b1;
+    end
+  end
+
+  assign data_last_d = (group_d == last_group) && !order_head.mrr && !order_head.check_rd;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      group_q <= '0;
-    end else if (phy_rddata_valid_i) begin
-      group_q <= last_data ? '0 : group_q + 1'b1;
+      group_q     <= '0;
+      in_last_q   <= 1'b0;
+      data_last_q <= 1'b0;
+    end else begin
+      group_q     <= group_d;
+      in_last_q   <= (group_d == last_group);
+      data_last_q <= data_last_d;
     end
   end
+
+  // Copies of the read fill's valid select the return buffer's fill, whose owner reaches every
+  // port. Each copy is loaded with the valid of the next cycle and kept apart in synthesis.
+  for (genvar k = 0; k < RB_FILL_COPIES; k++) begin : g_fill_select
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fill_select_q[k] <= 1'b0;
+      end else begin
+        fill_select_q[k] <= ecc_en_i ? data_last_q : data_last_d;
+      end
+    end
+  end
+
+  assign rd_fill_select_o = fill_select_q;
 
   // Segment placement. A group carries PHY_SEGS, HALF_SEGS or one 64-bit
   // segment, and the last group is never stored.
@@ -295,7 +326,7 @@ module ydm_phy_if
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .enable_i       (ecc_en_i),
-      .valid_i        (in_last && !order_head.mrr && !order_head.check_rd),
+      .valid_i        (data_last_q),
       .owner_i        (order_head.owner),
       .need_i         (order_head.need),
       .fill_i         (order_head.fill),
@@ -304,6 +335,7 @@ module ydm_phy_if
       .check_i        (ecc_check_i),
       .valid_o        (rd_fill_valid_o),
       .owner_o        (rd_fill_owner_o),
+      .fill_o         (rd_fill_merge_o),
       .data_o         (rd_fill_data_o),
       .error_o        (rd_fill_error_o),
       .bad_o          (rd_fill_poison_o),
@@ -466,6 +498,10 @@ module ydm_phy_if
   `YDM_ASSERT(check_wr_room_a, (|check_wr_on_slot) |-> 32'(check_wr_count) < CHECK_WR_DEPTH)
   `YDM_ASSERT(check_wr_no_data_a, check_wr_head |-> !phy_rddata_valid_i)
   `YDM_ASSERT(off_no_ecc_a, !ecc_en_i |-> !order_push || (ecc_fields == '0))
+  `YDM_ASSERT(ratio_held_a, (group_q != '0) |-> $stable(tset_i.ratio))
+  `YDM_ASSERT(in_last_a, in_last_q == (group_q == last_group))
+  `YDM_ASSERT(data_last_a, data_last_q == (in_last_q && !order_head.mrr && !order_head.check_rd))
+  `YDM_ASSERT(fill_select_a, fill_select_q == {RB_FILL_COPIES{rd_fill_valid_o}})
   `YDM_ASSERT_KNOWN(rd_fill_valid_known_a, rd_fill_valid_o)
   `YDM_ASSERT_KNOWN(wd_start_known_a, wd_start_o)
 `endif

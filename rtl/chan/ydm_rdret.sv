@@ -23,6 +23,8 @@ module ydm_rdret
     output logic [RB_IDX_W-1:0] reserve_line_o,
     input logic rd_fill_valid_i,
     input rb_owner_t rd_fill_owner_i,
+    input logic rd_fill_merge_i,
+    input logic [RB_FILL_COPIES-1:0] rd_fill_select_i,
     input logic [PIECE_W-1:0] rd_fill_data_i,
     input logic rd_fill_error_i,
     input logic [ECC_WORDS-1:0] rd_fill_poison_i,
@@ -54,6 +56,7 @@ module ydm_rdret
   localparam int unsigned GROUP = 8;
   localparam int unsigned NUM_GROUPS = RB_DEPTH / GROUP;
   localparam int unsigned GROUP_W = $clog2(GROUP);
+  localparam int unsigned FILL_SEG_W = PIECE_W / (RB_FILL_COPIES - 1);
 
   // lowest set bit of an 8-bit group
   function automatic logic [GROUP_W-1:0] lowest_in_group(logic [GROUP-1:0] bits);
@@ -235,24 +238,32 @@ module ydm_rdret
 
   // fills, dram data ahead of forward copies
   // A line of the reserve belongs to a partial write's fill, so its data goes to the merge
-  // step and no port hears of it.
+  // step and no port hears of it. A read fill carries that as a bit from its RD. A forward fill
+  // looks its line up, which starts at the forward engine's flops.
+  logic fill_select;
   logic fill_any;
-  logic fill_reserved;
+  logic fwd_reserved;
   logic [ECC_WORDS-1:0] fill_poison;
 
-  assign fwd_fill_ready_o = !rd_fill_valid_i;
-  assign fill_any = rd_fill_valid_i || fwd_fill_valid_i;
-  assign fill_o = rd_fill_valid_i ? rd_fill_owner_i : fwd_fill_owner_i;
-  assign fill_data_o = rd_fill_valid_i ? rd_fill_data_i : fwd_fill_data_i;
-  assign fill_poison = rd_fill_valid_i ? rd_fill_poison_i : fwd_fill_poison_i;
-  assign fill_reserved = reserve_q[fill_o.line];
-  assign fill_valid_o = fill_any && !fill_reserved;
-  assign fill_error_o = rd_fill_valid_i ? rd_fill_error_i :
-      (fwd_fill_valid_i && (|fwd_fill_poison_i));
-  assign merge_fill_valid_o = fill_any && fill_reserved;
+  assign fill_select = rd_fill_select_i[0];
+  assign fwd_reserved = reserve_q[fwd_fill_owner_i.line];
+
+  assign fwd_fill_ready_o = !fill_select;
+  assign fill_any = fill_select || fwd_fill_valid_i;
+  assign fill_o = fill_select ? rd_fill_owner_i : fwd_fill_owner_i;
+  assign fill_poison = fill_select ? rd_fill_poison_i : fwd_fill_poison_i;
+  assign fill_valid_o = fill_select ? !rd_fill_merge_i : (fwd_fill_valid_i && !fwd_reserved);
+  assign fill_error_o = fill_select ? rd_fill_error_i : (fwd_fill_valid_i && (|fwd_fill_poison_i));
+  assign merge_fill_valid_o = fill_select ? rd_fill_merge_i : (fwd_fill_valid_i && fwd_reserved);
   assign merge_fill_o = fill_o;
   assign merge_fill_poison_o = fill_poison;
   assign ram_we = fill_any;
+
+  // one select copy per data segment
+  for (genvar s = 0; s < RB_FILL_COPIES - 1; s++) begin : g_fill_data
+    assign fill_data_o[s*FILL_SEG_W+:FILL_SEG_W] = rd_fill_select_i[s+1] ?
+        rd_fill_data_i[s*FILL_SEG_W+:FILL_SEG_W] : fwd_fill_data_i[s*FILL_SEG_W+:FILL_SEG_W];
+  end
 
   // The merge step reads when no port asks, and after one cycle of waiting it takes the
   // port ahead of them, so its wait is bounded under continuous read-out.
@@ -388,6 +399,9 @@ module ydm_rdret
   `YDM_ASSERT(no_double_free_a, &release_count_ok && !release_of_free)
   `YDM_ASSERT(release_filled_a, !release_unfilled)
   `YDM_ASSERT(fill_owned_line_a, fill_any |-> !free_q[fill_o.line])
+  `YDM_ASSERT(fill_select_a, rd_fill_select_i == {RB_FILL_COPIES{rd_fill_valid_i}})
+  `YDM_ASSERT(fill_merge_bit_a,
+              rd_fill_valid_i |-> rd_fill_merge_i == reserve_q[rd_fill_owner_i.line])
   `YDM_ASSERT(fill_once_a, fill_any |-> !filled_q[fill_o.line])
   `YDM_ASSERT(read_not_written_a, !(ram_re && ram_we && (read_line == fill_o.line)))
   `YDM_ASSERT(count_underflow_a, count_underflow == '0)

@@ -101,6 +101,9 @@ package ydm_pkg;
   localparam int unsigned PHY_MASK_W = PHY_DATA_W / 8;
   localparam int unsigned PHY_ORDER_DEPTH = 64;
 
+  // flop copies of the read fill's valid, one for the owner and flags and one per 64 data bits
+  localparam int unsigned RB_FILL_COPIES = 1 + PIECE_W / 64;
+
   // channel-local device address, bank index is {bg, ba}
   typedef struct packed {
     logic [ROW_W-1:0] row;

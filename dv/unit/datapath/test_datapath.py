@@ -6,8 +6,8 @@ sys.path.insert(0, str(HERE.parents[1]))
 
 from common.ydm_runner import RTL, run  # noqa: E402
 
-PRIMS = [RTL / "pkg/ydm_pkg.sv", RTL / "pkg/ydm_ecc_pkg.sv", RTL / "prim/ydm_fifo.sv", RTL / "prim/ydm_rr_arb.sv",
-         RTL / "prim/ydm_ram_1r1w.sv"]
+PRIMS = [RTL / "pkg/ydm_pkg.sv", RTL / "pkg/ydm_ecc_pkg.sv", RTL / "prim/ydm_fifo.sv",
+         RTL / "prim/ydm_fifo_head.sv", RTL / "prim/ydm_rr_arb.sv", RTL / "prim/ydm_ram_1r1w.sv"]
 
 
 def test_datapath():

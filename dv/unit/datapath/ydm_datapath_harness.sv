@@ -108,6 +108,8 @@ module ydm_datapath_harness
   logic wd_start;
   logic rd_fill_valid;
   rb_owner_t rd_fill_owner;
+  logic rd_fill_merge;
+  logic [RB_FILL_COPIES-1:0] rd_fill_select;
   logic [PIECE_W-1:0] rd_fill_data;
   logic fwd_fill_valid;
   rb_owner_t fwd_fill_owner;
@@ -160,6 +162,8 @@ module ydm_datapath_harness
       .phy_rddata_i      (phy_rddata_i),
       .rd_fill_valid_o   (rd_fill_valid),
       .rd_fill_owner_o   (rd_fill_owner),
+      .rd_fill_merge_o   (rd_fill_merge),
+      .rd_fill_select_o  (rd_fill_select),
       .rd_fill_data_o    (rd_fill_data),
       .rd_fill_error_o   (),
       .rd_fill_poison_o  (),
@@ -254,6 +258,8 @@ module ydm_datapath_harness
       .reserve_line_o  (),
       .rd_fill_valid_i (rd_fill_valid),
       .rd_fill_owner_i (rd_fill_owner),
+      .rd_fill_merge_i (rd_fill_merge),
+      .rd_fill_select_i(rd_fill_select),
       .rd_fill_data_i  (rd_fill_data),
       .rd_fill_error_i (1'b0),
       .rd_fill_poison_i('0),

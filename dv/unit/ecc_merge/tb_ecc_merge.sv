@@ -105,6 +105,7 @@ module tb_ecc_merge
   slot_cmd_t [1:0] slot;
   wr_line_t [NUM_PORTS-1:0] wr_line;
   rb_owner_t rd_fill_owner;
+  logic rd_fill_merge;
   rb_owner_t fwd_req_owner;
   rb_owner_t fill_owner;
 
@@ -144,6 +145,13 @@ module tb_ecc_merge
   end
 
   assign rd_fill_owner = '{port: rd_fill_port, ptag: rd_fill_ptag, line: rd_fill_line};
+
+  // the fill bit that the in-order fifo carries, from the reserve as programmed
+  always_comb begin
+    int unsigned reserve;
+    reserve = (fill_lines == '0) ? 1 : 32'(fill_lines);
+    rd_fill_merge = ecc_en && (32'(rd_fill_line) >= RB_DEPTH - reserve);
+  end
   assign fwd_req_owner = '{port: fwd_req_port, ptag: fwd_req_ptag, line: fwd_req_line};
   assign fill_port = fill_owner.port;
   assign fill_ptag = fill_owner.ptag;
@@ -218,6 +226,8 @@ module tb_ecc_merge
       .reserve_line_o     (reserve_line),
       .rd_fill_valid_i    (rd_fill_valid),
       .rd_fill_owner_i    (rd_fill_owner),
+      .rd_fill_merge_i    (rd_fill_merge),
+      .rd_fill_select_i   ({RB_FILL_COPIES{rd_fill_valid}}),
       .rd_fill_data_i     (rd_fill_data),
       .rd_fill_error_i    (rd_fill_error),
       .rd_fill_poison_i   (rd_fill_poison),

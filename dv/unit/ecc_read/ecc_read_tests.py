@@ -154,7 +154,8 @@ class Bench:
         owner = (rng.randrange(8), rng.randrange(64), rng.randrange(64))
 
         expect = {"owner": owner, "raw": piece_of(raw), "words": None, "error": False, "bad": 0,
-                  "corrected": 0, "uncorrectable": 0, "log": None}
+                  "corrected": 0, "uncorrectable": 0, "log": None,
+                  "merge": int(fill and self.ecc_en)}
         if self.ecc_en:
             results = [decode(raw[w], self.device.check_byte_of(bank, row, col, w))
                        for w in range(8)]
@@ -324,6 +325,8 @@ class Bench:
         self.count("uncorrectable", expect["uncorrectable"])
         owner = (int(dut.fill_port.value), int(dut.fill_ptag.value), int(dut.fill_rb_line.value))
         assert owner == expect["owner"], f"cycle {self.cycle}: owner {owner}"
+        merge = int(dut.fill_merge.value)
+        assert merge == expect["merge"], f"cycle {self.cycle}: fill bit {merge}"
         data = int(dut.fill_data.value)
         if expect["words"] is None:
             assert data == expect["raw"], f"cycle {self.cycle}: data changed with ecc off"

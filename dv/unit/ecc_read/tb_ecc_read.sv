@@ -47,6 +47,7 @@ module tb_ecc_read
     output logic [    PORT_W-1:0] fill_port,
     output logic [    PTAG_W-1:0] fill_ptag,
     output logic [  RB_IDX_W-1:0] fill_rb_line,
+    output logic                  fill_merge,
     output logic [   PIECE_W-1:0] fill_data,
     output logic                  fill_error,
     output logic [ ECC_WORDS-1:0] fill_bad,
@@ -177,6 +178,11 @@ module tb_ecc_read
       .phy_rddata_i      (phy_rddata),
       .rd_fill_valid_o   (fill_valid),
       .rd_fill_owner_o   (owner),
+      .rd_fill_merge_o   (fill_merge),
+      // the copies are checked against the valid inside the interface
+      /* verilator lint_off PINCONNECTEMPTY */
+      .rd_fill_select_o  (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .rd_fill_data_o    (fill_data),
       .rd_fill_error_o   (fill_error),
       .rd_fill_poison_o  (fill_bad),

@@ -9,6 +9,7 @@ SOURCES = [RTL / name for name in (
     "pkg/ydm_pkg.sv",
     "pkg/ydm_ecc_pkg.sv",
     "prim/ydm_fifo.sv",
+    "prim/ydm_fifo_head.sv",
     "prim/ydm_age_matrix.sv",
     "prim/ydm_ram_1r1w.sv",
     "chan/ydm_ecc_cache.sv",

@@ -8,12 +8,16 @@ HERE = Path(__file__).resolve().parent
 MACRO_MODELS = ["asap7/fakeregfile_32x46.sv", "asap7/fakeregfile_64x64.sv",
                 "asap7/fakeregfile_128x64.sv"]
 MAPPED = ["ydm_ram_1r1w.sv", "ydm_ram_regfile_asap7.sv", *MACRO_MODELS]
+FIFO_HEAD = ["ydm_fifo_head.sv", HERE / "tb_fifo_head.sv"]
 
 # name: (top, test module, sources, parameters, defines)
 CONFIGS = {
     "fifo_d1": ("ydm_fifo", "test_fifo", ["ydm_fifo.sv"], {"DEPTH": 1}, ()),
     "fifo_d3": ("ydm_fifo", "test_fifo", ["ydm_fifo.sv"], {"DEPTH": 3}, ()),
     "fifo_d4": ("ydm_fifo", "test_fifo", ["ydm_fifo.sv"], {"DEPTH": 4}, ()),
+    "fifo_head_d1": ("tb_fifo_head", "test_fifo", FIFO_HEAD, {"DEPTH": 1}, ()),
+    "fifo_head_d3": ("tb_fifo_head", "test_fifo", FIFO_HEAD, {"DEPTH": 3}, ()),
+    "fifo_head_d4": ("tb_fifo_head", "test_fifo", FIFO_HEAD, {"DEPTH": 4}, ()),
     "skid": ("ydm_skid", "test_skid", ["ydm_skid.sv"], {}, ()),
     "age_d2": ("ydm_age_matrix", "test_age_matrix", ["ydm_age_matrix.sv"], {"DEPTH": 2}, ()),
     "age_d6": ("ydm_age_matrix", "test_age_matrix", ["ydm_age_matrix.sv"], {"DEPTH": 6}, ()),
