@@ -96,6 +96,8 @@ The arbiter grants a read only when the read queue has room and the port is unde
 
 The scheduler issues the RD, and the PHY interface pushes the owner (port, tag, line) into an in-order FIFO. Read data returns in issue order. The PHY interface assembles a piece and presents it in the cycle that its last part arrives. The return buffer writes the line, and the same cycle broadcasts the owner and the data to the ports. The owner port records where its tag's data is. When its R channel is idle and the tag is the next one to send, it takes the data directly and frees the line (cut-through). Otherwise its R sequencer reads the line later through the channel's read port, which serves one port per cycle in round robin, into a double-buffered piece register. A tag can be read out once its predecessor of the same ID is in the piece register, so a full-width burst streams one beat per cycle.
 
+The owner reaches every port's tag table in the cycle of the last read data, so the path from the in-order FIFO to the ports starts at flops. The FIFO (``ydm_fifo_head``) presents its head from a register, which is loaded from the array entry behind the head when the head leaves, or from the push when that entry is written in the same cycle. The parts of a piece arrive in consecutive cycles and every piece has at least two, so the PHY interface registers one cycle ahead that the next read data completes a piece, and the head entry does not change in between. The return line's valid is registered in the same way. Nine flop copies of it select between the read fill and a forward fill in the return buffer, one for the owner and the flags and one for each 64 bits of data, and synthesis keeps them apart. None of this adds a cycle to a read.
+
 Write path
 ----------
 
@@ -362,7 +364,7 @@ The reserve is the top ``FILL_LINES`` lines of the return buffer (one line when 
 
 Insertion stage 2 makes the fill and the write in one cycle. The fill takes the first of two sequence numbers and the write the second. A fill that is not forwarded becomes a read entry with its fill flag set, and its owner carries the reserve line and, in the tag field, the write's slot, because a fill returns nothing to a port. The write is marked fill-pending, which keeps it unready and refused, so it serves no forward and takes no merge. A fill's data RD carries the fill flag in its ``ecc_slot_t`` and its needed words are the partly written words, so the decode stage counts, logs and reports exactly those words.
 
-The return buffer sends a fill of a reserve line to the merge step instead of the ports, with the words that are poisoned: the uncorrectable needed words of a data RD, or, for a forward, the poison bits of the source slot that the fill needs. ``ydm_ecc_merge`` queues completed fills in order and merges one at a time, starting the next one in the cycle after a write back.
+The return buffer sends a fill of a reserve line to the merge step instead of the ports, with the words that are poisoned: the uncorrectable needed words of a data RD, or, for a forward, the poison bits of the source slot that the fill needs. A data RD carries its fill flag in its entry of the in-order FIFO, and the decode stage carries the flag beside the owner, so a read fill goes to the merge step by that bit and never by a lookup of its line. A forward fill looks its line up in the reserve, from the forward engine's registers. An assertion checks that the bit of every read fill matches the reserve. ``ydm_ecc_merge`` queues completed fills in order and merges one at a time, starting the next one in the cycle after a write back.
 
 .. list-table::
    :header-rows: 1
