@@ -357,7 +357,7 @@ Top-level tests
    * - ``test_ecc_left_out_carried``
      - 22 rounds on a fresh group each. Port 0 writes the group's eight pieces in one burst and rewrites pieces 1 to 4 at once, and from 28 to 49 cycles after the burst (one value per round) port 1 reads piece 0 back to back until the write queue holds no entry, so a read of the piece is in flight at the later check WRs of the group. Each round reports its check WRs, those with a read of the piece in flight, its left-out writes and those carried by the next check WR of the group. Every left-out write must be carried by that next check WR and is held to B_E + S from the cycle by which it is the oldest urgent entry (age cap 128). A read of the piece whose AR handshake comes in or after the cycle of the check WR that left the write out, and at least 4 cycles before the carrying check WR, takes no forward from the write, so its first R beat must come RL or more cycles after the carrying check WR. The device's data and check bytes are compared with the reference model after every round, and at least one write must be left out (DR25).
    * - ``test_ecc_write_queue_status``
-     - One whole write is issued and carried on channel 0, then port 1 reads another piece back to back. ``CHAN_STATUS.WRQ_EMPTY`` is read 16 times with the port idle, during the reads and after them, and every read taken while no write queue entry is valid (the consistency check's view of the queue) must show it set (K97).
+     - One whole write is issued and carried on channel 0, then ports 0 and 1 read two other pieces back to back, so that a read piece is granted in most cycles. ``CHAN_STATUS.WRQ_EMPTY`` is read 32 times with the ports idle, during the reads and after them, and every read taken while no write queue entry is valid (the consistency check's view of the queue) must show it set.
    * - ``test_ecc_oldest_urgent_line``
      - A read V of a fresh group in bank 15 whose bank is refreshed between its check RD and its data RD while it is the oldest urgent entry, with check RDs of other groups in between. The postpone limit is G + 1 with no pull-in, so every refresh is urgent at the credit that brings the debt to 1, and banks 0 to 14 are idle and closed when they fall due, so bank 15 is the last bank of each round. After the REFPB of the fifteenth bank the test opens rows in banks 2 to 11 and sends V 2 to 29 cycles (one value per round) before the credit of bank 15. The age cap is 8, and once V's check RD is on the slots and V is the oldest urgent entry, port 0 reads 30 fresh groups in the open rows. A round reaches the case when a REFPB of bank 15 falls between V's check RD and data RD, V is the oldest urgent entry before that refresh ends, no other group is fetched before the cycle after the one by which V is the oldest urgent entry, and check RDs of at least 16 other groups follow. V must then issue exactly one check RD. In every round V may issue at most one check RD from the cycle by which it is the oldest urgent entry, every V is held to B_E + S, and at least one round must reach the case (DR27).
 

@@ -440,16 +440,18 @@ class EccOldestUrgentLine(ProgressTest, EccTest):
 @pyuvm.test()
 class EccWriteQueueStatus(EccTest):
     """CHAN_STATUS.WRQ_EMPTY while only reads reach channel 0. One whole write is issued
-    and carried first, then port 1 reads another piece back to back. Every CHAN_STATUS read
+    and carried first, then ports 0 and 1 read two other pieces back to back. Every CHAN_STATUS read
     taken while no write queue entry is valid (the consistency check's view of the queue) and
     no write is offered must show WRQ_EMPTY set, and the same reads with the port idle are
     the reference."""
 
-    status_reads = 16
+    status_reads = 32
 
     async def sample(self, queue):
         shown, taken = 0, 0
         for _ in range(self.status_reads):
+            # a random gap keeps the reads from locking to the grant rhythm
+            await self.env.clocks(self.rng.randrange(4))
             fields = await self.env.apb.read_fields("CHAN_STATUS0")
             if not queue.valid.value.to_unsigned():
                 taken += 1
@@ -465,14 +467,17 @@ class EccWriteQueueStatus(EccTest):
         idle = await self.sample(queue)
 
         polling = True
-        target = self.address(0, 4, 0, 9)
+        targets = {0: self.address(0, 8, 0, 12), 1: self.address(0, 4, 0, 9)}
 
-        def polls():
+        def polls(target):
             while polling:
                 yield read_item(piece_ax(target, 1))
 
-        env.agent(1).driver.limit = 64
-        reader = cocotb.start_soon(play(env, {1: polls()}))
+        # both ports read, so that a read piece is granted in most cycles
+        for port in targets:
+            env.agent(port).driver.limit = 64
+        reader = cocotb.start_soon(play(env, {port: polls(target)
+                                              for port, target in targets.items()}))
         await env.clocks(100)
         busy = await self.sample(queue)
         polling = False
@@ -484,4 +489,4 @@ class EccWriteQueueStatus(EccTest):
         assert busy[1], "the write queue held an entry at every status read"
         assert busy[0] == busy[1], \
             f"CHAN_STATUS.WRQ_EMPTY read 0 in {busy[1] - busy[0]} of {busy[1]} reads taken " \
-            f"with no write queue entry valid while port 1 read back to back"
+            f"with no write queue entry valid while ports 0 and 1 read back to back"
