@@ -22,7 +22,8 @@ M33 was not drawn. It was written by hand as a forward that takes the lower 32 b
 
 In the clean-clone run of `.ci/run` after inline ECC was merged, M12 had lost its line, because the insertion stage's sequence counter now also counts a fill's second number, so M12 left the table. M34 to M51 were not drawn. They were written by hand for the inline ECC units and the queue logic of inline ECC, nine in control logic and eight in data, and each names the fastest test that reaches its logic: the check byte store (a partly written word taken as whole, an injection that ignores its allow input), the zero fill (an end that does not wait for the queue, a column that runs into the check columns), the cache (an LRU order that a data RD does not refresh), the insertion window of DR24 (the previous cycle's allocation dropped, a replaced line kept by a queued read), the write queue (a read's write left in a check WR against DR25, an urgent check WR that waits against DR27, a gather taken on a data WR), the decoder (a corrected word returned uncorrected), the read check (errors counted in words that the read does not need), and the partial words (a write that issues while it waits for its fill, a fill read that takes its write's sequence number, a merge that overwrites written bytes with the fill, a merge that takes its next fill only when idle, and a merge that drops the poison of a failed fill). Each group of rows was committed before its first run. The last run, `run.py --ids` with four jobs beside other builds after the partial words were merged, killed every row in 6 to 90 seconds, and M51 was run alone after it and killed in 30 seconds. M41, the DR25 row first written, lost its line when fills became readers of the insertion stage, so it left the table and M51 makes the same fault on the new line.
 
-M48, M49 and M50, the three rows in the merge step, lost their lines when the merge step became a pipeline, so they left the table. No rows were drawn or written to replace them.
+M48, M49 and M50, the three rows in the merge step, lost their lines when the merge step became a pipeline, so they left the table. 
+M52 to M59 were not drawn. They were written by hand for the logic added by the fixes of inline ECC after that, six in control logic and two in data, and the table held them before their first run: a left-out write that is never marked (M52), a kept cache line that is never set (M53) or is ignored by the victim choice (M54), a merge that loses a slot read granted before its line read (M55) or merges a slot whose write back is still in flight (M56), a registered FIFO head that misses a push into the slot behind it (M57), a read fill of a reserve line that also reaches the ports (M58), and a write queue status that a read in its grant cycle clears (M59). Run with `run.py --ids` beside other builds, every row was killed in 35 to 174 seconds. M59 first survived `test_ecc_write_queue_status`, whose status reads then fell only on cycles without a grant, and was killed once the test read the status at random gaps while both ports read.
 
 | id | unit | kind | file | result | caught by |
 |---|---|---|---|---|---|
@@ -72,3 +73,11 @@ M48, M49 and M50, the three rows in the merge step, lost their lines when the me
 | M46 | txq | control | `ydm_txq_wr.sv` | killed | `test_txq_fill`: a write waiting for its fill is ready |
 | M47 | txq | data | `ydm_txq_ins.sv` | killed | `test_txq_fill`: RTL assertion wr_seq_a |
 | M51 | txq | control | `ydm_txq_ins.sv` | killed | `dr25_reads_and_write_meet_check_wr`: the check WR carried 0x3, not W0 alone |
+| M52 | txq | control | `ydm_txq_wr.sv` | killed | `left_out_write_goes_with_next_check_wr` |
+| M53 | txq | control | `ydm_txq_rd.sv` | killed | `urgent_line_kept` |
+| M54 | ecc | control | `ydm_ecc_cache.sv` | killed | `oldest_urgent_line` |
+| M55 | ecc | data | `ydm_ecc_merge.sv` | killed | `merge_random` |
+| M56 | ecc | control | `ydm_ecc_merge.sv` | killed | `merge_same_slot` |
+| M57 | prim | data | `ydm_fifo_head.sv` | killed | `fifo_random` |
+| M58 | datapath | control | `ydm_rdret.sv` | killed | `test_ecc_partial_writes`: RTL assertion fill_tag_waiting_a in the port's tag table |
+| M59 | regs | control | `ydm_channel.sv` | killed | `test_ecc_write_queue_status`: WRQ_EMPTY read 0 with no write queued |
