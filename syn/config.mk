@@ -151,11 +151,22 @@ ydm_utilization_regs := 35
 # edge, which then all had to climb to M6. The macros are therefore placed by
 # hand in the middle (syn/wrdata_macros.tcl). At 30% with that placement the
 # longer clock tree left 2,213 hold violations of up to 203 ps, and
-# hold repair stopped at its buffer limit, so the core stays at 40%. At 40% with
-# the same placement hold repair also stopped at that limit (K4).
+# hold repair stopped at its buffer limit, so the core stays at 40%.
 ydm_utilization_wrdata := 40
 ifeq ($(YDM_UNIT),wrdata)
 export MACRO_PLACEMENT_TCL = $(ydm_syn_dir)/wrdata_macros.tcl
+
+# The pin placer set the clock pin of the write data path in the top right
+# corner, about 130 um of wire from the root of its clock tree, and the clock
+# reached the flops 375 to 407 ps after the edge at the slow corner. Every hold
+# violation then ran from an input port, whose minimum delay is 208 ps, and
+# hold repair stopped at its limit of 8,099 buffers. The clock pin is therefore
+# kept to the middle of the top edge, which takes about 70 ps off the latency.
+export IO_CONSTRAINTS = $(ydm_syn_dir)/wrdata_pins.tcl
+
+# About 1,400 input paths still need hold buffers and would end at zero slack
+# before routing, so hold repair aims 10 ps above zero.
+export HOLD_SLACK_MARGIN = 10
 endif
 
 # 2,628 pins on the reduced queues
