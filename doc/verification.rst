@@ -1430,6 +1430,29 @@ The PHY interface now holds the ECC fields of its in-order FIFO and the check WR
 
 The write data path has 27,094 cells with ECC, where it had 23,230. With its floorplan unchanged (40%, 4 x 2 µm macro halos, pins on every second track) global routing stopped with congestion after 30 extra iterations, with 3,821 overflows, 1,911 of them on M6, 651 on M4 and 445 on M5. The overflows lay along the right edge and in the bottom middle, where the macro placer had set a column and a row of register files against the core edge. Their M1 to M4 blockage lay across the escape routes of about 2,300 pins on the right edge, and an RTLMP fence kept them from the edges in x but not in y. In the second attempt the register files are placed by hand in columns in the middle (``syn/wrdata_macros.tcl``), each with a channel on its left for its pin column. At 30% utilization (a 158 µm die) clock tree synthesis found 2,213 hold violations, the worst -203 ps, and hold repair stopped at its buffer limit after 8,201 buffers with -89.3 ps left. At 40% it found 2,017, the worst -178 ps, and stopped at that limit after 8,099 buffers with -2.5 ps and -45.3 ps of total hold slack left, so neither run reached global routing (K4). The flow sets the limit as a share of the instances, and no setting was changed to raise it.
 
+The second attempt's placement at 40% was timed again after clock tree synthesis and before hold repair. Every hold violation started at an input port, whose minimum delay is 208 ps, and none started at a flop or a register file. The clock reached the flops late because the pin placer had set ``clk_i`` in the top right corner of the 138 µm die, about 130 µm of wire from the root of the tree. At WC the clock needed 137 ps to leave the tree's first buffer, and its five levels below took about 270 ps more. The register files are on a tree of their own, which clock tree synthesis balanced against the flops' tree with two delay buffers. They get the clock about 35 ps before the flops, so no path from a flop into a register file failed hold. Each violation needed delay only on its own input path, and repair spent its 8,099 buffers on about 2,000 of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Before hold repair, second attempt at 40%
+     - WC
+     - BC
+   * - Clock latency at the flops
+     - 375 to 407 ps
+     - 238 to 266 ps
+   * - Clock latency at the register files
+     - 333 to 388 ps
+     - 213 to 260 ps
+   * - Input ports to flops, data and reset removal
+     - 1,402 endpoints, worst -178.2 ps, median -102.0 ps
+     - 1,004 endpoints, worst -62.9 ps
+   * - Input ports to register file inputs
+     - 609 endpoints, worst -120.6 ps
+     - 577 endpoints, worst -48.4 ps
+
+In the third attempt the clock pin is kept to the middle of the top edge (x from 62 to 76 µm, ``syn/wrdata_pins.tcl``). Moved there on the second attempt's placement, it gave the flops their clock about 70 ps earlier. That left 1,424 violations at WC, the worst -110.7 ps and the median at the flops -44.8 ps, and 4 at BC, and hold repair cleared them with 2,277 buffers. That repair left many input paths at zero slack before routing, so it now aims 10 ps above zero (``HOLD_SLACK_MARGIN``), which took 2,922 buffers on the same placement. The buffer limit, the SDC and the macro placement are unchanged.
+
 A floorplan setting in ``syn/config.mk`` is not a make dependency, so a unit's layout steps must be cleaned before a changed setting takes effect. The SDC is a dependency of synthesis, so a change to it starts every unit's layout again from synthesis. The detailed router took 6.1 GB for the timing engine (14,062 cells), 11.0 GB for the tag table and 16.6 GB for the ECC cache, so two routers of the larger units do not fit in 24 GB beside other work. The router memory given is the router's own peak figure.
 
 Gate-level check
