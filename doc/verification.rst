@@ -1453,6 +1453,26 @@ The second attempt's placement at 40% was timed again after clock tree synthesis
 
 In the third attempt the clock pin is kept to the middle of the top edge (x from 62 to 76 µm, ``syn/wrdata_pins.tcl``). Moved there on the second attempt's placement, it gave the flops their clock about 70 ps earlier. That left 1,424 violations at WC, the worst -110.7 ps and the median at the flops -44.8 ps, and 4 at BC, and hold repair cleared them with 2,277 buffers. That repair left many input paths at zero slack before routing, so it now aims 10 ps above zero (``HOLD_SLACK_MARGIN``), which took 2,922 buffers on the same placement. The buffer limit, the SDC and the macro placement are unchanged.
 
+The third attempt ran at ``acde919`` with ``NUM_CORES=4``, beside test builds and another unit's synthesis. The core is 16,894.3 µm² at 40%. After clock tree synthesis the clock reached the flops 308 to 371 ps after the edge at WC (188 to 239 ps at BC) and the register files 265 to 330 ps after it. Hold repair found 1,626 endpoints below its 10 ps target, the worst at -96.6 ps, and added 3,542 buffers, which left +10.0 ps. Global routing had no overflow after 6 extra iterations, with M2, M3 and M6 38.8%, 38.2% and 43.5% used, and its repair added 75 hold buffers. The first detailed routing was killed by the kernel for lack of memory 50% into its first pass at 10.5 GB, while the other unit's timing run held 12.9 GB, and the route was started again from the same global route. Every net was routed with no violation left, and the unit failed only on hold at BC, by 1.8 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Violations after each pass of detailed routing
+     - Detailed routing
+     - Router peak
+     - Hold buffers at clock tree synthesis
+     - Setup slack WC / BC
+     - Hold slack WC / BC
+   * - Write data path, ``acde919``
+     - 9,946, 1,232, 685, 11, 0
+     - 74 min
+     - 13.3 GB
+     - 3,542
+     - +415.1 / +819.0 ps
+     - +20.1 / -1.8 ps
+
 A floorplan setting in ``syn/config.mk`` is not a make dependency, so a unit's layout steps must be cleaned before a changed setting takes effect. The SDC is a dependency of synthesis, so a change to it starts every unit's layout again from synthesis. The detailed router took 6.1 GB for the timing engine (14,062 cells), 11.0 GB for the tag table and 16.6 GB for the ECC cache, so two routers of the larger units do not fit in 24 GB beside other work. The router memory given is the router's own peak figure.
 
 Gate-level check
