@@ -1453,7 +1453,7 @@ The second attempt's placement at 40% was timed again after clock tree synthesis
 
 In the third attempt the clock pin is kept to the middle of the top edge (x from 62 to 76 µm, ``syn/wrdata_pins.tcl``). Moved there on the second attempt's placement, it gave the flops their clock about 70 ps earlier. That left 1,424 violations at WC, the worst -110.7 ps and the median at the flops -44.8 ps, and 4 at BC, and hold repair cleared them with 2,277 buffers. That repair left many input paths at zero slack before routing, so it now aims 10 ps above zero (``HOLD_SLACK_MARGIN``), which took 2,922 buffers on the same placement. The buffer limit, the SDC and the macro placement are unchanged.
 
-The third attempt ran at ``acde919`` with ``NUM_CORES=4``, beside test builds and another unit's synthesis. The core is 16,894.3 µm² at 40%. After clock tree synthesis the clock reached the flops 308 to 371 ps after the edge at WC (188 to 239 ps at BC) and the register files 265 to 330 ps after it. Hold repair found 1,626 endpoints below its 10 ps target, the worst at -96.6 ps, and added 3,542 buffers, which left +10.0 ps. Global routing had no overflow after 6 extra iterations, with M2, M3 and M6 38.8%, 38.2% and 43.5% used, and its repair added 75 hold buffers. The first detailed routing was killed by the kernel for lack of memory 50% into its first pass at 10.5 GB, while the other unit's timing run held 12.9 GB, and the route was started again from the same global route. Every net was routed with no violation left, and the unit failed only on hold at BC, by 1.8 ps.
+The third attempt ran at ``acde919`` with ``NUM_CORES=4``, beside test builds and another unit's synthesis. The core is 16,894.3 µm² at 40%. After clock tree synthesis the clock reached the flops 308 to 371 ps after the edge at WC (188 to 239 ps at BC) and the register files 265 to 330 ps after it. Hold repair found 1,626 endpoints below its 10 ps target, the worst at -96.6 ps, and added 3,542 buffers, which left +10.0 ps. Global routing had no overflow after 6 extra iterations, with M2, M3 and M6 38.8%, 38.2% and 43.5% used, and its repair added 75 hold buffers. The first detailed routing was killed by the kernel for lack of memory 50% into its first pass at 10.5 GB, while the other unit's timing run held 12.9 GB, and the route was started again from the same global route. Every net was routed with no violation left, and the unit failed only on hold at BC, by 1.8 ps. The four failing endpoints are data inputs of one in-flight register file (column 9), fed from the check WR line (``check_line_q``). The leaf buffer that drives that register file's clock pin reaches it through 58.5 ps of routed wire at BC, so the clock arrives about 48 ps after the launching flop's.
 
 .. list-table::
    :header-rows: 1
