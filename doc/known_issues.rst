@@ -13,9 +13,9 @@ Missing features
    * - Id
      - Item
      - Reason
-   * - K93
-     - Inline ECC misses the clock in the assembled large build, and two units of its channel are not laid out
-     - The interface specification states the feature (Interface specification, "Inline ECC") and every part of it is built and tested. ``make synth-channel`` meets 480 MHz at the slow corner with ECC built (+85.9 ps at ``8658f0d``), but ``make synth`` does not. In its second attempt, at ``cfe6e92``, the assembled large build missed by 416.8 ps at 7,344 endpoints, every one on the read fill's cut-through path from a channel's in-order FIFO through the decode stage's bypass and the return buffer's fill owner into each port's tag table and R sequencer (``walk_q``). The first attempt missed by 1,351.3 ps on the fan-out of the register block's ECC enable, which each channel now copies (Verification plan, "Synthesis and layout runs"). The layout of the write data path has not passed with ECC built (K4). ``test_ecc_refresh_limit`` is an expected failure: in 8,000 cycles it did not see a refresh of its bank forced at the postpone limit while a write of the bank waited for its check WR, so that case is not shown. ``make formal`` checks the queue hazard rules with ECC on to a bounded depth of 12 cycles at its formal size, without induction. Known limits, each checked only by an assertion or a unit test: the ECC cache keeps its 8,192 bits in flops (53,437 cells per channel in its layout), the check WR payload FIFO (8 entries) relies on the scheduler waiting while ``ecc_wr_ready_o`` is low, a check WR at the head of the in-order FIFO relies on the write-to-read turnaround for its one update cycle, merges are made one at a time, so a burst of fills waits up to 9 cycles per merge ahead of it, and the poison bits are kept twice (in the merge step for forwards and in the check byte store for check WRs).
+   * - K98
+     - Refresh management against row hammer is not built
+     - It is the next feature of the later work. Activation counts per bank and RFM commands are not yet in the RTL, the specification or the device model.
 
 Layout
 ------
@@ -28,8 +28,8 @@ Layout
      - Item
      - Reason
    * - K4
-     - The write data path has not passed layout with inline ECC, and the large build is not laid out whole
-     - Every other unit of ``PNR_UNITS`` has passed the layout checks with its current RTL (README, Layout). The write data path has 27,094 cells with ECC and two attempts (``make pnr-wrdata``). With its release 1.0 floorplan global routing stopped with 3,821 overflows (GRT-0116), 1,911 of them on M6, because macros set against the core edge blocked the pins' escape routes. With its register files placed by hand in the middle, hold repair at clock tree synthesis stopped at the flow's buffer limit, at best with -2.5 ps of hold slack left at 40% utilization after 8,099 buffers (-89.3 ps at 30%), so neither reached global routing. Its row in the README is the layout of release 1.0. The large build is timed by ``make synth`` but not laid out whole.
+     - Five units changed since their last layout, the write data path has not passed layout with inline ECC, and the large build is not laid out whole
+     - The fixes of inline ECC changed the RTL of the PHY interface (registered head of the in-order FIFO), the read return path (fill bit), the reduced queues (left-out write, kept cache line), the ECC cache (kept line) and the sequencer (queue status moved to the channel), and none of them has been laid out again since (README, Layout). The PHY interface and the ECC cache need 20.1 GB and 16.6 GB in detailed routing, so each must run with no other large job beside it. The write data path has 27,094 cells with ECC (``make pnr-wrdata``). With its release 1.0 floorplan global routing stopped with 3,821 overflows (GRT-0116), 1,911 of them on M6, because macros set against the core edge blocked the pins' escape routes. With its register files placed by hand in the middle, hold repair at clock tree synthesis stopped at the flow's buffer limit, at best with -2.5 ps of hold slack left at 40% utilization after 8,099 buffers (-89.3 ps at 30%). Every one of those hold violations started at an input port, because the pin placer had put ``clk_i`` in a corner of the die and the flops got the clock 375 to 407 ps after the edge at WC. In the third attempt, at ``acde919``, the clock pin is kept to the middle of the top edge and hold repair aims 10 ps above zero. It added 3,542 buffers, and the unit routed with no violation (9,946, 1,232, 685, 11 and 0 after the five passes), with setup slack +415.1 ps at WC and +819.0 ps at BC and hold slack +20.1 ps at WC, but -1.8 ps of hold slack at BC on four data inputs of one in-flight register file, whose clock wire from its leaf buffer is 58.5 ps long after routing. That is its best figure, and its row in the README is the layout of release 1.0. The large build is timed by ``make synth`` but not laid out whole.
 
 Failing tests
 -------------
@@ -55,9 +55,6 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K85
      - ``test_dr19_held_switch_short_window``
      - Weakness of the specification. With ``UPD_WINDOW`` of 128 cycles, shorter than tRFCab, the acknowledge after a repayment REFAB cannot come within the window that the specification starts when the debt falls below the limit, because the acknowledge also waits for the REFAB to complete. The assertion ``upd_window_a`` stops the test. The specification gives ``UPD_WINDOW`` no lower limit.
-   * - K96
-     - ``test_ecc_left_out_again``
-     - A write left out of two check WRs of its group in a row. The specification (Inline ECC, Writes) leaves a write that a piece in insertion pins or holds in the cycle of a check WR to the next check WR of its group. With delays of 38 to 46 cycles, a read of the first piece pins or holds its write (bank 3 row 0 column 8, data WR in cycle 8589 at delay 38) as the group's first check WR is chosen (cycle 8621), and again as the check WR of a rewrite of column 10 is chosen (cycle 8629), so that write is carried only by a third check WR (cycle 8633). The same happens in four more rounds. Every left-out write was matched with a read in flight, and the data and check bytes are correct. The exception is worded for any check WR, but the same paragraph says that the next check WR carries the write, and the checker follows that. The microarchitecture lets a later check WR carry it, so either the design or that sentence must change. Found by reading: reads of the piece that pin its write in the cycle of every check WR of the group could keep the write out of each, and no test shows whether the bound with ``B_E`` then holds.
 
 Weaknesses
 ----------
@@ -69,6 +66,18 @@ Weaknesses
    * - Id
      - Item
      - Reason
+   * - K93
+     - Parts of inline ECC are checked only by an assertion, a unit test or a bounded proof
+     - ``make formal`` checks the queue hazard rules with ECC on to a bounded depth of 12 cycles at its formal size, without induction. The ECC cache keeps its 8,192 bits in flops (53,437 cells per channel in its layout). The check WR payload FIFO (8 entries) relies on the scheduler waiting while ``ecc_wr_ready_o`` is low, and a check WR at the head of the in-order FIFO relies on the write-to-read turnaround for its one update cycle. Consecutive merges overlap in the merge step's unit test, and the top-level tests were not checked for overlapping merges. The rule that a write left out of one check WR takes no new forward is checked at the top level with whole-piece reads only, so a left-out write met by a partial read or a fill is seen only in the queue unit test. The poison bits are kept twice (in the merge step for forwards and in the check byte store for check WRs).
+   * - K95
+     - With ECC on, a read whose cache line is replaced before it becomes the oldest urgent entry issues a second check RD
+     - A line is protected by issued data RDs and check RDs in flight, and the line of the channel's oldest urgent read or fill is kept from the cycle after it becomes the oldest urgent entry until its data RD (Inline ECC, "Reads"). An entry whose line is replaced earlier fetches its check piece again, which costs bandwidth only, because ``B_E`` counts one check RD from the cycle in which the entry becomes the oldest urgent entry. ``test_ecc_refetch_bound`` shows 19 of 1,088 reads refetched, none after they were the oldest urgent entry. ``test_ecc_oldest_urgent_line`` reached its case in 6 of 28 rounds, a refresh of the read's bank between its check RD and its data RD with 18 or 19 other groups fetched, and the read issued one check RD in each. That test keeps only rounds in which the refresh order puts the read's bank last, and it skips the others.
+   * - K99
+     - The testbench's bound checks compute ``B_E`` and the partial-write term of the write bound in their earlier form
+     - The pipelined merge step changed both terms (Inline ECC, "Scheduling and bounds with ECC"), and the checks in ``dv/env/aging.py`` and ``dv/tests/progress_audit.py`` give the same values only while ``FILL_LINES`` is at most 4 for ``B_E`` and at most 7 for the reserve-line term. Every top-level test runs at the reset value 4.
+   * - K100
+     - A refresh below the postpone limit can close a row with queued writes that wait for their check WR
+     - In ``test_ecc_refresh_limit`` (seed 1) a REFPB of bank 3 issued at cycle 3791 with a debt of 1, and its PRE at cycle 3782 closed row 0 while six writes of that row waited for their check WR and about 22 more were queued, with banks 12 to 15 idle and not yet refreshed in that round. The specification prefers banks with no pending row hit (Refresh) but does not say whether a write that waits for its check WR counts as one, so this is not shown to break a rule. It costs a row cycle and the check WRs' turnarounds.
    * - K10
      - Write latency (WL) must be at least 2 cycles
      - The write data of a WR is fetched from the write data buffer in the cycle after the WR. The specification states the limit (Timing sets, WL), and the register block does not check it.
@@ -111,9 +120,6 @@ Weaknesses
    * - K92
      - With a pull-in limit of 0, a REFPB can issue at a debt of 0 or below after an all-bank repayment
      - In ``test_refresh_limit_fallback_repayment`` a REFPB issues in the idle gap after each repayment REFAB (cycles 4826, 10800, 16832 and 22806), and ``test_refresh_limit_fallback`` shows more, with no bank near its window. The specification allows a REFPB at a bank's own deadline at any debt but does not state that deadline, so the checker records these and does not fail on them. The extra refreshes cost bandwidth, not correctness.
-   * - K95
-     - With ECC on, a read whose cache line is replaced before its data RD issues a second check RD, which ``B_E`` does not count
-     - A line is protected only by issued data RDs and check RDs in flight (Inline ECC, Reads), so a read whose data RD is delayed after its check RD can lose its line to the check RDs of 16 other groups and fetch it again. The forward progress bound ``B_E`` counts one check RD per entry. ``test_ecc_refetch_bound`` shows the refetch: 19 of 1,088 reads took a second check RD, at most 2 per read, each after the read was urgent, and every read kept ``B_E`` + S (432 cycles, largest wait from the oldest-urgent cycle 2 cycles). No read was seen to be refetched after it had become the oldest urgent entry, which needs a refresh of its bank between its check RD and data RD, so that case of the bound is not measured.
 
 Weaknesses of the protocol models
 ---------------------------------

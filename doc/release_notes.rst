@@ -4,7 +4,7 @@ Release notes
 Release 1.1
 -----------
 
-Release 1.1 is not yet made. It adds inline ECC to release 1.0 (Interface specification, "Inline ECC"). Both builds contain it, and it is off after reset. Synthesis, layout and gate-level figures of release 1.1 are not yet recorded.
+Release 1.1 is not yet made. It adds inline ECC to release 1.0 (Interface specification, "Inline ECC"). Both builds contain it, and it is off after reset. It waits for the layout of the units that the last fixes of inline ECC changed (Known issues).
 
 Inline ECC
 ~~~~~~~~~~
@@ -97,6 +97,8 @@ Partial words
 
 A write that writes some but not all bytes of a 64-bit word needs the old bytes of that word. The channel reads them with a fill, which follows the ordinary read rules and sees exactly the writes ahead of its write, merges them and writes those words whole. Such a write is granted only while a line of the channel's fill reserve is free. The reserve is ``FILL_LINES`` lines of the return buffer, and the reads of the ports hold at most ``64 - FILL_LINES`` lines of a channel. To keep the shorter form of the aging bound, the ``RB_QUOTA`` values must add up to at most ``64 - FILL_LINES``. A write that writes every word whole or not at all needs no fill.
 
+The merge step is a pipeline of three stages, so consecutive merges overlap. A merge ends within 4 cycles of its fill's data, and each merge waiting ahead of it adds at most 2 cycles. The arbiter grants nothing while a merge waits to read, for 1 or 2 cycles a merge.
+
 Errors and poison
 ~~~~~~~~~~~~~~~~~
 
@@ -158,27 +160,31 @@ The traffic figures were measured with ``ECC_EN`` set on the large build at poin
      - ``make test``
      - ``test_ecc_random_traffic``
 
+One port streaming sequential 64-byte writes that each leave one byte of one word unwritten keeps 34.0% of channel 0's data bus busy at point 0 with the reset ``FILL_LINES`` of 4, with 0.990 fills per data WR over 4,000 cycles (``make test``, ``test_ecc_partial_stream``, at ``476c005``).
+
 On the small build with RL 12 and tCCD_L 4, ``test_ecc_queue_idle_latency`` (``make test``) measured 27 cycles from the AR handshake to the first R beat for every idle read of a cached group and 31 cycles for every one that needed a check RD. Both are above the 1.0 target of RL + 14 cycles, which applies with ECC off.
 
 With ECC off
 ~~~~~~~~~~~~
 
-With ``ECC_EN`` clear every added stage is bypassed, and every command, response and cycle at the AXI ports and the PHY interface is that of release 1.0. The target tests run with ECC off. Run again on the RTL of ``b8aa2a0``, they gave every target figure of release 1.0 (Measured results) unchanged, the misses of K32 and K84 included, with one correction. The switch after self-refresh with a pay-down REFAB at the end of the drain takes 213 cycles, at ``42d2d5a`` as at ``b8aa2a0``, and not the 223 cycles given for release 1.0, which were recorded at ``6d83d6a`` before the release. The ECC logic is present in the netlist whether or not it is used, so the synthesis, layout and gate-level figures of release 1.0 do not carry over.
+With ``ECC_EN`` clear every added stage is bypassed, and every command, response and cycle at the AXI ports and the PHY interface is that of release 1.0. The target tests run with ECC off. Run again on the RTL of ``b8aa2a0``, they gave every target figure of release 1.0 (Measured results) unchanged, the misses of K32 and K84 included, with one correction. The switch after self-refresh with a pay-down REFAB at the end of the drain takes 213 cycles, at ``42d2d5a`` as at ``b8aa2a0``, and not the 223 cycles given for release 1.0, which were recorded at ``6d83d6a`` before the release. The ECC logic is present in the netlist whether or not it is used, so the synthesis, layout and gate-level figures of release 1.0 do not carry over. The read fill's path into the ports, which inline ECC had lengthened, starts at flops again, so no read takes a cycle more than in release 1.0 and the large build meets 480 MHz after synthesis (Timing and layout).
 
 Fixed from release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~
 
 After a drain to the configuration state, a page-policy PRE could issue between ``phy_init_start_o`` and ``phy_init_done_i`` of a following ``CTRL.INIT``, and the timing engine kept the drained banks open across the handshake, which resets the devices. ``test_ecc_zero_fill_again`` found it with ECC on, but the fault does not depend on ECC. PREs are now held from the start of an initialization sequence to its end, and every bank is taken as closed after the handshake (Interface specification, "Initialization").
 
+``CHAN_STATUS.RDQ_EMPTY`` and ``CHAN_STATUS.WRQ_EMPTY`` were both the channel's idle flag, so each read 0 while the other queue held an entry. Each now shows its own queue, and a piece in its grant cycle counts in the queue that it enters (a partial write's fill in the read queue). ``test_ecc_write_queue_status`` found it with ECC on, where software waits for ``WRQ_EMPTY`` before it reads a corrupted piece.
+
 Verification
 ~~~~~~~~~~~~
 
-Inline ECC has unit testbenches of its codec, cache, read side, read queue, zero fill and write check bytes, and top-level tests in which an ECC command check watches every device model (Verification plan, "Inline ECC checks"). ``make formal`` adds the proofs of the codec and a bounded check of the queue hazard rules with ECC on, and ``make mutants`` adds 17 deliberate test bugs on the ECC logic, each killed. A clean-clone CI run at ``cfe6e92`` passed every step with 521 tests passing and 7 expected failures, 97.0% line and 97.9% branch coverage and 89 of 89 cover properties (Verification plan, "CI runs").
+Inline ECC has unit testbenches of its codec, cache, read side, read queue, zero fill and write check bytes, and top-level tests in which an ECC command check watches every device model (Verification plan, "Inline ECC checks"). ``make formal`` adds the proofs of the codec and a bounded check of the queue hazard rules with ECC on, and ``make mutants`` adds 22 deliberate test bugs on the ECC logic and its fixes, each killed. A clean-clone CI run at ``dc449e7`` passed every step with 531 tests passing, 5 expected failures and 1 unexpected pass (``test_ecc_left_out_again``, whose known issue was then removed), 97.1% line and 97.9% branch coverage and 97 of 97 cover properties (Verification plan, "CI runs").
 
 Timing and layout
 ~~~~~~~~~~~~~~~~~
 
-With inline ECC built, ``make synth-channel`` gives 501,565 cells and +85.9 ps at the slow corner (``8658f0d``), and the tightest path ends in the write queue's count. ``make synth`` gives 2,390,594 cells for the assembled large build and misses by 416.8 ps (``cfe6e92``, K93). Every unit of ``PNR_UNITS`` that inline ECC changed passes ``make pnr`` with its current RTL except the write data path (K4), and the ECC cache, decoder and encoder pass as units of their own (README, Layout). ``make gls`` runs a top-level test with ECC on, a zero fill and whole and partial writes, on the netlist of the small build (README, Gate-level check).
+With inline ECC built, ``make synth-channel`` gives 505,086 cells and +81.4 ps at the slow corner, and ``make synth`` gives 2,408,770 cells for the assembled large build and +29.4 ps, both at ``9515c0c`` with no failing endpoint. The read fill's path into the ports starts at flops, since the in-order FIFO presents its head from a register and a read fill carries its fill bit from its RD. The write data path routed with no violation in its third attempt but has -1.8 ps of hold slack at the fast corner, and the PHY interface, the read return path, the reduced queues, the ECC cache and the sequencer have not been laid out since the last fixes changed them (K4). ``make gls`` ran a top-level test with ECC on, a zero fill and whole and partial writes, on the netlist of the small build at ``3cac7a6`` (README, Gate-level check), and it has not been run on the current RTL.
 
 Known issues
 ~~~~~~~~~~~~
@@ -192,25 +198,29 @@ The lines below are those of Known issues that inline ECC adds or that its tests
    * - Id
      - Class
      - Summary
-   * - K93
-     - missing feature
-     - The assembled large build misses 480 MHz by 416.8 ps on the read fill's cut-through path into the ports, ``test_ecc_refresh_limit`` is an expected failure, and ``make formal`` checks the queue hazard rules with ECC on only to a bounded depth of 12 cycles
    * - K4
      - layout miss
-     - The write data path has not passed layout with inline ECC, and the large build is not laid out whole
+     - The PHY interface, the read return path, the reduced queues, the ECC cache and the sequencer have changed since their last layout, the write data path has not passed layout with inline ECC, and the large build is not laid out whole
+   * - K93
+     - weakness
+     - Parts of inline ECC are checked only by an assertion, a unit test or a bounded proof (listed below)
    * - K95
      - weakness
-     - A read whose cache line is replaced before its data RD issues a second check RD, which ``B_E`` does not count
-   * - K96
-     - expected failure
-     - A write pinned or held by insertion can be left out of two check WRs of its group in a row, where the specification has the next check WR carry it. The data and check bytes stay correct
+     - A read whose cache line is replaced before it becomes the oldest urgent entry issues a second check RD, which costs bandwidth only
+   * - K99
+     - weakness
+     - The testbench's bound checks use the earlier form of ``B_E`` and of the partial-write term, which agree with the specification at the reset ``FILL_LINES``
+   * - K100
+     - weakness
+     - A refresh below the postpone limit can close a row with writes that wait for their check WR
 
-K93 also lists these limits of the design:
+K93 lists these limits of the design:
 
+* ``make formal`` checks the queue hazard rules with ECC on to a bounded depth of 12 cycles.
 * The ECC cache keeps its 8,192 bits in flops.
 * The check WR payload FIFO has 8 entries and relies on the scheduler waiting while ``ecc_wr_ready_o`` is low.
 * A check WR at the head of the in-order FIFO relies on the write-to-read turnaround for its one update cycle.
-* Merges are made one at a time, so a burst of fills waits up to 9 cycles for each merge ahead of it.
+* Overlapping merges are shown by the merge step's unit test only.
 * The poison bits are kept twice, in the merge step for forwards and in the check byte store for check WRs, and each copy is checked only by an assertion or a unit test.
 
 Outside release 1.1

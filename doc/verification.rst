@@ -1050,6 +1050,15 @@ CI runs
      - 211 s
      - 993 s
      - 5,509 s
+   * - 8, heavily loaded
+     - 363 s
+     - 833 s
+     - 2,519 s
+     - 53 s
+     - 666 s
+     - 640 s
+     - 3,878 s
+     - 13,719 s
    * - 8, loaded
      - 267 s
      - 627 s
@@ -1059,6 +1068,8 @@ CI runs
      - 450 s
      - 2,196 s
      - 6,212 s
+
+The heavily loaded eight-core run was made at ``dc449e7`` from a clean clone (CI=true, empty HOME) beside a layout run in detailed routing and a synthesis of the channel. Every step passed, with 531 tests passing, 5 expected failures and one unexpected pass (``test_ecc_left_out_again``, whose known issue was removed after that run), coverage at 97.1% of lines and 97.9% of branches, 97 of 97 cover properties, formal as expected, and 51 mutants killed and 2 waived. Later commits change documents, among them the known-issues list, which no longer marks ``test_ecc_left_out_again`` as an expected failure, and the layout settings of the write data path.
 
 The eight-core run, not pinned, was made at ``4ce4c14``, with inline ECC built, on an otherwise idle machine. Every step passed, with 521 tests passing and 7 expected failures, coverage at 97.0% of lines and 97.9% of branches, 89 of 89 cover properties, formal as expected, and 46 mutants killed and 2 waived.
 
@@ -1209,12 +1220,28 @@ The table lists the recorded runs of ``make synth`` and ``make synth-channel``. 
      - 332,372.8
      - +106.6 ps
      - 0
+   * - ``9515c0c``
+     - ``make synth-channel``
+     - Channel, adding the left-out write, the kept cache line and the pipelined merge step
+     - 505,086
+     - 70,339.4
+     - +81.4 ps
+     - 0
+   * - ``9515c0c``
+     - ``make synth``
+     - Large build, assembled, with the channel above
+     - 2,408,770
+     - 333,648.3
+     - +29.4 ps
+     - 0
 
 At ``41a09f8`` the channel holds the read and write sides of inline ECC and its zero fill, but not the partial words. Its three failing endpoints are bits 6 to 4 of the write queue's count (``u_txq.u_wr/count_o``), on a path from the refresh engine's request through the scheduler's write mode and pick to the count, which with ECC on subtracts every write that a check WR carries. The run needed ``SYNTH_MEMORY_MAX_BITS`` raised to 4,608 for the check WR payload FIFO. The count was then formed with and without the pick, so that the pick only selected between the two (``b8aa2a0``). By then the partial words had lengthened the scheduler's issue stage, and the write pick's valid left it about 1,500 ps after the clock. The channel missed by 154.2 ps at 75 endpoints of the write queue, the count and the valid and latest flags that a check WR clears across its group. Each of those paths decoded the pick, selected the picked entry's row of the group matrix and then cleared or counted. The pick's index comes from the CAS pick, ahead of the issue stage's decision. From ``c3cb168`` the write queue forms the gather of a check WR, the freed slot and the count from the index alone and applies the valid last, which leaves a gate and a multiplexer after it. The channel then met the clock with +155.2 ps. Its tightest path runs from the refresh request through the CAS pick into the write queue's read dependency flags (``war_o``). Both runs predate the hold of precharges through the PHY initialization handshake.
 
 The channel at ``8658f0d``, which adds that hold, met the clock with +85.9 ps, again on the write queue's count. The first ``make synth`` run with inline ECC, at the same revision, missed by 1,351.3 ps at 57,111 endpoints, every one of them on a path from one flop of the register block, the ECC enable (``cfg_o[526]``). The glue is synthesized with the channels and ports as black boxes, so it drove the enable with one small inverter, and in the assembly that inverter met 241 loads across four channels and six ports and took 956 ps. From the enable the paths ran into every channel (to the write queue's dependency flags at -745.1 ps) and through each channel's decode stage bypass and return buffer into every port's tag table and R sequencer (-1,351.3 ps). The enable is a static setting, written only in the configuration state, so from ``cfe6e92`` each channel keeps its own registered copy. The second run then missed by 416.8 ps at 7,344 endpoints, all from a channel into the ports' tag tables and R sequencers. The worst path starts at the read pointer of the PHY interface's in-order FIFO and passes the FIFO's head select (about 450 ps), the decode stage's bypass (about 160 ps) and the return buffer's fill owner, whose select net drives 30 loads (about 660 ps in the return buffer), and then the tag table's lookup and the R sequencer's load of ``walk_q`` (1,124 ps). At release 1.0 the same path from the in-order FIFO had +100.9 ps. No path that starts or ends in the glue fails, and the worst paths between channels and from ports to channels have +126.7 ps and +102.9 ps. This is the second attempt at the clock for the large build with inline ECC, and the miss is listed in K93. A register in this path would add a cycle to every read with ECC off, so the fix is left to a head register in the in-order FIFO or a shorter fill owner select. Each run took about 30 minutes beside layout runs, and the timing of the assembly peaked at 10.7 GB resident.
 
 From ``43f1e0f`` nothing on that path is decided after the clock edge. The in-order FIFO presents its head from a register, the return line's valid is registered a cycle ahead, nine flop copies of it select between the read fill and a forward fill in the return buffer, and a read fill carries its fill bit from the RD instead of looking its line up in the reserve (Architecture, "Read path" and "ECC partial words"). With ECC off the decode stage adds only the select on the static enable. No read gains a cycle, and ``test_target_idle_latency``, ``test_target_sequential`` and ``test_target_random`` keep their recorded figures. The channel then met the clock with +106.6 ps and the assembled large build with +106.6 ps, on the same path in both, from the refresh engine's request into the scheduler's issue stage (``prev_bank_act_q``). The worst path from a channel into the ports has +115.7 ps. It starts at the channel's copy of the ECC enable and passes the decode stage's bypass select into the R sequencer's ``walk_q``, so the enable's fan-out now sets that margin. ``make synth-channel`` took 58 minutes beside layout and test runs, 48 of them for the channel netlist. ``make synth`` then reused the channel netlist and took 5 minutes for the port, 2 for the glue and 2 to link the assembly at 6.1 GB. The first timing of the assembly was stopped by the kernel's out-of-memory killer at 13.0 GB resident beside a layout run. The timing step was then run again with ``NUM_CORES=1`` and took 15 minutes, reaching at least 13.2 GB resident.
+
+At ``9515c0c``, which adds the left-out write, the kept cache line of the oldest urgent read, the pipelined merge step and the queue status to ``43f1e0f``, the channel met the clock with +81.4 ps and the assembly with +29.4 ps. The tightest path of each now starts at a read request (``rd_req_valid_i`` of the channel, ``s_axi_arvalid_i`` in the assembly with its 20% input budget) and runs through the fast path into the scheduler's mask of the previous cycle's ACTs (``u_sched/u_issue/prev_bank_act_q``), and the tightest path from a channel into a port has +112.5 ps. The port and glue RTL is that of ``43f1e0f``, so their netlists from that run were taken as up to date, and only the channel was synthesized again, in 77 minutes beside a layout run and a CI run. The timing of the assembly took 19 minutes.
 
 ``6c1ca13`` adds the refresh engine's REFAB floor, its ACT hold before an urgent REFPB and ``CHAN_STATUS.REF_LIMIT_LOW``, and the channel's arrival hold near the end of the sequence number span. Its ``make synth`` run started from cleaned netlists and took 61 minutes beside ``make gls`` and layout runs: 31 minutes for the channel netlist, 10 for the port, 2 for the glue, 2 to link the assembly and 16 for the timing of the assembly, which peaked at 9.1 GB resident. Each synthesis step runs on one core and peaks at about 1 GB (the channel), and the timing uses ``NUM_CORES=2``. ``make synth-channel`` then reused the channel netlist and took 9 minutes at 1.9 GB. The run at ``9070052`` took 66 minutes and the first run at ``10cf268`` 54 minutes. At ``9f7a478``, whose RTL differs from ``9070052`` only in a status field of the package, the sources were newer than the netlist, so ``make synth-channel`` synthesized the channel again before its report and took 40 minutes. ``919a65c``, the RTL of release 1.0, differs from ``6c1ca13`` only in the reset value of the flop behind ``CHAN_STATUS.REF_LIMIT_LOW`` in the refresh credit. Its ``make synth`` run from cleaned netlists gave the same cells, area and slack as ``6c1ca13`` and took 36 minutes with ``NUM_CORES=2`` beside two layout runs and a CI run: 22 minutes for the channel netlist, 5 for the port, 1 for the glue 1 to link the assembly at 4.1 GB resident and 7 for its timing, whose memory was not recorded. ``make synth-channel`` then reused the channel netlist and gave +101.3 ps for 292,216 cells.
 

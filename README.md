@@ -14,7 +14,7 @@ Yarker-DMC is a four-channel LPDDR5X-class memory controller for x16 devices, wr
  APB4 -> registers (timing sets, map, sequence table, ECC, counters)
 ```
 
-Release 1.0 is revision `42d2d5a`. Release 1.1, not yet made, adds inline ECC (interface specification, "Inline ECC"), which is off after reset. Both are described in the [release notes](doc/release_notes.rst). Inline ECC is built and runs in the unit and top-level tests and in the gate-level check. A channel with it meets 480 MHz after synthesis, but the assembled large build misses by 416.8 ps on the read fill's cut-through path, and the write data path has not passed layout with it (K93, K4). The ECC logic is built whatever `ECC_EN` holds, so the 480 MHz of release 1.0 is not met by the current large build even with ECC off. With it off, the controller behaves as release 1.0.
+Release 1.0 is revision `42d2d5a`. Release 1.1, not yet made, adds inline ECC (interface specification, "Inline ECC"), which is off after reset. Both are described in the [release notes](doc/release_notes.rst). Inline ECC is built and runs in the unit and top-level tests and in the gate-level check. With it built, the channel and the assembled large build meet 480 MHz after synthesis at the slow corner, whatever `ECC_EN` holds, and with it off the controller behaves as release 1.0. Release 1.1 waits for the layout of the write data path and of the five units that the fixes of inline ECC changed (K4).
 
 ## Features
 
@@ -96,20 +96,22 @@ No target is set for these figures. They were measured with `ECC_EN` set on the 
 | sequential 64-byte writes, one port, one channel, refresh running | 100% | | 0.126 | `make test` | `test_ecc_sequential_stream` |
 | six ports, uniform random 64-byte accesses, two reads per write | 78.4% to 86.0% per channel | 0.998 to 1.008 | 0.996 to 1.000 | `make test` | `test_ecc_random_traffic` |
 
+One port streaming sequential 64-byte writes that each leave one byte of one word unwritten, so that every write needs a fill and a merge, keeps 34.0% of channel 0's data bus busy at point 0 with the reset `FILL_LINES` of 4, with 0.990 fills per data WR over a window of 4,000 cycles (`make test`, `test_ecc_partial_stream`, at `476c005`). No target is set for it.
+
 ### Timing at the slow corner
 
 Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libraries, the 2,083 ps clock and the port budgets of `syn/constraints.sdc` (20% of the period on every input and output, with one unit budget that applies to the tag table's layout alone). Timing is taken on the synthesized netlist with ideal clocks and no wire parasitics. The large build is timed as an assembly of separately synthesized netlists (`doc/verification.rst`, Synthesis and layout runs).
 
 | design | revision | make target | cells | area (µm²) | worst setup slack (WC) | failing endpoints |
 |---|---|---|---|---|---|---|
-| large build, assembled | `cfe6e92` | `make synth` | 2,390,594 (120 macros) | 331,453.2 | -416.8 ps (missed, K93) | 7,344 |
-| channel | `8658f0d` | `make synth-channel` | 501,565 (30 macros) | 69,804.0 | +85.9 ps | 0 |
-| port | `cfe6e92` | `make synth` | 58,795 | 8,003.0 | fails in the assembly only on paths from a channel | 7,344 (in the tag table and R sequencer) |
-| top-level glue | `cfe6e92` | `make synth` | 35,666 | 4,272.8 | no failing endpoint in the assembly | 0 |
+| large build, assembled | `9515c0c` | `make synth` | 2,408,770 (120 macros) | 333,648.3 | +29.4 ps | 0 |
+| channel | `9515c0c` | `make synth-channel` | 505,086 (30 macros) | 70,339.4 | +81.4 ps | 0 |
+| port | `9515c0c` | `make synth` | 58,795 | 8,003.0 | no failing endpoint in the assembly | 0 |
+| top-level glue | `9515c0c` | `make synth` | 35,666 | 4,272.8 | no failing endpoint in the assembly | 0 |
 | port arbiter | `1a7a221` | `make synth-port_arb` | 4,520 | 574.9 | +377.2 ps | 0 |
 | refresh engine, with the urgent threshold | `35ad4cb` | `make synth-refresh` | 7,250 | 832.1 | +604.8 ps | 0 |
 
-With inline ECC built, the channel meets 480 MHz at the slow corner after synthesis, and its tightest path runs from the refresh engine's request through the write CAS pick into the write queue's count. The assembled large build misses by 416.8 ps on the read fill's cut-through path, from a channel's in-order FIFO through the decode stage's bypass and the return buffer's fill owner into every port's tag table and R sequencer (K93). At `919a65c`, the RTL of release 1.0, the assembled large build met the clock with +80.2 ps and the channel with +101.3 ps (release notes). The port arbiter and the refresh engine were last synthesized alone at the revisions given. At `10cf268` the channel and the large build missed the clock by 37 ps on a path from insertion stage 2 through the port arbiter to the return buffer's quota flags, which the return buffer now forms on both sides of the grant. The earlier runs are listed in `doc/verification.rst` (Synthesis and layout runs). No timing exception is set apart from the false path on the asynchronous assertion of `rst_ni` at the top, which the reset synchronizer re-times. The registers and the operating-point coordinator are timed inside the glue of the assembly.
+With inline ECC built, the channel and the assembled large build meet 480 MHz at the slow corner after synthesis. The tightest path of the assembly (+29.4 ps) runs from a port's read request (`s_axi_arvalid_i`, with its 20% input budget) through the channel's fast path into the scheduler's mask of the previous cycle's ACTs, and the tightest path from a channel into a port has +112.5 ps. The read fill's cut-through path into the ports, which missed by 416.8 ps at `cfe6e92`, now starts at flops: the PHY interface's in-order FIFO presents its head from a register, a read fill carries its fill bit from its RD instead of a lookup of its line, and the selects that reach the ports come from nine flop copies of the fill valid (`doc/architecture.rst`, Read path). At `919a65c`, the RTL of release 1.0, the assembled large build met the clock with +80.2 ps and the channel with +101.3 ps (release notes). The port arbiter and the refresh engine were last synthesized alone at the revisions given. At `10cf268` the channel and the large build missed the clock by 37 ps on a path from insertion stage 2 through the port arbiter to the return buffer's quota flags, which the return buffer now forms on both sides of the grant. The earlier runs are listed in `doc/verification.rst` (Synthesis and layout runs). No timing exception is set apart from the false path on the asynchronous assertion of `rst_ni` at the top, which the reset synchronizer re-times. The registers and the operating-point coordinator are timed inside the glue of the assembly.
 
 ### Layout
 
@@ -139,7 +141,7 @@ With inline ECC built, the channel meets 480 MHz at the slow corner after synthe
 | ECC decoder, one 256-bit beat | defaults (one-bit tag) | 3,313 | 1,104.7 | +768.8 / +1,009.1 ps | +84.3 / +37.8 ps | 0 | `make pnr-ecc_dec` | `c3aecf1` |
 | ECC encoder, one piece | defaults (registered check bytes) | 1,330 | 541.7 | +1,343.3 / +1,524.7 ps | +100.7 / +49.7 ps | 0 | `make pnr-ecc_enc` | `c3aecf1` |
 
-Every unit in the table has no unrouted net. The PHY interface, the read return path and the R sequencer place a pin on every track of four layers, and the reduced queues, the reduced scheduler, the registers and the write data path on every second track of those layers, so their dies are sized by their cells rather than by their pins. The reduced scheduler's cells are padded by two sites in global placement and one in detailed placement. The first two rows were checked before the DRC report's lines and the router's count were compared. A revision in the last column is the one laid out, or for runs made before revisions were noted, the commit that recorded the run. The refresh engine's RTL changed after `a5e38ef` only in the reset value of one status flop. Every unit was laid out whole at its default parameters, which are those of the large build. The scheduler and the queues are laid out at reduced depths (16 read and 12 write entries, `sched_reduced` and `txq_reduced`), because at full depth each is past 40,000 cells. Inline ECC changed the RTL of most units, and every unit it changed was laid out again at the revision given, whose RTL of the unit is the current one, except the write data path. Its row is the layout of release 1.0, and with ECC built it has not passed (K4). The PHY interface's router needs 20.1 GB, so it passed only with no other large job beside it. The ECC decoder and encoder were laid out at `c3aecf1`, whose RTL is that of `d76ce43`. The ECC cache was taken to global routing at `d76ce43` and routed and checked at `209cfdf`, which changes only the tag table's budget and timing repair. It is laid out whole at 53,437 cells, past the 40,000 at which other units are reduced, and its router needs 16.6 GB. The tag table passed at `209cfdf`, whose RTL is that of `d76ce43`, with its cells spread over a 35% core, the output budget above and a timing repair that aims 50 ps above zero slack (`doc/verification.rst`, Synthesis and layout runs). The assembled large build is timed by `make synth` and is not laid out whole (K4).
+Every unit in the table has no unrouted net. The PHY interface, the read return path and the R sequencer place a pin on every track of four layers, and the reduced queues, the reduced scheduler, the registers and the write data path on every second track of those layers, so their dies are sized by their cells rather than by their pins. The reduced scheduler's cells are padded by two sites in global placement and one in detailed placement. The first two rows were checked before the DRC report's lines and the router's count were compared. A revision in the last column is the one laid out, or for runs made before revisions were noted, the commit that recorded the run. The refresh engine's RTL changed after `a5e38ef` only in the reset value of one status flop. Every unit was laid out whole at its default parameters, which are those of the large build. The scheduler and the queues are laid out at reduced depths (16 read and 12 write entries, `sched_reduced` and `txq_reduced`), because at full depth each is past 40,000 cells. Inline ECC changed the RTL of most units, and every unit it changed was laid out again at the revision given, except the write data path. The last fixes of inline ECC then changed the PHY interface, the read return path, the reduced queues, the ECC cache and the sequencer, which have not been laid out since (K4). Its row is the layout of release 1.0. With ECC built its third attempt routed with no violation but left -1.8 ps of hold slack at the fast corner (K4). The PHY interface's router needs 20.1 GB, so it passed only with no other large job beside it. The ECC decoder and encoder were laid out at `c3aecf1`, whose RTL is that of `d76ce43`. The ECC cache was taken to global routing at `d76ce43` and routed and checked at `209cfdf`, which changes only the tag table's budget and timing repair. It is laid out whole at 53,437 cells, past the 40,000 at which other units are reduced, and its router needs 16.6 GB. The tag table passed at `209cfdf`, whose RTL is that of `d76ce43`, with its cells spread over a 35% core, the output budget above and a timing repair that aims 50 ps above zero slack (`doc/verification.rst`, Synthesis and layout runs). The assembled large build is timed by `make synth` and is not laid out whole (K4).
 
 ### Gate-level check
 
