@@ -33,6 +33,10 @@ ydm_params_sched_small := RDQ_DEPTH 32 WRQ_DEPTH 24
 ydm_top_sched_reduced := ydm_sched
 ydm_params_sched_reduced := RDQ_DEPTH 16 WRQ_DEPTH 12
 
+# check WR unit, past 40,000 cells at 48 write entries
+ydm_top_ecc_wcheck_reduced := ydm_ecc_wcheck
+ydm_params_ecc_wcheck_reduced := WRQ_DEPTH 12
+
 YDM_TOP ?= $(or $(ydm_top_$(YDM_UNIT)),ydm_$(YDM_UNIT))
 YDM_PARAMS ?= $(ydm_params_$(YDM_UNIT))
 
@@ -164,9 +168,10 @@ export MACRO_PLACEMENT_TCL = $(ydm_syn_dir)/wrdata_macros.tcl
 # kept to the middle of the top edge, which takes about 70 ps off the latency.
 export IO_CONSTRAINTS = $(ydm_syn_dir)/wrdata_pins.tcl
 
-# About 1,400 input paths still need hold buffers and would end at zero slack
-# before routing, so hold repair aims 10 ps above zero.
-export HOLD_SLACK_MARGIN = 10
+# About 1,400 input paths still need hold buffers, and with repair aimed 10 ps
+# above zero four of them ended 1.8 ps short at the fast corner after routing,
+# so hold repair aims 20 ps above zero.
+export HOLD_SLACK_MARGIN = 20
 endif
 
 # 2,628 pins on the reduced queues
