@@ -233,7 +233,7 @@ A check RD on the command slots presents its group. When a line holds the group,
 
 The lines are written and read at the head of the in-order FIFO, in issue order. A check RD's data is written as it arrives, with one enable per 64-bit word (four words a cycle at ratio 16, two at ratio 8, one at ratio 4, or the assembled piece at once). A check WR at the head writes its bytes under its mask into the line that holds its group in that cycle, and nothing when no line does. A data RD reads the 8 check bytes of its piece (line and ``c & 7``), and ``read_data_o`` holds them from the next cycle until the next read. A fill and an update never share a cycle, and a read never names a word written in the same cycle. The pin of a data RD keeps its group in its line until its check bytes have been read, so every check WR issued before the data RD reaches that line first.
 
-The 8,192 bits are stored in 64 ``ydm_ram_1r1w`` instances of 16 x 8, one per check byte, so that a fill writes whole words and an update single bytes in one cycle without a read-modify-write. The RAM wrapper has no write mask. Each instance holds 128 bits, so the wrapper builds it from flops in both builds. The smallest register-file macro (32 x 46) would leave half its rows unused.
+The 8,192 bits are stored in 64 ``ydm_ram_1r1w`` instances of 16 x 8, one per check byte, so that a fill writes whole words and an update single bytes in one cycle without a read-modify-write. The RAM wrapper (``ydm_ram_1r1w``) writes ``wdata_i`` to ``waddr_i`` at a rising edge with ``we_i`` high. After an edge with ``re_i`` high it returns the word at ``raddr_i`` from the next cycle, and it holds that word while ``re_i`` is low. A read of a word written at the same edge returns undefined data, and no unit uses it. The wrapper has no write mask. Each instance holds 128 bits, so the wrapper builds it from flops in both builds. The smallest register-file macro (32 x 46) would leave half its rows unused.
 
 A flush (``flush_i``) empties the cache at the start of every initialization. It clears the valid bits and the previous-cycle allocation and keeps the pin counts, so RDs in flight still write their lines and retire.
 

@@ -136,7 +136,7 @@ Each port ``p`` (0 to ``NUM_PORTS`` - 1) is an AXI4 slave with 256-bit data, 40-
 Supported bursts
 ~~~~~~~~~~~~~~~~
 
-Every burst type and size of AXI4 is accepted: INCR bursts of 1 to 256 beats, WRAP bursts of 2, 4, 8 or 16 beats, FIXED bursts of 1 to 16 beats, ``size`` from 0 (one byte) to 5 (32 bytes), and unaligned start addresses. Narrow beats use the byte lanes that AXI assigns to their address. The controller splits every burst into 64-byte pieces. A read piece carries the set of bytes that the burst's beats return from it, and a write piece carries the strobes of its beats.
+Every burst type and size of AXI4 is accepted: INCR bursts of 1 to 256 beats, WRAP bursts of 2, 4, 8 or 16 beats, FIXED bursts of 1 to 16 beats, ``size`` from 0 (one byte) to 5 (32 bytes), and unaligned start addresses. Narrow beats use the byte lanes that AXI assigns to their address. The controller splits every burst into 64-byte pieces. A piece is a run of consecutive beats of the burst that fall in one 64-byte aligned block, and every beat of a FIXED burst is a piece of its own. A WRAP burst that starts inside a block and wraps back into it therefore has two pieces of that block (a 128-byte WRAP from offset 32 has bytes 32 to 63 of the first block, the second block, and bytes 0 to 31 of the first block), and a FIXED read of 16 beats to one address has 16 pieces. Pieces of other IDs, and writes of other ports to the block, can come between two pieces of one burst, so the beats of such a burst can return different values of one byte. A read piece carries the set of bytes that the burst's beats return from it, and a write piece carries the strobes of its beats.
 
 Responses
 ~~~~~~~~~
@@ -199,7 +199,7 @@ Each port accepts one AR and one AW per cycle when its queues have room, and one
 Idle read latency
 ~~~~~~~~~~~~~~~~~
 
-An idle read is a one-piece read to a closed bank that is not being refreshed, in a channel whose queues are empty. Its ACT is issued 3 cycles after the AR handshake and its RD tRCD cycles later. At ratio 16 with a tRCD of 9 cycles, the first R beat leaves RL + 14 cycles after the handshake, where RL is the read latency of the active timing set.
+An idle read is a one-piece read to a closed bank that is not being refreshed, in a channel whose queues are empty, where the bank's last PRE issued at least tRP - 3 cycles before the AR handshake (tRPab - 3 cycles for a PREA). After a later PRE the ACT waits for tRP. Its ACT is issued 3 cycles after the AR handshake and its RD tRCD cycles later. At ratio 16 with a tRCD of 9 cycles, the first R beat leaves RL + 14 cycles after the handshake, where RL is the read latency of the active timing set.
 
 Refresh that is not urgent does not add to this. A per-bank or all-bank refresh, precharge-all, MRR or MPC of the refresh engine that would be issued in the cycles after the AR handshake, up to the cycle of the read's ACT, is held back, so that the ACT keeps its place 3 cycles after the handshake. The hold lasts at most 6 cycles in a row, because a piece can wait at the arbiter, and it never applies to an urgent refresh, so it cannot delay refresh past the postpone limit. In the cycle of the handshake the channel is not yet known, so every idle channel holds its refresh in that cycle. A maintenance command issued in the cycle of the AR handshake was decided before the read could be seen, and it still counts. When its spacing to an ACT (tPBR2ACT, tMRR, tRPab or tRFCab) is longer than 3 cycles, the read takes the queue path, and its ACT follows 7 cycles after the handshake, or later if that spacing ends later.
 
@@ -530,7 +530,7 @@ The controller raises ``phy_freq_req_o`` with ``phy_freq_point_o`` and ``phy_fre
 Update and retraining
 ~~~~~~~~~~~~~~~~~~~~~
 
-The PHY raises ``phy_upd_req_i`` (or ``phy_retrain_req_i``) and holds it until its work is done. The controller raises the matching acknowledge once every issued command has completed, refreshes included, and all data has been transferred. For retraining every bank is also closed. The acknowledge stays high until the request drops and falls in the next cycle. No command is issued while an acknowledge is high or in the cycle after it falls. The acknowledge is raised within ``PHY_CFG.UPD_WINDOW`` cycles of the request, except when the request arrives during a sequence (initialization, operating-point switch or power-state change), in self-refresh, or while the refresh debt is at or above the postpone limit. Then the window starts when the sequence or the self-refresh exit ends, or in the cycle after the debt falls below the limit, whichever comes last. A pending request is a reason to leave self-refresh. The debt falls below the limit within ``D_ref`` cycles (Registers, Refresh), or, after an earlier hold, within that hold's repayment time, so a request that follows a hold at once is acknowledged within ``UPD_WINDOW`` plus the repayment time of that hold. The acknowledge may also come before the sequence ends, for example during the drain of a switch, whenever the conditions above hold.
+The PHY raises ``phy_upd_req_i`` (or ``phy_retrain_req_i``) and holds it until its work is done. The controller raises the matching acknowledge once every issued command has completed, refreshes included, and all data has been transferred. For retraining every bank is also closed. The acknowledge stays high while the request is high, and is low from the first cycle in which the request is low. No command is issued while an acknowledge is high or in the cycle after it falls. The acknowledge is raised within ``PHY_CFG.UPD_WINDOW`` cycles of the request, except when the request arrives during a sequence (initialization, operating-point switch or power-state change), in self-refresh, or while the refresh debt is at or above the postpone limit. Then the window starts when the sequence or the self-refresh exit ends, or in the cycle after the debt falls below the limit, whichever comes last. A pending request is a reason to leave self-refresh. The debt falls below the limit within ``D_ref`` cycles (Registers, Refresh), or, after an earlier hold, within that hold's repayment time, so a request that follows a hold at once is acknowledged within ``UPD_WINDOW`` plus the repayment time of that hold. The acknowledge may also come before the sequence ends, for example during the drain of a switch, whenever the conditions above hold.
 
 Initialization
 ~~~~~~~~~~~~~~
@@ -1125,7 +1125,7 @@ unmapped.
      - PHY_LOCK
      - RW
      - 0x0000_1000
-     - frequency lock timeout
+     - no effect
    * - 0x0340
      - SEQ_ENTRY0
      - RW
@@ -1770,7 +1770,7 @@ For a read burst of port ``p``, the first R beat is sent within ``(n + 1) * G + 
 
 ``G = AGE_LIMIT + 3 * NUM_PORTS + 2 * D + L + RL + 16``
 
-``n`` is the number of read pieces of port ``p`` whose burst had its AR handshake earlier and has not sent its last R beat by the handshake of this burst. A burst has one piece for each 64-byte aligned block that its beats touch. ``L`` is 0 when every port of the build has a non-zero ``RB_QUOTA`` and the quotas add up to at most 64, the return-buffer lines of a channel, and is ``D + 64 * (64 + NUM_PORTS)`` otherwise. Each piece ahead is waited for in turn. It becomes the stream head, ages, waits at most ``D`` for a queue entry that the heads aged before it have not taken, at most ``L`` for a line that another port still holds, and ``D`` for its RD, and its data leaves through the port's return path.
+``n`` is the number of read pieces of port ``p`` whose burst had its AR handshake earlier and has not sent its last R beat by the handshake of this burst. The pieces of a burst are counted as in Supported bursts: one for each run of consecutive beats in one 64-byte aligned block, and one for each beat of a FIXED burst. ``L`` is 0 when every port of the build has a non-zero ``RB_QUOTA`` and the quotas add up to at most 64, the return-buffer lines of a channel, and is ``D + 64 * (64 + NUM_PORTS)`` otherwise. Each piece ahead is waited for in turn. It becomes the stream head, ages, waits at most ``D`` for a queue entry that the heads aged before it have not taken, at most ``L`` for a line that another port still holds, and ``D`` for its RD, and its data leaves through the port's return path.
 
 For a write burst of port ``p``, the B response is valid within ``4 * (AGE_LIMIT + 2 * NUM_PORTS + D + 8) + 4 + S + X`` cycles of the later of its AW handshake and the handshake of its last W beat. A write piece waits at the arbiter only once all its beats are held in one of the port's four staging lines, so at most four pieces of the port, this burst's last piece included, are still to arrive, and the B response is sent once they have.
 
@@ -2061,7 +2061,7 @@ Power-down and self-refresh are disabled after reset.
      - 15:0
      - LOCK_TIMEOUT
      - 4096
-     - Cycles allowed for the PHY frequency lock.
+     - No effect. The frequency handshake waits for ``phy_freq_ack_i`` without limit.
 
 Sequence table
 ~~~~~~~~~~~~~~
