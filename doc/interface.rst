@@ -199,7 +199,7 @@ Each port accepts one AR and one AW per cycle when its queues have room, and one
 Idle read latency
 ~~~~~~~~~~~~~~~~~
 
-An idle read is a one-piece read to a closed bank that is not being refreshed, in a channel whose queues are empty, where the bank's last PRE issued at least tRP - 3 cycles before the AR handshake (tRPab - 3 cycles for a PREA). After a later PRE the ACT waits for tRP. Its ACT is issued 3 cycles after the AR handshake and its RD tRCD cycles later. At ratio 16 with a tRCD of 9 cycles, the first R beat leaves RL + 14 cycles after the handshake, where RL is the read latency of the active timing set.
+An idle read is a one-piece read to a closed bank that is not being refreshed, in a channel whose queues are empty, where the bank's last PRE issued at least tRP - 3 cycles before the AR handshake (tRPab - 3 cycles for a PREA). Its ACT is issued 3 cycles after the AR handshake and its RD tRCD cycles later. At ratio 16 with a tRCD of 9 cycles, the first R beat leaves RL + 14 cycles after the handshake, where RL is the read latency of the active timing set.
 
 Refresh that is not urgent does not add to this. A per-bank or all-bank refresh, precharge-all, MRR or MPC of the refresh engine that would be issued in the cycles after the AR handshake, up to the cycle of the read's ACT, is held back, so that the ACT keeps its place 3 cycles after the handshake. The hold lasts at most 6 cycles in a row, because a piece can wait at the arbiter, and it never applies to an urgent refresh, so it cannot delay refresh past the postpone limit. In the cycle of the handshake the channel is not yet known, so every idle channel holds its refresh in that cycle. A maintenance command issued in the cycle of the AR handshake was decided before the read could be seen, and it still counts. When its spacing to an ACT (tPBR2ACT, tMRR, tRPab or tRFCab) is longer than 3 cycles, the read takes the queue path, and its ACT follows 7 cycles after the handshake, or later if that spacing ends later.
 

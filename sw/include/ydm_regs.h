@@ -286,6 +286,7 @@
 #define YDM_PHY_UPD_WINDOW_SHIFT      0
 #define YDM_PHY_UPD_WINDOW_MASK       0x00000FFFu
 
+/* PHY_LOCK has no effect, the frequency handshake waits for the acknowledge */
 #define YDM_PHY_LOCK                  0x0314u
 #define YDM_PHY_LOCK_TIMEOUT_SHIFT    0
 #define YDM_PHY_LOCK_TIMEOUT_MASK     0x0000FFFFu
