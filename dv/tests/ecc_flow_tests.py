@@ -844,3 +844,69 @@ class EccIrqTiming(EccTest):
             f"in cycle {last_data}"
         counters = await ecc_counters(env, 0)
         assert counters["ecc_uncorrectable"] == 1, counters
+
+
+def partial_strobes(rng):
+    """Random byte strobes over both beats of a piece, with at least one word written in
+    part and at least one byte of it left out."""
+    while True:
+        strobes = [rng.getrandbits(32), rng.getrandbits(32)]
+        mask = strobes[0] | strobes[1] << 32
+        words = [(mask >> (8 * w)) & 0xFF for w in range(8)]
+        if any(0 < word < 0xFF for word in words):
+            return strobes
+
+
+@pyuvm.test()
+class EccWholeAfterPartial(EccStates):
+    """Port 0 writes a piece with random byte strobes, some word in part, so that a fill
+    and a merge follow, and 25 to 45 cycles after its address handshake writes the same
+    piece whole. The whole write must make a new entry behind the partial one (Inline ECC,
+    "Partial words"). Each round uses a fresh piece of the filled row and ends with a read
+    of the piece from port 1, which the reference model checks, and the device content is
+    compared with the reference model at the end."""
+
+    delays = range(25, 46)
+
+    async def body(self):
+        env = self.env
+        seen = self.arrivals()
+        states = defaultdict(int)
+        for index, delay in enumerate(self.delays):
+            address = self.address(0, index % 16, 0, (3 * index) % 56)
+            start = env.cycle
+            partial = write_item(self.rng, piece_ax(address, 0))
+            partial.beats = [(data, strobe) for (data, _), strobe
+                             in zip(partial.beats, partial_strobes(self.rng))]
+            tasks = env.launch({0: [partial]})
+            while not [c for kind, _, c in seen[address] if kind == "aw" and c >= start]:
+                await env.clocks(1)
+            first = [c for kind, _, c in seen[address] if kind == "aw" and c >= start][0]
+            await env.clocks(max(first + delay - env.cycle, 0))
+            tasks += env.launch({0: [write_item(self.rng, piece_ax(address, 0))]})
+            for task in tasks:
+                await task
+            await self.written()
+            await self.read_pieces([address], port=1)
+
+            pairs, reads = self.commands_of(address)
+            second = [c for kind, _, c in seen[address] if kind == "aw" and c > first][0]
+            fill = [c for c in reads if first <= c]
+            after = [(data, check) for data, check in pairs if data >= first]
+            assert fill and len(after) >= 2, \
+                f"round {index}: piece {self.key_of(address)} fill RDs {fill}, (data WR, " \
+                f"check WR) pairs {after}, expected a fill and two writes"
+            data = after[0][0]
+            if second < fill[0]:
+                states["before fill RD"] += 1
+            elif second < data:
+                states["fill or merge pending"] += 1
+            else:
+                states["after data WR"] += 1
+            self.logger.info(f"round {index}: partial write in cycle {first}, whole write "
+                             f"in cycle {second}, fill RD {fill[0]}, WR pairs {after}")
+        self.logger.info(f"whole writes by the state of the partial write they met: "
+                         f"{dict(states)}")
+        assert states["fill or merge pending"], \
+            f"precondition: no whole write arrived between the fill RD and the data WR of " \
+            f"its partial write: {dict(states)}"

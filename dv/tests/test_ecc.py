@@ -128,3 +128,7 @@ def test_ecc_irq_timing():
 
 def test_ecc_refetch_bound():
     run_top("EccRefetchBound", "small", "ecc_refetch_tests")
+
+
+def test_ecc_whole_after_partial():
+    run_top("EccWholeAfterPartial", "small", "ecc_flow_tests")
