@@ -1,4 +1,5 @@
 import random
+from math import floor
 
 import cocotb
 import pyuvm
@@ -527,3 +528,117 @@ class RefreshDerateDuringUrgent(ProgressTest):
         assert not late_first, \
             f"first urgent refreshes later than D_ref {d_ref} after the credit that brought " \
             f"the debt to {urgent} (credit cycle, wait): {late_first[:6]}"
+
+
+def refresh_counts(log):
+    """Refreshes of every bank in a command log, the REFAB of initialization included and a
+    REFAB counting for every bank."""
+    counts = [0] * 16
+    for _, _, cmd in log:
+        if cmd.name == "REFPB":
+            counts[cmd.bank] += 1
+        elif cmd.name == "REFAB":
+            counts = [count + 1 for count in counts]
+    return counts
+
+
+@pyuvm.test()
+class RefreshRoundsAfterRepayment(YdmTest):
+    """Per-bank refresh at the reset settings (postpone limit 32, fallback after 4,096
+    cycles) under random traffic from every port to banks 14 and 15, so that the other
+    banks are the idle ones that a refresh prefers. In each round a PHY update request is
+    raised once 14 REFPBs have issued since the last REFAB, and its hold lasts until the
+    debt is 8 credits above the postpone limit, so an all-bank repayment follows and the
+    round of REFPBs is cut short by the next hold. The specification's count rule must
+    hold for every bank however REFABs and REFPBs alternate: after k whole tREFIpb each bank
+    has had at least floor((k - 1) / 16) - P refreshes, with P of 8 for the testbench
+    window (Refresh). The device model checks it in every cycle, and the test checks it
+    again from the command log at the end of every round."""
+
+    max_cycles = 80_000
+    stall_limit = 12_000
+    rounds = 16
+    refpbs_per_round = 14
+    excess = 8
+
+    def settings(self):
+        settings = super().settings()
+        settings.fields["REF_CTRL"] = {"enable": 1, "per_bank": 1, "postpone_limit": 32,
+                                       "pullin_limit": 8}
+        settings.fields["REF_FALLBACK"] = {"fallback_cycles": 4096}
+        return settings
+
+    def since_refab(self):
+        refpbs = 0
+        for _, _, cmd in after_init(self.env.commands[0]):
+            if cmd.name == "REFAB":
+                refpbs = 0
+            elif cmd.name == "REFPB":
+                refpbs += 1
+        return refpbs
+
+    def lag(self):
+        """(bank, refreshes, required) of the bank furthest behind the count rule."""
+        device = self.env.devices[0]
+        k = floor(device.intervals(self.env.phys[0].cycle))
+        required = (k - device.refresh_slack) // 16 - device.lag_rounds
+        counts = refresh_counts(self.env.commands[0])
+        bank = min(range(16), key=lambda b: counts[b])
+        return bank, counts[bank], required, k
+
+    async def body(self):
+        env = self.env
+        timing = self.cfg.timing[self.cfg.init_point]
+        interval = refresh_interval(timing, 0)
+        debt = env.debts[0]
+        phy = env.phys[0]
+        device = env.devices[0]
+        assert device.lag_rounds == 8, \
+            f"precondition: P is {device.lag_rounds}, the specification gives 8 for the " \
+            f"testbench window"
+        self.running = True
+        blocks = self.blocks(48, channel=0, bank=14, spread=False) \
+            + self.blocks(48, channel=0, bank=15, spread=False)
+
+        def stream(rng):
+            traffic = mixed_traffic(rng, blocks)
+            while self.running:
+                yield traffic.item()
+        for port in range(self.cfg.num_ports):
+            env.agent(port).driver.limit = 12
+        traffic = cocotb.start_soon(play(env, {p: stream(random.Random(self.rng.random()))
+                                               for p in range(self.cfg.num_ports)}))
+        figures = []
+        for index in range(self.rounds):
+            await env.clocks(self.rng.randint(200, 400))
+            waited = 0
+            while self.since_refab() < self.refpbs_per_round:
+                waited += 4
+                assert waited < 16 * self.refpbs_per_round * interval, \
+                    f"round {index}: only {self.since_refab()} REFPBs since the last REFAB " \
+                    f"in {waited} cycles"
+                await env.clocks(4)
+            grants = len(phy.grant_log)
+            hold = max(self.cfg.postpone_limit + self.excess - debt.debt, 1) * interval
+            phy.request("update", hold)
+            while len(phy.grant_log) == grants:
+                await env.clocks(8)
+            # the repayment REFAB follows the end of the hold
+            refabs = sum(1 for _, _, cmd in after_init(env.commands[0]) if cmd.name == "REFAB")
+            while sum(1 for _, _, cmd in after_init(env.commands[0])
+                      if cmd.name == "REFAB") == refabs:
+                await env.clocks(8)
+            bank, count, required, k = self.lag()
+            figures.append({"round": index, "hold": hold, "cycle": env.cycle,
+                            "intervals": k, "bank": bank, "refreshes": count,
+                            "required": required})
+            self.logger.info(f"round {index}: hold {hold} cycles, bank {bank} has {count} "
+                             f"refreshes after {k} tREFIpb, at least {required} required")
+            assert count >= required, \
+                f"round {index}: bank {bank} has {count} refreshes after {k} tREFIpb, the " \
+                f"count rule requires floor(({k} - 1) / 16) - {device.lag_rounds} = " \
+                f"{required}, per bank {refresh_counts(env.commands[0])}"
+        self.running = False
+        await traffic
+        env.record("test_refresh_rounds_after_repayment", build=self.build,
+                   rounds=figures, debt_peak=debt.peak, excess_peak=debt.peak_excess)

@@ -48,3 +48,7 @@ def test_refresh_per_bank_constraint():
 
 def test_refresh_derate_during_urgent():
     run_top("RefreshDerateDuringUrgent", "small", "refresh_tests")
+
+
+def test_refresh_rounds_after_repayment():
+    run_top("RefreshRoundsAfterRepayment", "small", "refresh_tests")
