@@ -642,3 +642,165 @@ class RefreshRoundsAfterRepayment(YdmTest):
         await traffic
         env.record("test_refresh_rounds_after_repayment", build=self.build,
                    rounds=figures, debt_peak=debt.peak, excess_peak=debt.peak_excess)
+
+
+class TrafficBesideRefresh:
+    """Watches the commands of channel 0 as they issue. When a REFPB follows the REFPB
+    before it with no temperature read, calibration command or REFAB between them, an ACT,
+    RD or WR must have issued between the two while a tracked read and a tracked write to
+    banks other than those two were queued across the whole gap. A read counts from 8
+    cycles after its AR handshake and a write from its B handshake, by which it has reached
+    the channel."""
+
+    def __init__(self, env, audit, temp_mr):
+        self.env = env
+        self.audit = audit
+        self.amap = env.settings.address_map()
+        self.temp_mr = temp_mr
+        self.open_row = [None] * 16
+        self.issued = set()
+        self.last_refpb = None
+        self.traffic = False
+        self.excluded = False
+        self.refabs = 0
+        self.gaps = 0
+        self.stopped = []
+        env.phys[0].listeners.append(self.command)
+
+    def waiting(self, kind, start, banks):
+        found = 0
+        for burst in self.audit.bursts:
+            if burst.kind != kind:
+                continue
+            arrived = burst.handshake + 8 if kind == "ar" else burst.answered
+            if arrived is None or arrived > start:
+                continue
+            for piece in burst.pieces:
+                if piece.channel == 0 and piece.key[0] not in banks \
+                        and (kind, piece.key) not in self.issued:
+                    found += 1
+        return found
+
+    def command(self, cycle, slot, cmd):
+        name = cmd.name
+        if name == "ACT":
+            self.open_row[cmd.bank] = cmd.row
+        if name in ("ACT", "RD", "WR"):
+            self.traffic = True
+        if name in ("RD", "WR"):
+            kind = "ar" if name == "RD" else "aw"
+            self.issued.add((kind, (cmd.bank, self.open_row[cmd.bank], cmd.col)))
+        elif name == "REFAB":
+            self.refabs += 1
+            self.last_refpb = None
+        elif name == "MPC" or (name == "MRR" and cmd.mr_addr == self.temp_mr):
+            self.excluded = True
+        elif name == "REFPB":
+            # the REFAB of initialization comes first
+            if self.last_refpb is not None and self.refabs and not self.excluded:
+                self.gaps += 1
+                start, first = self.last_refpb
+                banks = {first, cmd.bank}
+                reads = self.waiting("ar", start, banks)
+                writes = self.waiting("aw", start, banks)
+                if not self.traffic and reads and writes:
+                    gap = {"refpb": start, "bank": first, "next_refpb": cycle,
+                           "next_bank": cmd.bank, "reads_waiting": reads,
+                           "writes_waiting": writes}
+                    self.stopped.append(gap)
+                    self.env.fail(f"no ACT, RD or WR between the REFPB of bank {first} in "
+                                  f"cycle {start} and the REFPB of bank {cmd.bank} in cycle "
+                                  f"{cycle}, while {reads} reads and {writes} writes to "
+                                  f"other banks were queued across the gap")
+            self.last_refpb = (cycle, cmd.bank)
+            self.traffic = False
+            self.excluded = False
+
+
+@pyuvm.test()
+class RefreshDerateFall(ProgressTest):
+    """Per-bank refresh with the periodic temperature read every 300 to 420 cycles, while
+    the temperature value changes every 300 to 1,200 cycles between 1, whose table entry
+    (a shift of 2 or 3) breaks the per-bank constraint 8 * tPBR2PBR <= 7 * R, and 0 or 2
+    (shifts of 0 and 1), at which it holds. Both ports send one-piece reads and writes to
+    fresh blocks of every bank. A fall of the derating can come after the PREA of an
+    all-bank refresh, and per-bank refresh must then return with traffic beside it: a REFPB
+    blocks only its own bank, and ACTs to other banks only from tFAW before it (Refresh).
+    So between two consecutive REFPBs with no temperature read, calibration or REFAB
+    between them, an ACT, RD or WR must issue while a read and a write to banks other than
+    those two are queued across the whole gap. Every tracked write is also held to the
+    oldest-urgent bound, and every request to the aging bound."""
+
+    max_cycles = 40_000
+    stall_limit = 8000
+    age_cap = 512
+    traffic_cycles = 14_000
+
+    def settings(self):
+        settings = super().settings()
+        self.hot_shift = self.rng.choice((2, 3))
+        settings.fields["REF_CTRL"] = {"enable": 1, "per_bank": 1, "temp_enable": 1,
+                                       "postpone_limit": 32, "pullin_limit": 8}
+        settings.fields["REF_TEMP"] = {"temp_interval": self.rng.randint(300, 420)}
+        settings.fields["REF_TEMP_MR"] = {"temp_mr_addr": 4, "temp_mask": 0x07,
+                                          "temp_shift": 0}
+        settings.fields["REF_DERATE"] = {"derate1": self.hot_shift, "derate2": 1}
+        self.shift_of = {0: 0, 1: self.hot_shift, 2: 1}
+        return settings
+
+    async def temperatures(self):
+        env = self.env
+        value = 1
+        while self.running:
+            for device in env.devices:
+                device.set_temperature(value, self.shift_of[value])
+            await env.clocks(self.rng.randint(300, 1200))
+            value = self.rng.choice((0, 2)) if value == 1 else 1
+
+    async def body(self):
+        env = self.env
+        timing = self.cfg.timing[self.cfg.init_point]
+        assert not per_bank_holds(timing, self.hot_shift) and per_bank_holds(timing, 1), \
+            f"precondition: the per-bank constraint must fail at shift {self.hot_shift} and " \
+            f"hold at shift 1"
+        audit = self.setup_audit()
+        watch = TrafficBesideRefresh(env, audit,
+                                     self.cfg.field_value("REF_TEMP_MR", "temp_mr_addr"))
+        self.running = True
+        for port in range(self.cfg.num_ports):
+            env.agent(port).driver.limit = 24
+        traffic = cocotb.start_soon(play(env, {p: self.tracked_stream(
+            random.Random(self.rng.random())) for p in range(self.cfg.num_ports)}))
+        temperatures = cocotb.start_soon(self.temperatures())
+        await env.clocks(self.traffic_cycles)
+        self.running = False
+        await temperatures
+        await traffic
+        await env.quiesce()
+        self.measure(timing, watch)
+
+    def measure(self, timing, watch):
+        env = self.env
+        log = after_init(env.commands[0])
+        refpbs = [c for c, _, cmd in log if cmd.name == "REFPB"]
+
+        # falls of the derating from all-bank to per-bank refresh, and those after a PREA
+        shifts = env.debts[0].shifts
+        falls = [cycle for (_, before), (cycle, after) in zip(shifts, shifts[1:])
+                 if not per_bank_holds(timing, before) and per_bank_holds(timing, after)]
+        after_prea = 0
+        for fall in falls:
+            earlier = [(c, cmd.name) for c, _, cmd in log
+                       if c < fall and cmd.name in ("PREA", "REFAB", "REFPB")]
+            if earlier and earlier[-1][1] == "PREA":
+                after_prea += 1
+        figures = self.check(self.bound())
+        result = {"build": self.build, "hot_shift": self.hot_shift,
+                  "temp_interval": self.cfg.field_value("REF_TEMP", "temp_interval"),
+                  "falls": len(falls), "falls_after_prea": after_prea,
+                  "refpbs": len(refpbs), "gaps_checked": watch.gaps, **figures}
+        env.record("test_refresh_derate_fall", **result)
+        self.logger.info(f"derating falls: {result}")
+        assert falls, f"precondition: the derating never fell to per-bank refresh, shifts " \
+                      f"{shifts}"
+        assert watch.gaps, "precondition: no two REFPBs in a row were checked"

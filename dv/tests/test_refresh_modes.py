@@ -52,3 +52,7 @@ def test_refresh_derate_during_urgent():
 
 def test_refresh_rounds_after_repayment():
     run_top("RefreshRoundsAfterRepayment", "small", "refresh_tests")
+
+
+def test_refresh_derate_fall():
+    run_top("RefreshDerateFall", "small", "refresh_tests")
