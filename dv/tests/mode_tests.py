@@ -1,3 +1,4 @@
+import random
 from bisect import bisect_right
 
 import cocotb
@@ -6,6 +7,8 @@ import pyuvm
 from env.base_test import YdmTest
 from env.sequences import play, read_item, write_item
 from model.burst import Ax
+from model.refresh_debt import urgent_threshold
+from progress_audit import ProgressAudit, oldest_urgent_bound
 from review_tests import EventLog
 
 # cycles from an AR or AW handshake until its piece can be in a channel queue
@@ -177,3 +180,187 @@ class QosEqual(QosPriority):
 
     def check_share(self, share):
         assert 0.3 <= share <= 0.7, f"port 1 took {share:.0%} of the reads at equal QoS"
+
+
+class KeptRowWatch:
+    """Watches the commands of channel 0 for rows opened for the queue of the other mode
+    and holds each to the specification's kept-row bound: its RD or WR within B cycles of
+    its ACT, the cycles counted as for the oldest urgent entry (Scheduler, "Rows").
+
+    The queue that an ACT serves is known when every queued piece of its bank and row is
+    of one kind. The mode in force at the ACT is that of the last CAS before it, and the
+    ACT counts as made for the other queue only when a CAS of that mode also follows it
+    before the first CAS of the other kind, so that a mode entered with no CAS yet is
+    never taken for the one before it. Cycles in which some piece may be urgent (queued
+    for AGE_CAP cycles since its handshake and not seen to leave) are not counted, nor
+    those in which the debt counted from the commands is at the urgent threshold less one,
+    and a refresh issued at that debt adds tRPab + tRFCab."""
+
+    def __init__(self, env, audit, bound, age_cap, urgent, cost):
+        self.env = env
+        self.audit = audit
+        self.bound = bound
+        self.age_cap = age_cap
+        self.urgent = urgent
+        self.cost = cost
+        self.amap = env.settings.address_map()
+        self.open_row = [None] * 16
+        self.written = set()
+        self.last_cas = None
+        self.rows = {}
+        self.checked = []
+        self.unclassified = 0
+        self.outstanding = []
+        self.seen = 0
+        self.cycle = None
+        env.phys[0].listeners.append(self.command)
+
+    def queued_kinds(self, bank, row):
+        kinds = set()
+        for burst in self.outstanding:
+            for piece in burst.pieces:
+                if piece.key[0] == bank and piece.key[1] == row and not self.left(burst, piece):
+                    kinds.add("RD" if burst.kind == "ar" else "WR")
+        return kinds
+
+    def left(self, burst, piece):
+        if burst.kind == "ar":
+            return burst.answered is not None
+        return piece.key in self.written
+
+    def command(self, cycle, slot, cmd):
+        name = cmd.name
+        bank = cmd.bank
+        if name == "ACT":
+            self.open_row[bank] = cmd.row
+            kinds = self.queued_kinds(bank, cmd.row)
+            if len(kinds) != 1 or self.last_cas is None:
+                self.unclassified += 1
+                return
+            kind = kinds.pop()
+            self.rows[bank] = {"act": cycle, "bank": bank, "row": cmd.row, "queue": kind,
+                               "mode": self.last_cas, "confirmed": kind == self.last_cas,
+                               "counted": 0, "allowance": 0}
+        elif name in ("RD", "WR"):
+            if name == "WR":
+                self.written.add((bank, self.open_row[bank], cmd.col))
+            self.last_cas = name
+            for other, row in list(self.rows.items()):
+                if other == bank:
+                    row["cas"] = cycle
+                    row["cas_kind"] = name
+                    if row["queue"] != row["mode"] and row["confirmed"]:
+                        self.checked.append(row)
+                    del self.rows[other]
+                elif not row["confirmed"]:
+                    if name == row["mode"]:
+                        row["confirmed"] = True
+                    else:
+                        del self.rows[other]
+        elif name in ("PRE", "REFPB"):
+            self.rows.pop(bank, None)
+        elif name in ("PREA", "REFAB"):
+            self.rows.clear()
+        if name in ("REFPB", "REFAB"):
+            debt = self.env.debts[0].debt
+            paid = 1 if name == "REFPB" else 16
+            if debt is not None and debt + paid >= self.urgent - 1:
+                for row in self.rows.values():
+                    row["allowance"] += self.cost
+
+    def may_be_urgent(self, cycle):
+        bursts = self.audit.bursts
+        while self.seen < len(bursts):
+            self.outstanding.append(bursts[self.seen])
+            self.seen += 1
+        self.outstanding = [b for b in self.outstanding
+                            if not all(self.left(b, p) for p in b.pieces)]
+        return any(b.handshake + self.age_cap <= cycle for b in self.outstanding)
+
+    def step(self, cycle):
+        debt = self.env.debts[0].debt
+        stopped = self.may_be_urgent(cycle) or (debt is not None and debt >= self.urgent - 1)
+        for row in self.rows.values():
+            if row["queue"] == row["mode"] or not row["confirmed"]:
+                continue
+            if not stopped:
+                row["counted"] += 1
+            if row["counted"] > self.bound + row["allowance"]:
+                self.env.fail(
+                    f"row {row['row']:#x} of bank {row['bank']} opened in cycle {row['act']} "
+                    f"in {row['mode']} mode for the queue of {row['queue']}s has had no CAS "
+                    f"for {row['counted']} counted cycles, bound B {self.bound} plus "
+                    f"{row['allowance']} for urgent refreshes")
+
+
+@pyuvm.test()
+class KeptRowBound(SchedTest):
+    """Both ports send INCR bursts of 1 to 16 full beats over 256 KB of channel 0, one in
+    five a write, with the reads mostly on a pool of hot blocks and every write on blocks
+    that no other write uses. The watermarks (24 and 22) and a MIN_BATCH of 1 make short
+    write modes with rows opened for the write queue while reads run. Every row opened for
+    the queue of the other mode must have its RD or WR within B of its ACT, with B from the
+    specification's formula and the programmed settings (192 cycles at point 0)."""
+
+    max_cycles = 40_000
+    traffic_cycles = 10_000
+    space = 256 << 10
+
+    def settings(self):
+        settings = super().settings()
+        settings.fields["SCHED_WM"] = {"wr_high_wm": 24, "wr_low_wm": 22, "min_batch": 1}
+        return settings
+
+    def bursts(self, rng, hot):
+        """Endless reads and writes while self.running."""
+        amap = self.cfg.address_map()
+        used = set(hot)
+        index = 0
+        while self.running:
+            beats = rng.randint(1, 16)
+            count = (beats * 32 + 63) // 64
+            if rng.random() < 0.2:
+                while True:
+                    start = rng.randrange(0, self.space, 64)
+                    blocks = [start + 64 * k for k in range(count)]
+                    if (start & 0xFFF) + 32 * beats <= 0x1000 and not used & set(blocks):
+                        break
+                used |= set(blocks)
+                item = write_item(rng, Ax(id=index % 8, addr=start, len=beats - 1, size=5))
+            else:
+                start = rng.choice(hot) if rng.random() < 0.8 else \
+                    rng.randrange(0, self.space, 64)
+                start = min(start, (start | 0xFFF) + 1 - 32 * beats)
+                item = read_item(Ax(id=index % 8, addr=start, len=beats - 1, size=5))
+            assert amap.to_device(start)[0] == 0
+            index += 1
+            yield item
+
+    async def body(self):
+        env = self.env
+        timing = self.cfg.timing[self.cfg.init_point]
+        bound = oldest_urgent_bound(self.cfg, self.cfg.init_point)
+        assert bound == 192, f"precondition: B is {bound} cycles, 192 expected"
+        audit = ProgressAudit(env, self.cfg)
+        watch = KeptRowWatch(env, audit, bound, self.cfg.field_value("SCHED_AGE", "age_cap"),
+                             urgent_threshold(self.cfg), timing.t_rpab + timing.t_rfcab)
+        hot = [self.rng.randrange(0, self.space, 64) for _ in range(48)]
+        self.running = True
+        for port in range(self.cfg.num_ports):
+            env.agent(port).driver.limit = 16
+        traffic = cocotb.start_soon(play(env, {p: self.bursts(random.Random(self.rng.random()),
+                                                              hot)
+                                               for p in range(self.cfg.num_ports)}))
+        for _ in range(self.traffic_cycles):
+            await env.clocks(1)
+            watch.step(env.phys[0].cycle)
+        self.running = False
+        await traffic
+        await env.quiesce()
+        waits = [row["cas"] - row["act"] for row in watch.checked]
+        figures = {"build": self.build, "bound": bound, "checked": len(watch.checked),
+                   "unclassified_acts": watch.unclassified,
+                   "longest_wait": max(waits, default=None)}
+        env.record("test_modes_kept_row_bound", **figures)
+        self.logger.info(f"kept rows: {figures}")
+        assert watch.checked, "precondition: no row was opened for the queue of the other mode"
