@@ -256,8 +256,12 @@ Top-level tests
      - Checks for each project timing set that per-bank refresh meets the specification's constraint (``8 * tPBR2PBR <= 7 * R``) at the derating shifts that the per-bank tests use, that refresh of any kind keeps up through shift 2, and that the hold headroom covers the longest PHY hold
    * - ``test_refresh_per_bank_constraint``
      - Per-bank refresh at derating shift 2, where the top point's set breaks the per-bank constraint. Only REFABs may follow, the device model's window check must pass, and per-bank refresh must return once the derating falls back to shift 0
+   * - ``test_refresh_derate_fall``
+     - Per-bank refresh with the temperature read every 300 to 420 cycles, while the temperature value changes every 300 to 1,200 cycles between 1, whose table entry (shift 2 or 3, chosen by the seed) breaks the per-bank constraint, and 0 or 2 (shifts 0 and 1). Both ports send one-piece reads and writes to fresh blocks of every bank for 14,000 cycles, so a fall of the derating can come after the PREA of an all-bank refresh. Whenever a REFPB follows another REFPB with no temperature read, calibration command or REFAB between them, an ACT, RD or WR must have issued between the two while a read and a write to other banks were queued across the gap (a read from 8 cycles after its AR handshake, a write from its B handshake). The check runs as the commands issue. The progress audit of every tracked write and the aging check run as well
    * - ``test_refresh_derate_during_urgent``
      - Per-bank refresh at derating shift 1 with random reads and writes over every bank. In six rounds a PHY update holds the command bus until the debt is near the urgent threshold U (22), and the temperature read that falls due in the hold asks for shift 2, at which the per-bank constraint fails. In most rounds its data arrives while an urgent REFPB waits for tPBR2PBR with its bank closed. The debt checker, the device model, the progress audit of every tracked write and the aging check run throughout. No REFPB may issue later than D_ref after the new shift is in force, and from the end of the hold to the first REFAB every refresh must follow the one before within 135 cycles (tRFCab, the larger step of the two modes), plus M for each temperature read between. The time to the REFAB, the cycles without an ACT on the channel before and across it, and the wait for the next ACT of every bank closed before the rise with a piece queued to it are recorded (K91).
+   * - ``test_refresh_rounds_after_repayment``
+     - Per-bank refresh at the reset limits (postpone limit 32, ``FALLBACK_CYCLES`` 4,096) with random traffic from both ports to banks 14 and 15, so that the other banks are the idle ones. In each of 16 rounds a PHY update is requested once 14 REFPBs have issued since the last REFAB, and it holds the command bus until the debt is 8 credits above the postpone limit, so a repayment REFAB cuts each round of REFPBs short. Every bank must keep the count rule of Refresh (at least ``floor((k - 1) / 16) - 8`` refreshes after ``k`` whole tREFIpb), which the device model checks in every cycle and the test checks again from the command log after each repayment
    * - ``test_refresh_pull_in``
      - Traffic and then three tREFI of idle time with a pull-in limit of 8. At least one REFPB must run ahead of its credit, and none by more than the limit.
    * - ``test_refresh_fallback[on]``, ``test_refresh_fallback[off]``
@@ -282,6 +286,8 @@ Top-level tests
      - Timing sets with longer core timings and read and write latencies are written for points 0 and 1 under traffic at point 0. Point 0 keeps its loaded set until a switch returns to it, and point 1 runs with the new set from the switch to it. The device and PHY models use the set that a switch loaded, so a set applied at the wrong time shows as a timing violation or as read data at the wrong cycle.
    * - ``test_write_watermarks``
      - Port 0 keeps reads queued on channel 0 while port 1 sends writes to other banks (``WR_HIGH_WM`` 12, ``WR_LOW_WM`` 4, ``MIN_BATCH`` 6, ``AGE_CAP`` 4,095). Eight writes must wait until no read is queued. With 36 writes, a write mode that starts while reads are queued must have at least ``WR_HIGH_WM`` writes accepted and not issued, issue at least ``MIN_BATCH`` writes and end with at most ``WR_LOW_WM`` + 2 writes queued. Queue counts are taken from the port handshakes and the command log, with 6 cycles allowed for intake.
+   * - ``test_kept_row_bound``
+     - Both ports send INCR bursts of 1 to 16 full beats over 256 KB of channel 0 for 10,000 cycles, one in five a write, with most reads on 48 hot blocks and every write on blocks that no other write uses (``WR_HIGH_WM`` 24, ``WR_LOW_WM`` 22, ``MIN_BATCH`` 1, so ``B`` is 192 cycles). A row opened for the queue of the other mode must have its RD or WR within ``B`` of its ACT (Scheduler, "Rows"), checked as the commands issue. The ACT serves the queue of the kind of every piece queued to its bank and row, and it counts as made in the mode of the last CAS before it only when a CAS of that mode also follows it before the first CAS of the other kind. Cycles in which some piece has been outstanding for ``AGE_CAP`` cycles, or the debt is at U - 1 or above, are not counted, and an urgent refresh adds tRPab + tRFCab. ACTs whose queue or mode cannot be told this way are counted and not checked. The wrapper runs seed 3
    * - ``test_qos_priority[high_first]``, ``test_qos_priority[equal]``
      - Ports 0 and 1 each keep 300 reads to channel 0 outstanding with aging off. At QoS 15 against QoS 0, port 1 may take at most 10% of the reads returned while both have a backlog, and at equal QoS between 30% and 70%.
    * - ``test_switch_storm_hold[build]``
@@ -328,6 +334,8 @@ Top-level tests
      - Narrow writes inside the filled rows, some behind a whole write to the same piece, read back merged. A narrow write outside the filled rows poisons its word, which answers SLVERR and is logged as a fill until a write of the whole word (DR28).
    * - ``test_ecc_fill_states``
      - A 4-byte write to a fresh piece and a read of the piece from the other port 0 to 72 cycles later. Judged by the cycle of its AR handshake, some read must arrive before the data WR, some with the check WR pending and some within 6 cycles of the check WR. Then chains of 1-byte writes to one piece with an unaligned burst, a strobed write and a narrow INCR burst, and reads between them.
+   * - ``test_ecc_whole_after_partial``
+     - For each delay from 25 to 45 cycles, a fresh piece of the filled row is written from port 0 with random byte strobes that write some word in part, and the same piece is written whole that many cycles after the first AW handshake. Each round needs a fill RD and two data and check WR pairs of the piece, and ends with a read from port 1 that the reference model checks. Some whole write must arrive between the fill RD and the first data WR. The device content is compared with the reference model at the end
    * - ``test_ecc_poison_chain``
      - A word with two flipped bits is written in part twice with reads between. The first fill poisons the word and the second, from the device or forwarded, poisons it again, so every read of the word answers SLVERR until a write of the whole word (DR26).
    * - ``test_ecc_gather_race``
