@@ -48,3 +48,11 @@ def test_refresh_per_bank_constraint():
 
 def test_refresh_derate_during_urgent():
     run_top("RefreshDerateDuringUrgent", "small", "refresh_tests")
+
+
+def test_refresh_rounds_after_repayment():
+    run_top("RefreshRoundsAfterRepayment", "small", "refresh_tests")
+
+
+def test_refresh_derate_fall():
+    run_top("RefreshDerateFall", "small", "refresh_tests")
