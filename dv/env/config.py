@@ -75,6 +75,8 @@ class Settings:
     ecc: bool = False
     unwritten: object = None
     initial: object = None
+    # fixed read delay of the PHY beyond RL, in cycles
+    read_delay: int = 0
 
     def __post_init__(self):
         params = BUILDS[self.build]

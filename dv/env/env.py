@@ -52,7 +52,7 @@ class YdmEnv(uvm_env):
     # bring-up
 
     async def start(self, seed=1, upd_schedule=None, reset_cycles=8, max_cycles=200_000,
-                    stall_limit=20_000, read_delay=0, during_reset=None):
+                    stall_limit=20_000, during_reset=None):
         """Start the clock with reset asserted, build the models and release reset.
 
         `during_reset` runs while reset is still asserted, so what it queues is presented
@@ -79,11 +79,11 @@ class YdmEnv(uvm_env):
                                  postpone_limit=settings.postpone_limit,
                                  temp_mr_addr=settings.field_value("REF_TEMP_MR",
                                                                    "temp_mr_addr"),
-                                 unwritten=settings.unwritten)
+                                 unwritten=settings.unwritten,
+                                 read_delay=settings.read_delay)
             schedule = (upd_schedule or {}).get(channel)
             phy = PhyModel(dut, channel, device, settings.lock_cycles, schedule,
-                           upd_window=settings.field_value("PHY_UPD", "upd_window"),
-                           read_delay=read_delay)
+                           upd_window=settings.field_value("PHY_UPD", "upd_window"))
             self.devices.append(device)
             self.phys.append(phy)
             if refresh:

@@ -21,7 +21,8 @@ cycle order, and within a cycle in this order:
 ``write_data(cycle, data, mask)``
     For every cycle with write data valid (256-bit data, 32-bit mask, 1 = byte not written).
 ``read_data_due(cycle)``
-    Returns the 256-bit read data words due in this cycle (one, or none).
+    Returns the 256-bit read data words that the PHY drives in this cycle (one, or none). They
+    come ``read_delay`` cycles after RL, the fixed delay that the PHY may add, 0 by default.
 
 ``controller_reset(cycle)`` discards what is in flight and requires a new initialization.
 ``check_end(cycle)`` runs the final deadline checks and raises if any error was recorded.
@@ -116,6 +117,7 @@ class _Burst:
     cycle: int
     start: int
     n: int
+    width: int = 32
     key: tuple = None
     payload: bytes = None
     data: bytearray = None
@@ -130,8 +132,11 @@ class _Burst:
 class DeviceModel:
     def __init__(self, channel, timing_sets, point=0, refresh_window=144, postpone_limit=32,
                  hold_headroom=None, refresh_slack=1, temp_mr_addr=4, fsp_mr_addr=None,
-                 require_init=True, raise_errors=True, unwritten=None):
+                 require_init=True, raise_errors=True, unwritten=None, read_delay=0):
+        if read_delay < 0 or int(read_delay) != read_delay:
+            raise ValueError(f"read delay {read_delay} is not a whole number of cycles")
         self.channel = channel
+        self.read_delay = int(read_delay)
         self.unwritten = unwritten if unwritten is not None else initial_piece
         self.sets = list(timing_sets)
         self.point = point
@@ -203,8 +208,10 @@ class DeviceModel:
         return all(row is None for row in self.open_row)
 
     def data_in_flight(self, cycle):
-        """True while read or write data of an issued command is still to be transferred."""
-        return any(window[1] >= cycle for window in self._bus) or bool(self._writes)
+        """True while read or write data of an issued command is still to be transferred,
+        read data up to its last cycle at the PHY, after the read delay."""
+        return (any(window[1] >= cycle for window in self._bus) or bool(self._writes)
+                or any(burst.end >= cycle for burst in self._reads))
 
     def writes_in_flight(self):
         """Issued WRs whose data has not fully arrived."""
@@ -459,7 +466,8 @@ class DeviceModel:
         self._rd_any = (cycle, str(cmd))
         payload = self.peek(*key)
         self._occupy(cycle, cycle + t.rl, cmd)
-        self._reads.append(_Burst(cycle, cycle + t.rl, t.n, key=key, payload=payload))
+        self._reads.append(_Burst(cycle, cycle + t.rl + self.read_delay, t.n,
+                                  t.bytes_per_cycle, key=key, payload=payload))
 
     def _on_wr(self, cycle, cmd):
         t = self.t
@@ -531,13 +539,19 @@ class DeviceModel:
         value = self.mode_registers.get(cmd.mr_addr, 0)
         self._mrr = (cycle, str(cmd))
         self._occupy(cycle, cycle + t.rl, cmd)
-        self._reads.append(_Burst(cycle, cycle + t.rl, t.n,
-                                  payload=bytes([value]) + bytes(63)))
+        self._reads.append(_Burst(cycle, cycle + t.rl + self.read_delay, t.n,
+                                  t.bytes_per_cycle, payload=bytes([value]) + bytes(63)))
 
     def _on_mpc(self, cycle, cmd):
         self.mpc_opcodes.append((cycle, cmd.mr_data))
 
+    def _idle_bus(self, cycle, cmd):
+        if self.data_in_flight(cycle):
+            self.fail(cycle, "data in flight", f"{cmd} while read or write data is still due "
+                                               f"at the PHY")
+
     def _on_pde(self, cycle, cmd):
+        self._idle_bus(cycle, cmd)
         self.power = POWER_DOWN
         self._pde = (cycle, str(cmd))
 
@@ -550,6 +564,7 @@ class DeviceModel:
 
     def _on_sre(self, cycle, cmd):
         self._all_closed(cycle, cmd)
+        self._idle_bus(cycle, cmd)
         self._refresh_fold(cycle)
         self.power = SELF_REFRESH
         self._sre = (cycle, str(cmd))
@@ -622,8 +637,8 @@ class DeviceModel:
     def read_data_due(self, cycle):
         self.advance(cycle)
         words = []
-        width = self.t.bytes_per_cycle
         for burst in list(self._reads):
+            width = burst.width
             if burst.end < cycle:
                 self._reads.remove(burst)
                 continue

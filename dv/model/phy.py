@@ -26,6 +26,9 @@ Handshakes answered:
   returns True, if given. A request pending in self-refresh must bring SRX within the window.
   ``check_end`` fails for a request never granted and then runs the device's final checks.
 
+Read data is driven as the device model returns it, at RL plus the device model's
+``read_delay``.
+
 ``listeners`` are called with ``(cycle, slot, command)`` for every command, and ``freq_log``
 and ``grant_log`` record the handshakes for the tests' targets.
 """
@@ -185,14 +188,12 @@ class PhyModel:
                        "phy_retrain_ack_o", "phy_init_start_o")
 
     def __init__(self, dut, channel, device, lock_cycles, upd_schedule=None, *, clock=None,
-                 reset=None, init_delay=8, read_delay=0, upd_window=512, sequence_active=None,
-                 names=None):
+                 reset=None, init_delay=8, upd_window=512, sequence_active=None, names=None):
         self.dut = dut
         self.channel = channel
         self.device = device
         self.lock_cycles = lock_cycles
         self.init_delay = init_delay
-        self.read_delay = read_delay
         self.upd_window = upd_window
         self.sequence_active = sequence_active
         names = dict(names or {})
@@ -221,7 +222,6 @@ class PhyModel:
         self._freq_request = None
         self._freq_ack_cycle = None
         self._freq_end_at = None
-        self._read_line = deque()
         self._requests = {}
         self._upcoming = deque(self.schedule)
         self._drive = {"phy_rddata_valid_i": 0, "phy_rddata_i": 0, "phy_freq_ack_i": 0,
@@ -277,13 +277,9 @@ class PhyModel:
         if output("phy_wrdata_valid_o"):
             device.write_data(cycle, output("phy_wrdata_o"), output("phy_wrmask_o"))
 
-        for word in device.read_data_due(cycle):
-            self._read_line.append((cycle + self.read_delay, word))
-        valid, data = 0, 0
-        if self._read_line and self._read_line[0][0] == cycle:
-            valid, data = 1, self._read_line.popleft()[1]
-        self._drive["phy_rddata_valid_i"] = valid
-        self._drive["phy_rddata_i"] = data
+        words = device.read_data_due(cycle)
+        self._drive["phy_rddata_valid_i"] = int(bool(words))
+        self._drive["phy_rddata_i"] = words[0] if words else 0
         self._write_inputs()
 
     def _output(self, port):

@@ -90,20 +90,20 @@ def test_legal_sequence_and_data():
 
     # mode registers, power-down, self-refresh
     run(device, [(225, "MRW", dict(mr_addr=10, mr_data=0x55)), (232, "MRR", dict(mr_addr=10)),
-                 (236, "MPC", dict(mr_data=0x4F)), (240, "PDE"), (244, "PDX")])
+                 (236, "MPC", dict(mr_data=0x4F))])
     assert device.read_data_due(244) == [0x55]
     assert device.read_data_due(245) == [0]
     assert device.mpc_opcodes == [(236, 0x4F)]
-    run(device, [(250, "SRE"), (258, "SRX")])
+    run(device, [(246, "PDE"), (250, "PDX"), (254, "SRE"), (262, "SRX")])
 
     # frequency change to point 1, then a read and a write at ratio 8
-    run(device, [(397, "MRW", dict(mr_addr=16, mr_data=1)), (410, "freq", 1, 1, True),
-                 (450, "freq", 1, 1, False)])
+    run(device, [(401, "MRW", dict(mr_addr=16, mr_data=1)), (414, "freq", 1, 1, True),
+                 (454, "freq", 1, 1, False)])
     assert device.t is SETS[1]
     point1 = SETS[1]
-    run(device, [(452, "ACT", dict(bank=2, row=3)), (461, "RD", dict(bank=2, col=4))])
-    first = 461 + point1.rl
-    wr = 461 + point1.t_rtw
+    run(device, [(456, "ACT", dict(bank=2, row=3)), (465, "RD", dict(bank=2, col=4))])
+    first = 465 + point1.rl
+    wr = 465 + point1.t_rtw
     for k in range(4):
         if first + k == wr:
             run(device, [(wr, "WR", dict(bank=2, col=4))])
@@ -186,6 +186,9 @@ WRONG = {
     "write data: missing": [(10, "ACT", {}), (19, "WR", {}), (25, "data", 0, 0),
                             (30, "advance")],
     "data bus": [(10, "ACT", {}), (19, "MRR", {}), (25, "WR", {})],
+    "data in flight: PDE": [(10, "MRR", {}), (15, "PDE", {})],
+    "data in flight: SRE": [(10, "MRR", {}), (15, "SRE", {})],
+    "data in flight: PDE while read or write": [(10, "ACT", {}), (19, "WR", {}), (20, "PDE", {})],
 }
 
 
@@ -485,3 +488,44 @@ def test_flip_stored_bits():
     assert device.peek(1, 2, 57)[20] == initial_piece(0, 1, 2, 57)[20] ^ 0x08
     with pytest.raises(ValueError):
         device.flip(1, 2, 3, [512])
+
+
+def test_read_delay_moves_data_and_keeps_it_in_flight():
+    """With a read delay the data comes that many cycles after RL, stays in flight until its
+    last cycle at the PHY, and the data bus is still checked at RL."""
+    delay = 3
+    device = ready_device(read_delay=delay)
+    run(device, [(10, "ACT", {}), (19, "RD", {}), (23, "RD", dict(col=1))])
+    first = 19 + TOP.rl + delay
+    assert device.read_data_due(first - 1) == []
+    assert read_piece(device, first, 2) == initial_piece(0, 0, 0, 0)
+    last = 23 + TOP.rl + delay + TOP.n - 1
+    assert device.data_in_flight(last)
+    assert read_piece(device, first + 4, 2) == initial_piece(0, 0, 0, 1)
+    assert not device.data_in_flight(last + 1)
+    assert device.errors == []
+    device = ready_device(read_delay=delay)
+    with pytest.raises(DeviceError, match="data bus"):
+        run(device, [(10, "ACT", {}), (19, "MRR", {}), (25, "WR", {})])
+
+
+@pytest.mark.parametrize("step", [("PDE",), ("SRE",), ("freq", 1, 1, True)])
+def test_read_delay_counts_for_idle_bus_rules(step):
+    """A PDE, SRE or frequency request in the last cycle of delayed read data fails, and
+    one cycle later passes."""
+    delay = 5
+    last = 10 + TOP.rl + delay + TOP.n - 1
+    device = ready_device(read_delay=delay)
+    run(device, [(10, "MRR", {})])
+    with pytest.raises(DeviceError, match="data in flight"):
+        run(device, [(last, *step)])
+    device = ready_device(read_delay=delay)
+    run(device, [(10, "MRR", {}), (last + 1, *step)])
+    assert device.errors == []
+
+
+def test_read_delay_must_be_whole_cycles():
+    with pytest.raises(ValueError):
+        DeviceModel(0, SETS, read_delay=-1)
+    with pytest.raises(ValueError):
+        DeviceModel(0, SETS, read_delay=1.5)

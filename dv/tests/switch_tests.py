@@ -1,16 +1,18 @@
+import random
+
 import cocotb
 import pyuvm
 
 from env.base_test import YdmTest
-from env.config import load_programs
+from env.config import Program, load_programs
 from env.monitor import read_int
-from env.sequences import Traffic, play, read_item, write_item
+from env.sequences import FULL_STROBE, Traffic, play, read_item, write_item
 from model.burst import Ax
 from model.device import REFAB
 from model.refresh_debt import urgent_threshold
 
-from ops_tests import (UPDATE_AT, debt_at_limit, first_commands, peak_debt, switch,
-                       switch_figures)
+from ops_tests import (UPDATE_AT, cas_before, debt_at, debt_at_limit, first_commands, peak_debt,
+                       snapshot_read, switch, switch_figures, wait_grants)
 
 
 async def chan_status(env):
@@ -385,3 +387,297 @@ class SwitchLongDrain(YdmTest):
         late = [(f["channel"], f["running_late"]) for f in waiting if f["running_late"]]
         assert not late, f"refreshes (issue, end) ending more than tRFC + 1 after the join " \
                          f"released in cycle {waiting[0]['release']}: {late}"
+
+
+@pyuvm.test()
+class SwitchReadsInFlight(YdmTest):
+    """Read-heavy random bursts on every port over 256 KB, and a switch to another point
+    every 400 cycles with the shortest switch program: OP_JOIN right after OP_DRAIN, then
+    OP_PREA, OP_LOAD and OP_FREQ with no waits. The PREA follows the drain's last RD after
+    tRTP, well before that RD's data is due, so the load step comes while the data of the
+    drain is still in flight. Every RD issued before the load must still be taken at the
+    ratio and read latency that it was issued with: the reference model checks the bytes of
+    every read and the device model every command. In at least half of the switches the
+    data of the drain's last RD must still be due after the PREA, or the case was not
+    reached."""
+
+    max_cycles = 40_000
+    switches = 12
+    interval = 400
+    read_share = 0.9
+    span = 256 * 1024
+    program = "switch_no_wait"
+    read_delay = 0
+    record_name = "test_switch_reads_in_flight"
+
+    def settings(self):
+        settings = super().settings()
+        settings.program = Program.build(switch=self.program)
+        settings.read_delay = self.read_delay
+        return settings
+
+    async def body(self):
+        env = self.env
+        blocks = list(range(0, self.span, 64))
+        self.running = True
+
+        def stream(rng):
+            traffic = Traffic(rng, blocks, ids=8, read_share=self.read_share)
+            while self.running:
+                yield traffic.item()
+        for port in range(self.cfg.num_ports):
+            env.agent(port).driver.limit = 16
+        traffic = cocotb.start_soon(play(env, {p: stream(random.Random(self.rng.random()))
+                                               for p in range(self.cfg.num_ports)}))
+
+        await env.clocks(self.interval)
+        done = []
+        current = self.cfg.init_point
+        for _ in range(self.switches):
+            start = env.cycle
+            point = self.rng.choice([p for p in range(4) if p != current])
+            requested, _ = await switch(env, point)
+            done.append({"from": current, "point": point, "requested": requested})
+            current = point
+            await env.clocks(max(self.interval - (env.cycle - start), 1))
+        self.running = False
+        await traffic
+
+        figures = []
+        for channel, phy in enumerate(env.phys):
+            points = [entry["point"] for entry in phy.freq_log]
+            assert points == [d["point"] for d in done], \
+                f"channel {channel} saw frequency changes to {points}, requested " \
+                f"{[d['point'] for d in done]}"
+            log = env.commands[channel]
+            for entry, switched in zip(phy.freq_log, done):
+                timing = self.cfg.timing[switched["from"]]
+                last_rd = cas_before(log, entry["request"], ("RD",))
+                if last_rd is None or last_rd < switched["requested"]:
+                    continue
+                prea = cas_before(log, entry["request"], ("PREA",))
+                data_end = last_rd + timing.rl + self.read_delay + timing.n - 1
+                figures.append({"channel": channel, "from": switched["from"],
+                                "to": switched["point"], "last_rd": last_rd, "prea": prea,
+                                "freq_request": entry["request"], "data_end": data_end,
+                                "due_after_prea": prea is not None and data_end > prea})
+        reached = sum(f["due_after_prea"] for f in figures)
+        env.record(self.record_name, build=self.build, read_delay=self.read_delay,
+                   switches=done, drains=figures, reached=reached)
+        self.logger.info(f"{reached} of {len(figures)} drains left read data due after "
+                         f"their PREA")
+        assert 2 * reached >= len(done) * self.cfg.num_channels, \
+            f"precondition: only {reached} of {len(done) * self.cfg.num_channels} switches " \
+            f"had read data of the drain due after the PREA: {figures}"
+
+
+@pyuvm.test()
+class PhyReadDelay(YdmTest):
+    """The PHY returns the data of every RD and MRR a fixed `read_delay` cycles after RL,
+    which the controller must accept, because it takes read data in issue order. A 64-byte
+    write and a read of it right after initialization, then random bursts from every port,
+    all checked against the reference model."""
+
+    max_cycles = 30_000
+    read_delay = 2
+    bursts = 40
+
+    def settings(self):
+        settings = super().settings()
+        settings.read_delay = self.read_delay
+        return settings
+
+    async def body(self):
+        env = self.env
+        block = self.blocks(1)[0]
+        ax = Ax(id=0, addr=block, len=1, size=5)
+        await env.agent(0).write(ax, [(self.rng.getrandbits(256), FULL_STROBE)] * 2)
+        await env.agent(0).read(ax)
+
+        traffic = Traffic(self.rng, self.blocks(64), ids=4, read_share=0.6)
+        await play(env, {p: traffic.items(self.bursts) for p in range(self.cfg.num_ports)})
+        reads = sum(device.stats["RD"] for device in env.devices)
+        assert reads > self.bursts, f"only {reads} RDs issued"
+
+
+@pyuvm.test()
+class PhyReadDelaySwitch(SwitchReadsInFlight):
+    """SwitchReadsInFlight with a PHY that returns read data 6 cycles after RL. The
+    frequency request of every switch must wait until the PHY has returned the data of
+    every RD, which the device model checks with the delay counted in."""
+
+    max_cycles = 30_000
+    switches = 8
+    read_delay = 6
+    record_name = "test_phy_read_delay_switch"
+
+
+@pyuvm.test()
+class PhyReadDelayPower(YdmTest):
+    """Power-down and then self-refresh after one idle cycle, with a PHY that returns read
+    data 6 cycles after RL. Single reads arrive 150 cycles apart, so the channel enters the
+    power state soon after the data of each RD. The device model fails a PDE or SRE issued
+    while read or write data is still due at the PHY, the delay counted in."""
+
+    max_cycles = 30_000
+    read_delay = 6
+    reads = 8
+    gap = 150
+
+    def settings(self):
+        settings = super().settings()
+        settings.read_delay = self.read_delay
+        settings.fields["POWER_CTRL"] = {"pd_enable": 1, "sr_enable": 0}
+        settings.fields["POWER_PD_IDLE"] = {"pd_idle": 1}
+        settings.fields["POWER_SR_IDLE"] = {"sr_idle": 1}
+        return settings
+
+    async def single_reads(self, blocks):
+        env = self.env
+        for index, block in enumerate(blocks):
+            await env.agent(0).read(Ax(id=index % 4, addr=block, len=1, size=5))
+            await env.clocks(self.gap)
+
+    def entries(self, name, since):
+        """(RD, entry) cycle pairs of every `name` after `since` that follows a RD."""
+        pairs = []
+        for log in self.env.commands:
+            for cycle, _, cmd in log:
+                if cmd.name == name and cycle > since:
+                    last = cas_before(log, cycle, ("RD",))
+                    if last is not None and last > since:
+                        pairs.append((last, cycle))
+        return pairs
+
+    async def body(self):
+        env = self.env
+        regmap = self.cfg.regmap
+        blocks = self.blocks(2 * self.reads)
+        for block in blocks:
+            await env.agent(1).write(Ax(id=0, addr=block, len=1, size=5),
+                                     [(self.rng.getrandbits(256), FULL_STROBE)] * 2)
+        start = env.cycle
+        await self.single_reads(blocks[:self.reads])
+        power_down = self.entries("PDE", start)
+
+        await env.apb.write("POWER_CTRL", regmap["POWER_CTRL"].pack(pd_enable=0, sr_enable=1))
+        start = env.cycle
+        await self.single_reads(blocks[self.reads:])
+        self_refresh = self.entries("SRE", start)
+        env.record("test_phy_read_delay_power", build=self.build, read_delay=self.read_delay,
+                   pde_after_rd=power_down, sre_after_rd=self_refresh)
+        assert len(power_down) >= self.reads // 2, \
+            f"precondition: only {len(power_down)} PDEs followed a read: {power_down}"
+        assert len(self_refresh) >= self.reads // 2, \
+            f"precondition: only {len(self_refresh)} SREs followed a read: {self_refresh}"
+
+
+@pyuvm.test()
+class SwitchPaydown(YdmTest):
+    """A switch with full queues and refresh debt left by a PHY hold, at the reset refresh
+    settings and the recommended scheduler settings. Random 64-byte accesses, 60% writes,
+    fill the queues while an update holds the command bus for 36 tREFIpb. The switch to
+    point 1 is requested once the repayment REFAB after the hold has issued, with about 21
+    credits of debt, and its time from the request to the first command at the new point
+    must be at most 150 cycles beyond the drain and the PHY lock of 300 cycles."""
+
+    max_cycles = 40_000
+    lock = 300
+    hold_intervals = 36
+    target = 1
+    per_bank = 1
+    write_share = 0.6
+    program = "switch_join_first"
+    record_name = "test_switch_paydown"
+    recommended = {"large": {"wr_high_wm": 46, "wr_low_wm": 30},
+                   "small": {"wr_high_wm": 22, "wr_low_wm": 14}}
+
+    def settings(self):
+        settings = super().settings()
+        settings.lock_cycles = self.lock
+        settings.program = Program.build(switch=self.program)
+        settings.fields["REF_CTRL"] = {"enable": 1, "per_bank": self.per_bank}
+        settings.fields["SCHED_AGE"] = {"age_cap": 2048}
+        settings.fields["SCHED_WM"] = {**self.recommended[settings.build], "min_batch": 8}
+        settings.fields["SCHED_PAGE"] = {"page_policy": 2, "fast_act_en": 1}
+        hold = self.hold_intervals * (settings.timing[0].t_refi // 16)
+        self.upd_schedule = {c: [(UPDATE_AT, "update", hold)]
+                             for c in range(settings.num_channels)}
+        return settings
+
+    def repaid(self):
+        """True once every channel has issued a REFAB after the end of its update."""
+        for phy, log in zip(self.env.phys, self.env.commands):
+            if not phy.grant_log:
+                return False
+            fall = phy.grant_log[0]["fall"]
+            if not any(c >= fall and cmd.name == "REFAB" for c, _, cmd in log[-64:]):
+                return False
+        return True
+
+    async def body(self):
+        env = self.env
+        blocks = self.blocks(512)
+        self.running = True
+
+        def stream(rng):
+            while self.running:
+                ax = Ax(id=rng.randrange(8), addr=rng.choice(blocks), len=1, size=5)
+                yield write_item(rng, ax) if rng.random() < self.write_share else read_item(ax)
+        for port in range(self.cfg.num_ports):
+            env.agent(port).driver.limit = 64
+        traffic = cocotb.start_soon(play(env, {p: stream(random.Random(self.rng.random()))
+                                               for p in range(self.cfg.num_ports)}))
+        await wait_grants(env, 1)
+        while not self.repaid():
+            await env.clocks(1)
+        requested, _ = await switch(env, self.target, snapshot=True)
+        before = [await snapshot_read(env, c) for c in range(self.cfg.num_channels)]
+        await first_commands(env)
+        self.running = False
+        await traffic
+
+        figures = switch_figures(env, requested)
+        threshold = self.cfg.field_value("REF_CTRL", "paydown_threshold")
+        for figure in figures:
+            channel = figure["channel"]
+            log = env.commands[channel]
+            figure.update(
+                debt_at_request=before[channel]["refresh_debt"],
+                wrq_peak=before[channel]["wrq_occ_peak"],
+                debt_at_drain_end=debt_at(env, channel, figure["drain_end"]),
+                refreshes_after_drain=[(c, cmd.name) for c, _, cmd in log
+                                       if figure["drain_end"] < c < figure["freq_request"]
+                                       and cmd.name in ("REFPB", "REFAB")])
+        worst = max(f["overhead"] for f in figures)
+        env.record(self.record_name, overhead_max=worst, target=150, build=self.build,
+                   program=self.program, per_bank=self.per_bank, paydown_threshold=threshold,
+                   channels=figures)
+        self.logger.info(f"switch overhead beyond drain and lock: {worst} cycles, target 150")
+        for figure in figures:
+            self.logger.info(f"channel {figure['channel']}: {figure}")
+        for figure in figures:
+            assert figure["wrq_peak"] == self.cfg.regmap.wrq_depth, \
+                f"precondition: write queue peak {figure['wrq_peak']}, not full"
+            assert figure["debt_at_request"] >= threshold + 12, \
+                f"precondition: refresh debt {figure['debt_at_request']} at the request, not " \
+                f"well above PAYDOWN_THRESHOLD {threshold}"
+        assert worst <= 150, f"switch overhead {worst} cycles beyond drain and lock, target 150"
+
+
+@pyuvm.test()
+class SwitchHoldPaydown(SwitchPaydown):
+    """SwitchPaydown with OP_HOLD in place of OP_DRAIN. The hold step issues no traffic
+    command and ends after its own cycle and wait, and the switch time counts no pay-down
+    for it."""
+
+    program = "switch_hold_join_first"
+    record_name = "test_switch_hold_paydown"
+
+
+@pyuvm.test()
+class SwitchPaydownAllBank(SwitchPaydown):
+    """SwitchPaydown in all-bank refresh."""
+
+    per_bank = 0
+    record_name = "test_switch_paydown_all_bank"
