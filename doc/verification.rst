@@ -25,13 +25,13 @@ The top-level testbench (``dv/tb/ydm_tb.sv``) wraps ``ydm_top`` for either build
      - Sequential byte memory with the AXI ordering rules of "Outcomes on one address", kept as the retired content of each byte and the write pieces whose arrival or order is still open
    * - Device model
      - ``dv/model/device.py``
-     - One per channel. Sparse data, every command checked against the active timing set, bank state and power state, refresh deadline and refresh count of every bank, set point
+     - One per channel. Sparse data, every command checked against the active timing set, bank state and power state, refresh deadline and refresh count of every bank, set point. Read data delayed by a fixed read delay is in flight until its last cycle at the PHY, so a frequency request, PDE or SRE in that time fails
    * - Refresh debt
      - ``dv/model/refresh_debt.py``
      - One per channel with refresh enabled. The debt counted from the command log, held to the postpone limit, the credits of PHY holds and one credit across a power-down
    * - PHY model
      - ``dv/model/phy.py``
-     - Read data at RL, write data capture at WL, frequency, initialization, update and retraining handshakes
+     - Read data at RL plus the device model's fixed read delay (0 unless a test sets one), write data capture at WL, frequency, initialization, update and retraining handshakes
    * - Consistency check
      - ``dv/model/consistency.py``
      - Applies every queued write in arrival order to a copy of the device memory and compares the result with the reference model
@@ -192,6 +192,16 @@ Top-level tests
      - As ``test_switch_full_queues`` with the switch requested later, once the update's excess has been repaid on most channels. This was the request time of the earlier test, in which a drained channel waited at the join with its refresh engine quiet
    * - ``test_switch_long_drain``
      - A switch on the large build in which channel 1 drains about 1,900 cycles after the others, because its write queue holds writes to one bank, each to its own row. The other channels wait at the join with the debt near the limit of 16. The test checks the debt while they wait, that no refresh is pulled in at the join, the refresh still running at the release, and the switch time
+   * - ``test_switch_reads_in_flight[build]``
+     - Ten switches with the shortest switch program (``OP_JOIN`` right after ``OP_DRAIN``, then ``OP_PREA``, ``OP_LOAD`` and ``OP_FREQ`` with no waits). Before each switch every port sends random bursts, 90% reads, over 256 KB and three open rows per channel, the queues are left to empty for 100 cycles, and row-hit reads to those rows are queued as the switch is requested. The drain then ends with a RD whose data is still due when the load step runs, and the reference model and the device model check that it is taken at the ratio and read latency of its RD. At least half of the drains must leave read data due after their PREA
+   * - ``test_phy_read_delay[build]``
+     - The PHY returns read data 2 cycles after RL. A 64-byte write and a read of it right after initialization, then 40 random bursts per port
+   * - ``test_phy_read_delay_switch``
+     - ``test_switch_reads_in_flight`` on the small build with six switches and read data 6 cycles after RL. No frequency request may be raised while read data is still due at the PHY
+   * - ``test_phy_read_delay_power``
+     - Single reads 150 cycles apart on the small build, with power-down and then self-refresh after one idle cycle and read data 16 cycles after RL. No PDE or SRE may be issued while read data is still due at the PHY, and at least four of each must follow a read
+   * - ``test_switch_paydown[build]``, ``test_switch_hold_paydown``, ``test_switch_paydown_all_bank``
+     - A switch to point 1 at the reset refresh settings and the recommended scheduler settings, with a PHY lock of 300 cycles. Random 64-byte accesses, 60% writes, fill the queues during a PHY update of 36 tREFIpb, and the switch is requested once the repayment REFAB after it has issued, with the debt at least 12 credits above ``PAYDOWN_THRESHOLD`` (4). The switch program places ``OP_JOIN`` right after ``OP_DRAIN``, or after ``OP_HOLD`` in ``test_switch_hold_paydown``, and ``test_switch_paydown_all_bank`` runs the large build in all-bank refresh. The switch time must be at most 150 cycles beyond the drain and the PHY lock
    * - ``test_dr19_update_retrain``, ``test_dr19_held_switch_update``, ``test_dr19_held_switch_short_window``
      - On the small build, an update that ends 8 credits above the limit followed at once by a retraining request and another update, and a held switch whose PHY lock alone takes the debt past the limit, with an update requested during the lock (``UPD_WINDOW`` 512 and 128). At every grant and frequency request the debt counted from the commands must be below the limit with no refresh running, the repayment must meet its stated cycle, and each grant must come within the stated window
    * - ``test_dr21_switch_after_self_refresh``, ``test_dr21_switch_after_self_refresh_release``, ``test_dr21_switch_after_self_refresh_paydown``

@@ -391,19 +391,23 @@ class SwitchLongDrain(YdmTest):
 
 @pyuvm.test()
 class SwitchReadsInFlight(YdmTest):
-    """Read-heavy random bursts on every port over 256 KB, and a switch to another point
-    every 400 cycles with the shortest switch program: OP_JOIN right after OP_DRAIN, then
-    OP_PREA, OP_LOAD and OP_FREQ with no waits. The PREA follows the drain's last RD after
-    tRTP, well before that RD's data is due, so the load step comes while the data of the
-    drain is still in flight. Every RD issued before the load must still be taken at the
-    ratio and read latency that it was issued with: the reference model checks the bytes of
-    every read and the device model every command. In at least half of the switches the
-    data of the drain's last RD must still be due after the PREA, or the case was not
-    reached."""
+    """Switches under read traffic with the shortest switch program: OP_JOIN right after
+    OP_DRAIN, then OP_PREA, OP_LOAD and OP_FREQ with no waits. Before each switch every
+    port sends random bursts, 90% reads, over 256 KB and a few open rows, the queues are
+    left to empty, and then row-hit reads to those rows are queued as the switch is
+    requested. The drain then ends with a RD, the PREA follows it after tRTP, before that
+    RD's data is due, and the load step comes while the data is still in flight. Every RD
+    issued before the load must still be taken at the ratio and read latency that it was
+    issued with: the reference model checks the bytes of every read and the device model
+    every command. In at least half of the switches the data of the drain's last RD must
+    still be due after the PREA, or the case was not reached."""
 
     max_cycles = 40_000
-    switches = 12
-    interval = 400
+    switches = 10
+    mixed_bursts = 12
+    hot_reads = 12
+    quiet = 100
+    lead = 12
     read_share = 0.9
     span = 256 * 1024
     program = "switch_no_wait"
@@ -418,30 +422,28 @@ class SwitchReadsInFlight(YdmTest):
 
     async def body(self):
         env = self.env
-        blocks = list(range(0, self.span, 64))
-        self.running = True
-
-        def stream(rng):
-            traffic = Traffic(rng, blocks, ids=8, read_share=self.read_share)
-            while self.running:
-                yield traffic.item()
-        for port in range(self.cfg.num_ports):
+        ports = range(self.cfg.num_ports)
+        hot = [block for channel in range(self.cfg.num_channels) for bank in (2, 7, 12)
+               for block in self.blocks(6, channel=channel, bank=bank, row=40 + bank)]
+        mixed = Traffic(self.rng, list(range(0, self.span, 64)) + hot, ids=8,
+                        read_share=self.read_share)
+        for port in ports:
             env.agent(port).driver.limit = 16
-        traffic = cocotb.start_soon(play(env, {p: stream(random.Random(self.rng.random()))
-                                               for p in range(self.cfg.num_ports)}))
 
-        await env.clocks(self.interval)
         done = []
         current = self.cfg.init_point
         for _ in range(self.switches):
-            start = env.cycle
+            await play(env, {p: mixed.items(self.mixed_bursts) for p in ports})
+            await env.clocks(self.quiet)
+            reads = {p: [read_item(Ax(id=index % 4, addr=self.rng.choice(hot), len=1, size=5))
+                         for index in range(self.hot_reads)] for p in ports}
+            queued = cocotb.start_soon(play(env, reads))
+            await env.clocks(self.lead)
             point = self.rng.choice([p for p in range(4) if p != current])
             requested, _ = await switch(env, point)
             done.append({"from": current, "point": point, "requested": requested})
             current = point
-            await env.clocks(max(self.interval - (env.cycle - start), 1))
-        self.running = False
-        await traffic
+            await queued
 
         figures = []
         for channel, phy in enumerate(env.phys):
@@ -452,8 +454,9 @@ class SwitchReadsInFlight(YdmTest):
             log = env.commands[channel]
             for entry, switched in zip(phy.freq_log, done):
                 timing = self.cfg.timing[switched["from"]]
+                last_cas = cas_before(log, entry["request"])
                 last_rd = cas_before(log, entry["request"], ("RD",))
-                if last_rd is None or last_rd < switched["requested"]:
+                if last_rd is None or last_rd < switched["requested"] or last_rd != last_cas:
                     continue
                 prea = cas_before(log, entry["request"], ("PREA",))
                 data_end = last_rd + timing.rl + self.read_delay + timing.n - 1
@@ -464,8 +467,8 @@ class SwitchReadsInFlight(YdmTest):
         reached = sum(f["due_after_prea"] for f in figures)
         env.record(self.record_name, build=self.build, read_delay=self.read_delay,
                    switches=done, drains=figures, reached=reached)
-        self.logger.info(f"{reached} of {len(figures)} drains left read data due after "
-                         f"their PREA")
+        self.logger.info(f"{reached} of {len(done) * self.cfg.num_channels} drains left read "
+                         f"data due after their PREA")
         assert 2 * reached >= len(done) * self.cfg.num_channels, \
             f"precondition: only {reached} of {len(done) * self.cfg.num_channels} switches " \
             f"had read data of the drain due after the PREA: {figures}"
@@ -506,8 +509,7 @@ class PhyReadDelaySwitch(SwitchReadsInFlight):
     frequency request of every switch must wait until the PHY has returned the data of
     every RD, which the device model checks with the delay counted in."""
 
-    max_cycles = 30_000
-    switches = 8
+    switches = 6
     read_delay = 6
     record_name = "test_phy_read_delay_switch"
 
@@ -515,12 +517,12 @@ class PhyReadDelaySwitch(SwitchReadsInFlight):
 @pyuvm.test()
 class PhyReadDelayPower(YdmTest):
     """Power-down and then self-refresh after one idle cycle, with a PHY that returns read
-    data 6 cycles after RL. Single reads arrive 150 cycles apart, so the channel enters the
+    data 16 cycles after RL. Single reads arrive 150 cycles apart, so the channel enters the
     power state soon after the data of each RD. The device model fails a PDE or SRE issued
     while read or write data is still due at the PHY, the delay counted in."""
 
     max_cycles = 30_000
-    read_delay = 6
+    read_delay = 16
     reads = 8
     gap = 150
 

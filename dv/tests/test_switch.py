@@ -42,4 +42,4 @@ def test_switch_hold_paydown():
 
 
 def test_switch_paydown_all_bank():
-    run_top("SwitchPaydownAllBank", "small", "switch_tests")
+    run_top("SwitchPaydownAllBank", "large", "switch_tests")
