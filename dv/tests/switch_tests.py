@@ -399,8 +399,9 @@ class SwitchReadsInFlight(YdmTest):
     RD's data is due, and the load step comes while the data is still in flight. Every RD
     issued before the load must still be taken at the ratio and read latency that it was
     issued with: the reference model checks the bytes of every read and the device model
-    every command. In at least half of the switches the data of the drain's last RD must
-    still be due after the PREA, or the case was not reached."""
+    every command. Channels that drain early wait at the join, so the case is reached by
+    the last channel to drain. In at least half of the switches the data of some channel's
+    last RD must still be due after its PREA, or the case was not reached."""
 
     max_cycles = 40_000
     switches = 10
@@ -452,7 +453,7 @@ class SwitchReadsInFlight(YdmTest):
                 f"channel {channel} saw frequency changes to {points}, requested " \
                 f"{[d['point'] for d in done]}"
             log = env.commands[channel]
-            for entry, switched in zip(phy.freq_log, done):
+            for index, (entry, switched) in enumerate(zip(phy.freq_log, done)):
                 timing = self.cfg.timing[switched["from"]]
                 last_cas = cas_before(log, entry["request"])
                 last_rd = cas_before(log, entry["request"], ("RD",))
@@ -460,18 +461,18 @@ class SwitchReadsInFlight(YdmTest):
                     continue
                 prea = cas_before(log, entry["request"], ("PREA",))
                 data_end = last_rd + timing.rl + self.read_delay + timing.n - 1
-                figures.append({"channel": channel, "from": switched["from"],
+                figures.append({"switch": index, "channel": channel, "from": switched["from"],
                                 "to": switched["point"], "last_rd": last_rd, "prea": prea,
                                 "freq_request": entry["request"], "data_end": data_end,
                                 "due_after_prea": prea is not None and data_end > prea})
-        reached = sum(f["due_after_prea"] for f in figures)
+        reached = len({f["switch"] for f in figures if f["due_after_prea"]})
         env.record(self.record_name, build=self.build, read_delay=self.read_delay,
                    switches=done, drains=figures, reached=reached)
-        self.logger.info(f"{reached} of {len(done) * self.cfg.num_channels} drains left read "
-                         f"data due after their PREA")
-        assert 2 * reached >= len(done) * self.cfg.num_channels, \
-            f"precondition: only {reached} of {len(done) * self.cfg.num_channels} switches " \
-            f"had read data of the drain due after the PREA: {figures}"
+        self.logger.info(f"{reached} of {len(done)} switches left read data of a drain due "
+                         f"after its PREA")
+        assert 2 * reached >= len(done), \
+            f"precondition: only {reached} of {len(done)} switches had read data of a drain " \
+            f"due after its PREA: {figures}"
 
 
 @pyuvm.test()
