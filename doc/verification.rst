@@ -193,7 +193,7 @@ Top-level tests
    * - ``test_switch_long_drain``
      - A switch on the large build in which channel 1 drains about 1,900 cycles after the others, because its write queue holds writes to one bank, each to its own row. The other channels wait at the join with the debt near the limit of 16. The test checks the debt while they wait, that no refresh is pulled in at the join, the refresh still running at the release, and the switch time
    * - ``test_switch_reads_in_flight[build]``
-     - Ten switches with the shortest switch program (``OP_JOIN`` right after ``OP_DRAIN``, then ``OP_PREA``, ``OP_LOAD`` and ``OP_FREQ`` with no waits). Before each switch every port sends random bursts, 90% reads, over 256 KB and three open rows per channel, the queues are left to empty for 100 cycles, and row-hit reads to those rows are queued as the switch is requested. The drain then ends with a RD whose data is still due when the load step runs, and the reference model and the device model check that it is taken at the ratio and read latency of its RD. At least half of the drains must leave read data due after their PREA
+     - Ten switches with the shortest switch program (``OP_JOIN`` right after ``OP_DRAIN``, then ``OP_PREA``, ``OP_LOAD`` and ``OP_FREQ`` with no waits). Before each switch every port sends random bursts, 90% reads, over 256 KB and three open rows per channel, the queues are left to empty for 100 cycles, and row-hit reads to those rows are queued as the switch is requested. The drain then ends with a RD whose data is still due when the load step runs, and the reference model and the device model check that it is taken at the ratio and read latency of its RD. In at least half of the switches the last channel to drain must leave read data due after its PREA
    * - ``test_phy_read_delay[build]``
      - The PHY returns read data 2 cycles after RL. A 64-byte write and a read of it right after initialization, then 40 random bursts per port
    * - ``test_phy_read_delay_switch``
