@@ -149,3 +149,106 @@ async def fill_pending_refuses(dut):
     await ReadOnly()
     assert len(drv.writes_to(A0)) == 2, "a whole write merged into a fill-pending write"
     assert write in drv.writes_to(A0)
+
+
+async def filled_write(drv):
+    """Queue a partial write to A0 whose fill is forwarded from a whole write ahead of it, and
+    let that whole write issue both its WRs. Returns the partial write's slot, alone in the
+    queues with its merge not yet done."""
+    dut = drv.dut
+    drv.insert(True, A0)
+    await drv.cycle()
+    await settle(drv)
+    first = drv.write_index(A0)
+
+    drv.insert_partial(A0, partial_mask())
+    await drv.cycle()
+    await ReadOnly()
+    assert int(dut.fwd_req_valid_o.value) == 1, "the fill was not forwarded"
+    write = int(dut.wb_slot_o.value)
+    await FallingEdge(dut.clk_i)
+    drv.finish_forward(first)
+    await drv.cycle()
+    await settle(drv)
+
+    for _ in range(2):
+        drv.pick_write(first)
+        await drv.cycle()
+        await settle(drv)
+    await ReadOnly()
+    assert drv.writes_to(A0) == [write], f"writes to the piece {drv.writes_to(A0)}"
+    assert drv.read_indices() == [], "a forwarded fill made a read entry"
+    assert not bit(dut.wr_ready_o.value, write), "a write waiting for its fill is ready"
+    await FallingEdge(dut.clk_i)
+    return write
+
+
+async def check_chained(drv, write):
+    """The whole write to A0 made its own entry behind the partial write."""
+    dut = drv.dut
+    await settle(drv)
+    await ReadOnly()
+    writes = drv.writes_to(A0)
+    assert len(writes) == 2 and write in writes, \
+        f"writes to the piece {writes}, the whole write merged into the partial write {write}"
+    newer = [index for index in writes if index != write][0]
+    assert bit(dut.wr_ready_o.value, write), "the partial write is not ready after its merge"
+    assert not bit(dut.wr_ready_o.value, newer), "the whole write does not wait for the first"
+    await FallingEdge(dut.clk_i)
+
+
+@cocotb.test()
+async def whole_write_as_fill_ends(dut):
+    """A whole write to the piece of a partial write reaches insertion stage 1 in the cycle in
+    which the partial write's merge is done. It makes a new entry behind the partial write."""
+    drv = FillDriver(dut)
+    await drv.start()
+    write = await filled_write(drv)
+
+    drv.merge_done(write)
+    drv.insert(True, A0)
+    await drv.cycle()
+    await ReadOnly()
+    assert int(dut.wb_merge_o.value) == 0, "the whole write merged into the partial write"
+    await FallingEdge(dut.clk_i)
+    await check_chained(drv, write)
+
+
+@cocotb.test()
+async def whole_write_after_fill(dut):
+    """A whole write to the piece of a partial write whose merge is done, and whose data WR has
+    not issued, still makes a new entry behind it."""
+    drv = FillDriver(dut)
+    await drv.start()
+    write = await filled_write(drv)
+
+    drv.merge_done(write)
+    await drv.cycle()
+    await settle(drv)
+    drv.insert(True, A0)
+    await drv.cycle()
+    await check_chained(drv, write)
+
+
+@cocotb.test()
+async def read_as_fill_ends(dut):
+    """A read of bytes that a partial write writes reaches insertion stage 1 in the cycle in
+    which that write's merge is done. It is forwarded from the write or held on it, once."""
+    drv = FillDriver(dut)
+    await drv.start()
+    write = await filled_write(drv)
+
+    drv.merge_done(write)
+    drv.insert_read(A0, 0xFF)
+    await drv.cycle()
+    await ReadOnly()
+    forwarded = int(dut.fwd_req_valid_o.value) == 1
+    if forwarded:
+        assert int(dut.fwd_req_slot_o.value) == write
+    await FallingEdge(dut.clk_i)
+    await settle(drv)
+    await ReadOnly()
+    reads = drv.read_indices()
+    assert len(reads) == (0 if forwarded else 1), \
+        f"forwarded {forwarded} with {len(reads)} queued reads"
+    assert drv.writes_to(A0) == [write]
