@@ -101,6 +101,7 @@ module ydm_txq
   logic [SEQ_W-1:0] new_rd_seq;
   logic new_fill;
   logic [WRQ_DEPTH-1:0] wr_fill;
+  logic [WRQ_DEPTH-1:0] wr_partial;
   logic rd_alloc_hold;
   logic [WRQ_DEPTH-1:0] wr_match;
   logic [WRQ_DEPTH-1:0] wr_cover;
@@ -179,8 +180,10 @@ module ydm_txq
       .wr_latest_i    (wr_latest),
       .wr_pinned_i    (wr_pinned),
       .wr_pin_full_i  (wr_pin_full),
-      .wr_refuse_i    (wr_refuse | wr_fill),
+      .wr_refuse_i    (wr_refuse),
       .wr_left_i      (wr_left),
+      .wr_fill_i      (wr_fill),
+      .wr_partial_i   (wr_partial),
       .wr_free_i      (wr_free),
       .wr_count_i     (wr_count_o),
       .wr_alloc_o     (wr_alloc),
@@ -336,6 +339,7 @@ module ydm_txq
       .age_urgent_o    (wr_age_urgent),
       .check_o         (wr_check_o),
       .fill_o          (wr_fill),
+      .partial_o       (wr_partial),
       .gather_o        (wr_gather_o),
       .left_o          (wr_left)
   );

@@ -51,6 +51,8 @@ module ydm_txq_ins
     input logic [WRQ_DEPTH-1:0] wr_pin_full_i,
     input logic [WRQ_DEPTH-1:0] wr_refuse_i,
     input logic [WRQ_DEPTH-1:0] wr_left_i,
+    input logic [WRQ_DEPTH-1:0] wr_fill_i,
+    input logic [WRQ_DEPTH-1:0] wr_partial_i,
     input logic [WRQ_DEPTH-1:0] wr_free_i,
     input logic [WRQ_W:0] wr_count_i,
     output logic wr_alloc_o,
@@ -146,6 +148,18 @@ module ydm_txq_ins
   assign ahead_cover = (ins_need_i & ~s2_q.mask) == '0;
   assign ahead_group = ecc_en_i && s2_valid_q && (ecc_group_of(s2_q.addr) == ecc_group_of(ins_i.addr));
 
+  // Writes that a piece can pin or merge into, for the stage 1 block and the stage 2 check
+  // alike. Each term that closes a write stays set until the write leaves, so a write open in
+  // stage 2 was open in stage 1. A fill ends while its write is queued, so fill-pending is
+  // no part of this and only turns a forward away in stage 2.
+  logic [WRQ_DEPTH-1:0] pin_open;
+  logic [WRQ_DEPTH-1:0] merge_open;
+  logic [WRQ_DEPTH-1:0] s1_open;
+
+  assign pin_open = ~wr_refuse_i & ~wr_left_i;
+  assign merge_open = pin_open & ~wr_check_i & ~wr_partial_i;
+  assign s1_open = (s1_rd || s1_fill) ? pin_open : merge_open;
+
   ydm_txq_rowhit #(
       .DEPTH(1)
   ) u_s1_rowhit (
@@ -223,11 +237,13 @@ module ydm_txq_ins
 
   logic s2_fill;
   logic s2_reader;
+  logic [WRQ_DEPTH-1:0] s2_open;
 
   assign s2_rd = s2_valid_q && !s2_q.is_write;
   assign s2_fill = s2_valid_q && s2_fill_q;
   assign s2_reader = s2_rd || s2_fill;
   assign s2_wr = s2_valid_q && s2_q.is_write;
+  assign s2_open = s2_reader ? pin_open : merge_open;
 
   for (genvar read = 0; read < RDQ_DEPTH; read++) begin : g_rd_decode
     assign rd_ahead[read] = s2_ahead_same_q && prev_rd_alloc_q && (prev_rd_idx_q == RDQ_W'(read));
@@ -263,10 +279,10 @@ module ydm_txq_ins
   // into, so a target outside that block takes neither and the piece is queued instead.
   logic [WRQ_DEPTH-1:0] block_ahead_q;
 
-  assign refused = |(latest & (wr_refuse_i | wr_left_i | ~block_ahead_q));
+  assign refused = |(latest & ~(s2_open & block_ahead_q));
   assign merge_ok = s2_wr && has_latest && full_mask && !(|(latest & wr_pinned_i)) && !(|rd_match)
-      && !refused && !(|(latest & wr_check_i));
-  assign fwd_ok = s2_reader && has_latest && covered && !(|(latest & wr_pin_full_i))
+      && !refused;
+  assign fwd_ok = s2_reader && has_latest && covered && !(|(latest & (wr_pin_full_i | wr_fill_i)))
       && fwd_req_ready_i
       && !refused;
 
@@ -332,7 +348,7 @@ module ydm_txq_ins
 
   // Block for the next cycle, from the piece in stage 1. Its latest write then is the slot
   // that stage 2 writes now if that piece is a write to the same address, and otherwise the
-  // latest write that matches now. A write refused now is still refused then.
+  // latest write that matches now.
   logic [WRQ_DEPTH-1:0] ahead_slot;
   logic [WRQ_DEPTH-1:0] block_target;
   logic block_cover;
@@ -343,8 +359,7 @@ module ydm_txq_ins
     assign ahead_slot[write] = wb_slot_o == WRQ_W'(write);
   end
 
-  assign block_target = (ahead_same && s2_wr) ? ahead_slot
-      : (wr_match_i & wr_latest_i & ~wr_refuse_i & ~wr_left_i);
+  assign block_target = (ahead_same && s2_wr) ? ahead_slot : (wr_match_i & wr_latest_i & s1_open);
   assign block_cover = (ahead_same && s2_wr) ? ahead_cover : |(block_target & wr_cover_i);
   assign block_take = (s1_wr && (&ins_i.mask)) || ((s1_rd || s1_fill) && block_cover);
   assign block_ahead_d = block_take ? block_target : '0;
@@ -437,8 +452,7 @@ module ydm_txq_ins
   // checks
   logic target_open;
 
-  assign target_open = s2_valid_q && has_latest && (|(latest & ~wr_refuse_i & ~wr_left_i))
-      && (s2_wr ? full_mask : covered);
+  assign target_open = s2_valid_q && (|(latest & s2_open)) && (s2_reader ? covered : full_mask);
 
   logic wr_picked_q;
   logic [WRQ_W-1:0] wr_picked_idx_q;

@@ -71,6 +71,7 @@ module ydm_txq_wr
     output logic [DEPTH-1:0] age_urgent_o,
     output logic [DEPTH-1:0] check_o,
     output logic [DEPTH-1:0] fill_o,
+    output logic [DEPTH-1:0] partial_o,
     output logic [DEPTH-1:0] gather_o,
     output logic [DEPTH-1:0] left_o
 );
@@ -94,6 +95,7 @@ module ydm_txq_wr
   // inline ecc state, all zero with ecc off
   logic [DEPTH-1:0] wr_sent_q;
   logic [DEPTH-1:0] wr_fill_q;
+  logic [DEPTH-1:0] wr_partial_q;
   logic [DEPTH-1:0][DEPTH-1:0] wr_group_q;
   logic [DEPTH-1:0] wr_wait_q;
   logic [DEPTH-1:0] wr_left_q;
@@ -243,16 +245,19 @@ module ydm_txq_wr
       end
     end
 
-    // check-pending, left-out and fill-pending bits
+    // check-pending, left-out and fill-pending bits, and the partial mark, which outlasts the
+    // fill because a write that writes a word in part never takes a merge
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         wr_sent_q[entry] <= 1'b0;
         wr_left_q[entry] <= 1'b0;
         wr_fill_q[entry] <= 1'b0;
+        wr_partial_q[entry] <= 1'b0;
       end else if (alloc_onehot[entry]) begin
         wr_sent_q[entry] <= 1'b0;
         wr_left_q[entry] <= 1'b0;
         wr_fill_q[entry] <= alloc_fill_i;
+        wr_partial_q[entry] <= alloc_fill_i;
       end else begin
         if (gather[entry]) begin
           wr_sent_q[entry] <= 1'b0;
@@ -391,6 +396,7 @@ module ydm_txq_wr
   assign age_urgent_o = wr_valid_q & wr_age_urgent_q;
   assign check_o = wr_valid_q & wr_sent_q;
   assign fill_o = wr_valid_q & wr_fill_q;
+  assign partial_o = wr_valid_q & wr_partial_q;
   assign gather_o = wr_picked_q;
   assign left_o = wr_left_q;
 
@@ -448,6 +454,8 @@ module ydm_txq_wr
   `YDM_ASSERT(merge_full_a, !merge_i || (&alloc_mask_i))
   `YDM_ASSERT(merge_target_a,
               (merge_onehot & ~(wr_valid_q & wr_latest_q & ~pinned_o & ~pick_onehot & ~wr_sent_q)) == '0)
+  `YDM_ASSERT(merge_not_partial_a, (merge_onehot & wr_partial_q) == '0)
+  `YDM_ASSERT(fill_partial_a, (wr_fill_q & ~wr_partial_q) == '0)
   `YDM_ASSERT(pin_target_a, (pin_onehot & ~(wr_valid_q & ~pin_full_o & ~pick_onehot)) == '0)
   `YDM_ASSERT(unpin_target_a, (unpin_onehot & ~pinned_o) == '0)
   `YDM_ASSERT(pinned_valid_a, ecc_en_i || ((pinned_o & ~wr_valid_q) == '0))
