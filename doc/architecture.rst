@@ -130,9 +130,9 @@ Each channel numbers the pieces that it inserts from one counter shared by the r
 
 A write is eligible when its WAR vector is empty, its WAW predecessor has issued and it is not pinned. The RD of a read clears its bit in every WAR vector. Every dependency points at an older entry, so the oldest entry can always go. The scheduler changes the queues while a piece is between the two stages. Stage 2 sees the picks of earlier cycles in the queue state, so a write picked in the previous cycle is gone and a read picked then is in no WAR vector. Stage 2 decides from registered state only and does not see the picks of its own cycle, to keep the pick off the path into the queue entries. A pin or merge blocks that cycle's pick of its write, so the write stays queued. Otherwise a new entry can name a read or write that is picked in the same cycle, as a WAR bit, a WAW predecessor or a hold. The queues clear such a bit one cycle later from their registered pick, and the new entry is not eligible until then. A slot freed by a pick is not handed out in the next cycle, so the bit never names a newer entry.
 
-The block of a pin or merge target (``wr_cas_block``) is decided in stage 1 and registered, so the write CAS pick and the write queue's entry updates start from flops. Stage 1 blocks one write for the next cycle, the write that its piece could pin or merge into in stage 2. That is the latest write to the piece's address when the piece is a write with a full mask, or a read whose bytes that write covers. When the piece in stage 2 is a write to the same address, the latest write is the slot that stage 2 writes in that cycle (its new entry or merge target). Otherwise it is the latest write that matches in the queue, and a refused write (see below) is not blocked. Stage 2 pins or merges only into a write that stage 1 blocked, and otherwise queues the piece as a held read or a chained write. A write picked in the cycle of stage 1 is gone when stage 2 decides.
+The block of a pin or merge target (``wr_cas_block``) is decided in stage 1 and registered, so the write CAS pick and the write queue's entry updates start from flops. Stage 1 blocks one write for the next cycle, the write that its piece could pin or merge into in stage 2. That is the latest write to the piece's address when the piece is a write with a full mask, or a read whose bytes that write covers. When the piece in stage 2 is a write to the same address, the latest write is the slot that stage 2 writes in that cycle (its new entry or merge target). Otherwise it is the latest write that matches in the queue, if that write is open to the piece. Stage 2 pins or merges only into a write that stage 1 blocked, and otherwise queues the piece as a held read or a chained write. A write picked in the cycle of stage 1 is gone when stage 2 decides.
 
-The block is exact for safety and may be wider than needed. Only a write inserted to the same address takes the latest mark, so the latest write in the cycle of stage 2 is the one that stage 1 found, or the slot that stage 2 wrote in the stage 1 cycle. A refused write stays refused until it issues, because aging and a held read both last that long. Therefore every write that stage 2 can pin or merge into was blocked, and the check in stage 2 never turns a pin or merge away (``block_ahead_a`` and ``target_blocked_a``, proved by ``make formal``). The block is kept when stage 2 then neither pins nor merges, because the forward engine had no room, the write was pinned to its limit, or a read to the address was queued. Such a write waits one cycle. A pinned write is also blocked in the cycle after the pin, because the scheduler's registered ready vectors still show it ready.
+The block is exact for safety and may be wider than needed. Only a write inserted to the same address takes the latest mark, so the latest write in the cycle of stage 2 is the one that stage 1 found, or the slot that stage 2 wrote in the stage 1 cycle. Both stages use one rule for which writes are open. A write is closed to pins when it is refused (see below) or was left out of a check WR, and closed to merges also when its data WR has issued or it writes a word in part. Each of these lasts until the write leaves the queue, because aging and a held read last until it issues. Fill-pending is not part of the rule, because a fill can end between the two stages, and stage 2 turns a forward away while its write is fill-pending. Therefore every write that stage 2 can pin or merge into was blocked, and the check in stage 2 never turns a pin or merge away (``block_ahead_a`` and ``target_blocked_a``, proved by ``make formal`` with ECC off and checked to the harness depth with ECC on). The block is kept when stage 2 then neither pins nor merges, because the forward engine had no room, the write was pinned to its limit, or a read to the address was queued. Such a write waits one cycle. A pinned write is also blocked in the cycle after the pin, because the scheduler's registered ready vectors still show it ready.
 
 An entry older than the programmed age cap is urgent. The age is kept as a deadline against a channel time that stops while a sequence owns the command bus or a PHY update is acknowledged, so a long hold does not make every queued entry urgent at once. A held read makes its write rank first in write mode, and makes it urgent only once the read is urgent by age, so a read after a partial write does not force a pair of turnarounds. Urgency passes from a write to the reads of its WAR vector and to its WAW predecessor, so an urgent entry never waits behind one that is not. A write that was urgent or held on in the previous cycle takes no new pin or merge (a register in ``ydm_txq_urg``), so that reads forwarded from it or full writes merged into it cannot keep it from issuing. Stage 1 does not block such a write, and reads that poll its address enter held and full writes to it chain behind it.
 
@@ -362,7 +362,7 @@ A write piece that writes some but not all bytes of a word needs the old bytes o
 
 The reserve is the top ``FILL_LINES`` lines of the return buffer (one line when ``FILL_LINES`` is 0). Port reads are offered lines below it, and the reserve has its own offer register, picked again in every cycle from its free lines. The reserve is registered from the static settings, so it changes only in the configuration state, when every line is free.
 
-Insertion stage 2 makes the fill and the write in one cycle. The fill takes the first of two sequence numbers and the write the second. A fill that is not forwarded becomes a read entry with its fill flag set, and its owner carries the reserve line and, in the tag field, the write's slot, because a fill returns nothing to a port. The write is marked fill-pending, which keeps it unready and refused, so it serves no forward and takes no merge. A fill's data RD carries the fill flag in its ``ecc_slot_t`` and its needed words are the partly written words, so the decode stage counts, logs and reports exactly those words.
+Insertion stage 2 makes the fill and the write in one cycle. The fill takes the first of two sequence numbers and the write the second. A fill that is not forwarded becomes a read entry with its fill flag set, and its owner carries the reserve line and, in the tag field, the write's slot, because a fill returns nothing to a port. The write is marked fill-pending, which keeps it unready and serves no forward. It is also marked partial for as long as it is queued, so it takes no merge before or after its fill, and a full write to its piece chains behind it. A fill's data RD carries the fill flag in its ``ecc_slot_t`` and its needed words are the partly written words, so the decode stage counts, logs and reports exactly those words.
 
 The return buffer sends a fill of a reserve line to the merge step instead of the ports, with the words that are poisoned: the uncorrectable needed words of a data RD, or, for a forward, the poison bits of the source slot that the fill needs. A data RD carries its fill flag in its entry of the in-order FIFO, and the decode stage carries the flag beside the owner, so a read fill goes to the merge step by that bit and never by a lookup of its line. A forward fill looks its line up in the reserve, from the forward engine's registers. An assertion checks that the bit of every read fill matches the reserve. ``ydm_ecc_merge`` queues completed fills in order in a 16-entry FIFO, which cannot overflow because each fill holds its own reserve line. A merge moves through three stages, and a new merge can enter the first stage in every cycle.
 

@@ -812,7 +812,7 @@ Partial words
 
 A write piece writes a word in part when it writes some but not all of the word's eight bytes. Such a piece needs the old bytes of those words, and it is granted at its channel's arbiter only while a line of the channel's fill reserve and an entry of each queue are free. The reserve is ``ECC_FILL.FILL_LINES`` lines of the channel's return buffer, which no port's reads can take, so the reads of a channel hold at most ``64 - FILL_LINES`` lines. A ``FILL_LINES`` of 0 acts as 1. A write piece that writes every word whole or not at all needs no reserve line.
 
-A piece that writes a word in part is never merged into a queued write, and a queued write whose data WR has issued takes no merge. A full write to such a piece makes a new entry behind the queued write and issues its own data WR and check WR.
+A piece that writes a word in part is never merged into a queued write. A queued write that writes a word in part takes no merge, before or after its fill has completed, and neither does a queued write whose data WR has issued. A full write to the piece of such a queued write makes a new entry behind it and issues its own data WR and check WR.
 
 A piece that writes a word in part makes two queue entries, a fill read of its piece and the write, in that arrival order. The fill follows the rules of a read (it is served by the device or forwarded from a queued write), so it sees exactly the writes that arrived before its write, and it returns nothing to a port. A fill served by the device issues a data RD of the piece, with a check RD before it where needed (Reads). Once the fill's data has been decoded, the bytes that the write leaves unwritten in its partly written words are taken from the fill, corrected where needed, and the write's data WR writes those words whole. The write's data WR is never issued before its fill has completed, and the reserve line is free again once the fill has been merged.
 

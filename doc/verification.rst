@@ -876,6 +876,8 @@ The environment is that of the proof above (reset, insertion against the registe
      - ``write_after_check_a`` (no data WR while an older read, or an older write still queued, has the same address), ``pending_once_a`` (at most one check-pending write per address)
    * - A fill-pending write never issues, takes no merge and serves no forward, and a fill read orders like a read
      - ``fill_no_issue_a``, ``fill_no_merge_a``, ``fill_no_forward_a``, ``fill_pending_a`` (the queue's fill-pending bits equal the shadow), and the read assertions above, which cover fill reads as read entries that arrive just ahead of their write
+   * - A write that writes a word in part takes no merge, also after its fill, and stage 1 blocks every write that stage 2 may pin or merge into
+     - ``partial_no_merge_a`` (against the shadow's partial writes), ``block_ahead_a`` (the insertion check of the same name, over fills, reads and full writes)
 
 Every task is a bounded check from reset. ``reach`` shows that the cases reach within the depth: a check WR that carries two writes (``gather_two_c``), a check-pending write of the group kept out by a read in stage 2 (``gather_kept_c``) or by a pin (``gather_pinned_c``), a forward from a check-pending write (``forward_pending_c``), a full write that becomes a new entry because its latest write is check-pending (``merge_refused_c``), a read held on a check-pending write (``held_pending_c``), a fill served by the device (``fill_device_c``) or forwarded (``fill_forward_c``), and an ended fill (``fill_done_c``). Each test bug is a one-line change in a copy of the RTL, and its task must fail on the named assertion.
 
@@ -940,7 +942,7 @@ Every task is a bounded check from reset. ``reach`` shows that the cases reach w
 
 ``formal/run.sh eccq`` runs ``hazard`` on one core and the other tasks one after another on a second, in 78 to 123 s of wall time on a loaded machine, and ``make formal`` runs the set after the tasks above. The time per step of the bounded check about triples with every step past 10, so the depth is held at 12. Induction does not close: k-induction of depth 4 fails on ``forward_latest_a`` and ``write_after_check_a`` from states that reset does not reach, and a run of ``hazard`` in prove mode with ``abc pdr``, before fills were added, had not finished after 15 minutes and was stopped. No property of this harness is proved beyond the depth.
 
-The same rules run as concurrent assertions in every Verilator test with assertions on. ``rd_after_write_a``, ``wr_in_order_a`` and ``wr_kept_a`` (``ydm_txq``) count a check-pending write as queued, and ``merge_target_a``, ``gather_left_alone_a`` and ``gather_check_pending_a`` (``ydm_txq_wr``) hold the merge and gather rules. ``fill_not_issued_a``, ``fill_not_forwarded_a`` and ``fill_not_merged_a`` in the queue unit testbench (``dv/unit/txq/tb_txq.sv``) hold the fill rules.
+The same rules run as concurrent assertions in every Verilator test with assertions on. ``rd_after_write_a``, ``wr_in_order_a`` and ``wr_kept_a`` (``ydm_txq``) count a check-pending write as queued, and ``merge_target_a``, ``merge_not_partial_a``, ``gather_left_alone_a`` and ``gather_check_pending_a`` (``ydm_txq_wr``) hold the merge and gather rules. ``fill_not_issued_a``, ``fill_not_forwarded_a`` and ``fill_not_merged_a`` in the queue unit testbench (``dv/unit/txq/tb_txq.sv``) hold the fill rules.
 
 Not checked here:
 

@@ -88,7 +88,8 @@ run_eccq() {
   make_bug ydm_txq_wr.sv ydm_txq_wr_keep_bug.sv 's/ & wr_sent_q & ~keep_i))$/ \& wr_sent_q))/' \
     || return
   make_bug ydm_txq_ins.sv ydm_txq_ins_merge_bug.sv \
-    's/      \&\& !refused \&\& !(|(latest \& wr_check_i));/      \&\& !refused;/' || return
+    's/assign merge_open = pin_open \& ~wr_check_i \& ~wr_partial_i;/assign merge_open = pin_open \& ~wr_partial_i;/' \
+    || return
   make_bug ydm_txq_rd.sv ydm_txq_rd_hold_bug.sv \
     "s/(ecc_en_i ? wr_gone_i\[rd_hold_idx_q\[entry\]\]/(1'b0 ? wr_gone_i[rd_hold_idx_q[entry]]/" \
     || return
@@ -97,13 +98,12 @@ run_eccq() {
     || return
 
   make_bug ydm_txq.sv ydm_txq_fill_refuse_bug.sv \
-    's/      .wr_refuse_i    (wr_refuse | wr_fill),/      .wr_refuse_i    (wr_refuse),/' || return
+    "s/      .wr_fill_i      (wr_fill),/      .wr_fill_i      ('0),/" || return
   make_bug ydm_txq_wr.sv ydm_txq_wr_fill_issue_bug.sv \
     's/assign ready_o\[entry\] = base_ready\[entry\] \&\& !wr_fill_q\[entry\]/assign ready_o[entry] = base_ready[entry]/' \
     || return
   make_bug ydm_txq_ins.sv ydm_txq_ins_left_bug.sv \
-    's/ | wr_left_i | ~block_ahead_q));/ | ~block_ahead_q));/; s/ \& ~wr_refuse_i \& ~wr_left_i);/ \& ~wr_refuse_i);/' \
-    || return
+    's/assign pin_open = ~wr_refuse_i \& ~wr_left_i;/assign pin_open = ~wr_refuse_i;/' || return
 
   # the bounded check in a second lane, so the run stays on two cores
   local task

@@ -321,6 +321,7 @@ module ydm_txq_ecc_fv
   logic [DEPTH-1:0] wr_live_q;
   logic [DEPTH-1:0] wr_sent_q;
   logic [DEPTH-1:0] wr_fill_q;
+  logic [DEPTH-1:0] wr_partial_q;
   logic [DEPTH-1:0] rd_fill_q;
   logic [DEPTH-1:0][IDX_W-1:0] rd_owner_q;
   logic [DEPTH-1:0][CODE_W-1:0] rd_code_q;
@@ -373,6 +374,7 @@ module ydm_txq_ecc_fv
       wr_live_q <= '0;
       wr_sent_q <= '0;
       wr_fill_q <= '0;
+      wr_partial_q <= '0;
       rd_fill_q <= '0;
       rd_owner_q <= '0;
       rd_code_q <= '0;
@@ -413,6 +415,7 @@ module ydm_txq_ecc_fv
         wr_sent_q[wr_alloc_idx] <= 1'b0;
         left_q[wr_alloc_idx] <= 1'b0;
         wr_fill_q[wr_alloc_idx] <= s2_fill_q;
+        wr_partial_q[wr_alloc_idx] <= s2_fill_q;
         wr_code_q[wr_alloc_idx] <= s2_code_q;
         for (int entry = 0; entry < DEPTH; entry++) begin
           wr_before_wr_q[entry][wr_alloc_idx] <= (entry != int'(wr_alloc_idx));
@@ -510,6 +513,13 @@ module ydm_txq_ecc_fv
       fill_no_merge_a : assert (!(wb_we && wb_merge) || !wr_fill_q[wb_slot]);
       fill_no_forward_a : assert (!fwd_req_valid || !wr_fill_q[fwd_req_slot]);
       fill_pending_a : assert (u_dut.u_wr.fill_o == (wr_live_q & wr_fill_q));
+
+      // a write that writes a word in part takes no merge, also once its fill is done
+      partial_no_merge_a : assert (!(wb_we && wb_merge) || !wr_partial_q[wb_slot]);
+
+      // stage 1 blocked every write that stage 2 may pin or merge into
+      block_ahead_a :
+      assert (!u_dut.u_ins.target_open || (u_dut.u_ins.latest & ~u_dut.u_ins.block_ahead_q) == '0);
 
       // the queue marks exactly the writes that the shadow left out
       left_marked_a : assert (u_dut.u_wr.left_o == left_q);

@@ -842,10 +842,7 @@ module ydm_txq_fv
   logic [ 3:0] stage_ok;
 
   assign control_ok = {
-    !(u_dut.u_ins.s2_valid_q && u_dut.u_ins.has_latest
-        && |(u_dut.u_ins.latest & ~u_dut.u_ins.wr_refuse_i)
-        && (u_dut.u_ins.s2_wr ? u_dut.u_ins.full_mask : u_dut.u_ins.covered))
-        || (u_dut.u_ins.latest & ~u_dut.u_ins.block_ahead_q) == '0,
+    !u_dut.u_ins.target_open || (u_dut.u_ins.latest & ~u_dut.u_ins.block_ahead_q) == '0,
     !(wr_merge || fwd_req_valid) || wr_cas_block[latest_idx],
     u_dut.u_wr.wr_picked_q == (wr_picked_q ? DEPTH'(1) << wr_picked_idx_q : '0)
         && u_dut.u_wr.rd_picked_q == rd_picked_q
