@@ -896,7 +896,7 @@ Every task is a bounded check from reset. ``reach`` shows that the cases reach w
      - ``abc bmc3``
      - 12
      - pass (no trace to depth 12)
-     - 79
+     - 81
    * - ``reach``
      - The nine cover points
      - ``smtbmc yices``
