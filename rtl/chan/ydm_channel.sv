@@ -195,6 +195,8 @@ module ydm_channel
   logic [NUM_BANKS-1:0]      bank_open;
   logic [NUM_BANKS-1:0][ROW_W-1:0] bank_row;
   logic                      timing_idle;
+  logic                      data_idle;
+  logic                      rd_expect;
 
   // refresh and sequencer requests
   logic                      maint_req;
@@ -549,6 +551,7 @@ module ydm_channel
     .seq_busy_i  (seq_bus_own),
     .upd_hold_i  (upd_hold),
     .init_i      (phy_init_start_o),
+    .rd_expect_i (rd_expect),
     .act_rdy_o   (act_rdy),
     .rd_rdy_o    (rd_rdy),
     .wr_rdy_o    (wr_rdy),
@@ -560,6 +563,7 @@ module ydm_channel
     .power_rdy_o (power_rdy),
     .bank_open_o (bank_open),
     .bank_row_o  (bank_row),
+    .data_idle_o (data_idle),
     .idle_o      (timing_idle)
   );
 
@@ -620,6 +624,7 @@ module ydm_channel
     .refresh_limit_i (refresh_limit),
     .upd_pending_i   (upd_pending),
     .timing_idle_i   (timing_idle),
+    .data_idle_i     (data_idle),
     .pd_wait_o       (pd_wait),
     .cmd_req_o       (seq_cmd_req),
     .cmd_o           (seq_cmd),
@@ -764,6 +769,7 @@ module ydm_channel
     .upd_hold_o        (upd_hold),
     .upd_pending_o     (upd_pending),
     .upd_prea_o        (upd_prea),
+    .rd_expect_o       (rd_expect),
     .idle_o            (phy_idle)
   );
 

@@ -52,6 +52,7 @@ module ydm_phy_if
     output logic upd_hold_o,
     output logic upd_pending_o,
     output logic upd_prea_o,
+    output logic rd_expect_o,
     output logic idle_o
 );
 
@@ -390,6 +391,9 @@ module ydm_phy_if
 
   assign wr_line_live = wr_line_q & ~({LINE_LEN{1'b1}} << tset_i.wl);
   assign wr_in_flight = (|wr_line_live) || (wr_burst_q != '0) || (|wr_on_slot);
+  // read data still to come, from the fifo count
+  assign rd_expect_o = !order_empty;
+
   // a line in the decode stage keeps the interface busy, which with ecc off is already
   // implied by the read data group count
   assign idle_o = order_empty && !order_push && (group_q == '0) && !wr_in_flight &&
@@ -465,12 +469,33 @@ module ydm_phy_if
     ecc_fields = fields;
   end
 
+  // The PHY may delay read data by a fixed number of cycles, so a piece may start at RL or
+  // later. A read leaves the latency line once its RL has passed and is then counted as due.
+  logic [LINE_LEN-1:0] rd_line_d;
+  logic rd_mature;
+  logic rd_start;
+  logic rd_started_ok;
+  logic [$clog2(PHY_ORDER_DEPTH+1):0] rd_due_q;
+
+  assign rd_line_d = {rd_line_q[LINE_LEN-2:0], |rd_on_slot} & ~({LINE_LEN{1'b1}} << tset_i.rl);
+  assign rd_mature = (tset_i.rl == '0) ? (|rd_on_slot) : rd_line_q[tset_i.rl-1'b1];
+  assign rd_start = phy_rddata_valid_i && (group_q == '0);
+  assign rd_started_ok = rd_mature || (rd_due_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_due_q <= '0;
+    end else begin
+      rd_due_q <= rd_due_q + (($bits(rd_due_q))'(rd_mature)) - (($bits(rd_due_q))'(rd_start));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_line_q     <= '0;
       hold_cycles_q <= '0;
     end else begin
-      rd_line_q <= {rd_line_q[LINE_LEN-2:0], |rd_on_slot};
+      rd_line_q <= rd_line_d;
       if (upd_state_q != UPD_HOLD) begin
         hold_cycles_q <= '0;
       end else if (hold_cycles_q != '1) begin
@@ -483,9 +508,7 @@ module ydm_phy_if
   `YDM_ASSERT(one_write_cmd_a, !(&wr_on_slot))
   `YDM_ASSERT(rddata_expected_a, phy_rddata_valid_i |-> !order_empty)
   `YDM_ASSERT(rddata_consecutive_a, (group_q != '0) |-> phy_rddata_valid_i)
-  `YDM_ASSERT(
-      rddata_at_rl_a,
-      (tset_i.rl != '0) && rd_line_q[tset_i.rl-1'b1] |-> phy_rddata_valid_i && (group_q == '0))
+  `YDM_ASSERT(rddata_after_rl_a, rd_start |-> rd_started_ok)
   `YDM_ASSERT(upd_ack_with_req_a, phy_upd_ack_o |-> phy_upd_req_i)
   `YDM_ASSERT(hold_below_limit_a, ((upd_state_q == UPD_HOLD) && ($past(upd_state_q) != UPD_HOLD))
                                    |-> !$past(refresh_limit_i))
@@ -499,6 +522,8 @@ module ydm_phy_if
   `YDM_ASSERT(check_wr_no_data_a, check_wr_head |-> !phy_rddata_valid_i)
   `YDM_ASSERT(off_no_ecc_a, !ecc_en_i |-> !order_push || (ecc_fields == '0))
   `YDM_ASSERT(ratio_held_a, (group_q != '0) |-> $stable(tset_i.ratio))
+  `YDM_ASSERT(set_change_quiet_a, !$stable(tset_i) |-> $past(
+              order_empty && !order_push && !wr_in_flight))
   `YDM_ASSERT(in_last_a, in_last_q == (group_q == last_group))
   `YDM_ASSERT(data_last_a, data_last_q == (in_last_q && !order_head.mrr && !order_head.check_rd))
   `YDM_ASSERT(fill_select_a, fill_select_q == {RB_FILL_COPIES{rd_fill_valid_o}})

@@ -32,6 +32,7 @@ module ydm_seq
     input logic refresh_limit_i,
     input logic upd_pending_i,
     input logic timing_idle_i,
+    input logic data_idle_i,
     output logic pd_wait_o,
     output logic cmd_req_o,
     output phy_cmd_t cmd_o,
@@ -157,6 +158,7 @@ module ydm_seq
       OP_FREQ: done = freq_req_q && phy_freq_ack_i;
       OP_PHYINIT: done = init_start_q && phy_init_done_i;
       OP_JOIN: done = join_release_i;
+      OP_LOAD: done = data_idle_i;
       default: ;
     endcase
   end
@@ -388,7 +390,11 @@ module ydm_seq
               phy_ready_q  <= 1'b1;
             end
           end
-          OP_LOAD:  cur_point_q <= point_q;
+          OP_LOAD: begin
+            if (data_idle_i) begin
+              cur_point_q <= point_q;
+            end
+          end
           OP_POWER: begin
             unique case (instr_q.mr_data[1:0])
               2'd1:    power_q <= PWR_PD;
@@ -437,7 +443,8 @@ module ydm_seq
   assign intake_block_o = block_q;
   assign sched_hold_o = hold_q || (exec && (op == OP_HOLD));
   assign sched_drain_o = exec && (op == OP_DRAIN);
-  assign tset_load_o = exec && (op == OP_LOAD);
+  // the set changes only once the data of every earlier RD and WR has passed
+  assign tset_load_o = exec && (op == OP_LOAD) && data_idle_i;
   assign tset_point_o = point_q;
   assign power_o = power_q;
   assign pd_wait_o = idle_now && pd_wait;

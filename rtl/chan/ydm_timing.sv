@@ -15,6 +15,7 @@ module ydm_timing
     input logic seq_busy_i,
     input logic upd_hold_i,
     input logic init_i,
+    input logic rd_expect_i,
     output logic [NUM_BANKS-1:0] act_rdy_o,
     output logic [NUM_BANKS-1:0] rd_rdy_o,
     output logic [NUM_BANKS-1:0] wr_rdy_o,
@@ -26,25 +27,28 @@ module ydm_timing
     output logic power_rdy_o,
     output logic [NUM_BANKS-1:0] bank_open_o,
     output logic [NUM_BANKS-1:0][ROW_W-1:0] bank_row_o,
+    output logic data_idle_o,
     output logic idle_o
 );
 
   localparam int unsigned FAW_DEPTH = 4;
 
   // active timing set
-  timing_set_t  tset_d;
+  // The load only enables the flops, so the spacing adders start at the programmed set and
+  // the load condition, which waits for data in flight, stays off their path.
+  timing_set_t  tset_next;
   timing_set_t  tset_q;
   spacing_set_t spacing_q;
 
-  assign tset_d = tset_load_i ? tset_prog_i[tset_point_i] : tset_q;
+  assign tset_next = tset_prog_i[tset_point_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tset_q    <= '0;
       spacing_q <= '0;
     end else if (tset_load_i) begin
-      tset_q    <= tset_d;
-      spacing_q <= derive_spacing(tset_d);
+      tset_q    <= tset_next;
+      spacing_q <= derive_spacing(tset_next);
     end
   end
 
@@ -428,7 +432,9 @@ module ydm_timing
   assign awake_ok = power_ok && !powered_down && mrd_ok && mrr_ok && rfcab_ok;
   assign act_allowed = awake_ok && (power_i == PWR_ACTIVE) && !seq_busy_i && !upd_hold_i;
   assign all_refresh_done = &bank_refresh_done;
-  assign cas_data_idle = data_ok;
+  // The data counter ends RL + n cycles after a RD, and the PHY may return the data later,
+  // so read data counts as in flight while the PHY interface still expects some.
+  assign cas_data_idle = data_ok && !rd_expect_i;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -456,8 +462,8 @@ module ydm_timing
       mrr_ok && rfcab_ok));
 
   // idle
-  assign idle_o = data_zero && (&bank_refresh_idle) && !(any_rd || any_wr || any_mrr ||
-      any_refpb || refab);
+  assign data_idle_o = data_zero && !rd_expect_i && !(any_rd || any_wr || any_mrr);
+  assign idle_o = data_idle_o && (&bank_refresh_idle) && !(any_refpb || refab);
 
   // checks
 `ifdef YDM_ASSERT_ON

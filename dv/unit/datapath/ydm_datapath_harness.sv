@@ -192,6 +192,7 @@ module ydm_datapath_harness
       .upd_hold_o        (upd_hold_o),
       .upd_prea_o        (upd_prea_o),
       .upd_pending_o     (upd_pending_o),
+      .rd_expect_o       (),
       .idle_o            (idle_o)
   );
 

@@ -213,6 +213,7 @@ module tb_ecc_read
       .upd_hold_o        (),
       .upd_pending_o     (),
       .upd_prea_o        (),
+      .rd_expect_o       (),
       .idle_o            ()
   );
 

@@ -173,6 +173,7 @@ module ydm_sched_tb
       .seq_busy_i  (seq_busy_i),
       .upd_hold_i  (upd_hold_i),
       .init_i      (init_i),
+      .rd_expect_i (1'b0),
       .act_rdy_o   (act_rdy),
       .rd_rdy_o    (rd_rdy),
       .wr_rdy_o    (wr_rdy),
@@ -184,6 +185,7 @@ module ydm_sched_tb
       .power_rdy_o (power_rdy),
       .bank_open_o (bank_open_o),
       .bank_row_o  (bank_row_o),
+      .data_idle_o (),
       .idle_o      (idle_o)
   );
 
