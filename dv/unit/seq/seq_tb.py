@@ -62,6 +62,9 @@ class Bench:
         self.done = [0] * NUM_CHANNELS
         self.init_count = [0] * NUM_CHANNELS
         self.busy_after_gnt = [0] * NUM_CHANNELS
+        # cycles, from the next one, in which read or write data is still in flight
+        self.data_busy = [0] * NUM_CHANNELS
+        self.load_waits = []
         self.active_point = [0] * NUM_CHANNELS
         # the device takes commands only after the first PHY initialization handshake
         self.phy_ready = [False] * NUM_CHANNELS
@@ -106,7 +109,9 @@ class Bench:
         dut.maint_due_i.value = self.vec(self.maint_due)
         dut.refresh_limit_i.value = self.vec(self.limit)
         dut.upd_pending_i.value = self.vec(self.upd_pending)
-        dut.timing_idle_i.value = self.vec([int(b == 0) for b in self.busy_after_gnt])
+        dut.timing_idle_i.value = self.vec([int(b == 0 and d == 0) for b, d in
+                                            zip(self.busy_after_gnt, self.data_busy)])
+        dut.data_idle_i.value = self.vec([int(d == 0) for d in self.data_busy])
         dut.cmd_gnt_i.value = self.vec(gnt or [0] * NUM_CHANNELS)
         dut.phy_freq_ack_i.value = self.vec(self.ack)
         dut.phy_init_done_i.value = self.vec(self.done)
@@ -184,13 +189,19 @@ class Bench:
                     release=int(dut.join_release_o.value))
         for c in range(NUM_CHANNELS):
             row = rows[c]
+            # the load follows the data input of its own cycle
+            row.update(load=self.field("tset_load_o", c),
+                       load_point=self.field("tset_point_o", c, 2))
             row.update(gnt=gnt[c], ack=self.ack[c], done=self.done[c],
                        chan_idle=self.chan_idle[c], debt=self.debt[c],
-                       timing_idle=int(self.busy_after_gnt[c] == 0), release=glob["release"],
+                       timing_idle=int(self.busy_after_gnt[c] == 0 and self.data_busy[c] == 0),
+                       data_idle=int(self.data_busy[c] == 0), release=glob["release"],
                        req_pending=self.req_pending[c], maint_req=self.maint_req[c],
                        maint_due=self.maint_due[c], limit=self.limit[c],
                        upd=self.upd_pending[c])
             self.trace[c].append(row)
+            if self.data_busy[c]:
+                self.data_busy[c] -= 1
         self.glob.append(glob)
         self.now += 1
 
@@ -232,6 +243,8 @@ class Bench:
                 assert not trace[e]["cmd_req"], f"{where}: unexpected command request"
             if op not in (OP_DRAIN, OP_HOLD):
                 assert trace[e]["own"], f"{where}: bus not owned"
+            if op != OP_LOAD:
+                assert not trace[e]["load"], f"{where}: unexpected load"
             wait = i["wait"]
             quiet_from = e + 1
             if is_cmd and not self.phy_ready[c]:
@@ -296,10 +309,18 @@ class Bench:
                 self.phy_ready[c] = True
                 end = finished + wait
             elif op == OP_LOAD:
-                assert trace[e]["load"] and trace[e]["load_point"] == point, f"{where}: load"
-                assert not trace[e + 1]["load"] or wait == 0, f"{where}: load pulse too long"
+                # the set is copied in the first cycle without data in flight
+                loaded = first(e, lambda r: r["data_idle"])
+                for t in range(e, loaded + 1):
+                    assert trace[t]["load"] == int(t == loaded), \
+                        f"{where}: load {trace[t]['load']} at {t}, data idle from {loaded}"
+                    assert trace[t]["point"] == trace[e]["point"], f"{where}: early point at {t}"
+                assert trace[loaded]["load_point"] == point, f"{where}: load point"
+                assert trace[loaded + 1]["point"] == point, f"{where}: status point"
+                self.load_waits.append(loaded - e)
                 self.active_point[c] = point
-                end = e + wait
+                quiet_from = loaded + 1
+                end = loaded + wait
             elif op == OP_POWER:
                 assert trace[e + 1]["power"] == i["mr_data"], f"{where}: power state"
                 end = e + wait
@@ -717,6 +738,49 @@ async def seq_switch_refresh_window(dut, join_first):
                  for c in range(NUM_CHANNELS)]
     assert freq_rise[1] > freq_rise[0] + 16, f"frequency requests at {freq_rise}"
     assert bench.glob[-1]["cur_point"] == 1
+
+
+# the precharge-all follows the join and the load follows it at once
+LOAD_AFTER_PREA_SEQ = [
+    instr(OP_BLOCK),
+    instr(OP_DRAIN),
+    instr(OP_JOIN),
+    instr(OP_PREA),
+    instr(OP_LOAD),
+    instr(OP_FREQ),
+    instr(OP_RELEASE),
+    instr(OP_END),
+]
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def seq_load_waits_for_data(dut):
+    """The load step of a switch waits while the data of the drain's last commands is still in
+    flight, and the status point changes with the load."""
+    bench = Bench(dut, 11, Program(LOAD_AFTER_PREA_SEQ))
+    await bench.start()
+    await bench.init()
+    rng = random.Random(12)
+    for point, spans in ((3, (8, 24)), (1, (30, 12)), (2, (1, 2)), (0, (40, 40))):
+        for c in range(NUM_CHANNELS):
+            bench.chan_idle[c] = 0
+        start = bench.now + 1
+        bench.pulse("switch_req_i", start, point=point)
+        await bench.run(3)
+        for c in range(NUM_CHANNELS):
+            await bench.run(rng.randint(5, 30))
+            bench.chan_idle[c] = 1
+            bench.data_busy[c] = spans[c]
+        first_wait = len(bench.load_waits)
+        await bench.run_until(lambda: not bench.glob[-1]["switch_busy"], 2000)
+        await bench.run(3)
+        for c in range(NUM_CHANNELS):
+            bench.check_sequence(c, SEQ_SWITCH, start + 4, point)
+        assert bench.glob[-1]["cur_point"] == point
+        waits = bench.load_waits[first_wait:]
+        # the last channel to drain reaches the load with its data still in flight
+        if max(spans) > 10:
+            assert max(waits) > 0, f"switch to point {point}: no load waited, {waits}"
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
