@@ -161,6 +161,8 @@ module ydm_sched_tb
       .hit_pending_o  (hit_pending_o)
   );
 
+  logic data_idle;
+
   ydm_timing u_timing (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
@@ -185,8 +187,12 @@ module ydm_sched_tb
       .power_rdy_o (power_rdy),
       .bank_open_o (bank_open_o),
       .bank_row_o  (bank_row_o),
-      .data_idle_o (),
+      .data_idle_o (data_idle),
       .idle_o      (idle_o)
   );
+
+  // the load step is the testbench's own
+  logic unused_data_idle;
+  assign unused_data_idle = data_idle;
 
 endmodule
