@@ -98,6 +98,8 @@ The scheduler issues the RD, and the PHY interface pushes the owner (port, tag, 
 
 The owner reaches every port's tag table in the cycle of the last read data, so the path from the in-order FIFO to the ports starts at flops. The FIFO (``ydm_fifo_head``) presents its head from a register, which is loaded from the array entry behind the head when the head leaves, or from the push when that entry is written in the same cycle. The parts of a piece arrive in consecutive cycles and every piece has at least two, so the PHY interface registers one cycle ahead that the next read data completes a piece, and the head entry does not change in between. The return line's valid is registered in the same way. Nine flop copies of it select between the read fill and a forward fill in the return buffer, one for the owner and the flags and one for each 64 bits of data, and synthesis keeps them apart. None of this adds a cycle to a read.
 
+The timing engine's data counter ends RL + n cycles after a RD and cannot see a delay that the PHY adds. The PHY interface therefore gives ``rd_expect_o``, high while its in-order FIFO holds an entry, taken from the FIFO's count register. The timing engine folds it into its data idle flag (``data_idle_o``), its idle flag (``idle_o``) and its power-state ready bit. The sequencer's load step waits for ``data_idle_o``, and the frequency request and the idle launch of power-down wait for ``idle_o``, as the update arbiter already waited for the FIFO. The load only enables the flops of the active set and its derived spacings, which are computed from the programmed set, so the load condition is not on the adder paths. Assertions check that a piece starts no earlier than RL cycles after its RD and that the active set changes only in a cycle after one without data in flight.
+
 Write path
 ----------
 

@@ -439,6 +439,8 @@ Write data of a WR issued in cycle ``t`` is driven in cycles ``t + WL`` to ``t +
 
 Read data of a RD issued in cycle ``t`` is expected in cycles ``t + RL`` to ``t + RL + n - 1`` with ``phy_rddata_valid_i`` high. The controller does not depend on the exact cycle: it takes read data in issue order, ``n`` valid cycles per piece, so the PHY may add a fixed delay. An MRR returns one piece-sized group in the same way, and the mode-register value is in bits 7:0 of its first cycle.
 
+Data is in flight from the cycle in which its command is issued to its last data cycle. For a WR issued in cycle ``t`` the last data cycle is ``t + WL + n - 1``. For a RD or MRR it is the cycle in which its ``n``-th valid cycle of read data arrives, which is ``t + RL + n - 1`` or later by the PHY's delay. Every rule that needs no data in flight (the load step, the frequency request, PDE and SRE, and the update and retraining acknowledge) therefore waits for read data that the PHY delays.
+
 Timing rules
 ~~~~~~~~~~~~
 
@@ -509,7 +511,7 @@ Every timing value is in controller cycles of the active operating point. A PREA
 Bank and device state
 ~~~~~~~~~~~~~~~~~~~~~
 
-A RD or WR is issued only to a bank whose row is open, and addresses the open row. An ACT is issued only to a closed bank. REFPB is issued only to a closed bank, and REFAB, SRE and a frequency change only when every bank is closed. A PRE to a closed bank is allowed and has no effect. PDE and SRE are issued only when no read or write data is in flight. After PDE the only command is PDX, and after SRE the only command is SRX. No command is issued before the first initialization sequence has completed its PHY initialization handshake, and none while a frequency change, a PHY update or a retraining is granted.
+A RD or WR is issued only to a bank whose row is open, and addresses the open row. An ACT is issued only to a closed bank. REFPB is issued only to a closed bank, and REFAB, SRE and a frequency change only when every bank is closed. A PRE to a closed bank is allowed and has no effect. PDE and SRE are issued only when no read or write data is in flight. The controller decides this two cycles ahead, so a PDE or SRE issued in cycle ``p`` comes at least one cycle after the last data cycle of every WR (``p >= t + WL + n``) and at least three cycles after the last data cycle of every RD and MRR as received. After PDE the only command is PDX, and after SRE the only command is SRX. No command is issued before the first initialization sequence has completed its PHY initialization handshake, and none while a frequency change, a PHY update or a retraining is granted.
 
 Refresh
 ~~~~~~~
@@ -525,7 +527,7 @@ Over any long interval the number of refreshes of every bank must keep up with t
 Frequency change
 ~~~~~~~~~~~~~~~~
 
-The controller raises ``phy_freq_req_o`` with ``phy_freq_point_o`` and ``phy_freq_ratio_o`` stable, only while every bank is closed, no data is in flight, no refresh is in progress and the refresh debt is below the postpone limit, and issues no command until the PHY acknowledges. The PHY raises ``phy_freq_ack_i`` once it has locked at the new point, and holds it until the request drops. The controller drops the request in the cycle after it sees the acknowledge and issues no command until the acknowledge has dropped. The timing set of the new point is in force from the first command after the handshake.
+The controller raises ``phy_freq_req_o`` with ``phy_freq_point_o`` and ``phy_freq_ratio_o`` stable, only while every bank is closed, no data is in flight, no refresh is in progress and the refresh debt is below the postpone limit, and issues no command until the PHY acknowledges. The request is registered, so it rises at the earliest two cycles after the last data cycle of every earlier command. The PHY raises ``phy_freq_ack_i`` once it has locked at the new point, and holds it until the request drops. The controller drops the request in the cycle after it sees the acknowledge and issues no command until the acknowledge has dropped. The timing set of the new point is in force from the first command after the handshake.
 
 Update and retraining
 ~~~~~~~~~~~~~~~~~~~~~
@@ -550,7 +552,7 @@ Each channel runs the switch sequence on its own until ``OP_JOIN``, and every ch
 
 A refresh issued at the join can still be in progress when the join releases. The last one ends at most ``tRFCpb + 1`` cycles (REFPB) or ``tRFCab + 1`` cycles (REFAB) after the cycle of the release. The commands after the release wait for it only as the timing rules require, so a PREA or MRW may follow a REFPB at once, and every command waits tRFCab after a REFAB. The frequency request waits until every refresh has completed. The switch sequence should therefore place ``OP_JOIN`` right after ``OP_DRAIN`` or ``OP_HOLD``, so that the precharge-all and the mode-register writes follow the join and overlap a refresh in progress.
 
-The switch time runs from the request to the first command at the new point. Beyond the drain, which ends with the last RD or WR of the last channel to drain, and the PHY lock time, from the frequency request to its acknowledge, it is made of the cycles of the sequence's own instructions and waits after the drain, the refreshes that bring the debt down to ``PAYDOWN_THRESHOLD`` in ``OP_DRAIN``, the rest of the refresh in progress at the join release, and any urgent refresh in ``OP_FREQ`` while the debt is at the postpone limit. A channel that waits at the join adds nothing else, so a long drain of another channel does not lengthen the switch.
+The switch time runs from the request to the first command at the new point. Beyond the drain, which ends with the last RD or WR of the last channel to drain, and the PHY lock time, from the frequency request to its acknowledge, it is made of the cycles of the sequence's own instructions and waits after the drain, the wait of ``OP_LOAD`` for the data of the drain's last commands, the refreshes that bring the debt down to ``PAYDOWN_THRESHOLD`` in ``OP_DRAIN``, the rest of the refresh in progress at the join release, and any urgent refresh in ``OP_FREQ`` while the debt is at the postpone limit. A channel that waits at the join adds nothing else, so a long drain of another channel does not lengthen the switch.
 
 Power-down and self-refresh
 ---------------------------
@@ -619,7 +621,7 @@ Each channel runs the microcode in the 64-word sequence table from the entry poi
      - PHY initialization handshake
    * - ``OP_LOAD``
      - 11
-     - Copy the programmed timing set of the target point into the active set
+     - Wait until no data is in flight, then copy the programmed timing set of the target point into the active set
    * - ``OP_POWER``
      - 12
      - Set the power state from ``mr_data[1:0]``: 0 active, 1 power-down, 2 self-refresh
@@ -630,7 +632,7 @@ Each channel runs the microcode in the 64-word sequence table from the entry poi
      - 15
      - End of sequence
 
-Each instruction takes one cycle plus its wait. ``OP_FREQ`` and ``OP_PHYINIT`` hold their request until the PHY responds. A switch sequence places ``OP_LOAD`` before ``OP_FREQ``, so the request carries the new ratio, and no command is issued between them. An initialization sequence places ``OP_LOAD`` before ``OP_PHYINIT`` for the same reason. The mode-register values in the table are the same for every point, so software rewrites the switch sequence before each switch when the values differ.
+Each instruction takes one cycle plus its wait. ``OP_FREQ`` and ``OP_PHYINIT`` hold their request until the PHY responds. ``OP_LOAD`` copies the set in the first of its cycles that follows the last data cycle of every earlier command (Ratio and data timing), so the data of every RD issued before the load is taken at the ratio and RL that the RD was issued with. The new set, and ``CHAN_STATUS.POINT``, take effect in the next cycle. A switch sequence places ``OP_LOAD`` before ``OP_FREQ``, so the request carries the new ratio, and no command is issued between them. An initialization sequence places ``OP_LOAD`` before ``OP_PHYINIT`` for the same reason. The mode-register values in the table are the same for every point, so software rewrites the switch sequence before each switch when the values differ.
 
 Inline ECC
 ----------
