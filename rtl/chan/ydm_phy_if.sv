@@ -504,6 +504,11 @@ module ydm_phy_if
     end
   end
 
+  // the active set may change only after a cycle without data in flight
+  logic no_data;
+
+  assign no_data = order_empty && !order_push && !wr_in_flight;
+
   `YDM_ASSERT(one_read_cmd_a, !(&rd_on_slot))
   `YDM_ASSERT(one_write_cmd_a, !(&wr_on_slot))
   `YDM_ASSERT(rddata_expected_a, phy_rddata_valid_i |-> !order_empty)
@@ -522,8 +527,7 @@ module ydm_phy_if
   `YDM_ASSERT(check_wr_no_data_a, check_wr_head |-> !phy_rddata_valid_i)
   `YDM_ASSERT(off_no_ecc_a, !ecc_en_i |-> !order_push || (ecc_fields == '0))
   `YDM_ASSERT(ratio_held_a, (group_q != '0) |-> $stable(tset_i.ratio))
-  `YDM_ASSERT(set_change_quiet_a, !$stable(tset_i) |-> $past(
-              order_empty && !order_push && !wr_in_flight))
+  `YDM_ASSERT(set_change_quiet_a, !$stable(tset_i) |-> $past(no_data))
   `YDM_ASSERT(in_last_a, in_last_q == (group_q == last_group))
   `YDM_ASSERT(data_last_a, data_last_q == (in_last_q && !order_head.mrr && !order_head.check_rd))
   `YDM_ASSERT(fill_select_a, fill_select_q == {RB_FILL_COPIES{rd_fill_valid_o}})
