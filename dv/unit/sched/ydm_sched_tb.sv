@@ -161,6 +161,8 @@ module ydm_sched_tb
       .hit_pending_o  (hit_pending_o)
   );
 
+  logic data_idle;
+
   ydm_timing u_timing (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
@@ -173,6 +175,7 @@ module ydm_sched_tb
       .seq_busy_i  (seq_busy_i),
       .upd_hold_i  (upd_hold_i),
       .init_i      (init_i),
+      .rd_expect_i (1'b0),
       .act_rdy_o   (act_rdy),
       .rd_rdy_o    (rd_rdy),
       .wr_rdy_o    (wr_rdy),
@@ -184,7 +187,12 @@ module ydm_sched_tb
       .power_rdy_o (power_rdy),
       .bank_open_o (bank_open_o),
       .bank_row_o  (bank_row_o),
+      .data_idle_o (data_idle),
       .idle_o      (idle_o)
   );
+
+  // the load step is the testbench's own
+  logic unused_data_idle;
+  assign unused_data_idle = data_idle;
 
 endmodule
