@@ -21,7 +21,7 @@ BEATS_PER_PIECE = 32
 
 # project limits of the top point, at 480 MHz
 TOP_POINT_LIMITS = {
-    "t_rcd": (9, None), "t_rp": (9, None), "t_rrd": (2, None), "t_faw": (10, None),
+    "t_rcd": (9, None), "t_rp": (9, None), "t_rrd": (3, None), "t_faw": (10, None),
     "t_ccd_l": (4, 4), "t_ccd_s": (2, 2), "t_rfcpb": (65, None), "t_refi": (None, 1900),
 }
 
