@@ -51,10 +51,13 @@ Each test below fails and stays in the suite as an expected failure of ``make te
      - Weakness of bandwidth at a setting other than the recommended one, not a target miss. The scheduler unit case of uniform random traffic at an age cap of 512 cycles uses 0.775 of the ACT opportunities against the case's 0.81, because at that cap urgent entries of both queues alternate the modes. The top-level target test programs the recommended age cap of 2,048 and meets its target.
    * - K84
      - ``test_dr21_switch_after_self_refresh_release``, ``test_dr21_switch_after_self_refresh_paydown``
-     - Target missed in all-bank refresh. The switch takes 205 and 213 cycles beyond drain and PHY lock against 150, because a REFAB issued at the join is still running when the join releases, an urgent REFAB falls due in the frequency step, or the drain step ends with a pay-down REFAB after the last WR. The specification counts each of these in the switch time, and one REFAB alone takes tRFCab (135 cycles at point 0). When the join releases with no REFAB running, the same switch meets the target (``test_dr21_switch_after_self_refresh``, 68 cycles).
+     - Target missed in all-bank refresh. The switch takes 205 cycles in the first test and 213 cycles in the second beyond drain and PHY lock against 150, because a REFAB issued at the join is still running when the join releases, an urgent REFAB falls due in the frequency step, or the drain step ends with a pay-down REFAB after the last WR. The specification counts each of these in the switch time, and one REFAB alone takes tRFCab (135 cycles at point 0). When the join releases with no REFAB running, the same switch meets the target (``test_dr21_switch_after_self_refresh``, 68 cycles).
    * - K85
      - ``test_dr19_held_switch_short_window``
      - Weakness of the specification. With ``UPD_WINDOW`` of 128 cycles, shorter than tRFCab, the acknowledge after a repayment REFAB cannot come within the window that the specification starts when the debt falls below the limit, because the acknowledge also waits for the REFAB to complete. The assertion ``upd_window_a`` stops the test. The specification gives ``UPD_WINDOW`` no lower limit.
+   * - K101
+     - ``test_target_random``
+     - Target missed. Six ports of uniform random 64-byte accesses over every bank of every channel, two reads per write, keep 60.7% to 61.3% of each channel's data bus busy at point 0 over the 20,116-cycle window, against 65%, at the scheduler settings recommended for bandwidth. With tRRD of 3 cycles the data bus can be busy in at most two thirds of the cycles, because every piece needs its own ACT, so 65% needs 97.5% of the ACT opportunities. The channels use 91.0% to 91.9% of them, with refresh and about 155 read-write turnarounds per channel in the window.
 
 Weaknesses
 ----------

@@ -7,26 +7,79 @@ import pytest
 DV = Path(__file__).resolve().parent
 sys.path.insert(0, str(DV))
 
+from common.ydm_runner import DesignAssertionFailed, SimulationFailed, TargetMissed  # noqa: E402
+
 KNOWN_ISSUES = DV.parent / "doc" / "known_issues.rst"
 
 
+class ExpectedFailure(Exception):
+    """The failure that a test's line in the known-issues list states, and no other."""
+
+
+def target_missed(error):
+    return isinstance(error, TargetMissed)
+
+
+def assertion_stop(name):
+    def accepts(error):
+        return isinstance(error, DesignAssertionFailed) and error.names == [name]
+    return accepts
+
+
+def unit_case_figure(text):
+    def accepts(error):
+        return isinstance(error, SimulationFailed) and not isinstance(error, TargetMissed) \
+            and re.search(rf"failed with AssertionError: {re.escape(text)}", str(error)) \
+            and str(error).count(" failed with ") == 1
+    return accepts
+
+
+# the one failure that each test of the "Failing tests" section may show
+EXPECTED = {
+    "test_target_idle_latency": target_missed,
+    "test_target_random": target_missed,
+    "test_dr21_switch_after_self_refresh_release": target_missed,
+    "test_dr21_switch_after_self_refresh_paydown": target_missed,
+    "test_dr19_held_switch_short_window": assertion_stop("upd_window_a"),
+    "test_sched_activate_share": unit_case_figure("ACT opportunities used "),
+}
+EXPECTED_KEY = pytest.StashKey()
+
+
 def _known_failures():
-    """Test ids listed in the "Failing tests" section of doc/known_issues.rst, with their line id."""
+    """Tests named in the "Failing tests" section of doc/known_issues.rst, with their line id."""
     text = KNOWN_ISSUES.read_text()
     section = text.split("Failing tests\n-------------", 1)
     if len(section) < 2:
         return {}
     body = re.split(r"\n[^\n]+\n-{4,}\n", section[1], maxsplit=1)[0]
     found = {}
-    for issue, test in re.findall(r"\* - (K\d+)\n\s+- ``(test_[^`]+)``", body):
-        found[test] = issue
+    for issue, tests in re.findall(r"\* - (K\d+)\n\s+- ((?:``test_[^`]+``(?:, )?)+)", body):
+        for test in re.findall(r"``(test_[^`]+)``", tests):
+            found[test] = issue
     return found
 
 
 def pytest_collection_modifyitems(config, items):
     known = _known_failures()
+    unstated = sorted(set(known) - set(EXPECTED))
+    if unstated:
+        raise pytest.UsageError(f"{', '.join(unstated)} listed as failing in "
+                                f"doc/known_issues.rst with no expected failure in dv/conftest.py")
     for item in items:
         issue = known.get(item.name)
         if issue:
-            item.add_marker(pytest.mark.xfail(reason=f"known issue {issue} in doc/known_issues.rst",
-                                              strict=False))
+            item.stash[EXPECTED_KEY] = (issue, EXPECTED[item.name])
+            reason = f"known issue {issue} in doc/known_issues.rst"
+            item.add_marker(pytest.mark.xfail(raises=ExpectedFailure, strict=True, reason=reason))
+
+
+@pytest.hookimpl(wrapper=True)
+def pytest_runtest_call(item):
+    expected = item.stash.get(EXPECTED_KEY, None)
+    try:
+        return (yield)
+    except Exception as error:
+        if expected is not None and expected[1](error):
+            raise ExpectedFailure(f"{expected[0]}: {error}") from error
+        raise

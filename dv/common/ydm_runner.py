@@ -3,11 +3,14 @@
 import fcntl
 import hashlib
 import os
+import re
 import shutil
+import sys
 from contextlib import contextmanager
 from pathlib import Path
+from xml.etree import ElementTree
 
-from cocotb_tools.runner import Verilator, get_results
+from cocotb_tools.runner import Verilator
 
 ROOT = Path(__file__).resolve().parents[2]
 RTL = Path(os.environ.get("YDM_RTL", ROOT / "rtl"))
@@ -21,8 +24,28 @@ CCACHE = Path(os.environ.get("CCACHE_DIR", ROOT / "build" / "ccache"))
 # -O1 compiles the evaluation code in about 80% of the time of -Os, and the tests run as fast.
 MAKE_OPTIONS = ["OPT_SLOW=-O0", "OPT_FAST=-O1"]
 
+# Verilator's report of a failed concurrent assertion, which stops the simulation
+ASSERTION_FAILED = re.compile(r"%Error: \S+:\d+: Assertion failed in (\S+?):")
+
 LARGE = {"NUM_CHANNELS": 4, "NUM_PORTS": 6, "RDQ_DEPTH": 64, "WRQ_DEPTH": 48}
 SMALL = {"NUM_CHANNELS": 1, "NUM_PORTS": 2, "RDQ_DEPTH": 32, "WRQ_DEPTH": 24}
+
+
+class TargetMissed(AssertionError):
+    """A measured figure missed the requirement's target. A test raises it only at the
+    comparison with the target, after every other check of the test has passed."""
+
+
+class DesignAssertionFailed(AssertionError):
+    """The simulation was stopped by concurrent assertions of the RTL, named in `names`."""
+
+    def __init__(self, message, names):
+        super().__init__(message)
+        self.names = names
+
+
+class SimulationFailed(AssertionError):
+    """A cocotb test failed, or the simulation ended without results."""
 
 
 @contextmanager
@@ -127,7 +150,8 @@ def run(name, toplevel, module, sources=None, parameters=None, defines=None,
     """Build `toplevel` into build/sim/<name>, unless that build is up to date, and run cocotb
     test module `module`.
 
-    Fails (assertion) unless at least one test ran and none failed.
+    Fails unless at least one test ran and none failed. The simulator's output is kept in
+    <test>.log beside the results file and is also written to stdout.
     """
     runner = _Verilator()
     runner.public_all = public_all
@@ -162,16 +186,69 @@ def run(name, toplevel, module, sources=None, parameters=None, defines=None,
     env = {"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(Path(test_dir or ".").resolve()),
                                           os.environ.get("PYTHONPATH", "")])}
     env.update(extra_env or {})
-    results = runner.test(
-        test_module=module,
-        hdl_toplevel=toplevel,
-        build_dir=build_dir,
-        test_dir=build_dir / (testcase or "all"),
-        testcase=testcase,
-        seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-        extra_env=env,
-    )
-    num_tests, num_failed = get_results(results)
-    assert num_tests > 0, f"{name}: no test ran"
-    assert num_failed == 0, f"{name}: {num_failed} of {num_tests} failed"
+    run_dir = build_dir / (testcase or "all")
+    run_dir.mkdir(parents=True, exist_ok=True)
+    label = _pytest_name() or name
+    results = run_dir / f"{label}.result.xml"
+    log = run_dir / f"{label}.log"
+    results.unlink(missing_ok=True)
+    failure = None
+    try:
+        runner.test(
+            test_module=module,
+            hdl_toplevel=toplevel,
+            build_dir=build_dir,
+            test_dir=run_dir,
+            testcase=testcase,
+            seed=seed,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+            extra_env=env,
+            results_xml=str(results.resolve()),
+            log_file=log,
+        )
+    except (SystemExit, RuntimeError) as error:
+        # the runner exits on a failed test and raises on a simulator that stops
+        failure = error
+    finally:
+        if log.is_file():
+            sys.stdout.write(log.read_text(errors="replace"))
+            sys.stdout.flush()
+    _judge(name, results, log, failure)
+
+
+def _pytest_name():
+    current = os.environ.get("PYTEST_CURRENT_TEST", "")
+    return current.rsplit(":", 1)[-1].split(" ", 1)[0] if current else None
+
+
+def _judge(name, results, log, failure):
+    """Raise the exception that describes a failed run: TargetMissed when the only failure is
+    a test's comparison with a target, DesignAssertionFailed when RTL assertions stopped the
+    simulation, and SimulationFailed otherwise."""
+    text = log.read_text(errors="replace") if log.is_file() else ""
+    names = sorted({path.rsplit(".", 1)[-1] for path in ASSERTION_FAILED.findall(text)})
+    if not results.is_file():
+        raise SimulationFailed(f"{name}: the simulation ended without a results file "
+                               f"({failure!r})")
+    tests = 0
+    failed = []
+    for case in ElementTree.parse(results).getroot().iter("testcase"):
+        tests += 1
+        for element in list(case.findall("failure")) + list(case.findall("error")):
+            failed.append((case.get("name"), element.get("type") or element.tag,
+                           element.get("message") or ""))
+    if tests == 0:
+        raise SimulationFailed(f"{name}: no test ran")
+    summary = "; ".join(f"{case} failed with {kind}: {message}"
+                        for case, kind, message in failed)
+    if names and all(kind == "SimFailure" for _, kind, _ in failed):
+        raise DesignAssertionFailed(f"{name}: assertions {', '.join(names)} stopped the "
+                                    f"simulation; {summary}", names)
+    if failed and all(kind == TargetMissed.__name__ for _, kind, _ in failed):
+        raise TargetMissed(f"{name}: {summary}")
+    if failed:
+        fired = f", assertions {', '.join(names)} fired" if names else ""
+        raise SimulationFailed(f"{name}: {len(failed)} of {tests} failed{fired}; {summary}")
+    if failure is not None:
+        raise SimulationFailed(f"{name}: the simulator failed ({failure!r}) after every test "
+                               f"passed")

@@ -8,10 +8,26 @@ import cocotb
 import pyuvm
 from cocotb.triggers import FallingEdge
 
+from common.ydm_runner import TargetMissed
 from env.base_test import YdmTest
 from env.monitor import read_int
 from env.sequences import play, read_item, write_item
 from model.burst import Ax
+
+
+class TargetComparison:
+    """Holds a test's comparisons with the requirement's targets until the end-of-test checks
+    have passed, and then raises a miss as TargetMissed. Every other check of the test fails
+    it with an ordinary assertion."""
+
+    def check_target(self, met, message):
+        if not met:
+            self.targets_missed = getattr(self, "targets_missed", []) + [message]
+
+    def report(self, env):
+        super().report(env)
+        if getattr(self, "targets_missed", None):
+            raise TargetMissed("; ".join(self.targets_missed))
 
 
 class Window:
@@ -120,16 +136,21 @@ class PortSampler:
 
 
 @pyuvm.test()
-class TargetIdleLatency(YdmTest):
+class TargetIdleLatency(TargetComparison, YdmTest):
     """Idle reads to closed banks that are not being refreshed, with refresh running: AR
     handshake to the first R beat at most RL + 14 cycles in every sample. A sample in which
     a per-bank refresh at its postpone limit issues between the handshake and the first
     beat is reported on its own and held to RL + 14 + tPBR2PBR + tRFCpb. A maintenance
     command in the cycle of the handshake is recorded with the sample but earns no
-    allowance, because the target names none."""
+    allowance, because the target names none.
+
+    The known shortfall is a REFPB of another bank issued in the cycle of the handshake, at
+    most `listed_worst` cycles. A late sample without it, or a later one, fails the test
+    outright."""
 
     max_cycles = 60_000
     samples = 32
+    listed_worst = 29
 
     async def body(self):
         env = self.env
@@ -173,8 +194,11 @@ class TargetIdleLatency(YdmTest):
                          if ar <= cycle <= first and cmd.name in ("REFPB", "REFAB")]
             same_cycle = [str(cmd) for cycle, _, cmd in log if cycle == ar
                           and cmd.name in ("REFPB", "REFAB", "PREA", "MRR", "MPC")]
+            other_refpb = any(cycle == ar and cmd.name == "REFPB" and cmd.bank != bank
+                              for cycle, _, cmd in log)
             detail = {"latency": first - ar, "channel": channel, "bank": bank,
                       "refreshes": refreshes, "maintenance_in_ar_cycle": same_cycle,
+                      "other_refpb_in_ar_cycle": other_refpb,
                       "commands": [f"{cycle - ar:+d} {cmd}" for cycle, _, cmd in log
                                    if ar - 8 <= cycle <= first]}
             if any(debt >= limit for _, _, debt in refreshes):
@@ -197,11 +221,19 @@ class TargetIdleLatency(YdmTest):
         for detail in at_limit:
             self.logger.info(f"refresh at the postpone limit: {detail}")
         assert len(normal) >= self.samples // 2, f"only {len(normal)} valid samples"
-        assert not late, f"{len(late)} of {len(normal)} samples above RL + 14 = {target} " \
-                         f"cycles, first {late[0]}"
         assert not late_at_limit, f"{len(late_at_limit)} samples with a refresh at the " \
                                   f"postpone limit above {limit_target} cycles, first " \
                                   f"{late_at_limit[0]}"
+        unlisted = [d for d in late if not d["other_refpb_in_ar_cycle"]]
+        assert not unlisted, f"{len(unlisted)} samples above RL + 14 = {target} cycles with no " \
+                             f"REFPB of another bank in the cycle of the AR handshake, first " \
+                             f"{unlisted[0]}"
+        over = [d for d in late if d["latency"] > self.listed_worst]
+        assert not over, f"{len(over)} samples above the listed worst of {self.listed_worst} " \
+                         f"cycles, first {over[0]}"
+        self.check_target(not late, f"{len(late)} of {len(normal)} samples above RL + 14 = "
+                                    f"{target} cycles, at most {max(latencies)} cycles, first "
+                                    f"{late[0] if late else None}")
 
 
 # bank groups on the lowest piece address bits, so that sequential pieces alternate bank
@@ -211,7 +243,7 @@ STREAM_MAP = {"MAP_BANK": {"bg_pos0": 0, "bg_pos1": 1, "ba_pos0": 8, "ba_pos1": 
 
 
 @pyuvm.test()
-class TargetSequential(YdmTest):
+class TargetSequential(TargetComparison, YdmTest):
     """One port, sequential 64-byte reads on one channel with refresh running: data-bus
     utilization over 20,000 cycles at least 90%. The address map interleaves bank groups
     below the column (STREAM_MAP)."""
@@ -269,11 +301,11 @@ class TargetSequential(YdmTest):
         self.logger.info(f"sequential read utilization {utilization:.3f} (counters "
                          f"{counted:.3f}), target 0.90")
         assert refreshes > 0, "no refresh ran during the measurement"
-        assert utilization >= 0.90, f"utilization {utilization:.3f}, target 0.90"
+        self.check_target(utilization >= 0.90, f"utilization {utilization:.4f}, target 0.90")
 
 
 @pyuvm.test()
-class TargetRandom(YdmTest):
+class TargetRandom(TargetComparison, YdmTest):
     """Six ports, uniform random 64-byte accesses over every bank of every channel, two
     reads per write: data-bus utilization of every channel at least 65% at the top point,
     with the scheduler settings that the specification recommends for bandwidth.
@@ -282,11 +314,15 @@ class TargetRandom(YdmTest):
     against the most that tRRD and tFAW allow in the window) and shows that the stimulus
     does not hold the rate down: every master must offer an AR or an AW in nearly every
     cycle of the window, and the share of cycles in which the controller holds it off is
-    reported with the queue occupancy."""
+    reported with the queue occupancy.
+
+    No channel may fall below `listed_worst`, the lowest figure listed with the known
+    shortfall."""
 
     max_cycles = 80_000
     window = 20_000
     warmup = 2_000
+    listed_worst = 0.6067
     outstanding = 128
     offered_floor = 0.95
     # the settings that the specification recommends for bandwidth (large build)
@@ -376,4 +412,7 @@ class TargetRandom(YdmTest):
         self.logger.info(f"channels {channels}")
         assert min(offered) >= self.offered_floor, \
             f"stimulus offered an AR or AW in only {offered} of the window cycles"
-        assert min(utilization) >= 0.65, f"utilization {utilization}, target 0.65 per channel"
+        assert min(utilization) >= self.listed_worst, \
+            f"utilization {utilization}, below the listed worst of {self.listed_worst}"
+        self.check_target(min(utilization) >= 0.65,
+                     f"utilization {[round(u, 4) for u in utilization]}, target 0.65 per channel")

@@ -50,27 +50,13 @@ def test_dr21_switch_after_self_refresh():
     run_top("Dr21SwitchAfterSelfRefresh", "large", "review_tests")
 
 
-@pytest.mark.xfail(reason="K85: with UPD_WINDOW of 128 cycles, below tRFCab, the REFAB that "
-                          "repays the excess of the PHY lock runs for 135 cycles after the debt "
-                          "falls below the limit, and the assertion upd_window_a of the PHY "
-                          "interface stops the simulation before the acknowledge.",
-                   strict=False)
 def test_dr19_held_switch_short_window():
     run_top("Dr19HeldSwitchShortWindow", "small", "review_tests")
 
 
-@pytest.mark.xfail(reason="K84: in all-bank refresh the drain step of the slow channel ends "
-                          "with a REFAB after its last WR, and the switch overhead is 213 "
-                          "cycles against the target of 150.",
-                   strict=False)
 def test_dr21_switch_after_self_refresh_paydown():
     run_top("Dr21SwitchAfterSelfRefreshPaydown", "large", "review_tests")
 
 
-@pytest.mark.xfail(reason="K84: in all-bank refresh the join releases while a REFAB issued "
-                          "there still runs, and the slow channel finds an urgent REFAB in its "
-                          "frequency step, so the switch overhead is 205 cycles against the "
-                          "target of 150.",
-                   strict=False)
 def test_dr21_switch_after_self_refresh_release():
     run_top("Dr21SwitchAfterSelfRefreshRelease", "large", "review_tests")
