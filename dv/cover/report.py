@@ -209,10 +209,6 @@ def main():
     for kind in ("line", "branch"):
         percent, hit, total = figures[kind]
         verdict = "pass" if percent >= args.min and total else "FAIL"
-        # a shortfall listed in the known issues is reported but does not fail the target
-        shortfall = rf"\b{kind} coverage below {args.min:.0f}%"
-        if verdict == "FAIL" and total and re.search(shortfall, known, re.I):
-            verdict = "below target, listed in doc/known_issues.rst"
         failed |= verdict == "FAIL"
         print(f"{kind:7} coverage {percent:5.1f}% ({hit}/{total}), target {args.min:.0f}%: {verdict}")
     percent, hit, total = figures["user"]
