@@ -50,7 +50,7 @@ The device model checks every bank against the device's refresh window, 144 tREF
 Test timing sets
 ----------------
 
-Every top-level test programs the four timing sets of ``dv/tests/cases/timing_sets.json``, which also holds the values not listed here. They are the project's own, in controller cycles at 480 MHz, and match no particular device. Core timings are rounded up from nanoseconds and never shortened to meet a target, and the top point's set is checked against the project limits in ``dv/model/timing.py`` (tRCD and tRP of at least 9, tRRD of at least 2, tFAW of at least 10, tCCD_L of 4, tRFCpb of at least 65, tREFI of at most 1,900). Every target is measured at point 0.
+Every top-level test programs the four timing sets of ``dv/tests/cases/timing_sets.json``, which also holds the values not listed here. They are the project's own, in controller cycles, and match no particular device. Core timings are rounded up from nanoseconds at the 480 MHz controller clock, and CK-based minimums follow the CK of each point. Points 0, 1 and 3 share every core timing and differ only in CK (960, 480 and 240 MHz), so a timing that is the larger of a time and a number of CK cycles, such as tRRD, can only stay the same or grow from point 0 to point 3. Core timings are never shortened to meet a target, and the top point's set is checked against the project limits in ``dv/model/timing.py`` (tRCD and tRP of at least 9, tRRD of at least 3, tFAW of at least 10, tCCD_L of 4, tRFCpb of at least 65, tREFI of at most 1,900). Every target is measured at point 0.
 
 .. list-table::
    :header-rows: 1
@@ -68,7 +68,7 @@ Every top-level test programs the four timing sets of ``dv/tests/cases/timing_se
      - 12 / 6
      - 9 / 9
      - 21 / 30
-     - 2 / 10
+     - 3 / 10
      - 2 / 4
      - 68 / 1,872
    * - 1 (3,840 MT/s)
@@ -96,7 +96,7 @@ Every top-level test programs the four timing sets of ``dv/tests/cases/timing_se
      - 8 / 16
      - 68 / 1,872
 
-Uniform random traffic needs one ACT for every piece, so at point 0 the data bus can be busy for at most 2 / tRRD and 8 / tFAW of its cycles, which is 80%. The random-traffic target of 65% therefore needs about 81% of the ACT opportunities, refresh and turnarounds included. Note that the register reset values of the timing sets are not the test set (their tRRD is 3).
+Uniform random traffic needs one ACT for every piece, so at point 0 the data bus can be busy for at most 2 / tRRD and 8 / tFAW of its cycles, which is two thirds. The random-traffic target of 65% therefore needs 97.5% of the ACT opportunities, refresh and turnarounds included, and is missed (K101). The register reset values of the timing sets are those of the point 0 set.
 
 Unit testbenches
 ----------------
@@ -303,7 +303,7 @@ Top-level tests
    * - ``test_progress_sweep[build-pointN-seedS]``
      - Random mixed traffic with backpressure for 10,000 cycles on the small build and 5,000 on the large build at one operating point, after a switch to it, with scheduler settings drawn from the seed: ``AGE_CAP`` of 64 or 4,095 or a log-uniform draw between them (by the seed modulo 3), both watermarks, ``MIN_BATCH``, ``PAGE_POLICY``, ``FAST_ACT_EN`` and the page timeouts. Six runs on the small build cover points 0 to 3, and three on the large build cover ratios 16, 8 and 4. Each is checked by the reference model, the progress audit and the cycle watchdog.
    * - ``test_target_*``
-     - The performance targets, measured on the large build. ``test_target_random`` programs the scheduler settings that the specification recommends for bandwidth and names them in its report. It also reports the share of ACT opportunities used and, per channel from the command log, the ACTs, the CAS commands, the ACTs whose row was closed before any CAS, the turnarounds and the refreshes, and it checks that every master offers an AR or an AW in at least 95% of the window cycles, so that the stimulus does not hold the rate down. ``test_target_idle_latency`` holds every sample to RL + 14 cycles. Samples that meet a per-bank refresh at its postpone limit are reported separately and held to RL + 14 + tPBR2PBR + tRFCpb, and a maintenance command in the cycle of the AR handshake is recorded with its sample but earns no allowance
+     - The performance targets, measured on the large build. ``test_target_random`` programs the scheduler settings that the specification recommends for bandwidth and names them in its report. It also reports the share of ACT opportunities used and, per channel from the command log, the ACTs, the CAS commands, the ACTs whose row was closed before any CAS, the turnarounds and the refreshes, and it checks that every master offers an AR or an AW in at least 95% of the window cycles, so that the stimulus does not hold the rate down. ``test_target_idle_latency`` holds every sample to RL + 14 cycles. Samples that meet a per-bank refresh at its postpone limit are reported separately and held to RL + 14 + tPBR2PBR + tRFCpb, and a maintenance command in the cycle of the AR handshake is recorded with its sample but earns no allowance. Each target test compares its figure with the requirement's target only after the end-of-test checks have passed
    * - ``test_ecc_queue_groups[build]``, ``test_ecc_queue_thrash``, ``test_ecc_queue_idle_latency``
      - Reads with ECC on, over device content that holds valid codewords everywhere, so that no write or zero fill is needed. Two ports read 12 whole groups over every channel of each build, which must take one check RD each. Two ports read 400 single pieces of 48 groups, three of them read back to back, which must return OKAY and the stored data while lines are replaced. Idle reads are held to RL + 15 cycles when their group is cached and to RL + 15 + max(tCCD_L, P) when it is not
    * - ``test_ecc_reset_values``, ``test_ecc_static_settings``
@@ -525,7 +525,7 @@ Figures measured by the tests below on the stated build, with the seeds of the s
      - none, reported
      - 444 AR and 108 AW handshakes, 504 answered
 
-``test_target_random`` measured the following per channel over its 20,116-cycle window, with ``AGE_CAP`` 2,048, ``WR_HIGH_WM`` 46, ``WR_LOW_WM`` 30, ``MIN_BATCH`` 8, the adaptive page policy and the fast path on, in the clean-clone CI run on six cores of the current RTL. No ACT was closed again before a CAS.
+``test_target_random`` measured the following per channel over its 20,116-cycle window at point 0 with tRRD of 3 cycles, with ``AGE_CAP`` 2,048, ``WR_HIGH_WM`` 46, ``WR_LOW_WM`` 30, ``MIN_BATCH`` 8, the adaptive page policy and the fast path on, on the RTL of ``46496ff``. Every channel misses the target of 65% (K101). No ACT was closed again before a CAS, and the controller held off an offered AR or AW in 81% to 92% of the window cycles at each port, so the queues, not the stimulus, set the rate.
 
 .. list-table::
    :header-rows: 1
@@ -538,32 +538,32 @@ Figures measured by the tests below on the stated build, with the seeds of the s
      - Turnarounds
      - Refreshes
    * - 0
-     - 67.2%
-     - 6,761
-     - 6,764
-     - 84.0%
-     - 168
-     - 171
-   * - 1
-     - 67.8%
-     - 6,817
-     - 6,820
-     - 84.7%
-     - 166
+     - 60.7%
+     - 6,103
+     - 6,103
+     - 91.0%
+     - 155
      - 172
+   * - 1
+     - 61.3%
+     - 6,164
+     - 6,162
+     - 91.9%
+     - 157
+     - 171
    * - 2
-     - 67.1%
-     - 6,746
-     - 6,745
-     - 83.8%
-     - 166
+     - 61.0%
+     - 6,129
+     - 6,130
+     - 91.4%
+     - 152
      - 171
    * - 3
-     - 67.4%
-     - 6,775
-     - 6,774
-     - 84.2%
-     - 162
+     - 61.2%
+     - 6,154
+     - 6,154
+     - 91.8%
+     - 159
      - 172
 
 Cover points
@@ -1008,6 +1008,8 @@ Debt kept through self-refresh
 
 CI runs
 -------
+
+A test listed under "Failing tests" in ``doc/known_issues.rst`` is marked in ``dv/conftest.py`` as a strict expected failure that accepts exactly the failure its line states, so ``make test`` fails when such a test passes or fails in any other way. A target test raises ``TargetMissed`` only at its comparison with the requirement's figure, after every other check, and ``run_top`` carries that exception type from the cocotb results file into pytest. A simulation stopped by an RTL assertion is reported with the names of the assertions from the simulator's log (``build/sim/<build>/<test>/<pytest name>.log``). The tests of K32, K84 and K101 accept only ``TargetMissed`` and also fail outright above the worst figure listed there (29 cycles, 205 and 213 cycles, and 60.67% per channel), ``test_target_idle_latency`` also on a late sample without a REFPB of another bank in the cycle of the AR handshake, the test of K85 accepts only a stop by ``upd_window_a``, and ``test_sched_activate_share`` (K77) only the failure of its ACT share comparison. A line in that section with no stated failure in ``dv/conftest.py`` stops the collection. ``make coverage`` fails below 90% of lines or branches whatever the known-issues list holds.
 
 ``.ci/run`` runs lint and elaboration beside the tests and writes each step's wall time and CPU time (summed over its processes) to ``build/ci_times.txt``. Each test model is compiled once per run, with coverage on, and shared by the tests that use it, and the 20,000-cycle target tests run on the large build only. Verilator splits the generated functions at 300 statements and compiles them at ``-O1``, and ccache keeps the Verilator run-time objects. The last clean-clone runs of ``.ci/run`` were these, each with ``CI=true`` and an empty home directory, beside layout runs and other builds on the same eight-core machine. The two-core run was pinned with ``taskset -c 6,7`` and made at ``8dc3c31``, the current suite, while the write data path's layout and four helpers' builds and simulations ran on the other cores, so it bounds the time on an idle two-core machine from above. Every step passed, with 521 tests passing and 7 expected failures. Every step passed. The six-core run, pinned with ``taskset -c 2-7``, is of an earlier suite and passed every step.
 
