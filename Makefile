@@ -8,7 +8,7 @@ TEST_STAMP  := $(BUILD_DIR)/sim/suite.done
 # units that neither build instantiates yet, checked on their own
 UNIT_TOPS   :=
 
-.PHONY: all lint test elab coverage mutants model formal clean
+.PHONY: all lint test elab coverage mutants model formal sweep clean
 
 all: lint elab test
 
@@ -49,6 +49,11 @@ test:
 coverage:
 	@test -f $(TEST_STAMP) || $(MAKE) --no-print-directory test
 	python3 dv/cover/report.py
+
+# the repeats that make test leaves out, listed in dv/conftest.py (SWEEP_ONLY)
+sweep:
+	@mkdir -p $(BUILD_DIR)/sim
+	YDM_SWEEP=1 python3 -m pytest -n $(PYTEST_JOBS) -q --durations=20 dv/tests
 
 mutants:
 	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS)

@@ -1079,6 +1079,26 @@ The loaded eight-core run was made at ``cfe6e92`` beside layout runs, the assemb
 
 The earlier runs took 25 minutes on six cores and 43 minutes on two. Lint and elaboration run beside the tests, so the whole run is about the sum of the test, coverage, formal and mutant steps.
 
+``make test`` leaves out five repeats of CI tests, which ``make sweep`` runs instead (``SWEEP_ONLY`` in ``dv/conftest.py``). Each rule that they check is still checked in CI by the test named beside it. Their times are of one run with coverage on, four tests at a time, on an eight-core machine with a load of about 11.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test run by ``make sweep``
+     - Time
+     - Test in CI that keeps its rule
+   * - ``test_progress_sweep[small-point0-seed8]``, ``test_progress_sweep[small-point3-seed6]``
+     - 19 s, 15 s
+     - ``test_progress_sweep`` at seeds 3, 4, 5 and 7, which run points 0 to 3 on the small build with the smallest, the largest and a drawn age cap
+   * - ``test_progress_sweep[large-point1-seed9]``, ``test_progress_sweep[large-point3-seed11]``
+     - 48 s, 47 s
+     - ``test_progress_sweep[large-point0-seed10]`` for random scheduler settings on the large build, the small-build runs above for points 1 to 3 under the progress audit, and ``test_switch_storm[large]`` for traffic at ratios 8 and 4 on the large build
+   * - ``test_refresh_limit_per_bank[large]``
+     - 183 s
+     - ``test_refresh_limit_per_bank[small]``, ``test_refresh_limit_per_bank_high`` and ``test_refresh_limit_per_bank_lowest`` for the per-bank rules, ``test_refresh_limit_all_bank[large]`` for the urgent refresh deadlines on the large build, and the debt checker of every large-build test with refresh
+
+Together they took 311 s of test time, so on eight cores they free about 40 s of the test step when the cores stay busy, and up to the 183 s of ``test_refresh_limit_per_bank[large]`` when it is among the last tests to finish. The other long tests are the target measurements (``test_target_random`` 170 s, ``test_target_sequential`` 156 s) and single cases, which stay in CI. The effect on the test step of ``.ci/run`` was not measured.
+
 Synthesis and layout runs
 -------------------------
 
@@ -1588,4 +1608,4 @@ Earlier runs of ``make gls`` passed at ``10cf268``, ``9070052``, ``6c1ca13`` and
 What is not run
 ---------------
 
-CI runs ``make lint elab test coverage formal mutants``. The Murphi models (``make model``), synthesis (``make synth``), layout (``make pnr``) and the gate-level check (``make gls``) are run outside CI.
+CI runs ``make lint elab test coverage formal mutants``. The Murphi models (``make model``), the repeats of ``make sweep`` (CI runs), synthesis (``make synth``), layout (``make pnr``) and the gate-level check (``make gls``) are run outside CI.

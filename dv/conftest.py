@@ -1,3 +1,4 @@
+import os
 import re
 import sys
 from pathlib import Path
@@ -45,6 +46,16 @@ EXPECTED = {
 }
 EXPECTED_KEY = pytest.StashKey()
 
+# repeats of CI tests at other seeds, points or builds, run by make sweep (YDM_SWEEP=1) and left
+# out of make test
+SWEEP_ONLY = {
+    "test_progress_sweep[small-point0-seed8]",
+    "test_progress_sweep[small-point3-seed6]",
+    "test_progress_sweep[large-point1-seed9]",
+    "test_progress_sweep[large-point3-seed11]",
+    "test_refresh_limit_per_bank[large]",
+}
+
 
 def _known_failures():
     """Tests named in the "Failing tests" section of doc/known_issues.rst, with their line id."""
@@ -60,7 +71,16 @@ def _known_failures():
     return found
 
 
+def _select_sweep(config, items):
+    sweep = os.environ.get("YDM_SWEEP") == "1"
+    kept = [item for item in items if (item.name in SWEEP_ONLY) == sweep]
+    if len(kept) < len(items):
+        config.hook.pytest_deselected(items=[item for item in items if item not in kept])
+        items[:] = kept
+
+
 def pytest_collection_modifyitems(config, items):
+    _select_sweep(config, items)
     known = _known_failures()
     unstated = sorted(set(known) - set(EXPECTED))
     if unstated:

@@ -55,6 +55,7 @@ These targets are not run in CI:
 | target | what it runs |
 |---|---|
 | `make model` | the Murphi models of the queue ordering rules and the scheduler pipeline (needs rumur) |
+| `make sweep` | the repeats of CI tests that `make test` leaves out, four runs of `test_progress_sweep` at other seeds and points and `test_refresh_limit_per_bank[large]` (`doc/verification.rst`, CI runs) |
 | `make synth` | synthesis of a channel, a port and the top-level glue at large parameters with the OpenROAD flow scripts on ASAP7, and timing of the large build linked from them |
 | `make synth-units` | synthesis and timing of a channel and a port at large parameters and of the register blocks, one unit at a time (`make synth-channel` and so on) |
 | `make pnr` | place and route of selected units from one config and SDC in `syn/` |
