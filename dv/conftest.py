@@ -43,6 +43,8 @@ EXPECTED = {
     "test_dr21_switch_after_self_refresh_paydown": target_missed,
     "test_dr19_held_switch_short_window": assertion_stop("upd_window_a"),
     "test_sched_activate_share": unit_case_figure("ACT opportunities used "),
+    "test_switch_storm[large]": assertion_stop("kept_cas_bound_a"),
+    "test_refresh_derate_during_urgent": assertion_stop("urgent_bound_a"),
 }
 EXPECTED_KEY = pytest.StashKey()
 
