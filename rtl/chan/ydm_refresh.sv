@@ -444,14 +444,17 @@ module ydm_refresh
     // An activate issued in the cycle of the decision, before the block, can leave a bank open
     // under a REFAB. The request is dropped and a PREA follows, even for an urgent REFAB.
     withdraw |= (cmd_q.cmd == CMD_REFAB) && (bank_open_i != '0);
-    // the all-bank fallback takes over from a per-bank refresh still waiting for its grant
+    // the all-bank fallback takes over from a per-bank refresh still waiting for its grant,
+    // and per-bank refresh takes over from an urgent all-bank one once it is no longer wanted
     withdraw |= urgent_all && (cmd_q.cmd inside {CMD_PRE, CMD_REFPB});
+    withdraw |= per_bank && !urgent_all && (cmd_q.cmd inside {CMD_PREA, CMD_REFAB});
     if (!urgent_q) begin
       withdraw |= (urgent_all || urgent_bank) && !(cmd_is_mr && mr_first_q);
       // a pulled-in refresh gives way once traffic returns or at the switch join
       withdraw |= cmd_is_refresh && !refresh_due && (!chan_idle_i || due_only_i);
       // a refresh below the limit gives way to due maintenance, none of which runs at the join
       withdraw |= cmd_is_refresh && mr_due;
+      withdraw |= !per_bank && (cmd_q.cmd inside {CMD_PRE, CMD_REFPB});
       withdraw |= cmd_is_mr && due_only_i;
       unique case (cmd_q.cmd)
         CMD_REFPB: withdraw |= cmd_bank_open;
@@ -522,7 +525,9 @@ module ydm_refresh
         hold_valid_q <= 1'b1;
         hold_bank_q  <= {new_cmd.bg, new_cmd.ba};
       end
-      if (refab_seen || !enable) begin
+      // the block ends with the REFAB, or once no all-bank refresh is wanted, as when the
+      // derating falls back into per-bank refresh after the PREA
+      if (refab_seen || !urgent_all) begin
         all_block_q <= 1'b0;
       end else if ((req_state_q == REQ_IDLE) && allowed && new_req && new_all_block) begin
         all_block_q <= 1'b1;

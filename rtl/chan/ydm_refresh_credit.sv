@@ -381,8 +381,10 @@ module ydm_refresh_credit
   logic [NUM_BANKS-1:0] round_q;
   logic [NUM_BANKS-1:0] round_d;
 
+  // A REFAB refreshes every bank once and leaves the round as it was, so the banks still owed
+  // a REFPB in this round keep their turn.
   always_comb begin
-    round_d = refab_seen ? '1 : (round_q | refpb_seen_i);
+    round_d = round_q | refpb_seen_i;
     if (round_d == '1) begin
       round_d = '0;
     end

@@ -178,8 +178,7 @@ class Model:
                 self.age[bank] = min(self.age[bank] + 1, 127)
                 if excused_now:
                     self.excused[bank] += 1
-        if refab:
-            self.round = [True] * NUM_BANKS
+        # a REFAB refreshes every bank and leaves the round as it was
         for bank in refpb:
             self.round[bank] = True
         if all(self.round):
@@ -312,6 +311,17 @@ class Bench:
         self.deadline_slack = [None] * NUM_BANKS
         self.act_block = 0
         self.act_rate = None
+        # refreshes of every bank, a REFAB counting for each, and the allowance P of the
+        # keep-up rule when a test checks it
+        self.refreshes = [0] * NUM_BANKS
+        self.keep_up_allowance = None
+        self.keep_up_worst = None
+        # MRR value of the device's temperature register, random when None
+        self.device_temp = None
+        # per-bank blocking checked against all-bank refresh being wanted
+        self.check_block = False
+        self.repay_seen = [False] * 3
+        self.block_checks = 0
 
     # ---- setup ----
     def configure(self):
@@ -481,12 +491,18 @@ class Bench:
                 f"cycle {now}: per-bank request while falling back"
         self.prev_fallback_seen = model.fallback
         self.prev_req = req
+        if self.check_block:
+            self.check_per_bank_block(block, req, cmd, now)
 
         # slot commands of this cycle (granted last cycle)
         slot = self.pending
         self.pending = []
         for scmd, sbank, source in slot:
             banks.apply(scmd, sbank, now)
+            if scmd == CMD_REFPB:
+                self.refreshes[sbank] += 1
+            elif scmd == CMD_REFAB:
+                self.refreshes = [count + 1 for count in self.refreshes]
             if scmd == CMD_MRR:
                 is_temp = source == "maint"
                 if is_temp:
@@ -495,6 +511,8 @@ class Bench:
                         self.stats["temp_skipped" if earlier_temp else "seq_skipped"] += 1
                         self.mrr_returns[at] = (earlier, False)
                 data = self.rng.getrandbits(8)
+                if is_temp and self.device_temp is not None:
+                    data = self.device_temp
                 self.mrr_returns[now + READ_LATENCY] = (data, is_temp)
             if source == "maint":
                 self.check_maint_slot(scmd, sbank, now)
@@ -541,6 +559,7 @@ class Bench:
         busy_banks = set()
         if req and allowed_now and self.power == PWR_ACTIVE and not self.stall:
             refused = self.refuse_per_bank and cmd in (CMD_PRE, CMD_REFPB)
+            refused |= self.refuse_mode_change and cmd in REFRESH_CMDS
             # below the urgent threshold the traffic of a busy channel keeps every slot
             if self.late and not urgent and cmd in REFRESH_CMDS and not self.chan_idle:
                 refused = True
@@ -597,6 +616,7 @@ class Bench:
         # While an excess is repaid the engine refreshes at full rate, in bank order rather
         # than by age, so the banks served last are excused the time it takes.
         excused = (self.seq_busy or self.stall or self.power != PWR_ACTIVE or self.refuse_per_bank
+                   or self.refuse_mode_change
                    or model.debt > cfg.postpone or self.late_holding)
         self.late_holding = False
         if model.step([(c, b) for c, b, _ in slot], self.power, excused):
@@ -605,6 +625,8 @@ class Bench:
         if self.pending_shift is not None:
             model.shift = self.pending_shift
             self.pending_shift = None
+        if self.keep_up_allowance is not None:
+            self.check_keep_up(now)
 
         # Banks that reach their deadline together are refreshed one every T, so a bank
         # met by n of them at its deadline may wait ceil(n * T / R) credit intervals. Ages
@@ -633,6 +655,39 @@ class Bench:
         if self.debt_relax:
             self.debt_relax -= 1
         self.now += 1
+
+    def check_keep_up(self, now):
+        """After k whole tREFIpb intervals every bank has had at least
+        floor((k - 1) / 16) - P refreshes."""
+        ticks = self.model.ticks
+        needed = (ticks - 1) // NUM_BANKS - self.keep_up_allowance
+        fewest = min(self.refreshes)
+        margin = fewest - needed
+        if self.keep_up_worst is None or margin < self.keep_up_worst:
+            self.keep_up_worst = margin
+        assert fewest >= needed, \
+            f"cycle {now}: bank {self.refreshes.index(fewest)} has {fewest} refreshes after " \
+            f"{ticks} tREFIpb, {needed} needed, counts {self.refreshes}"
+
+    def check_per_bank_block(self, block, req, cmd, now):
+        """In per-bank refresh, with no fallback, no repayment by all-bank refresh and no
+        temperature read or calibration waiting eight cycles, an urgent refresh blocks its own
+        bank only. Per-bank refresh must have been in force for the last few cycles."""
+        cfg, model = self.cfg, self.model
+        per_bank_now = cfg.per_bank and all(cfg.per_bank_keeps_up(shift)
+                                            for shift in self.shift_history)
+        self.repay_seen = self.repay_seen[1:] + [cfg.refab_repays_faster()
+                                                 and self.over_since_refab]
+        # a temperature read or calibration may be held back for a read on its way in, so
+        # the check rests while the engine's last request was one
+        if (not per_bank_now or model.fallback or any(self.repay_seen)
+                or cmd in (CMD_MRR, CMD_MPC)):
+            return
+        wide = bin(block).count("1")
+        self.block_checks += 1
+        assert wide <= 1, \
+            f"cycle {now}: {wide} banks blocked in per-bank refresh, debt {model.debt}, " \
+            f"shift {model.shift}, last {self.slot_log[-4:]}"
 
     def track_episode(self, urgent_refresh):
         """Stretch of urgent refreshes, from an urgent refresh request while the debt stays at
@@ -829,6 +884,7 @@ class Bench:
     async def start(self):
         self.grant_rate = 0.7
         self.refuse_per_bank = False
+        self.refuse_mode_change = False
         self.prev_req = 0
         self.recover_from = None
         self.pending_shift = None
@@ -1504,3 +1560,77 @@ async def refresh_urgent_step_with_activates(dut):
                   len(gaps), max((gap for _, gap in gaps), default=0), step, held)
     assert len(gaps) >= 50, f"precondition: only {len(gaps)} urgent REFPBs in a row"
     assert not slow, f"urgent REFPBs more than T {step} apart (previous cycle, gap): {slow[:6]}"
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def refresh_rounds_across_repayments(dut):
+    """Thirty PHY holds under traffic, each long enough to take the debt past the postpone
+    limit, so that REFABs repay the excess in the middle of a round of REFPBs. A REFAB leaves
+    the round as it was, so every bank keeps up with the elapsed time: after k whole tREFIpb
+    intervals each has had at least floor((k - 1) / 16) - P refreshes. The testbench window is
+    64 tREFIpb, which with the postpone limit of 8 leaves a hold headroom of 40 and gives P 3."""
+    cfg = Config(postpone=8, pullin=2, temp_enable=0, cal_enable=0, fallback=60000)
+    assert cfg.refab_repays_faster()
+    period = T_REFI >> 4
+    window = 64
+    headroom = window - NUM_BANKS - cfg.postpone
+    bench = Bench(dut, cfg, 181)
+    bench.keep_up_allowance = -(-(cfg.postpone + headroom) // NUM_BANKS)
+    await bench.start()
+    rng = random.Random(181)
+    for _ in range(30):
+        await bench.phase("mixed", rng.randint(200, 1500))
+        # from at least minus the pull-in limit to above the postpone limit, within the headroom
+        await bench.phase("stall", rng.randint(cfg.postpone + cfg.pullin + 2, 20) * period)
+    await bench.phase("mixed", 1000)
+    stats = bench.stats
+    dut._log.info("stats %s, refreshes %s after %d tREFIpb, least margin %d", stats,
+                  bench.refreshes, bench.model.ticks, bench.keep_up_worst)
+    assert stats["repay_refab"] >= 30, f"precondition: {stats['repay_refab']} repayment REFABs"
+    assert stats["refpb"] > 10 * NUM_BANKS, "precondition: few per-bank refreshes"
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def refresh_derating_falls_during_all_bank(dut):
+    """Per-bank refresh where a derating shift of 3 breaks 8 tPBR2PBR <= 7 R, so that the
+    engine refreshes all banks at that shift. The device's temperature value moves between
+    1 (shift 3) and 0 (shift 0) every 100 to 400 cycles under traffic, so the derating often
+    falls after an urgent all-bank refresh has blocked every bank and before its REFAB. Once
+    per-bank refresh is back, with no fallback and no repayment, an urgent refresh blocks its
+    own bank only, so traffic reaches the other banks between the REFPBs."""
+    cfg = Config(postpone=30, pullin=2, temp_interval=100, temp_mask=0x07, temp_shift=0,
+                 derate=[0, 3, 0, 0, 0, 0, 0, 0], cal_enable=0, fallback=0)
+    assert cfg.per_bank_keeps_up(0) and not cfg.per_bank_keeps_up(3)
+    bench = Bench(dut, cfg, 191)
+    bench.check_block = True
+    await bench.start()
+    rng = random.Random(191)
+    bench.device_temp = 0
+    falls_in_all_bank = 0
+    for _ in range(160):
+        bench.device_temp ^= 1
+        bench.traffic = "mixed"
+        bench.chan_idle = False
+        refusing = 0
+        for _ in range(rng.randint(100, 400)):
+            shift = bench.model.shift
+            bench.refuse_mode_change = refusing > 0
+            refusing = max(refusing - 1, 0)
+            await bench.cycle()
+            if shift != bench.model.shift:
+                # A request of the mode being left can still be granted in the cycles that
+                # the new derating takes to reach the engine, so the scheduler grants no
+                # refresh in those cycles.
+                refusing = 6
+            if shift == 3 and bench.model.shift == 0:
+                # the PREA of an all-bank refresh issued shortly before, and no REFAB since
+                last = [e for e in bench.slot_log if e[1] in (CMD_PREA, CMD_REFAB)][-1:]
+                if last and last[0][1] == CMD_PREA and bench.now - last[0][0] < 30:
+                    falls_in_all_bank += 1
+    stats = bench.stats
+    dut._log.info("stats %s, %d falls with an all-bank refresh under way, %d cycles checked",
+                  stats, falls_in_all_bank, bench.block_checks)
+    assert falls_in_all_bank >= 4, \
+        f"precondition: {falls_in_all_bank} falls of the derating during an all-bank refresh"
+    assert stats["refpb"] > 0 and stats["refab"] > 0
+    assert bench.block_checks > 10000, "precondition: per-bank blocking seldom checked"
