@@ -134,12 +134,10 @@ module ydm_seq
   end
 
   // instruction completion
-  logic debt_paid;
   logic is_cmd;
   logic done;
   logic [WAIT_W-1:0] done_wait;
 
-  assign debt_paid = (refresh_debt_i <= 8'(refresh_cfg_i.paydown_threshold));
   assign is_cmd = (op == OP_CMD) || (op == OP_PREA) || (op == OP_REFAB);
 
   always_comb begin
@@ -152,8 +150,9 @@ module ydm_seq
         done_wait = WAIT_W'(instr_q.wait_cycles) + 1'b1;
       end
       OP_WAIT_T: done_wait = WAIT_W'(instr_q.wait_cycles) + wait_param;
-      OP_DRAIN: done = chan_idle_i && debt_paid;
-      OP_HOLD: done = debt_paid;
+      // Refresh debt is paid down only while the drain has queued work, because a REFPB every
+      // tPBR2PBR after the last CAS would take the switch past its time.
+      OP_DRAIN: done = chan_idle_i;
       OP_FREQ: done = freq_req_q && phy_freq_ack_i;
       OP_PHYINIT: done = init_start_q && phy_init_done_i;
       OP_JOIN: done = join_release_i;

@@ -258,10 +258,9 @@ class Bench:
                     assert not trace[e + 1]["hold"], f"{where}: hold kept"
                 end = e + wait
             elif op in (OP_DRAIN, OP_HOLD):
-                if op == OP_DRAIN:
-                    done = first(e, lambda r: r["chan_idle"] and r["debt"] <= PAYDOWN)
-                else:
-                    done = first(e, lambda r: r["debt"] <= PAYDOWN)
+                # the drain ends once the queues are empty and the hold after its own cycle,
+                # whatever the refresh debt
+                done = first(e, lambda r: r["chan_idle"]) if op == OP_DRAIN else e
                 key = "drain" if op == OP_DRAIN else "hold"
                 for t in range(e, done + 1):
                     assert trace[t][key], f"{where}: {key} low at {t}"
@@ -433,7 +432,9 @@ async def seq_init_and_switch(dut):
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def seq_hold_switch(dut):
-    """A switch that holds the queues while refresh pays the debt down."""
+    """A switch that holds the queues. OP_HOLD takes its cycle and its wait and does not wait
+    for the refresh debt, which stays above PAYDOWN_THRESHOLD throughout, and the queues stay
+    held until OP_RELEASE."""
     bench = Bench(dut, 4, Program(HOLD_SWITCH_SEQ))
     await bench.start()
     await bench.init()
@@ -442,17 +443,46 @@ async def seq_hold_switch(dut):
         bench.debt[c] = 20
     start = bench.now + 1
     bench.pulse("switch_req_i", start, point=2)
-    await bench.run(30)
-    for c in range(NUM_CHANNELS):
-        assert bench.trace[c][-1]["hold"] and not bench.trace[c][-1]["own"]
-        bench.debt[c] = 1
-        await bench.run(7)
-    await bench.run_until(lambda: not bench.glob[-1]["switch_busy"], 2000)
+    await bench.run(3)
+    await bench.run_until(lambda: not bench.glob[-1]["switch_busy"], 400)
     await bench.run(3)
     for c in range(NUM_CHANNELS):
-        bench.check_sequence(c, SEQ_SWITCH, start + 4, 2)
+        end = bench.check_sequence(c, SEQ_SWITCH, start + 4, 2)
+        trace = bench.trace[c]
+        release = next(t for t in range(start + 4, end) if trace[t + 1]["hold"]
+                       and not trace[t + 2]["hold"])
+        assert all(trace[t]["hold"] for t in range(start + 5, release + 2)), \
+            f"channel {c}: queues not held up to the release"
         assert not bench.trace[c][-1]["hold"] and not bench.trace[c][-1]["block"]
     assert bench.glob[-1]["cur_point"] == 2
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+@cocotb.parametrize(debt=[PAYDOWN + 1, 40])
+async def seq_drain_ends_with_queues_empty(dut, debt):
+    """The drain of a switch ends in the cycle in which the queues are empty, with the refresh
+    debt still above PAYDOWN_THRESHOLD, and the switch goes on to its end at that debt."""
+    bench = Bench(dut, 11)
+    await bench.start()
+    await bench.init()
+    for c in range(NUM_CHANNELS):
+        bench.chan_idle[c] = 0
+        bench.debt[c] = debt
+    start = bench.now + 1
+    bench.pulse("switch_req_i", start, point=3)
+    await bench.run(40)
+    bench.chan_idle[0] = 1
+    await bench.run(25)
+    bench.chan_idle[1] = 1
+    await bench.run_until(lambda: not bench.glob[-1]["switch_busy"], 400)
+    await bench.run(3)
+    for c in range(NUM_CHANNELS):
+        trace = bench.trace[c]
+        bench.check_sequence(c, SEQ_SWITCH, start + 4, 3)
+        idle = next(t for t in range(start, bench.now) if trace[t]["chan_idle"])
+        assert trace[idle]["drain"] and not trace[idle + 1]["drain"], \
+            f"channel {c}: drain not ended in the cycle the queues emptied ({idle})"
+    assert bench.glob[-1]["cur_point"] == 3
 
 
 def power_steps(trace):
