@@ -172,7 +172,13 @@ The timing engine counts a REFPB toward tRRD and tFAW like an ACT, so an ACT iss
 
 The threshold lies ``G`` credits below the postpone limit, where ``G`` is the number of credits that accrue during the longest wait of an urgent refresh (``D_ref``) at the hottest entry of the derating table. An urgent refresh can wait that long for a bank with a recent write, a REFAB in progress and the temperature read and calibration that go ahead of it, and ``D_ref`` is longer than a credit interval at every derating. A refresh made urgent only at the limit would let the debt pass it by several credits. ``ydm_refresh_credit`` registers ``D_ref`` from the active set in two adder stages and finds ``G = ceil(D_ref / R_hot)`` by a restoring division that takes one quotient bit a cycle and starts again as soon as it ends. The result changes only with the set or the table, so a seven-cycle division is enough, and the request logic compares the debt with a registered threshold, as it compared it with the limit before. ``CHAN_STATUS.REF_LIMIT_LOW`` is registered beside the threshold from the same difference of the limit and ``G``, and the channel puts it into the sequencer's status word.
 
+The round is a vector of one bit per bank, set by the bank's REFPB and cleared once every bit is set. A REFAB resets every bank's age but leaves the vector alone. Restarting the round at a REFAB would send the next REFPBs to the low banks again, and a bank late in the bank order would lose its turn at every repayment after a PHY hold.
+
+The per-bank constraint is registered from the derated interval, so the mode follows a change of the derating three cycles after the MRR data. The all-bank block (``all_block_q``) is set with the request of an urgent all-bank refresh and cleared by the REFAB or as soon as no all-bank refresh is wanted (fallback, repayment or all-bank urgency). A request of the other mode that is still waiting for its grant is withdrawn when the mode changes, PREA and REFAB on a return to per-bank refresh, PRE and REFPB on a change to all-bank refresh. The block must end with the want, because a fall of the derating between the PREA and the REFAB would otherwise keep every bank blocked while the per-bank REFPBs that follow pay the debt down, one every tPBR2PBR with no traffic between them.
+
 The credit interval, the debt, the fallback timer and the per-bank rounds, ages and refresh-busy counters are kept in ``ydm_refresh_credit``, which sees only the commands on the slots, the power state and the derating shift. ``ydm_refresh`` chooses the bank, raises and withdraws the request, blocks banks and runs the temperature and calibration timers. The MRR data carries no tag, so the engine counts the MRRs in flight when its temperature read is granted and takes the value from the data that follows them.
+
+The sequencer ends ``OP_DRAIN`` on the channel's idle flag alone and ``OP_HOLD`` after its own cycle and wait. The refresh engine knows nothing of the drain and refreshes between its CAS commands as it does under any traffic. A pay-down after the last CAS would cost one REFPB per tPBR2PBR (44 cycles at every project point) or a REFAB of tRFCab, which a switch time of 150 cycles cannot absorb, so none is made. The rise of the debt during the PHY lock is covered by the hold headroom, as for an update.
 
 An idle read would lose its fast-path ACT to any refresh issued in the few cycles before it, because tPBR2ACT applies to every other bank. The top level therefore tells every channel of an AR handshake at any port in its cycle, and, a cycle later, the channel that the first piece maps to, which keeps the indication while the piece waits at the arbiter. While it is present and the channel is idle, the refresh engine withholds a request that is not urgent from the scheduler, for at most 6 cycles in a row. The address map is too slow to reach the maintenance grant in the handshake cycle, so the channel's own indication is registered and only the handshake itself, a few gates from the AXI inputs, is used in that cycle.
 

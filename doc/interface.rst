@@ -548,9 +548,11 @@ The coordinator takes a switch request only when initialization has completed an
 
 Each channel runs the switch sequence on its own until ``OP_JOIN``, and every channel leaves ``OP_JOIN`` in the same cycle, once the last one has reached it. A channel that waits at the join of a switch leaves the command bus to its refresh engine, as in ``OP_DRAIN`` and ``OP_HOLD``, so its debt does not grow while another channel drains. At the join the engine pulls in no refresh and issues no temperature read or calibration command. It issues only the refreshes that fall due: in per-bank mode a REFPB while the debt is above zero, in all-bank mode a REFAB once the debt reaches 16 or the urgent threshold, whichever is lower, each with the PRE or PREA that it needs. The queues are empty or held, so apart from these refreshes only the page policy may close an idle row of a drained channel. In ``OP_FREQ``, while the request has not been raised because the debt is at or above the postpone limit, the engine issues the urgent refreshes in the same way.
 
+``OP_DRAIN`` ends in the cycle in which the queues are empty, and ``OP_HOLD`` after its own cycle and wait, whatever the refresh debt. While the drain issues its queued work, the refresh engine goes on by the rules of Registers, Refresh, so the refreshes that it can place between the CAS commands pay the debt down without lengthening the switch. No refresh is added after the last RD or WR to bring the debt lower. The debt at the frequency request is then below the postpone limit but may be close to it, and it rises during the PHY lock as in any PHY hold. The lock must fit in the hold headroom (Refresh, PHY interface), and the excess is repaid after the switch as after any hold.
+
 A refresh issued at the join can still be in progress when the join releases. The last one ends at most ``tRFCpb + 1`` cycles (REFPB) or ``tRFCab + 1`` cycles (REFAB) after the cycle of the release. The commands after the release wait for it only as the timing rules require, so a PREA or MRW may follow a REFPB at once, and every command waits tRFCab after a REFAB. The frequency request waits until every refresh has completed. The switch sequence should therefore place ``OP_JOIN`` right after ``OP_DRAIN`` or ``OP_HOLD``, so that the precharge-all and the mode-register writes follow the join and overlap a refresh in progress.
 
-The switch time runs from the request to the first command at the new point. Beyond the drain, which ends with the last RD or WR of the last channel to drain, and the PHY lock time, from the frequency request to its acknowledge, it is made of the cycles of the sequence's own instructions and waits after the drain, the refreshes that bring the debt down to ``PAYDOWN_THRESHOLD`` in ``OP_DRAIN``, the rest of the refresh in progress at the join release, and any urgent refresh in ``OP_FREQ`` while the debt is at the postpone limit. A channel that waits at the join adds nothing else, so a long drain of another channel does not lengthen the switch.
+The switch time runs from the request to the first command at the new point. Beyond the drain, which ends with the last RD or WR of the last channel to drain, and the PHY lock time, from the frequency request to its acknowledge, it is made of the cycles of the sequence's own instructions and waits after the drain, the rest of a refresh in progress when ``OP_DRAIN`` or ``OP_HOLD`` ends or when the join releases, and any urgent refresh in ``OP_FREQ`` while the debt is at the postpone limit. A channel that waits at the join adds nothing else, so a long drain of another channel does not lengthen the switch.
 
 Power-down and self-refresh
 ---------------------------
@@ -604,10 +606,10 @@ Each channel runs the microcode in the 64-word sequence table from the entry poi
      - Stop and restart the channel's intake of pieces
    * - ``OP_DRAIN``
      - 5
-     - Issue queued work until the queues are empty and the refresh debt is at or below ``REF_CFG.PAYDOWN``. Refresh continues.
+     - Issue queued work until the queues are empty. Refresh continues, and the step ends whatever the refresh debt.
    * - ``OP_HOLD``
      - 6
-     - Hold the queues, issuing no traffic command. Refresh continues.
+     - Hold the queues, issuing no traffic command, from this step to ``OP_RELEASE`` or ``OP_END``. Refresh continues. The step itself takes its cycle and its wait, whatever the refresh debt.
    * - ``OP_PREA``, ``OP_REFAB``
      - 7, 8
      - Precharge all banks, or refresh all banks
@@ -1901,7 +1903,7 @@ Refresh is disabled after reset. Debt limits count per-bank refresh credits. No 
      - 29:24
      - PAYDOWN_THRESHOLD
      - 4
-     - Debt to which a switch pays refreshes down during its drain.
+     - Not used. Reads back as written. A switch pays refresh debt only while its drain has queued work (Operating points).
    * - REF_FALLBACK
      - 15:0
      - FALLBACK_CYCLES
@@ -1945,7 +1947,7 @@ Refresh is disabled after reset. Debt limits count per-bank refresh credits. No 
 
 The debt of a channel is zero until its first initialization sequence has completed, so the REFAB of that sequence pays nothing. From then on, one credit is added every derated tREFIpb outside self-refresh (which here lasts from SRE until tXSR after SRX), every REFPB pays one credit and every REFAB pays 16, whichever sequence or engine issues it. A REFPB never takes the debt below minus ``PULLIN_LIMIT``, and a REFAB never below minus ``max(PULLIN_LIMIT, 15)``. A payment beyond the floor is dropped. A REFAB refreshes every bank at once and may be issued at a debt as low as 1 (an urgent or falling-due REFAB, the fallback, or a sequence's REFAB), so with the floor at minus ``PULLIN_LIMIT`` alone a small pull-in limit would drop most of its payment, the credits that accrue during its tRFCab would bring the debt straight back to the urgent threshold and REFABs would follow one another with no traffic between them. A negative debt is set to zero at a self-refresh exit.
 
-In per-bank mode a refresh is requested whenever the debt is above zero. While the channel is idle, further refreshes are pulled in, one after another as the timing set allows, until the debt reaches minus ``PULLIN_LIMIT``. The channel is idle while its read and write queues are empty and no piece is being inserted. A refresh that is not urgent goes to a bank not yet refreshed in the current round, and a closed bank without a pending row hit is preferred. An open bank without a pending row hit is closed by a PRE first. A pulled-in request that has not been granted when traffic arrives is withdrawn.
+In per-bank mode a refresh is requested whenever the debt is above zero. While the channel is idle, further refreshes are pulled in, one after another as the timing set allows, until the debt reaches minus ``PULLIN_LIMIT``. The channel is idle while its read and write queues are empty and no piece is being inserted. A refresh that is not urgent goes to a bank not yet refreshed in the current round, and a closed bank without a pending row hit is preferred. A round ends once every bank has had a REFPB in it. A REFAB refreshes every bank once and leaves the round as it is, so the banks still owed a REFPB in the current round keep their turn however REFABs and REFPBs alternate. An open bank without a pending row hit is closed by a PRE first. A pulled-in request that has not been granted when traffic arrives is withdrawn.
 
 In all-bank mode a REFAB is requested once the debt reaches 16, or the urgent threshold below if that is lower. While the channel is idle it is also pulled in, as long as the debt after it is not below minus ``PULLIN_LIMIT``, and open banks are then closed by a PREA first. During power-down, and while an idle channel waits to enter it, only urgent refreshes are requested (Power-down and self-refresh). No refresh is requested in self-refresh.
 
@@ -1977,7 +1979,7 @@ The rules below use the following values of the active timing set, all in cycles
      - ``D_ref``
      - longest wait of a temperature read or calibration command
 
-Per-bank refresh keeps up only while REFPBs can be issued clearly faster than credits accrue, so the engine refreshes per bank only while ``8 * tPBR2PBR <= 7 * R``. At equality the debt at the limit would never fall, and with the margin of one eighth every REFPB at the limit repays at least an eighth of a credit. When the constraint does not hold for the ``R`` in force, the engine refreshes all banks as with ``PER_BANK`` clear, and it returns to per-bank refresh once the derating falls. With the top point's test set (tPBR2PBR 44, T_REFI 1872) per-bank refresh holds up to a derating shift of 1 (``R`` = 58), and all-bank refresh serves a shift of 2 and above. Software that wants per-bank refresh at every temperature must program sets that meet the constraint at the highest derating in use. Refresh of any kind keeps up only while ``A + tRPab + 8 + tRFCab < 16 * R``, which the settings must also meet at that derating.
+Per-bank refresh keeps up only while REFPBs can be issued clearly faster than credits accrue, so the engine refreshes per bank only while ``8 * tPBR2PBR <= 7 * R``. At equality the debt at the limit would never fall, and with the margin of one eighth every REFPB at the limit repays at least an eighth of a credit. When the constraint does not hold for the ``R`` in force, the engine refreshes all banks as with ``PER_BANK`` clear, and it returns to per-bank refresh once the derating falls. The engine changes mode in the cycle in which the new tREFIpb applies. A request of the mode being left that the scheduler grants in that cycle is still issued, and one that is not granted then is withdrawn. After a fall, the block of an urgent all-bank refresh ends in the next cycle, also when its PREA has already been issued, and every bank takes traffic again except the bank of an urgent REFPB. With the top point's test set (tPBR2PBR 44, T_REFI 1872) per-bank refresh holds up to a derating shift of 1 (``R`` = 58), and all-bank refresh serves a shift of 2 and above. Software that wants per-bank refresh at every temperature must program sets that meet the constraint at the highest derating in use. Refresh of any kind keeps up only while ``A + tRPab + 8 + tRFCab < 16 * R``, which the settings must also meet at that derating.
 
 A refresh is urgent while the debt is at or above the urgent threshold
 
@@ -1985,7 +1987,7 @@ A refresh is urgent while the debt is at or above the urgent threshold
 
 ``G`` is the number of credits that can accrue during ``D_ref`` at the highest derating in use. The settings must meet ``POSTPONE_LIMIT > G``. While they do not, ``CHAN_STATUS.REF_LIMIT_LOW`` is high, a refresh is urgent from a debt of 1, and outside the two cases below the debt stays at or below ``G + 1``, above the limit. ``R_hot`` is ``floor(T_REFI / 16) >> S`` of the active set, where ``S`` is the largest ``DERATE[i]`` while ``TEMP_ENABLE`` is set and 0 while it is clear. If the table is rewritten below the shift in force, ``S`` is that shift until a temperature read sets a new one. The engine takes up to 20 cycles to follow a change of the active set, of the table or of ``TEMP_ENABLE``. With the top point's test set ``G`` is 3 at a shift of 0, 5 at 1, 10 at 2 and 21 at 3, so with the reset ``POSTPONE_LIMIT`` of 32 a refresh becomes urgent at a debt of 29 when every table entry is 0, and at 11 when the table holds a shift of 3.
 
-An urgent refresh goes ahead of traffic and is not held for an idle read. In per-bank mode its bank is blocked to new ACTs and CAS commands and closed by a PRE if it is open. Once that bank is closed, ACTs to the other banks are held back from tFAW cycles before tPBR2PBR allows the REFPB until it is issued, so that tRRD and tFAW do not delay it. In all-bank mode every bank is blocked and closed by a PREA, and the REFAB follows even when the debt is below 16. The first urgent refresh is issued within ``D_ref`` cycles of the credit that brought the debt to ``U``. While the debt stays at or above ``U``, every further one is issued within ``T`` cycles of the one before, with ``T`` as in the repayment table below (tRFCab in all-bank mode), and a temperature read or calibration command issued between them adds at most ``M``. Not counted are the cycles in which a sequence runs, a PHY update or retraining request has been taken and its acknowledge has not yet fallen, or the channel is in self-refresh.
+An urgent refresh goes ahead of traffic and is not held for an idle read. In per-bank mode its bank is blocked to new ACTs and CAS commands and closed by a PRE if it is open. Once that bank is closed, ACTs to the other banks are held back from tFAW cycles before tPBR2PBR allows the REFPB until it is issued, so that tRRD and tFAW do not delay it. In all-bank mode every bank is blocked and closed by a PREA, and the REFAB follows even when the debt is below 16. The block lasts until that REFAB is issued, or until all-bank refresh is no longer wanted (a fall of the derating in per-bank mode). The first urgent refresh is issued within ``D_ref`` cycles of the credit that brought the debt to ``U``. While the debt stays at or above ``U``, every further one is issued within ``T`` cycles of the one before, with ``T`` as in the repayment table below (tRFCab in all-bank mode), and a temperature read or calibration command issued between them adds at most ``M``. Not counted are the cycles in which a sequence runs, a PHY update or retraining request has been taken and its acknowledge has not yet fallen, or the channel is in self-refresh.
 
 For per-bank refresh the settings must also meet ``A + tRP + 8 <= R`` at the highest derating in use, so that ``T`` is at most ``R``, as tRFCab is below ``16 * R`` for all-bank refresh. Every project set meets it (42 to 49 cycles against an ``R`` of 58 at a shift of 1). With these settings, a ``POSTPONE_LIMIT`` above ``G``, and ``TEMP_INTERVAL`` and ``CAL_INTERVAL`` of at least ``D_ref`` each, the debt is never above ``POSTPONE_LIMIT`` apart from the two cases given in Refresh (PHY interface): after a PHY hold that began below the limit, and by one credit after a power-down entry and exit, each until the debt is next below the limit. The first urgent refresh comes before the credit that would pass the limit, because ``G * R_hot >= D_ref``, and every further one pays a credit at least as fast as one accrues. A hold requested at the limit therefore waits at most ``D_ref`` cycles for the debt to fall below it.
 
