@@ -445,7 +445,7 @@ module ydm_refresh
     // under a REFAB. The request is dropped and a PREA follows, even for an urgent REFAB.
     withdraw |= (cmd_q.cmd == CMD_REFAB) && (bank_open_i != '0);
     // the all-bank fallback takes over from a per-bank refresh still waiting for its grant,
-    // and per-bank refresh takes over from an urgent all-bank one once it is no longer wanted
+    // and per-bank refresh takes over from an all-bank one once that is no longer wanted
     withdraw |= urgent_all && (cmd_q.cmd inside {CMD_PRE, CMD_REFPB});
     withdraw |= per_bank && !urgent_all && (cmd_q.cmd inside {CMD_PREA, CMD_REFAB});
     if (!urgent_q) begin
@@ -454,6 +454,7 @@ module ydm_refresh
       withdraw |= cmd_is_refresh && !refresh_due && (!chan_idle_i || due_only_i);
       // a refresh below the limit gives way to due maintenance, none of which runs at the join
       withdraw |= cmd_is_refresh && mr_due;
+      // and a per-bank one gives way to all-bank refresh after a rise of the derating
       withdraw |= !per_bank && (cmd_q.cmd inside {CMD_PRE, CMD_REFPB});
       withdraw |= cmd_is_mr && due_only_i;
       unique case (cmd_q.cmd)
