@@ -174,7 +174,7 @@ The threshold lies ``G`` credits below the postpone limit, where ``G`` is the nu
 
 The round is a vector of one bit per bank, set by the bank's REFPB and cleared once every bit is set. A REFAB resets every bank's age but leaves the vector alone. Restarting the round at a REFAB would send the next REFPBs to the low banks again, and a bank late in the bank order would lose its turn at every repayment after a PHY hold.
 
-The per-bank constraint is registered from the derated interval, so the mode follows a change of the derating three cycles after the MRR data. The all-bank block (``all_block_q``) is set with the request of an urgent all-bank refresh and cleared by the REFAB or as soon as no all-bank refresh is wanted (fallback, repayment or all-bank urgency). A request of the other mode that is still waiting for its grant is withdrawn when the mode changes, PREA and REFAB on a return to per-bank refresh, PRE and REFPB on a change to all-bank refresh. The block must end with the want, because a fall of the derating between the PREA and the REFAB would otherwise keep every bank blocked while the per-bank REFPBs that follow pay the debt down, one every tPBR2PBR with no traffic between them.
+The per-bank constraint is registered from the derated interval, so the mode follows a change of the derating three cycles after the MRR data. The all-bank block (``all_block_q``) is set with the request of an urgent all-bank refresh and cleared by the REFAB or as soon as no all-bank refresh is wanted (fallback, repayment or all-bank urgency). A request of the other mode that is still waiting for its grant is withdrawn when the mode changes: a PREA or REFAB on a return to per-bank refresh, and a PRE or REFPB that is not urgent on a change to all-bank refresh. An urgent REFPB keeps its request, because withdrawing it would leave its bank blocked until the next REFAB. The block must end with the want, because a fall of the derating between the PREA and the REFAB would otherwise keep every bank blocked while the per-bank REFPBs that follow pay the debt down, one every tPBR2PBR with no traffic between them.
 
 The credit interval, the debt, the fallback timer and the per-bank rounds, ages and refresh-busy counters are kept in ``ydm_refresh_credit``, which sees only the commands on the slots, the power state and the derating shift. ``ydm_refresh`` chooses the bank, raises and withdraws the request, blocks banks and runs the temperature and calibration timers. The MRR data carries no tag, so the engine counts the MRRs in flight when its temperature read is granted and takes the value from the data that follows them.
 

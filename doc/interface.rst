@@ -1979,7 +1979,7 @@ The rules below use the following values of the active timing set, all in cycles
      - ``D_ref``
      - longest wait of a temperature read or calibration command
 
-Per-bank refresh keeps up only while REFPBs can be issued clearly faster than credits accrue, so the engine refreshes per bank only while ``8 * tPBR2PBR <= 7 * R``. At equality the debt at the limit would never fall, and with the margin of one eighth every REFPB at the limit repays at least an eighth of a credit. When the constraint does not hold for the ``R`` in force, the engine refreshes all banks as with ``PER_BANK`` clear, and it returns to per-bank refresh once the derating falls. The engine changes mode in the cycle in which the new tREFIpb applies. A request of the mode being left that the scheduler grants in that cycle is still issued, and one that is not granted then is withdrawn. After a fall, the block of an urgent all-bank refresh ends in the next cycle, also when its PREA has already been issued, and every bank takes traffic again except the bank of an urgent REFPB. With the top point's test set (tPBR2PBR 44, T_REFI 1872) per-bank refresh holds up to a derating shift of 1 (``R`` = 58), and all-bank refresh serves a shift of 2 and above. Software that wants per-bank refresh at every temperature must program sets that meet the constraint at the highest derating in use. Refresh of any kind keeps up only while ``A + tRPab + 8 + tRFCab < 16 * R``, which the settings must also meet at that derating.
+Per-bank refresh keeps up only while REFPBs can be issued clearly faster than credits accrue, so the engine refreshes per bank only while ``8 * tPBR2PBR <= 7 * R``. At equality the debt at the limit would never fall, and with the margin of one eighth every REFPB at the limit repays at least an eighth of a credit. When the constraint does not hold for the ``R`` in force, the engine refreshes all banks as with ``PER_BANK`` clear, and it returns to per-bank refresh once the derating falls. The engine changes mode in the cycle in which the new tREFIpb applies. A request of the mode being left that the scheduler grants in that cycle is still issued, and one that is not granted then is withdrawn. An urgent REFPB is the exception at a rise, because its bank is already blocked, and it is issued as requested unless the debt is at or above ``U``, where the urgent all-bank refresh takes its place. After a fall, the block of an urgent all-bank refresh ends in the next cycle, also when its PREA has already been issued, and every bank takes traffic again except the bank of an urgent REFPB. With the top point's test set (tPBR2PBR 44, T_REFI 1872) per-bank refresh holds up to a derating shift of 1 (``R`` = 58), and all-bank refresh serves a shift of 2 and above. Software that wants per-bank refresh at every temperature must program sets that meet the constraint at the highest derating in use. Refresh of any kind keeps up only while ``A + tRPab + 8 + tRFCab < 16 * R``, which the settings must also meet at that derating.
 
 A refresh is urgent while the debt is at or above the urgent threshold
 
