@@ -1905,7 +1905,7 @@ Refresh is disabled after reset. Debt limits count per-bank refresh credits. No 
      - 29:24
      - PAYDOWN_THRESHOLD
      - 4
-     - Not used. Reads back as written. A switch pays refresh debt only while its drain has queued work (Operating points).
+     - No effect. Reads back as written. A switch does not wait for the refresh debt to fall (Operating points).
    * - REF_FALLBACK
      - 15:0
      - FALLBACK_CYCLES
