@@ -107,6 +107,16 @@ module ydm_sched
   assign kept_for_rd = fresh_q & ~fresh_write_q;
   assign kept_for_wr = fresh_q & fresh_write_q;
 
+  // Rows opened for the queue of the other mode rank their hits first once that queue's mode
+  // runs, and that mode is not ended before their CAS, so older hits of a refilling queue
+  // cannot push the CAS past its bound.
+  logic [NUM_BANKS-1:0] cross_q;
+  logic [NUM_BANKS-1:0] cross_for_rd, cross_for_wr;
+  logic cross_rd_hit_q, cross_wr_hit_q;
+
+  assign cross_for_rd = cross_q & ~fresh_write_q;
+  assign cross_for_wr = cross_q & fresh_write_q;
+
   // oldest urgent entry of the channel
   localparam int unsigned COUNT_W = (RDQ_W > WRQ_W) ? RDQ_W + 1 : WRQ_W + 1;
 
@@ -147,6 +157,7 @@ module ydm_sched
       .oldest_miss_i(oldest_miss_bank),
       .fresh_i      (fresh_q),
       .kept_other_i (kept_for_wr),
+      .first_bank_i (cross_for_rd),
       .has_o        (rd_has),
       .hit_o        (rd_hit_bank),
       .miss_o       (rd_miss_bank),
@@ -180,6 +191,7 @@ module ydm_sched
       .oldest_miss_i(oldest_miss_bank),
       .fresh_i      (fresh_q),
       .kept_other_i (kept_for_rd),
+      .first_bank_i (cross_for_wr),
       .has_o        (wr_has),
       .hit_o        (wr_hit_bank),
       .miss_o       (wr_miss_bank),
@@ -232,6 +244,8 @@ module ydm_sched
       .wr_pick_valid_i(prev_wr_q),
       .fresh_rd_hit_i (fresh_rd_hit_q),
       .fresh_wr_hit_i (fresh_wr_hit_q),
+      .cross_rd_hit_i (cross_rd_hit_q),
+      .cross_wr_hit_i (cross_wr_hit_q),
       .act_other_i    (act_other),
       .write_mode_o   (write_mode),
       .act_write_o    (act_write),
@@ -506,6 +520,9 @@ module ydm_sched
       fresh_write_q  <= '0;
       fresh_rd_hit_q <= 1'b0;
       fresh_wr_hit_q <= 1'b0;
+      cross_q        <= '0;
+      cross_rd_hit_q <= 1'b0;
+      cross_wr_hit_q <= 1'b0;
       rd_oldest_q    <= '0;
       wr_oldest_q    <= '0;
       wr_queued_q    <= '0;
@@ -523,6 +540,10 @@ module ydm_sched
           (fresh_write_q & ~slot_act_bank);
       fresh_rd_hit_q <= (fresh_q & rd_hit_bank) != '0;
       fresh_wr_hit_q <= (fresh_q & wr_hit_bank) != '0;
+      cross_q        <= (act_other ? slot_act_bank : '0) |
+          (cross_q & ~slot_act_bank & ~slot_cas_bank & bank_open_i & ~fresh_lost);
+      cross_rd_hit_q <= (cross_for_rd & rd_hit_bank) != '0;
+      cross_wr_hit_q <= (cross_for_wr & wr_hit_bank) != '0;
       rd_oldest_q    <= rd_oldest;
       wr_oldest_q    <= wr_oldest;
       wr_queued_q    <= wr_queued;

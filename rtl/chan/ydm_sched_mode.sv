@@ -39,6 +39,8 @@ module ydm_sched_mode
     input  logic                                      wr_pick_valid_i,
     input  logic                                      fresh_rd_hit_i,
     input  logic                                      fresh_wr_hit_i,
+    input  logic                                      cross_rd_hit_i,
+    input  logic                                      cross_wr_hit_i,
     input  logic                                      act_other_i,
     output logic                                      write_mode_o,
     output logic                                      act_write_o,
@@ -203,6 +205,7 @@ module ydm_sched_mode
   logic             batch_done;
   logic             cas_now;
   logic             fresh_hit;
+  logic             cross_own;
   logic             own_eligible;
   logic             own_urgent;
   logic             served;
@@ -211,6 +214,7 @@ module ydm_sched_mode
 
   assign cas_now = write_mode_q ? wr_pick_valid_i : rd_pick_valid_i;
   assign fresh_hit = write_mode_q ? fresh_wr_hit_i : fresh_rd_hit_i;
+  assign cross_own = write_mode_q ? cross_wr_hit_i : cross_rd_hit_i;
   assign batch_done = batch_q >= sched_cfg_i.min_batch;
   assign own_eligible = write_mode_q ? wr_elig_q : rd_elig_q;
   assign own_urgent = write_mode_q ? wr_urgent_q : rd_urgent_q;
@@ -234,7 +238,7 @@ module ydm_sched_mode
   logic [7:0] commit_run_q;
   logic       commit_end;
 
-  assign commit_end = committed_q && !oldest_hold && !served &&
+  assign commit_end = committed_q && !oldest_hold && !served && !cross_own &&
       ((cas_done_q && !fresh_hit) || (commit_cas_q >= sched_cfg_i.min_batch) ||
        (commit_run_q >= t_rc_i));
 
@@ -262,9 +266,10 @@ module ydm_sched_mode
   // An ordinary switch waits for the rows already opened for this mode to take their CAS, up to
   // the mode's first CAS and then for up to 15 cycles, and the activates go to the next mode
   // from the cycle after. Switching at once would close those rows unused and waste their
-  // activates, and a mode just entered still waits out its turnaround.
-  assign switch_wait = switch_d && !switch_urgent && !commit_end && fresh_hit &&
-      (!cas_done_q || (delay_q != '1));
+  // activates, and a mode just entered still waits out its turnaround. Rows that the mode
+  // before opened for this one are waited for without a limit, because their hits rank first.
+  assign switch_wait = switch_d && !switch_urgent && !commit_end &&
+      (cross_own || (fresh_hit && (!cas_done_q || (delay_q != '1))));
 
   always_comb begin
     write_mode_d = write_mode_q;
@@ -352,5 +357,6 @@ module ydm_sched_mode
   `YDM_ASSERT(oldest_from_urgent_a, oldest_q |-> $past(rd_urgent_any || wr_urgent_any, 2))
   `YDM_ASSERT(urgent_switch_toward_a, switch_urgent |-> oldest_there)
   `YDM_ASSERT(commit_end_kept_a, commit_end |-> mode_change)
+  `YDM_ASSERT(cross_row_kept_a, (mode_change && cross_own) |-> switch_urgent)
 
 endmodule

@@ -24,6 +24,7 @@ module ydm_sched_ready
     input  logic       [NUM_BANKS-1:0] oldest_miss_i,
     input  logic       [NUM_BANKS-1:0] fresh_i,
     input  logic       [NUM_BANKS-1:0] kept_other_i,
+    input  logic       [NUM_BANKS-1:0] first_bank_i,
     output logic       [NUM_BANKS-1:0] has_o,
     output logic       [NUM_BANKS-1:0] hit_o,
     output logic       [NUM_BANKS-1:0] miss_o,
@@ -84,6 +85,7 @@ module ydm_sched_ready
   logic [DEPTH-1:0] act_alt_d;
   logic [NUM_BANKS-1:0] cas_bank_d;
   logic [NUM_BANKS-1:0] act_bank_d;
+  logic [DEPTH-1:0] first_d;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
@@ -98,6 +100,7 @@ module ydm_sched_ready
           !bank_block_i[bank] && !(oldest_miss_i[bank] && !oldest_i[i]);
       // the queue that is not the ACT mode's opens a row only for the oldest urgent entry
       act_alt_d[i] = act_d[i] && oldest_i[i];
+      first_d[i] = first_i[i] || (hit_i[i] && first_bank_i[bank]);
     end
   end
 
@@ -125,7 +128,7 @@ module ydm_sched_ready
       act_bank_q_o <= act_bank_d;
       act_q_o      <= act_d;
       act_alt_q_o  <= act_alt_d;
-      urgent_q_o   <= eligible & (urgent_i | first_i);
+      urgent_q_o   <= eligible & (urgent_i | first_d);
     end
   end
 

@@ -490,3 +490,69 @@ async def dr27_urgent_check_wr_behind_urgent_hits(dut):
         "W' was freed by a check WR before W's"
     await drain_all(h, 3000)
     h.assert_clean()
+
+
+@cocotb.test()
+async def kept_write_row_ahead_of_older_hits(dut):
+    """Read mode reaches the high watermark while a row of its own waits for its CAS, and opens
+    bank 6 for a write. Eighteen older writes are row hits in other banks, and the write queue
+    refills to the watermark after every short write mode. The write of the kept row goes
+    ahead of the older hits, so it issues within the bound of its ACT, and the reads of bank 6
+    that wait behind the kept row follow."""
+    h = Harness(dut, seed=231, sched={"wr_high_wm": 20, "wr_low_wm": 19, "min_batch": 1,
+                                       "age_cap": 4000, "page_policy": PAGE_OPEN,
+                                       "fast_act_en": 0})
+    await h.start(watchdog_cycles=5000)
+    bound = urgent_bound(h)
+    hot_banks = (5, 11, 13)
+    read_banks = (0, 1, 2, 3, 8, 9)
+
+    # rows of the older writes open, then eighteen writes that hit them and one to bank 6
+    openers = [h.add("rd", bank, 1, 0) for bank in hot_banks]
+    await until_issued(h, openers, 100)
+    assert all(r.issued is not None for r in openers)
+    older = [h.add("wr", hot_banks[i % 3], 1, 1 + i) for i in range(18)]
+    kept = h.add("wr", 6, 0, 0)
+
+    # Reads keep opening rows. The write that reaches the watermark comes with a read ACT, so
+    # the change of mode waits for that read's CAS, and later writes refill the queue slowly.
+    state = {"column": 20, "wait": 0, "armed": False}
+
+    def traffic(hh):
+        while hh.rdq.count() < 10:
+            hh.add("rd", hh.rng.choice(read_banks), hh.rng.randrange(2, 200), hh.rng.randrange(64))
+        if not state["armed"]:
+            state["armed"] = hh.cycle > 150 and any(
+                cyc == hh.cycle - 1 and c.name == "ACT" and c.bank in read_banks
+                for cyc, c in hh.issued[-2:])
+            if not state["armed"]:
+                return
+        state["wait"] -= 1
+        if state["wait"] <= 0 and hh.wrq.count() < hh.sched["wr_high_wm"]:
+            state["column"] = 20 + (state["column"] + 1) % 40
+            hh.add("wr", hh.rng.choice(hot_banks), 1, state["column"])
+            state["wait"] = 16
+
+    h.on_cycle.append(traffic)
+    opened = None
+    behind = []
+    for _ in range(1500):
+        await h.step()
+        if opened is None:
+            acts = [cyc for cyc, c in h.issued[-2:]
+                    if cyc == h.cycle and c.name == "ACT" and c.bank == 6]
+            if acts:
+                opened = acts[0]
+                opened_in_write_mode = int(dut.u_sched.write_mode.value)
+                behind = [h.add("rd", 6, 2, i) for i in range(2)]
+        if kept.issued is not None:
+            break
+    h.on_cycle = []
+    assert opened is not None, "bank 6 was never opened for its write"
+    assert not opened_in_write_mode, "bank 6 was opened in write mode, not for the other queue"
+    assert kept.issued is not None, f"the write of the row opened in cycle {opened} never issued"
+    assert kept.issued - opened <= bound, \
+        f"the write of bank 6 issued {kept.issued - opened} cycles after its ACT, bound {bound}"
+    await drain_all(h, 3000)
+    assert all(e.issued is not None for e in behind + older)
+    h.assert_clean()
