@@ -242,11 +242,14 @@ module ydm_sched_mode
       ((cas_done_q && !fresh_hit) || (commit_cas_q >= sched_cfg_i.min_batch) ||
        (commit_run_q >= t_rc_i));
 
+  // The other queue's oldest urgent entry ends the mode after its first CAS, or later if rows
+  // that the mode before opened for this queue still wait, and after tRC at the latest.
   always_comb begin
     switch_d      = 1'b0;
     switch_urgent = 1'b0;
     if (!oldest_here) begin
-      if (oldest_there && !served && (cas_done_q || (run_q >= t_rc_i) || !own_eligible)) begin
+      if (oldest_there && !served &&
+          ((cas_done_q && !cross_own) || (run_q >= t_rc_i) || !own_eligible)) begin
         switch_d      = 1'b1;
         switch_urgent = 1'b1;
       end else if (commit_end) begin

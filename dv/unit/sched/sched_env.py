@@ -431,7 +431,8 @@ class Harness:
         # rows opened and not yet used by a CAS
         self.kept = [False] * NUM_BANKS
         self.most_acts_without_cas = 0
-        # last ACT that may have been for each queue, and the first CAS of the current mode
+        # last ACT that may have been for each queue, and the last CAS of the mode before the
+        # current one, after which the current mode began
         self.last_act_for = {"RD": NEVER, "WR": NEVER}
         self.mode_start = 0
         # inline ecc, the harness plays the cache: group to line, lines handed out in turn
@@ -819,7 +820,8 @@ class Harness:
 
     def committed(self, leaving):
         """True when an ACT may have opened a row for the other queue during the mode that is
-        left, so the change of mode was kept."""
+        left, so the change of mode was kept. That mode may have begun long before its first
+        CAS, while the oldest urgent entry waited for its row."""
         other = "WR" if leaving == "RD" else "RD"
         return self.last_act_for[other] >= self.mode_start - MODE_LAG
 
@@ -854,7 +856,7 @@ class Harness:
             self.turnarounds += 1
         self.last_cas = name
         self.last_cas_cycle = self.cycle
-        self.mode_start = self.cycle
+        self.mode_start = previous
 
     def kept_for(self, queue):
         """Banks whose open row has had no CAS since its ACT and that an entry of the queue hits,
