@@ -242,6 +242,13 @@ module ydm_sched_mode
       ((cas_done_q && !fresh_hit) || (commit_cas_q >= sched_cfg_i.min_batch) ||
        (commit_run_q >= t_rc_i));
 
+  // A change for the oldest urgent entry can leave a row opened for the other queue before its
+  // CAS. This mode then ends after its first CAS, once it owes the oldest entry nothing.
+  logic cross_left;
+
+  assign cross_left = (write_mode_q ? cross_rd_hit_i : cross_wr_hit_i) && !committed_q &&
+      !served && cas_done_q;
+
   // The other queue's oldest urgent entry ends the mode after its first CAS, or later if rows
   // that the mode before opened for this queue still wait, and after tRC at the latest.
   always_comb begin
@@ -252,7 +259,7 @@ module ydm_sched_mode
           ((cas_done_q && !cross_own) || (run_q >= t_rc_i) || !own_eligible)) begin
         switch_d      = 1'b1;
         switch_urgent = 1'b1;
-      end else if (commit_end) begin
+      end else if (commit_end || cross_left) begin
         switch_d = 1'b1;
       end else if (!write_mode_q) begin
         if (wr_elig_q && (wr_high_q || !rd_elig_q || (drain_i && rd_empty_q))) begin
