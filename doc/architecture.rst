@@ -147,13 +147,14 @@ At most one CAS and up to two commands issue per cycle. The CAS comes from the q
 
 Read mode changes to write mode at the write high watermark, or when writes are eligible and no read is. Write mode lasts at least the minimum batch and ends at the low watermark, or at once when no write is eligible. The batch counts writes issued.
 
-Forward progress rests on five rules, which ``ydm_sched_mode`` and the precharge requests of ``ydm_sched`` carry out.
+Forward progress rests on six rules, which ``ydm_sched_mode`` and the precharge requests of ``ydm_sched`` carry out.
 
 * The oldest urgent entry of the channel, by arrival order over both queues, is taken from the registered oldest eligible urgent entry of each queue and their sequence numbers, two cycles behind the queues. A sequence-number check drops it when its slot has been picked or refilled since. It alone holds its mode until its CAS issues, and only its miss raises an urgent PRE, which may close any row. Its bank takes no CAS and no ACT for another entry, except the first CAS of a row that was opened before. Other urgent entries rank first in the picks and do nothing else.
 * A row opened by a queue ACT or the fast path is kept for its CAS. The bank's kept bit, set by the ACT and cleared by the first CAS to the bank or by a maintenance close, bars the conflict and page-policy PREs. A kept bit also falls when no queued entry hits the row three cycles after the ACT, which happens when the fast path's piece was forwarded instead of queued.
 * ACT candidates come from the queue of the ACT mode (the current mode, or the next one once a change has been decided), and from the other queue only for the oldest urgent entry. The fast path works only in read mode and only when no queued write targets the bank.
 * A change of mode that has opened a row is kept. An ACT on the slots for the queue that is not the current mode's sets a commit flag in ``ydm_sched_mode``. From then on the ACT mode is the next one, so the current queue opens rows only for the oldest urgent entry and the fast path is off, and the mode ends once it has issued a CAS and no row kept for it waits for a CAS, or after the minimum batch of further CASes or tRC cycles. The flag does not end a mode that holds the oldest urgent entry or serves a batch for it, and it is cleared at every change of mode.
-* A mode is ended for the other queue's oldest urgent entry once it has issued one CAS or has run for tRC, and at once when it has no eligible entry. An entry whose bank holds a row kept for the other queue does not count as eligible in any mode decision, except the oldest urgent entry, which always counts. A mode that was entered for an oldest urgent entry first serves its own queue's urgent entries, up to the minimum batch and as long as each CAS follows the previous one within tRC, so a backlog of urgent entries after a long hold is not served with a turnaround between each pair.
+* A row opened for the queue of the other mode is marked per bank (``cross_q`` in ``ydm_sched``) until its CAS or its close, as the kept bit is. Stage 1 puts the hits of a marked row into the first rank of its queue with the urgent and held-on entries, through the registered rank bits, so the pick gains no logic and the mode that follows uses such rows before older row hits. A registered summary per queue (a marked row with an eligible hit) holds that mode: an ordinary change or the end of a kept change waits for it without a limit, and the other queue's oldest urgent entry ends the mode only after tRC. A mode entered for that urgent entry while a marked row of the other queue still waits ends after its first CAS, once the oldest urgent entry and its batch no longer hold it.
+* A mode is ended for the other queue's oldest urgent entry once it has issued one CAS and no marked row of its queue waits, or has run for tRC, and at once when it has no eligible entry. An entry whose bank holds a row kept for the other queue does not count as eligible in any mode decision, except the oldest urgent entry, which always counts. A mode that was entered for an oldest urgent entry first serves its own queue's urgent entries, up to the minimum batch and as long as each CAS follows the previous one within tRC, so a backlog of urgent entries after a long hold is not served with a turnaround between each pair.
 
 When a bank is chosen for a refresh that is not urgent, the oldest urgent entry's miss counts as a pending hit in the vector that the scheduler gives the refresh engine, so its bank is not preferred.
 
@@ -161,7 +162,7 @@ The mode logic sees the CAS picks a cycle late, from the registered picks that a
 
 An ordinary change of mode waits while kept rows of the current mode still wait for their CAS, until the mode has issued a CAS and then for at most 15 cycles, and the ACTs already go to the next mode's queue in that time. A change for the oldest urgent entry does not wait.
 
-Four assertions check the rules in every simulation: ``kept_row_a`` (no PRE of the scheduler closes a kept row except for the oldest urgent entry), ``urgent_mode_kept_a`` (a mode is not ended while the oldest urgent entry is in its queue), ``urgent_bound_a`` (the oldest urgent entry issues within ``B + S`` of the specification's scheduler section, where the cycles of ``S`` are not counted and each maintenance command that ``S`` names raises the limit) and ``kept_cas_bound_a`` (a row kept for the queue of the other mode has its CAS within ``B``, counted in the same way and not while an oldest urgent entry waits).
+Four assertions check the rules in every simulation: ``kept_row_a`` (no PRE of the scheduler closes a kept row except for the oldest urgent entry), ``urgent_mode_kept_a`` (a mode is not ended while the oldest urgent entry is in its queue), ``urgent_bound_a`` (the oldest urgent entry issues within ``B + S`` of the specification's scheduler section, where the cycles of ``S`` are not counted and each maintenance command that ``S`` names raises the limit) and ``kept_cas_bound_a`` (a row kept for the queue of the other mode has its CAS within ``B``, counted in the same way and not while an oldest urgent entry waits). ``cross_row_kept_a`` in ``ydm_sched_mode`` checks that only the oldest urgent entry ends a mode while a marked row of its queue waits.
 
 Refresh and maintenance
 -----------------------

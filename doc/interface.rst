@@ -1716,24 +1716,26 @@ The timeout is kept between ``PAGE_TIMEOUT_MIN`` and ``PAGE_TIMEOUT_MAX``, and `
 Read and write modes
 ^^^^^^^^^^^^^^^^^^^^
 
-Each channel issues RD commands only in read mode and WR commands only in write mode. Read mode changes to write mode when the write queue holds ``WR_HIGH_WM`` entries, or when writes are eligible and no read is. Write mode lasts until ``MIN_BATCH`` WRs have issued and then ends at ``WR_LOW_WM``, and it ends at once when no write is eligible. An entry counts as eligible for these decisions only if its dependencies have issued and its bank holds no row that was opened for the other queue and has not yet had a CAS. The oldest urgent entry (see below) always counts as eligible.
+Each channel issues RD commands only in read mode and WR commands only in write mode. Read mode changes to write mode when the write queue holds ``WR_HIGH_WM`` entries, or when writes are eligible and no read is. Write mode lasts until ``MIN_BATCH`` WRs have issued and then ends at ``WR_LOW_WM``, and it ends at once when no write is eligible. Either mode is held longer for a row that the other mode opened for its queue (see Rows). An entry counts as eligible for these decisions only if its dependencies have issued and its bank holds no row that was opened for the other queue and has not yet had a CAS. The oldest urgent entry (see below) always counts as eligible.
 
 An entry is urgent once it has been queued for ``AGE_CAP`` cycles. Cycles in which a sequence owns the command bus (a switch, initialization, power-down or self-refresh entry and exit), or a PHY update or retraining request has been taken and its acknowledge has not yet fallen, do not count. A read that waits for a write because the write lacks some of its bytes makes that write urgent once the read itself is urgent, and until then the write goes ahead of other writes in write mode. Urgency passes from a write to the reads queued ahead of it to the same address and to the write it is chained behind.
 
 The oldest urgent entry of a channel is the urgent entry that arrived first, over both queues. Arrival order is kept by 14-bit sequence numbers, which order the queued entries only while they span fewer than 8,192 arrivals. The channel arbiter therefore grants no piece while a queued entry is 8,128 or more arrivals older than the next piece. This can happen only when a long PHY hold stops every issue while reads are forwarded from queued writes and writes are merged into them, and it ends when that entry issues. The oldest urgent entry is the only entry that urgency serves at any cost:
 
 * The mode of its queue is kept until its CAS issues.
-* The other mode is ended for it once that mode has issued one CAS, or after tRC cycles, or at once when the mode has no eligible entry. When the other mode was itself entered for an oldest urgent entry, it first issues up to ``MIN_BATCH`` CASes while its own queue holds urgent entries and each follows the previous one within tRC.
+* The other mode is ended for it once that mode has issued one CAS and no row that the mode before opened for its queue still waits for a CAS (see Rows), or after tRC cycles, or at once when the mode has no eligible entry. When the other mode was itself entered for an oldest urgent entry, it first issues up to ``MIN_BATCH`` CASes while its own queue holds urgent entries and each follows the previous one within tRC.
 * Only for it is a row closed that a queued entry still needs, and only it may close a row that has had no CAS since its ACT.
 
-Other urgent entries go ahead of the non-urgent entries of their queue and have no other effect.
+Other urgent entries go ahead of the non-urgent entries of their queue and have no other effect. The hits of a row kept for the queue from the other mode (see Rows) rank with them.
 
 Rows
 ^^^^
 
 Every ACT from a queue and every fast-path ACT is issued for one queued or arriving entry. After it, the scheduler issues no PRE to that bank until a RD or WR has used the row, except for the oldest urgent entry. An urgent refresh, precharge-all of a sequence and a retraining hold still close the bank. An ACT is issued only for an entry of the current mode's queue, of the next mode's queue once a change of mode has been decided, or for the oldest urgent entry. A change counts as decided while an ordinary change waits for the rows kept for the current queue (see below) and once an ACT has been issued for the other queue. Before that, the other queue opens a row only for the oldest urgent entry. The fast-path ACT is issued only in read mode and only when no queued write targets the bank.
 
-An ordinary change of mode waits while rows opened for the current queue still wait for their CAS, until the mode has issued a CAS and then for at most 15 cycles, and the ACTs then go to the next mode's queue. A change for the oldest urgent entry does not wait. A change of mode that has opened a row is kept. Once an ACT has been issued for the queue of the other mode, the current queue opens no more rows (the fast path included) other than for the oldest urgent entry. The current mode then ends once it has issued a CAS and every row opened for its own queue has had its CAS, and at the latest after ``MIN_BATCH`` further CASes or tRC cycles, whatever its queue does. This does not apply while the oldest urgent entry is waiting, or while a mode entered for it serves its own urgent entries. A row opened for the queue of the other mode therefore gets its RD or WR within ``B`` cycles of its ACT (``B`` as in the forward progress bound below). These cycles are counted as for the oldest urgent entry, and the cycles in which an oldest urgent entry is waiting are not counted.
+An ordinary change of mode waits while rows opened for the current queue still wait for their CAS, until the mode has issued a CAS and then for at most 15 cycles, and the ACTs then go to the next mode's queue. A change for the oldest urgent entry does not wait. A change of mode that has opened a row is kept. Once an ACT has been issued for the queue of the other mode, the current queue opens no more rows (the fast path included) other than for the oldest urgent entry. The current mode then ends once it has issued a CAS and every row opened for its own queue has had its CAS, and at the latest after ``MIN_BATCH`` further CASes or tRC cycles, whatever its queue does. This does not apply while the oldest urgent entry is waiting, or while a mode entered for it serves its own urgent entries.
+
+In the mode of its own queue, a row that was opened for that queue in the other mode is served ahead of the queue's older row hits. Its hits rank with the urgent entries, and among these the older entry goes first. The mode is not ended while such a row has had no CAS and an eligible entry of the queue hits it. Only the oldest urgent entry of the other queue ends it then, once the mode has run for tRC cycles. The mode entered for that entry ends after its first CAS while the row still waits, as soon as neither the oldest urgent entry nor the batch served for it holds the mode. Rows opened in the mode of their own queue have no such rank. A row opened for the queue of the other mode therefore gets its RD or WR within ``B`` cycles of its ACT (``B`` as in the forward progress bound below). These cycles are counted as for the oldest urgent entry, and the cycles in which an oldest urgent entry is waiting are not counted.
 
 Forward progress bound
 ^^^^^^^^^^^^^^^^^^^^^^

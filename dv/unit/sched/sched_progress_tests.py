@@ -493,29 +493,31 @@ async def dr27_urgent_check_wr_behind_urgent_hits(dut):
 
 
 @cocotb.test()
-async def kept_write_row_ahead_of_older_hits(dut):
-    """Read mode reaches the high watermark while a row of its own waits for its CAS, and opens
-    bank 6 for a write. Eighteen older writes are row hits in other banks, and the write queue
-    refills to the watermark after every short write mode. The write of the kept row goes
-    ahead of the older hits, so it issues within the bound of its ACT, and the reads of bank 6
-    that wait behind the kept row follow."""
-    h = Harness(dut, seed=231, sched={"wr_high_wm": 20, "wr_low_wm": 19, "min_batch": 1,
+async def kept_write_rows_ahead_of_older_hits(dut):
+    """Eighteen writes that hit open rows and six writes to closed banks fill the write queue
+    past its high watermark while read mode still waits for the CAS of its own rows, so read
+    mode opens rows for some of the six. Later writes refill the queue to the watermark after
+    every short write mode. The write mode that follows issues the writes of every row kept for
+    it ahead of the older hits and does not end before them, so each issues within the bound
+    of its ACT, and the reads of bank 6 that wait behind its kept row follow."""
+    h = Harness(dut, seed=231, sched={"wr_high_wm": 21, "wr_low_wm": 20, "min_batch": 1,
                                        "age_cap": 4000, "page_policy": PAGE_OPEN,
                                        "fast_act_en": 0})
     await h.start(watchdog_cycles=5000)
     bound = urgent_bound(h)
     hot_banks = (5, 11, 13)
+    kept_banks = (6, 7, 4, 10, 12, 14)
     read_banks = (0, 1, 2, 3, 8, 9)
 
-    # rows of the older writes open, then eighteen writes that hit them and one to bank 6
+    # rows of the older writes open, then eighteen writes that hit them and one to each of six
+    # closed banks
     openers = [h.add("rd", bank, 1, 0) for bank in hot_banks]
     await until_issued(h, openers, 100)
     assert all(r.issued is not None for r in openers)
     older = [h.add("wr", hot_banks[i % 3], 1, 1 + i) for i in range(18)]
-    kept = h.add("wr", 6, 0, 0)
+    kept = {bank: h.add("wr", bank, 0, 0) for bank in kept_banks}
 
-    # Reads keep opening rows. The write that reaches the watermark comes with a read ACT, so
-    # the change of mode waits for that read's CAS, and later writes refill the queue slowly.
+    # reads keep opening rows, and from a read ACT after cycle 150 writes refill the queue slowly
     state = {"column": 20, "wait": 0, "armed": False}
 
     def traffic(hh):
@@ -534,25 +536,31 @@ async def kept_write_row_ahead_of_older_hits(dut):
             state["wait"] = 16
 
     h.on_cycle.append(traffic)
-    opened = None
+    opened = {}
     behind = []
     for _ in range(1500):
         await h.step()
-        if opened is None:
-            acts = [cyc for cyc, c in h.issued[-2:]
-                    if cyc == h.cycle and c.name == "ACT" and c.bank == 6]
-            if acts:
-                opened = acts[0]
-                opened_in_write_mode = int(dut.u_sched.write_mode.value)
-                behind = [h.add("rd", 6, 2, i) for i in range(2)]
-        if kept.issued is not None:
+        for cyc, c in h.issued[-2:]:
+            if cyc == h.cycle and c.name == "ACT" and c.bank in kept_banks and \
+                    c.bank not in opened:
+                opened[c.bank] = (cyc, int(dut.u_sched.write_mode.value))
+                if c.bank == 6:
+                    behind = [h.add("rd", 6, 2, i) for i in range(2)]
+        if all(w.issued is not None for w in kept.values()):
             break
     h.on_cycle = []
-    assert opened is not None, "bank 6 was never opened for its write"
-    assert not opened_in_write_mode, "bank 6 was opened in write mode, not for the other queue"
-    assert kept.issued is not None, f"the write of the row opened in cycle {opened} never issued"
-    assert kept.issued - opened <= bound, \
-        f"the write of bank 6 issued {kept.issued - opened} cycles after its ACT, bound {bound}"
+    # the rows that read mode opened for the write queue, which the bound covers
+    crossed = {bank: when for bank, (when, in_write_mode) in opened.items() if not in_write_mode}
+    assert 6 in crossed and len(crossed) >= 4, f"rows opened for writes in read mode: {opened}"
+    for bank, when in crossed.items():
+        write = kept[bank]
+        assert write.issued is not None, f"the write of the row opened in cycle {when} never issued"
+        assert write.issued - when <= bound, \
+            f"the write of bank {bank} issued {write.issued - when} cycles after its ACT, bound {bound}"
+    first_wr = min(cyc for cyc, c in h.issued if c.name == "WR" and cyc > min(crossed.values()))
+    last_kept = max(kept[bank].issued for bank in crossed)
+    rds = [cyc for cyc, c in h.issued if first_wr < cyc < last_kept and c.name == "RD"]
+    assert not rds, f"write mode ended in cycle {rds[0]} before the WRs of its kept rows"
     await drain_all(h, 3000)
     assert all(e.issued is not None for e in behind + older)
     h.assert_clean()
