@@ -153,7 +153,7 @@ Forward progress rests on six rules, which ``ydm_sched_mode`` and the precharge 
 * A row opened by a queue ACT or the fast path is kept for its CAS. The bank's kept bit, set by the ACT and cleared by the first CAS to the bank or by a maintenance close, bars the conflict and page-policy PREs. A kept bit also falls when no queued entry hits the row three cycles after the ACT, which happens when the fast path's piece was forwarded instead of queued.
 * ACT candidates come from the queue of the ACT mode (the current mode, or the next one once a change has been decided), and from the other queue only for the oldest urgent entry. The fast path works only in read mode and only when no queued write targets the bank.
 * A change of mode that has opened a row is kept. An ACT on the slots for the queue that is not the current mode's sets a commit flag in ``ydm_sched_mode``. From then on the ACT mode is the next one, so the current queue opens rows only for the oldest urgent entry and the fast path is off, and the mode ends once it has issued a CAS and no row kept for it waits for a CAS, or after the minimum batch of further CASes or tRC cycles. The flag does not end a mode that holds the oldest urgent entry or serves a batch for it, and it is cleared at every change of mode.
-* A row opened for the queue of the other mode is marked per bank (``cross_q`` in ``ydm_sched``) until its CAS or its close, as the kept bit is. Stage 1 puts the hits of a marked row into the first rank of its queue with the urgent and held-on entries, through the registered rank bits, so the pick gains no logic and the mode that follows uses such rows before older row hits. A registered summary per queue (a marked row with an eligible hit) holds that mode: an ordinary change or the end of a kept change waits for it without a limit, and the other queue's oldest urgent entry ends the mode only after tRC. A mode entered for that urgent entry while a marked row of the other queue still waits ends after its first CAS, once the oldest urgent entry and its batch no longer hold it.
+* A row opened for the queue of the other mode is marked per bank (``cross_q`` in ``ydm_sched``) until its CAS or its close, as the kept bit is. Once the mode of the row's queue has run for tRC cycles (a registered flag of ``ydm_sched_mode``), stage 1 puts the hits of a marked row into the first rank of its queue with the urgent and held-on entries, through the registered rank bits, so the pick gains no logic and such rows go before older row hits. The rank waits for tRC so that in ordinary traffic, where such rows are used early in the mode anyway, the picks keep their age order. A registered summary per queue (a marked row with an eligible hit) holds that mode: an ordinary change or the end of a kept change waits for it without a limit, and the other queue's oldest urgent entry ends the mode only after tRC. A mode entered for that urgent entry while a marked row of the other queue still waits ends after its first CAS, once the oldest urgent entry and its batch no longer hold it.
 * A mode is ended for the other queue's oldest urgent entry once it has issued one CAS and no marked row of its queue waits, or has run for tRC, and at once when it has no eligible entry. An entry whose bank holds a row kept for the other queue does not count as eligible in any mode decision, except the oldest urgent entry, which always counts. A mode that was entered for an oldest urgent entry first serves its own queue's urgent entries, up to the minimum batch and as long as each CAS follows the previous one within tRC, so a backlog of urgent entries after a long hold is not served with a turnaround between each pair.
 
 When a bank is chosen for a refresh that is not urgent, the oldest urgent entry's miss counts as a pending hit in the vector that the scheduler gives the refresh engine, so its bank is not preferred.

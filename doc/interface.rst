@@ -1726,7 +1726,7 @@ The oldest urgent entry of a channel is the urgent entry that arrived first, ove
 * The other mode is ended for it once that mode has issued one CAS and no row that the mode before opened for its queue still waits for a CAS (see Rows), or after tRC cycles, or at once when the mode has no eligible entry. When the other mode was itself entered for an oldest urgent entry, it first issues up to ``MIN_BATCH`` CASes while its own queue holds urgent entries and each follows the previous one within tRC.
 * Only for it is a row closed that a queued entry still needs, and only it may close a row that has had no CAS since its ACT.
 
-Other urgent entries go ahead of the non-urgent entries of their queue and have no other effect. The hits of a row kept for the queue from the other mode (see Rows) rank with them.
+Other urgent entries go ahead of the non-urgent entries of their queue and have no other effect. The hits of a row kept for the queue from the other mode (see Rows) rank with them once the mode has run for tRC cycles.
 
 Rows
 ^^^^
@@ -1735,7 +1735,7 @@ Every ACT from a queue and every fast-path ACT is issued for one queued or arriv
 
 An ordinary change of mode waits while rows opened for the current queue still wait for their CAS, until the mode has issued a CAS and then for at most 15 cycles, and the ACTs then go to the next mode's queue. A change for the oldest urgent entry does not wait. A change of mode that has opened a row is kept. Once an ACT has been issued for the queue of the other mode, the current queue opens no more rows (the fast path included) other than for the oldest urgent entry. The current mode then ends once it has issued a CAS and every row opened for its own queue has had its CAS, and at the latest after ``MIN_BATCH`` further CASes or tRC cycles, whatever its queue does. This does not apply while the oldest urgent entry is waiting, or while a mode entered for it serves its own urgent entries.
 
-In the mode of its own queue, a row that was opened for that queue in the other mode is served ahead of the queue's older row hits. Its hits rank with the urgent entries, and among these the older entry goes first. The mode is not ended while such a row has had no CAS and an eligible entry of the queue hits it. Only the oldest urgent entry of the other queue ends it then, once the mode has run for tRC cycles. The mode entered for that entry ends after its first CAS while the row still waits, as soon as neither the oldest urgent entry nor the batch served for it holds the mode. Rows opened in the mode of their own queue have no such rank. A row opened for the queue of the other mode therefore gets its RD or WR within ``B`` cycles of its ACT (``B`` as in the forward progress bound below). These cycles are counted as for the oldest urgent entry, and the cycles in which an oldest urgent entry is waiting are not counted.
+In the mode of its own queue, a row that was opened for that queue in the other mode holds the mode until its CAS. Once the mode has run for tRC cycles, the row's hits rank with the urgent entries, ahead of the queue's older row hits, and among these the older entry goes first. The mode is not ended while such a row has had no CAS and an eligible entry of the queue hits it. Only the oldest urgent entry of the other queue ends it then, once the mode has run for tRC cycles. The mode entered for that entry ends after its first CAS while the row still waits, as soon as neither the oldest urgent entry nor the batch served for it holds the mode. Rows opened in the mode of their own queue have no such rank. A row opened for the queue of the other mode therefore gets its RD or WR within ``B`` cycles of its ACT (``B`` as in the forward progress bound below). These cycles are counted as for the oldest urgent entry, and the cycles in which an oldest urgent entry is waiting are not counted.
 
 Forward progress bound
 ^^^^^^^^^^^^^^^^^^^^^^

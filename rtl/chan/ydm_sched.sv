@@ -107,12 +107,14 @@ module ydm_sched
   assign kept_for_rd = fresh_q & ~fresh_write_q;
   assign kept_for_wr = fresh_q & fresh_write_q;
 
-  // Rows opened for the queue of the other mode rank their hits first once that queue's mode
-  // runs, and that mode is not ended before their CAS, so older hits of a refilling queue
-  // cannot push the CAS past its bound.
+  // Rows opened for the queue of the other mode hold that queue's mode until their CAS, and
+  // their hits rank first once the mode has run for tRC, so older hits of a refilling queue
+  // cannot push the CAS past its bound. The rank waits for tRC to keep the age order of
+  // ordinary traffic, which uses such rows early in the mode anyway.
   logic [NUM_BANKS-1:0] cross_q;
   logic [NUM_BANKS-1:0] cross_for_rd, cross_for_wr;
   logic cross_rd_hit_q, cross_wr_hit_q;
+  logic cross_first;
 
   assign cross_for_rd = cross_q & ~fresh_write_q;
   assign cross_for_wr = cross_q & fresh_write_q;
@@ -157,7 +159,7 @@ module ydm_sched
       .oldest_miss_i(oldest_miss_bank),
       .fresh_i      (fresh_q),
       .kept_other_i (kept_for_wr),
-      .first_bank_i (cross_for_rd),
+      .first_bank_i (cross_first ? cross_for_rd : '0),
       .has_o        (rd_has),
       .hit_o        (rd_hit_bank),
       .miss_o       (rd_miss_bank),
@@ -191,7 +193,7 @@ module ydm_sched
       .oldest_miss_i(oldest_miss_bank),
       .fresh_i      (fresh_q),
       .kept_other_i (kept_for_rd),
-      .first_bank_i (cross_for_wr),
+      .first_bank_i (cross_first ? cross_for_wr : '0),
       .has_o        (wr_has),
       .hit_o        (wr_hit_bank),
       .miss_o       (wr_miss_bank),
@@ -249,6 +251,7 @@ module ydm_sched
       .act_other_i    (act_other),
       .write_mode_o   (write_mode),
       .act_write_o    (act_write),
+      .cross_first_o  (cross_first),
       .oldest_valid_o (oldest_valid),
       .oldest_write_o (oldest_write),
       .oldest_idx_o   (oldest_idx),

@@ -44,6 +44,7 @@ module ydm_sched_mode
     input  logic                                      act_other_i,
     output logic                                      write_mode_o,
     output logic                                      act_write_o,
+    output logic                                      cross_first_o,
     output logic                                      oldest_valid_o,
     output logic                                      oldest_write_o,
     output logic       [    COUNT_W-1:0]              oldest_idx_o,
@@ -193,6 +194,7 @@ module ydm_sched_mode
   logic             act_write_q;
   logic             cas_done_q;
   logic [      7:0] run_q;
+  logic             cross_first_q;
   logic             served_q;
   logic [      5:0] served_count_q;
   logic [      7:0] gap_q;
@@ -312,6 +314,7 @@ module ydm_sched_mode
       act_write_q    <= 1'b0;
       cas_done_q     <= 1'b0;
       run_q          <= '0;
+      cross_first_q  <= 1'b0;
       served_q       <= 1'b0;
       served_count_q <= '0;
       gap_q          <= '0;
@@ -327,6 +330,7 @@ module ydm_sched_mode
       if (mode_change) begin
         cas_done_q     <= 1'b0;
         run_q          <= '0;
+        cross_first_q  <= 1'b0;
         served_q       <= switch_urgent;
         served_count_q <= '0;
         gap_q          <= '0;
@@ -344,6 +348,7 @@ module ydm_sched_mode
           end
         end
         cas_done_q <= cas_done_q || cas_now;
+        cross_first_q <= run_q >= t_rc_i;
         if (run_q != '1) begin
           run_q <= run_q + 1'b1;
         end
@@ -361,6 +366,7 @@ module ydm_sched_mode
 
   assign write_mode_o = write_mode_q;
   assign act_write_o  = act_write_q;
+  assign cross_first_o = cross_first_q;
 
   // checks
   `YDM_ASSERT(urgent_mode_kept_a, oldest_here |-> !mode_change)
