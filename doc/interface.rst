@@ -1733,7 +1733,7 @@ Rows
 
 Every ACT from a queue and every fast-path ACT is issued for one queued or arriving entry. After it, the scheduler issues no PRE to that bank until a RD or WR has used the row, except for the oldest urgent entry. An urgent refresh, precharge-all of a sequence and a retraining hold still close the bank. An ACT is issued only for an entry of the current mode's queue, of the next mode's queue once a change of mode has been decided, or for the oldest urgent entry. A change counts as decided while an ordinary change waits for the rows kept for the current queue (see below) and once an ACT has been issued for the other queue. Before that, the other queue opens a row only for the oldest urgent entry. The fast-path ACT is issued only in read mode and only when no queued write targets the bank.
 
-An ordinary change of mode waits while rows opened for the current queue still wait for their CAS, until the mode has issued a CAS and then for at most 15 cycles, and the ACTs then go to the next mode's queue. A change for the oldest urgent entry does not wait. A change of mode that has opened a row is kept. Once an ACT has been issued for the queue of the other mode, the current queue opens no more rows (the fast path included) other than for the oldest urgent entry. The current mode then ends once it has issued a CAS and every row opened for its own queue has had its CAS, and at the latest after ``MIN_BATCH`` further CASes or tRC cycles, whatever its queue does. This does not apply while the oldest urgent entry is waiting, or while a mode entered for it serves its own urgent entries.
+An ordinary change of mode waits while rows opened for the current queue still wait for their CAS, until the mode has issued a CAS and then for at most 15 cycles, and the ACTs then go to the next mode's queue. A change for the oldest urgent entry does not wait. A change of mode that has opened a row is kept. Once an ACT has been issued for the queue of the other mode, the current queue opens no more rows (the fast path included) other than for the oldest urgent entry. The current mode then ends once it has issued a CAS and every row opened for its own queue has had its CAS, and at the latest after ``MIN_BATCH`` further CASes or tRC cycles, whatever its queue does. This does not apply while the oldest urgent entry is waiting, while a mode entered for it serves its own urgent entries, or while a row of the next paragraph holds the mode.
 
 In the mode of its own queue, a row that was opened for that queue in the other mode holds the mode until its CAS. Once the mode has run for tRC cycles, the row's hits rank with the urgent entries, ahead of the queue's older row hits, and among these the older entry goes first. The mode is not ended while such a row has had no CAS and an eligible entry of the queue hits it. Only the oldest urgent entry of the other queue ends it then, once the mode has run for tRC cycles. The mode entered for that entry ends after its first CAS while the row still waits, as soon as neither the oldest urgent entry nor the batch served for it holds the mode. Rows opened in the mode of their own queue have no such rank. A row opened for the queue of the other mode therefore gets its RD or WR within ``B`` cycles of its ACT (``B`` as in the forward progress bound below). These cycles are counted as for the oldest urgent entry, and the cycles in which an oldest urgent entry is waiting are not counted.
 
