@@ -39,9 +39,12 @@ module ydm_sched_mode
     input  logic                                      wr_pick_valid_i,
     input  logic                                      fresh_rd_hit_i,
     input  logic                                      fresh_wr_hit_i,
+    input  logic                                      cross_rd_hit_i,
+    input  logic                                      cross_wr_hit_i,
     input  logic                                      act_other_i,
     output logic                                      write_mode_o,
     output logic                                      act_write_o,
+    output logic                                      cross_first_o,
     output logic                                      oldest_valid_o,
     output logic                                      oldest_write_o,
     output logic       [    COUNT_W-1:0]              oldest_idx_o,
@@ -191,6 +194,7 @@ module ydm_sched_mode
   logic             act_write_q;
   logic             cas_done_q;
   logic [      7:0] run_q;
+  logic             cross_first_q;
   logic             served_q;
   logic [      5:0] served_count_q;
   logic [      7:0] gap_q;
@@ -203,6 +207,7 @@ module ydm_sched_mode
   logic             batch_done;
   logic             cas_now;
   logic             fresh_hit;
+  logic             cross_own;
   logic             own_eligible;
   logic             own_urgent;
   logic             served;
@@ -211,6 +216,7 @@ module ydm_sched_mode
 
   assign cas_now = write_mode_q ? wr_pick_valid_i : rd_pick_valid_i;
   assign fresh_hit = write_mode_q ? fresh_wr_hit_i : fresh_rd_hit_i;
+  assign cross_own = write_mode_q ? cross_wr_hit_i : cross_rd_hit_i;
   assign batch_done = batch_q >= sched_cfg_i.min_batch;
   assign own_eligible = write_mode_q ? wr_elig_q : rd_elig_q;
   assign own_urgent = write_mode_q ? wr_urgent_q : rd_urgent_q;
@@ -234,18 +240,28 @@ module ydm_sched_mode
   logic [7:0] commit_run_q;
   logic       commit_end;
 
-  assign commit_end = committed_q && !oldest_hold && !served &&
+  assign commit_end = committed_q && !oldest_hold && !served && !cross_own &&
       ((cas_done_q && !fresh_hit) || (commit_cas_q >= sched_cfg_i.min_batch) ||
        (commit_run_q >= t_rc_i));
 
+  // A change for the oldest urgent entry can leave a row opened for the other queue before its
+  // CAS. This mode then ends after its first CAS, once it owes the oldest entry nothing.
+  logic cross_left;
+
+  assign cross_left = (write_mode_q ? cross_rd_hit_i : cross_wr_hit_i) && !committed_q &&
+      !served && cas_done_q;
+
+  // The other queue's oldest urgent entry ends the mode after its first CAS, or later if rows
+  // that the mode before opened for this queue still wait, and after tRC at the latest.
   always_comb begin
     switch_d      = 1'b0;
     switch_urgent = 1'b0;
     if (!oldest_here) begin
-      if (oldest_there && !served && (cas_done_q || (run_q >= t_rc_i) || !own_eligible)) begin
+      if (oldest_there && !served &&
+          ((cas_done_q && !cross_own) || (run_q >= t_rc_i) || !own_eligible)) begin
         switch_d      = 1'b1;
         switch_urgent = 1'b1;
-      end else if (commit_end) begin
+      end else if (commit_end || cross_left) begin
         switch_d = 1'b1;
       end else if (!write_mode_q) begin
         if (wr_elig_q && (wr_high_q || !rd_elig_q || (drain_i && rd_empty_q))) begin
@@ -262,9 +278,10 @@ module ydm_sched_mode
   // An ordinary switch waits for the rows already opened for this mode to take their CAS, up to
   // the mode's first CAS and then for up to 15 cycles, and the activates go to the next mode
   // from the cycle after. Switching at once would close those rows unused and waste their
-  // activates, and a mode just entered still waits out its turnaround.
-  assign switch_wait = switch_d && !switch_urgent && !commit_end && fresh_hit &&
-      (!cas_done_q || (delay_q != '1));
+  // activates, and a mode just entered still waits out its turnaround. Rows that the mode
+  // before opened for this one are waited for without a limit, because their hits rank first.
+  assign switch_wait = switch_d && !switch_urgent && !commit_end &&
+      (cross_own || (fresh_hit && (!cas_done_q || (delay_q != '1))));
 
   always_comb begin
     write_mode_d = write_mode_q;
@@ -297,6 +314,7 @@ module ydm_sched_mode
       act_write_q    <= 1'b0;
       cas_done_q     <= 1'b0;
       run_q          <= '0;
+      cross_first_q  <= 1'b0;
       served_q       <= 1'b0;
       served_count_q <= '0;
       gap_q          <= '0;
@@ -312,6 +330,7 @@ module ydm_sched_mode
       if (mode_change) begin
         cas_done_q     <= 1'b0;
         run_q          <= '0;
+        cross_first_q  <= 1'b0;
         served_q       <= switch_urgent;
         served_count_q <= '0;
         gap_q          <= '0;
@@ -329,6 +348,7 @@ module ydm_sched_mode
           end
         end
         cas_done_q <= cas_done_q || cas_now;
+        cross_first_q <= run_q >= t_rc_i;
         if (run_q != '1) begin
           run_q <= run_q + 1'b1;
         end
@@ -346,11 +366,13 @@ module ydm_sched_mode
 
   assign write_mode_o = write_mode_q;
   assign act_write_o  = act_write_q;
+  assign cross_first_o = cross_first_q;
 
   // checks
   `YDM_ASSERT(urgent_mode_kept_a, oldest_here |-> !mode_change)
   `YDM_ASSERT(oldest_from_urgent_a, oldest_q |-> $past(rd_urgent_any || wr_urgent_any, 2))
   `YDM_ASSERT(urgent_switch_toward_a, switch_urgent |-> oldest_there)
   `YDM_ASSERT(commit_end_kept_a, commit_end |-> mode_change)
+  `YDM_ASSERT(cross_row_kept_a, (mode_change && cross_own) |-> switch_urgent)
 
 endmodule
