@@ -123,6 +123,15 @@ Weaknesses
    * - K92
      - With a pull-in limit of 0, a REFPB can issue at a debt of 0 or below after an all-bank repayment
      - In ``test_refresh_limit_fallback_repayment`` a REFPB issues in the idle gap after each repayment REFAB (cycles 4826, 10800, 16832 and 22806), and ``test_refresh_limit_fallback`` shows more, with no bank near its window. The specification allows a REFPB at a bank's own deadline at any debt but does not state that deadline, so the checker records these and does not fail on them. The extra refreshes cost bandwidth, not correctness.
+   * - K102
+     - ``make formal`` proves the harnesses' own statements of the properties, not the modules' concurrent assertions
+     - Yosys takes immediate assertions and single-expression properties only, so each harness in ``formal/`` restates the rules it proves. The ``YDM_ASSERT`` properties of the modules run in every simulation and are not read by the proofs. A module assertion named as proved (for example ``block_ahead_a``) is proved only in the form that its harness restates, and a module assertion that no harness restates is checked by simulation alone.
+   * - K103
+     - A refresh of the old refresh mode can issue one cycle after a change of the derating takes effect
+     - The derating value reaches the refresh engine three cycles after the temperature MRR's data. A REFPB or PRE granted in that cycle, after a rise into all-bank refresh, or a PREA or REFAB granted in it after a fall, still issues one cycle after the new rate applies, and an urgent REFPB stays requested across a rise (Registers, Refresh). The refresh unit case ``refresh_derating_falls_during_all_bank`` holds its grants for 6 cycles after each change to keep to the cases that the specification states. The credit count is not affected.
+   * - K104
+     - The kept-row bound rests on one urgent change of mode between the ACT and the CAS
+     - A row opened for the queue of the other mode holds that queue's mode until its CAS, and its hits rank first once the mode has run for tRC. The other queue's oldest urgent entry may end the mode after tRC. By reasoning, a run of such urgent changes, each ending the mode before the row is served, could keep the row past ``B``. No run has shown it. ``test_kept_row_bound`` checks only the ACTs whose mode a later CAS shows, because the mode in force at an ACT between two modes' CASes cannot be seen at the PHY interface.
 
 Weaknesses of the protocol models
 ---------------------------------
