@@ -46,9 +46,6 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K32
      - ``test_target_idle_latency``
      - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 29 of 30 samples, but 29 cycles in one, in which a REFPB of another bank below the postpone limit issues in the cycle of the AR handshake. That refresh was decided a cycle before the read could be seen, and the read's ACT then waits for tPBR2ACT. Refreshes that would issue after the handshake are held for the read. The target is RL + 14 = 26 cycles. With a REFPB in the handshake cycle the floor is tPBR2ACT + tRCD + RL + 2 = 27 cycles, above the target, so no scheduler change can meet it in that case.
-   * - K77
-     - ``test_sched_activate_share``
-     - Weakness of bandwidth at a setting other than the recommended one, not a target miss. The scheduler unit case of uniform random traffic at an age cap of 512 cycles uses 0.739 of the ACT opportunities at tRRD 3 against the case's 0.81, because at that cap urgent entries of both queues alternate the modes. The top-level target test programs the recommended age cap of 2,048 (K101).
    * - K84
      - ``test_dr21_switch_after_self_refresh_release``, ``test_dr21_switch_after_self_refresh_paydown``
      - Target missed in all-bank refresh. The switch takes 205 cycles in the first test and 213 cycles in the second beyond drain and PHY lock against 150, because a REFAB issued at the join is still running when the join releases, an urgent REFAB falls due in the frequency step, or the drain step ends with a pay-down REFAB after the last WR. The specification counts each of these in the switch time, and one REFAB alone takes tRFCab (135 cycles at point 0). When the join releases with no REFAB running, the same switch meets the target (``test_dr21_switch_after_self_refresh``, 68 cycles).

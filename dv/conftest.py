@@ -8,7 +8,7 @@ import pytest
 DV = Path(__file__).resolve().parent
 sys.path.insert(0, str(DV))
 
-from common.ydm_runner import DesignAssertionFailed, SimulationFailed, TargetMissed  # noqa: E402
+from common.ydm_runner import DesignAssertionFailed, TargetMissed  # noqa: E402
 
 KNOWN_ISSUES = DV.parent / "doc" / "known_issues.rst"
 
@@ -27,14 +27,6 @@ def assertion_stop(name):
     return accepts
 
 
-def unit_case_figure(text):
-    def accepts(error):
-        return isinstance(error, SimulationFailed) and not isinstance(error, TargetMissed) \
-            and re.search(rf"failed with AssertionError: {re.escape(text)}", str(error)) \
-            and str(error).count(" failed with ") == 1
-    return accepts
-
-
 # the one failure that each test of the "Failing tests" section may show
 EXPECTED = {
     "test_target_idle_latency": target_missed,
@@ -42,9 +34,6 @@ EXPECTED = {
     "test_dr21_switch_after_self_refresh_release": target_missed,
     "test_dr21_switch_after_self_refresh_paydown": target_missed,
     "test_dr19_held_switch_short_window": assertion_stop("upd_window_a"),
-    "test_sched_activate_share": unit_case_figure("ACT opportunities used "),
-    "test_switch_storm[large]": assertion_stop("kept_cas_bound_a"),
-    "test_refresh_derate_during_urgent": assertion_stop("urgent_bound_a"),
 }
 EXPECTED_KEY = pytest.StashKey()
 

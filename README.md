@@ -131,7 +131,7 @@ With inline ECC built, the channel and the assembled large build meet 480 MHz at
 | port arbiter | `NUM_PORTS` 6 | 6,765 | 2,662.3 | +51.9 / +700.2 ps | +87.4 / +39.1 ps | 0 | `make pnr-port_arb` | `f1bcf95` |
 | timing engine | defaults | 14,243 | 5,050.1 | +362.5 / +854.1 ps | +47.5 / +30.5 ps | 0 | `make pnr-timing` | `8658f0d` |
 | PHY interface | none | 57,272 | 19,192.5 | +101.6 / +736.6 ps | +80.0 / +31.0 ps | 0 | `make pnr-phy_if` | `f1bcf95` |
-| read return path | defaults, eight `fakeregfile_64x64` macros | 4,452 | 9,405.9 | +519.0 / +884.8 ps | +66.5 / +46.5 ps | 0 | `make pnr-rdret` | `f1bcf95` |
+| read return path | defaults, eight `fakeregfile_64x64` macros | 4,473 | 9,364.0 | +550.2 / +906.7 ps | +57.4 / +40.3 ps | 0 | `make pnr-rdret` | `46496ff` |
 | R sequencer | `NUM_CHANNELS` 4 | 9,796 | 3,697.1 | +492.6 / +1,078.1 ps | +45.0 / +37.8 ps | 0 | `make pnr-port_rseq` | `f1bcf95` |
 | queues at reduced depths | `RDQ_DEPTH` 16, `WRQ_DEPTH` 12 | 25,428 | 10,488.0 | +400.4 / +1,026.0 ps | +62.6 / +36.8 ps | 0 | `make pnr-txq_reduced` | `c3cb168` |
 | scheduler at reduced depths | `RDQ_DEPTH` 16, `WRQ_DEPTH` 12 | 21,016 | 6,875.2 | +79.6 / +678.1 ps | +35.9 / +34.5 ps | 0 | `make pnr-sched_reduced` | `8658f0d` |
@@ -141,6 +141,8 @@ With inline ECC built, the channel and the assembled large build meet 480 MHz at
 | ECC cache | defaults (`MAX_READS` 64) | 53,437 | 18,239.6 | +450.7 / +891.0 ps | +81.5 / +36.4 ps | 0 | `make pnr-ecc_cache` | `209cfdf` |
 | ECC decoder, one 256-bit beat | defaults (one-bit tag) | 3,313 | 1,104.7 | +768.8 / +1,009.1 ps | +84.3 / +37.8 ps | 0 | `make pnr-ecc_dec` | `c3aecf1` |
 | ECC encoder, one piece | defaults (registered check bytes) | 1,330 | 541.7 | +1,343.3 / +1,524.7 ps | +100.7 / +49.7 ps | 0 | `make pnr-ecc_enc` | `c3aecf1` |
+| ECC merge step | defaults (`WRQ_DEPTH` 48) | 14,551 | 5,138.7 | +594.9 / +1,162.9 ps | +41.7 / +37.9 ps | 0 | `make pnr-ecc_merge` | `46496ff` |
+| check WR unit at reduced depth | `WRQ_DEPTH` 12 | 16,186 | 5,053.9 | +201.0 / +737.2 ps | +48.1 / +47.6 ps | 0 | `make pnr-ecc_wcheck_reduced` | `46496ff` |
 
 Every unit in the table has no unrouted net. The PHY interface, the read return path and the R sequencer place a pin on every track of four layers, and the reduced queues, the reduced scheduler, the registers and the write data path on every second track of those layers, so their dies are sized by their cells rather than by their pins. The reduced scheduler's cells are padded by two sites in global placement and one in detailed placement. The first two rows were checked before the DRC report's lines and the router's count were compared. A revision in the last column is the one laid out, or for runs made before revisions were noted, the commit that recorded the run. The refresh engine's RTL changed after `a5e38ef` only in the reset value of one status flop. Every unit was laid out whole at its default parameters, which are those of the large build. The scheduler and the queues are laid out at reduced depths (16 read and 12 write entries, `sched_reduced` and `txq_reduced`), because at full depth each is past 40,000 cells. Inline ECC changed the RTL of most units, and every unit it changed was laid out again at the revision given, except the write data path. The last fixes of inline ECC then changed the PHY interface, the read return path, the reduced queues, the ECC cache and the sequencer, which have not been laid out since (K4). Its row is the layout of release 1.0. With ECC built its third attempt routed with no violation but left -1.8 ps of hold slack at the fast corner (K4). The PHY interface's router needs 20.1 GB, so it passed only with no other large job beside it. The ECC decoder and encoder were laid out at `c3aecf1`, whose RTL is that of `d76ce43`. The ECC cache was taken to global routing at `d76ce43` and routed and checked at `209cfdf`, which changes only the tag table's budget and timing repair. It is laid out whole at 53,437 cells, past the 40,000 at which other units are reduced, and its router needs 16.6 GB. The tag table passed at `209cfdf`, whose RTL is that of `d76ce43`, with its cells spread over a 35% core, the output budget above and a timing repair that aims 50 ps above zero slack (`doc/verification.rst`, Synthesis and layout runs). The assembled large build is timed by `make synth` and is not laid out whole (K4).
 
