@@ -204,7 +204,7 @@ Top-level tests
    * - ``test_phy_read_delay_power``
      - Single reads 150 cycles apart on the small build, with power-down and then self-refresh after one idle cycle and read data 16 cycles after RL. No PDE or SRE may be issued while read data is still due at the PHY, and at least four of each must follow a read
    * - ``test_switch_paydown[build]``, ``test_switch_hold_paydown``, ``test_switch_paydown_all_bank``
-     - A switch to point 1 at the reset refresh settings and the recommended scheduler settings, with a PHY lock of 300 cycles. Random 64-byte accesses, 60% writes, fill the queues during a PHY update of 36 tREFIpb, and the switch is requested once the repayment REFAB after it has issued, with the debt at least 12 credits above ``PAYDOWN_THRESHOLD`` (4). The switch program places ``OP_JOIN`` right after ``OP_DRAIN``, or after ``OP_HOLD`` in ``test_switch_hold_paydown``, and ``test_switch_paydown_all_bank`` runs the large build in all-bank refresh. The switch time must be at most 150 cycles beyond the drain and the PHY lock
+     - A switch to point 1 at the reset refresh settings and the recommended scheduler settings, with a PHY lock of 300 cycles. Random 64-byte accesses, 60% writes, fill the queues during a PHY update of 36 tREFIpb. The first port of every channel sends only to that channel and offers no read while its reads are at the driver's limit, so every write queue is full by construction. The switch is requested once the repayment REFAB after it has issued, with the debt at least 12 credits above ``PAYDOWN_THRESHOLD`` (4). The switch program places ``OP_JOIN`` right after ``OP_DRAIN``, or after ``OP_HOLD`` in ``test_switch_hold_paydown``, and ``test_switch_paydown_all_bank`` runs the large build in all-bank refresh. The switch time must be at most 150 cycles beyond the drain and the PHY lock
    * - ``test_dr19_update_retrain``, ``test_dr19_held_switch_update``, ``test_dr19_held_switch_short_window``
      - On the small build, an update that ends 8 credits above the limit followed at once by a retraining request and another update, and a held switch whose PHY lock alone takes the debt past the limit, with an update requested during the lock (``UPD_WINDOW`` 512 and 128). At every grant and frequency request the debt counted from the commands must be below the limit with no refresh running, the repayment must meet its stated cycle, and each grant must come within the stated window
    * - ``test_dr21_switch_after_self_refresh``, ``test_dr21_switch_after_self_refresh_release``, ``test_dr21_switch_after_self_refresh_paydown``

@@ -579,7 +579,9 @@ class PhyReadDelayPower(YdmTest):
 class SwitchPaydown(YdmTest):
     """A switch with full queues and refresh debt left by a PHY hold, at the reset refresh
     settings and the recommended scheduler settings. Random 64-byte accesses, 60% writes,
-    fill the queues while an update holds the command bus for 36 tREFIpb. The switch to
+    fill the queues while an update holds the command bus for 36 tREFIpb. The first port of
+    every channel sends only to that channel and turns a read into a write while its reads
+    are at the driver's limit, so every write queue is full in the hold. The switch to
     point 1 is requested once the repayment REFAB after the hold has issued, with about 21
     credits of debt, and its time from the request to the first command at the new point
     must be at most 150 cycles beyond the drain and the PHY lock of 300 cycles."""
@@ -618,18 +620,40 @@ class SwitchPaydown(YdmTest):
                 return False
         return True
 
+    def port_blocks(self, blocks):
+        """Blocks of each port: those of its own channel for the first port of every channel,
+        all of them for the other ports."""
+        amap = self.cfg.address_map()
+        channels = self.cfg.num_channels
+        local = [[b for b in blocks if amap.to_device(b)[0] == c] for c in range(channels)]
+        assert all(len(found) >= self.cfg.regmap.wrq_depth for found in local), \
+            f"precondition: blocks per channel {[len(found) for found in local]}, fewer than " \
+            f"the {self.cfg.regmap.wrq_depth} entries of a write queue"
+        return [local[p] if p < channels else blocks for p in range(self.cfg.num_ports)]
+
     async def body(self):
         env = self.env
         blocks = self.blocks(512)
         self.running = True
 
-        def stream(rng):
+        # The first port of every channel stays on that channel and offers a read only while
+        # the driver can take it, so its writes stop only at a full write queue of their own
+        # channel. The update hold drains nothing, so every write queue fills during it.
+        def stream(rng, port, choices):
+            driver = env.agent(port).driver
             while self.running:
-                ax = Ax(id=rng.randrange(8), addr=rng.choice(blocks), len=1, size=5)
-                yield write_item(rng, ax) if rng.random() < self.write_share else read_item(ax)
+                ax = Ax(id=rng.randrange(8), addr=rng.choice(choices), len=1, size=5)
+                write = rng.random() < self.write_share
+                if write or (port < self.cfg.num_channels
+                             and driver.outstanding[False] >= driver.limit):
+                    yield write_item(rng, ax)
+                else:
+                    yield read_item(ax)
         for port in range(self.cfg.num_ports):
             env.agent(port).driver.limit = 64
-        traffic = cocotb.start_soon(play(env, {p: stream(random.Random(self.rng.random()))
+        choices = self.port_blocks(blocks)
+        traffic = cocotb.start_soon(play(env, {p: stream(random.Random(self.rng.random()), p,
+                                                         choices[p])
                                                for p in range(self.cfg.num_ports)}))
         await wait_grants(env, 1)
         while not self.repaid():
