@@ -623,10 +623,11 @@ class RefreshRoundsAfterRepayment(YdmTest):
             phy.request("update", hold)
             while len(phy.grant_log) == grants:
                 await env.clocks(8)
-            # the repayment REFAB follows the end of the hold
-            refabs = sum(1 for _, _, cmd in after_init(env.commands[0]) if cmd.name == "REFAB")
-            while sum(1 for _, _, cmd in after_init(env.commands[0])
-                      if cmd.name == "REFAB") == refabs:
+            # the repayment REFAB follows the end of the hold, and can issue before the poll
+            # above sees the grant's end
+            fall = phy.grant_log[-1]["fall"]
+            while not any(c >= fall and cmd.name == "REFAB"
+                          for c, _, cmd in env.commands[0]):
                 await env.clocks(8)
             bank, count, required, k = self.lag()
             figures.append({"round": index, "hold": hold, "cycle": env.cycle,
