@@ -770,7 +770,7 @@ class Dr21SwitchAfterSelfRefreshRelease(Dr21SwitchAfterSelfRefresh):
     join releases while the REFAB that the waiting channels issued at the join is still
     running, and the slow channel finds its own urgent REFAB after the release."""
 
-    slow_reads = 24
+    slow_reads = 28
     release_refresh = True
     listed_worst = 205
     record_name = "test_dr21_switch_after_self_refresh_release"
