@@ -712,6 +712,30 @@ class SwitchPaydown(TargetComparison, YdmTest):
 
 
 @pyuvm.test()
+class SwitchPaydownLowLimit(SwitchPaydown):
+    """SwitchPaydown at a postpone limit of 8 and a PAYDOWN_THRESHOLD of 2. The hold leaves
+    an excess that takes more than one REFAB to repay, so the switch is requested between
+    the REFABs of the repayment, and the debt counted from the commands must stay within the
+    limit plus the credits of the hold through the switch."""
+
+    postpone = 8
+    record_name = "test_switch_paydown_low_limit"
+
+    def settings(self):
+        settings = super().settings()
+        settings.fields["REF_CTRL"] = {"enable": 1, "per_bank": self.per_bank,
+                                       "postpone_limit": self.postpone, "paydown_threshold": 2}
+        return settings
+
+    def check_request(self, figure, threshold):
+        refabs = [c for c, _, cmd in self.env.commands[figure["channel"]]
+                  if cmd.name == "REFAB" and figure["request"] < c < figure["freq_request"]]
+        assert refabs, f"precondition: channel {figure['channel']} issued no REFAB of the " \
+                       f"repayment between the request in cycle {figure['request']} and its " \
+                       f"frequency request"
+
+
+@pyuvm.test()
 class SwitchHoldPaydown(SwitchPaydown):
     """SwitchPaydown with OP_HOLD in place of OP_DRAIN. The hold step issues no traffic
     command and ends after its own cycle and wait, and the switch time counts no pay-down

@@ -37,6 +37,10 @@ def test_switch_paydown(build):
     run_top("SwitchPaydown", build, "switch_tests")
 
 
+def test_switch_paydown_low_limit():
+    run_top("SwitchPaydownLowLimit", "large", "switch_tests")
+
+
 def test_switch_hold_paydown():
     run_top("SwitchHoldPaydown", "small", "switch_tests")
 
