@@ -210,7 +210,7 @@ Top-level tests
    * - ``test_dr21_switch_after_self_refresh``, ``test_dr21_switch_after_self_refresh_release``, ``test_dr21_switch_after_self_refresh_paydown``
      - On the large build channel 0 leaves self-refresh for a switch with empty queues and waits about 4,000 cycles at the join while channel 1 drains, with the debt reaching the point where a REFAB falls due. The variants release the join while a REFAB issued there still runs, in all-bank refresh, and set ``PAYDOWN_THRESHOLD`` to 4. The switch time is held to 150 cycles beyond drain and PHY lock
    * - ``test_switch_full_queues_in_hold[build]``
-     - As ``test_switch_full_queues`` and with its traffic, on both builds, with the switch requested while the PHY update still holds the command bus, once the debt read from the counters of every channel has reached the postpone limit. No write or refresh can issue before the sequence starts, so both conditions hold in the cycle in which it starts. The refresh debt peak through the switch must stay within the postpone limit plus the credits of the hold. The drain step also pays the debt down to ``PAYDOWN_THRESHOLD``. As the specification defines the switch time, the drain ends with the last RD or WR, and the time from the last refresh of the drain is reported beside it.
+     - As ``test_switch_full_queues`` and with its traffic, on both builds, with the switch requested while the PHY update still holds the command bus, once the debt read from the counters of every channel has reached the postpone limit. No write or refresh can issue before the sequence starts, so both conditions hold in the cycle in which it starts. The refresh debt peak through the switch must stay within the postpone limit plus the credits of the hold. The drain step ends once the queues are empty, whatever the debt. As the specification defines the switch time, the drain ends with the last RD or WR, and the time from the last refresh of the drain is reported beside it.
    * - ``test_reset_in_traffic[build]``, ``test_reset_in_power_down``, ``test_reset_in_self_refresh``, ``test_reset_in_switch[build]``
      - Reset asserted under random traffic with backpressure, with every channel in power-down, with every channel in self-refresh, and during the frequency handshake of a switch from point 1 to point 2. A write and a read of one piece wait at the ports from the first cycle after reset and are checked against the reference model. After reset the APB read started in reset completes at once, every register reads its reset value (``STATUS`` and ``CHAN_STATUS`` as the clock and reset section gives them), no AXI handshake or command comes before the next initialization, the PHY point and ratio outputs are 0 in reset, and that initialization presents point 0 with the ratio of set 0 at ``phy_init_start_o``. Every channel then reads ``INIT_DONE`` 1, ``POWER`` 0 and ``POINT`` 0, and the device model checks the traffic that follows against set 0.
    * - ``test_address_map_fields[build]``

@@ -227,8 +227,8 @@ class SwitchFullQueues(YdmTest):
         await stream
         await traffic
 
-        # the drain ends with the last RD or WR, and the refreshes of the drain step after it
-        # count in the overhead, which is also given from the last of them
+        # the drain ends with the last RD or WR, and the refreshes after it count in the
+        # overhead, which is also given from the last of them
         figures = switch_figures(env, requested)
         paid = switch_figures(env, requested, ("RD", "WR", "REFPB", "REFAB"))
         for figure, after_refreshes in zip(figures, paid):
@@ -269,9 +269,9 @@ class SwitchFullQueuesInHold(SwitchFullQueues):
     full and the debt at the limit in the cycle in which the switch starts. The debt may
     pass the limit only by the credits of the hold, and the excess is paid after it.
 
-    The drain step of the switch also pays the debt down to PAYDOWN_THRESHOLD. The refreshes
-    that it issues after the last RD or WR count in the overhead, as in the switch time of
-    the specification."""
+    The drain step ends once the queues are empty, whatever the debt. The refreshes issued
+    after the last RD or WR count in the overhead, as in the switch time of the
+    specification."""
 
     hold_extra = 6
     request_in_hold = True

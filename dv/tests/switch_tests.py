@@ -315,19 +315,13 @@ class SwitchLongDrain(YdmTest):
         return load_programs()[0]["switch"]
 
     def join_arrival(self, channel, figure, steps):
-        """Earliest cycle in which a channel can have reached the join: after its last CAS,
-        after the update, once the debt counted from the commands is at or below
-        PAYDOWN_THRESHOLD (the end of OP_DRAIN), and after the commands of the steps ahead of
-        the join."""
+        """Earliest cycle in which a channel can have reached the join: after its last CAS
+        (the end of OP_DRAIN, whatever the debt), after the update, and after the commands of
+        the steps ahead of the join."""
         env = self.env
-        count = env.debts[channel]
         end = figure["freq_request"]
         holds = [g["fall"] for g in env.phys[channel].grant_log if g["fall"] < end]
         start = max([figure["drain_end"]] + holds)
-        threshold = self.cfg.field_value("REF_CTRL", "paydown_threshold")
-        if count.at(start) > threshold:
-            start = next((c for c, value in count.history if c > start and value <= threshold),
-                         end)
         join = next(i for i, step in enumerate(steps) if step["op"] == "JOIN")
         names = [step["cmd"] for step in steps[:join] if step["op"] == "CMD"]
         if names:
