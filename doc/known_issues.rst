@@ -47,8 +47,8 @@ Each test below fails and stays in the suite as an expected failure of ``make te
      - ``test_target_idle_latency``
      - Target missed. The idle read to a closed bank takes 26 cycles from the AR handshake to the first R beat in 29 of 30 samples, but 29 cycles in one, in which a REFPB of another bank below the postpone limit issues in the cycle of the AR handshake. That refresh was decided a cycle before the read could be seen, and the read's ACT then waits for tPBR2ACT. Refreshes that would issue after the handshake are held for the read. The target is RL + 14 = 26 cycles. With a REFPB in the handshake cycle the floor is tPBR2ACT + tRCD + RL + 2 = 27 cycles, above the target, so no scheduler change can meet it in that case.
    * - K84
-     - ``test_dr21_switch_after_self_refresh_release``, ``test_dr21_switch_after_self_refresh_paydown``
-     - Target missed in all-bank refresh. The switch takes 205 cycles in the first test and 213 cycles in the second beyond drain and PHY lock against 150, because a REFAB issued at the join is still running when the join releases, an urgent REFAB falls due in the frequency step, or the drain step ends with a pay-down REFAB after the last WR. The specification counts each of these in the switch time, and one REFAB alone takes tRFCab (135 cycles at point 0). When the join releases with no REFAB running, the same switch meets the target (``test_dr21_switch_after_self_refresh``, 68 cycles).
+     - ``test_switch_hold_paydown``
+     - Target missed when a refresh is in progress at the request. The switch is requested 4 cycles after a repayment REFAB issued, and it takes 172 cycles beyond drain and PHY lock against 150, of which 131 are the rest of that REFAB (tRFCab is 135 cycles at point 0). The specification counts the rest of a refresh in progress when ``OP_HOLD`` or ``OP_DRAIN`` ends (Operating points), and no mode-register write or frequency change can start while the device refreshes. Without that refresh the switch takes 41 cycles, which the test asserts as an ordinary check.
    * - K85
      - ``test_dr19_held_switch_short_window``
      - Weakness of the specification. With ``UPD_WINDOW`` of 128 cycles, shorter than tRFCab, the acknowledge after a repayment REFAB cannot come within the window that the specification starts when the debt falls below the limit, because the acknowledge also waits for the REFAB to complete. The assertion ``upd_window_a`` stops the test. The specification gives ``UPD_WINDOW`` no lower limit.

@@ -31,8 +31,7 @@ def assertion_stop(name):
 EXPECTED = {
     "test_target_idle_latency": target_missed,
     "test_target_random": target_missed,
-    "test_dr21_switch_after_self_refresh_release": target_missed,
-    "test_dr21_switch_after_self_refresh_paydown": target_missed,
+    "test_switch_hold_paydown": target_missed,
     "test_dr19_held_switch_short_window": assertion_stop("upd_window_a"),
 }
 EXPECTED_KEY = pytest.StashKey()
