@@ -106,13 +106,14 @@ Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libr
 | design | revision | make target | cells | area (µm²) | worst setup slack (WC) | failing endpoints |
 |---|---|---|---|---|---|---|
 | large build, assembled | `9515c0c` | `make synth` | 2,408,770 (120 macros) | 333,648.3 | +29.4 ps | 0 |
+| channel | `66759ca` | `make synth-channel` | 509,365 (30 macros) | 70,721.2 | +93.5 ps | 0 |
 | channel | `9515c0c` | `make synth-channel` | 505,086 (30 macros) | 70,339.4 | +81.4 ps | 0 |
 | port | `9515c0c` | `make synth` | 58,795 | 8,003.0 | no failing endpoint in the assembly | 0 |
 | top-level glue | `9515c0c` | `make synth` | 35,666 | 4,272.8 | no failing endpoint in the assembly | 0 |
 | port arbiter | `1a7a221` | `make synth-port_arb` | 4,520 | 574.9 | +377.2 ps | 0 |
 | refresh engine, with the urgent threshold | `35ad4cb` | `make synth-refresh` | 7,250 | 832.1 | +604.8 ps | 0 |
 
-With inline ECC built, the channel and the assembled large build meet 480 MHz at the slow corner after synthesis. The tightest path of the assembly (+29.4 ps) runs from a port's read request (`s_axi_arvalid_i`, with its 20% input budget) through the channel's fast path into the scheduler's mask of the previous cycle's ACTs, and the tightest path from a channel into a port has +112.5 ps. The read fill's cut-through path into the ports, which missed by 416.8 ps at `cfe6e92`, now starts at flops: the PHY interface's in-order FIFO presents its head from a register, a read fill carries its fill bit from its RD instead of a lookup of its line, and the selects that reach the ports come from nine flop copies of the fill valid (`doc/architecture.rst`, Read path). At `919a65c`, the RTL of release 1.0, the assembled large build met the clock with +80.2 ps and the channel with +101.3 ps (release notes). The port arbiter and the refresh engine were last synthesized alone at the revisions given. At `10cf268` the channel and the large build missed the clock by 37 ps on a path from insertion stage 2 through the port arbiter to the return buffer's quota flags, which the return buffer now forms on both sides of the grant. The earlier runs are listed in `doc/verification.rst` (Synthesis and layout runs). No timing exception is set apart from the false path on the asynchronous assertion of `rst_ni` at the top, which the reset synchronizer re-times. The registers and the operating-point coordinator are timed inside the glue of the assembly.
+With inline ECC built, the channel and the assembled large build meet 480 MHz at the slow corner after synthesis. The channel at `66759ca`, the current channel RTL, meets it with +93.5 ps, on a path from the refresh engine's request into the write queue's count. The assembly was last timed at `9515c0c`, and the port and glue RTL has not changed since. The tightest path of the assembly (+29.4 ps) runs from a port's read request (`s_axi_arvalid_i`, with its 20% input budget) through the channel's fast path into the scheduler's mask of the previous cycle's ACTs, and the tightest path from a channel into a port has +112.5 ps. The read fill's cut-through path into the ports, which missed by 416.8 ps at `cfe6e92`, now starts at flops: the PHY interface's in-order FIFO presents its head from a register, a read fill carries its fill bit from its RD instead of a lookup of its line, and the selects that reach the ports come from nine flop copies of the fill valid (`doc/architecture.rst`, Read path). At `919a65c`, the RTL of release 1.0, the assembled large build met the clock with +80.2 ps and the channel with +101.3 ps (release notes). The port arbiter and the refresh engine were last synthesized alone at the revisions given. At `10cf268` the channel and the large build missed the clock by 37 ps on a path from insertion stage 2 through the port arbiter to the return buffer's quota flags, which the return buffer now forms on both sides of the grant. The earlier runs are listed in `doc/verification.rst` (Synthesis and layout runs). No timing exception is set apart from the false path on the asynchronous assertion of `rst_ni` at the top, which the reset synchronizer re-times. The registers and the operating-point coordinator are timed inside the glue of the assembly.
 
 ### Layout
 
@@ -125,7 +126,7 @@ With inline ECC built, the channel and the assembled large build meet 480 MHz at
 | refresh engine | none | 7,527 | 5,772.6 | +292.1 / +1,025.8 ps | +78.8 / +36.1 ps | 0 | `make pnr-refresh` | `a5e38ef` |
 | address map | `NUM_CHANNELS` 4 | 1,557 | 369.6 | +591.5 / +950.9 ps | +280.4 / +243.7 ps | 0 | `make pnr-addr_map` | `f1bcf95` |
 | B response FIFO | `DEPTH` 4 | 284 | 96.6 | +1,210.7 / +1,460.4 ps | +89.8 / +40.8 ps | 0 | `make pnr-port_bresp` | `9c405f0` |
-| sequencer | `CHANNEL_INDEX` 0 | 5,653 | 6,391.5 | +811.5 / +1,092.0 ps | +89.3 / +39.2 ps | 0 | `make pnr-seq` | `8658f0d` |
+| sequencer | `CHANNEL_INDEX` 0 | 5,825 | 6,582.9 | +836.4 / +1,114.7 ps | +88.6 / +39.2 ps | 0 | `make pnr-seq` | `ddca224` |
 | W staging | defaults | 14,571 | 5,050.1 | +531.4 / +1,128.7 ps | +50.7 / +38.9 ps | 0 | `make pnr-port_wstage` | `20c5357` |
 | burst splitter | defaults | 1,304 | 359.3 | +43.6 / +695.5 ps | +82.6 / +37.2 ps | 0 | `make pnr-port_split` | `95ad5f7` |
 | port arbiter | `NUM_PORTS` 6 | 6,765 | 2,662.3 | +51.9 / +700.2 ps | +87.4 / +39.1 ps | 0 | `make pnr-port_arb` | `f1bcf95` |
@@ -144,7 +145,7 @@ With inline ECC built, the channel and the assembled large build meet 480 MHz at
 | ECC merge step | defaults (`WRQ_DEPTH` 48) | 14,551 | 5,138.7 | +594.9 / +1,162.9 ps | +41.7 / +37.9 ps | 0 | `make pnr-ecc_merge` | `46496ff` |
 | check WR unit at reduced depth | `WRQ_DEPTH` 12 | 16,186 | 5,053.9 | +201.0 / +737.2 ps | +48.1 / +47.6 ps | 0 | `make pnr-ecc_wcheck_reduced` | `46496ff` |
 
-Every unit in the table has no unrouted net. The PHY interface, the read return path and the R sequencer place a pin on every track of four layers, and the reduced queues, the reduced scheduler, the registers and the write data path on every second track of those layers, so their dies are sized by their cells rather than by their pins. The reduced scheduler's cells are padded by two sites in global placement and one in detailed placement. The first two rows were checked before the DRC report's lines and the router's count were compared. A revision in the last column is the one laid out, or for runs made before revisions were noted, the commit that recorded the run. The refresh engine's RTL changed after `a5e38ef` only in the reset value of one status flop. Every unit was laid out whole at its default parameters, which are those of the large build. The scheduler and the queues are laid out at reduced depths (16 read and 12 write entries, `sched_reduced` and `txq_reduced`), because at full depth each is past 40,000 cells. Inline ECC changed the RTL of most units, and every unit it changed was laid out again at the revision given, except the write data path. The last fixes of inline ECC then changed the PHY interface, the read return path, the reduced queues, the ECC cache and the sequencer, which have not been laid out since (K4). Its row is the layout of release 1.0. With ECC built its third attempt routed with no violation but left -1.8 ps of hold slack at the fast corner (K4). The PHY interface's router needs 20.1 GB, so it passed only with no other large job beside it. The ECC decoder and encoder were laid out at `c3aecf1`, whose RTL is that of `d76ce43`. The ECC cache was taken to global routing at `d76ce43` and routed and checked at `209cfdf`, which changes only the tag table's budget and timing repair. It is laid out whole at 53,437 cells, past the 40,000 at which other units are reduced, and its router needs 16.6 GB. The tag table passed at `209cfdf`, whose RTL is that of `d76ce43`, with its cells spread over a 35% core, the output budget above and a timing repair that aims 50 ps above zero slack (`doc/verification.rst`, Synthesis and layout runs). The assembled large build is timed by `make synth` and is not laid out whole (K4).
+Every unit in the table has no unrouted net. The PHY interface, the read return path and the R sequencer place a pin on every track of four layers, and the reduced queues, the reduced scheduler, the registers and the write data path on every second track of those layers, so their dies are sized by their cells rather than by their pins. The reduced scheduler's cells are padded by two sites in global placement and one in detailed placement. The first two rows were checked before the DRC report's lines and the router's count were compared. A revision in the last column is the one laid out, or for runs made before revisions were noted, the commit that recorded the run. The refresh engine's RTL changed after `a5e38ef` only in the reset value of one status flop. Every unit was laid out whole at its default parameters, which are those of the large build. The scheduler and the queues are laid out at reduced depths (16 read and 12 write entries, `sched_reduced` and `txq_reduced`), because at full depth each is past 40,000 cells. Inline ECC changed the RTL of most units, and every unit it changed was laid out again at the revision given, except the write data path. The last fixes of inline ECC then changed the PHY interface, the read return path, the reduced queues, the ECC cache and the sequencer. The read return path and the sequencer were laid out again at the revisions given. The fixes of the load step, the PHY read delay, the refresh round, the derating fall, the kept row and the insertion block then changed the PHY interface, the timing engine, the refresh engine, the reduced scheduler and the reduced queues, whose rows are of earlier RTL and which have not been laid out since (K4). The ECC merge step is laid out whole and the check WR unit at 12 write entries, because at 48 it is past 40,000 cells. Its row is the layout of release 1.0. With ECC built its third attempt routed with no violation but left -1.8 ps of hold slack at the fast corner (K4). The PHY interface's router needs 20.1 GB, so it passed only with no other large job beside it. The ECC decoder and encoder were laid out at `c3aecf1`, whose RTL is that of `d76ce43`. The ECC cache was taken to global routing at `d76ce43` and routed and checked at `209cfdf`, which changes only the tag table's budget and timing repair. It is laid out whole at 53,437 cells, past the 40,000 at which other units are reduced, and its router needs 16.6 GB. The tag table passed at `209cfdf`, whose RTL is that of `d76ce43`, with its cells spread over a 35% core, the output budget above and a timing repair that aims 50 ps above zero slack (`doc/verification.rst`, Synthesis and layout runs). The assembled large build is timed by `make synth` and is not laid out whole (K4).
 
 The unit layouts share one SDC, so they leave three things about the assembled build unshown. Every unit input and output has a maximum delay of 20% of the period (416.6 ps), so each half of a path from one laid-out unit into another is checked against 1,666.4 ps and the two halves together against 3,332.8 ps, not against the 2,083 ps period. Such paths are timed whole only by `make synth`, with ideal clocks and no wire parasitics. For hold, each unit assumes that its inputs change no earlier than 208.3 ps (10% of the period) after its clock edge, while the sending unit is checked with a minimum output delay of 0. A path across a unit boundary is therefore not checked for hold where the sender's earliest output, plus the clock skew between the two units, comes sooner than 208.3 ps. At the fast corner the write data path's own clock tree reached its flops 188 to 239 ps after the clock pin, and no clock tree spans two units in any run. Finally, recovery and removal of the synchronized reset are timed in each unit layout from that unit's `rst_ni` input, with the same 20% budget, but the report of the assembled build turns them off (`syn/data_pins_only.tcl`), because the reset fans out unbuffered before placement, so the reset net from the top's synchronizer to the units is timed in no run. These are listed in K4.
 
