@@ -1288,6 +1288,10 @@ From ``43f1e0f`` nothing on that path is decided after the clock edge. The in-or
 
 At ``9515c0c``, which adds the left-out write, the kept cache line of the oldest urgent read, the pipelined merge step and the queue status to ``43f1e0f``, the channel met the clock with +81.4 ps and the assembly with +29.4 ps. The tightest path of each now starts at a read request (``rd_req_valid_i`` of the channel, ``s_axi_arvalid_i`` in the assembly with its 20% input budget) and runs through the fast path into the scheduler's mask of the previous cycle's ACTs (``u_sched/u_issue/prev_bank_act_q``), and the tightest path from a channel into a port has +112.5 ps. The port and glue RTL is that of ``43f1e0f``, so their netlists from that run were taken as up to date, and only the channel was synthesized again, in 77 minutes beside a layout run and a CI run. The timing of the assembly took 19 minutes.
 
+``66759ca`` adds the load step's wait for data in flight, the PHY read delay, the refresh round across a REFAB, the all-bank block's end after a derating fall, the drain and hold steps without pay-down, the kept row of the other mode and the single rule of open merge targets. ``make synth-channel`` then gave 509,365 cells and +93.5 ps, no failing endpoint, on a path from the refresh engine's request into the write queue's count (``u_txq.u_wr/count_o``), and +93.9 ps from a read request into ``prev_bank_act_q``. It took 21 minutes beside layout and test runs. A run at ``53d10f5``, before the kept-row change, gave 506,225 cells and +93.9 ps. ``make synth`` was not run, because the port and glue RTL is that of ``9515c0c`` and the timing of the assembly needs about 13 GB, which the layout runs left no room for.
+
+At ``46496ff`` the ECC merge step (``make pnr-ecc_merge``, 23 minutes), the read return path (``make pnr-rdret``, 32 minutes, router peak 5.5 GB) and the check WR unit at 12 write entries (``make pnr-ecc_wcheck_reduced``, 65 minutes, router peak 6.8 GB) each passed every check with ``NUM_CORES=3``, and the sequencer passed at ``ddca224`` (``make pnr-seq``, 14 minutes). The write data path's fourth attempt, with ``HOLD_SLACK_MARGIN`` 20, found 1,794 hold endpoints at clock tree synthesis and inserted 4,444 buffers. Its detailed routing was killed by the kernel at 10.4 GB and at 13.0 GB beside test builds and other layouts, and a third start was stopped by hand at the end of the session, so it gave no figure. The refresh engine and timing engine runs at ``ddca224`` were stopped with it.
+
 ``6c1ca13`` adds the refresh engine's REFAB floor, its ACT hold before an urgent REFPB and ``CHAN_STATUS.REF_LIMIT_LOW``, and the channel's arrival hold near the end of the sequence number span. Its ``make synth`` run started from cleaned netlists and took 61 minutes beside ``make gls`` and layout runs: 31 minutes for the channel netlist, 10 for the port, 2 for the glue, 2 to link the assembly and 16 for the timing of the assembly, which peaked at 9.1 GB resident. Each synthesis step runs on one core and peaks at about 1 GB (the channel), and the timing uses ``NUM_CORES=2``. ``make synth-channel`` then reused the channel netlist and took 9 minutes at 1.9 GB. The run at ``9070052`` took 66 minutes and the first run at ``10cf268`` 54 minutes. At ``9f7a478``, whose RTL differs from ``9070052`` only in a status field of the package, the sources were newer than the netlist, so ``make synth-channel`` synthesized the channel again before its report and took 40 minutes. ``919a65c``, the RTL of release 1.0, differs from ``6c1ca13`` only in the reset value of the flop behind ``CHAN_STATUS.REF_LIMIT_LOW`` in the refresh credit. Its ``make synth`` run from cleaned netlists gave the same cells, area and slack as ``6c1ca13`` and took 36 minutes with ``NUM_CORES=2`` beside two layout runs and a CI run: 22 minutes for the channel netlist, 5 for the port, 1 for the glue 1 to link the assembly at 4.1 GB resident and 7 for its timing, whose memory was not recorded. ``make synth-channel`` then reused the channel netlist and gave +101.3 ps for 292,216 cells.
 
 At ``10cf268`` the channel failed by 36.7 ps at 3 endpoints and the assembly by 37.9 ps at 12, the same three quota flags of the return buffer in each channel. The path starts at the valid flag of insertion stage 2, which with the piece's write bit forms the write enable of the write data buffer. That net is not buffered before placement, drives the buffer's register-file macros and takes 307 ps, and it also sets the write queue's room flag. The port arbiter then forms eligibility, the QoS rank, the aged-order pick and the round robin (16 cells, 792 ps) and sends the allocating port to the return buffer, which updated that port's line count and compared it with the quota (555 ps). The return buffer now forms each port's count and quota flag with and without the allocation beside the arbitration, so the grant only selects between them. The function is unchanged, and ``test_datapath``, which checks every quota flag in every cycle against its model, passes. At ``1a7a221`` the path has +174.0 ps in the assembly.
