@@ -1290,7 +1290,7 @@ At ``9515c0c``, which adds the left-out write, the kept cache line of the oldest
 
 ``66759ca`` adds the load step's wait for data in flight, the PHY read delay, the refresh round across a REFAB, the all-bank block's end after a derating fall, the drain and hold steps without pay-down, the kept row of the other mode and the single rule of open merge targets. ``make synth-channel`` then gave 509,365 cells and +93.5 ps, no failing endpoint, on a path from the refresh engine's request into the write queue's count (``u_txq.u_wr/count_o``), and +93.9 ps from a read request into ``prev_bank_act_q``. It took 21 minutes beside layout and test runs. A run at ``53d10f5``, before the kept-row change, gave 506,225 cells and +93.9 ps. ``make synth`` was not run, because the port and glue RTL is that of ``9515c0c`` and the timing of the assembly needs about 13 GB, which the layout runs left no room for.
 
-At ``46496ff`` the ECC merge step (``make pnr-ecc_merge``, 23 minutes), the read return path (``make pnr-rdret``, 32 minutes, router peak 5.5 GB) and the check WR unit at 12 write entries (``make pnr-ecc_wcheck_reduced``, 65 minutes, router peak 6.8 GB) each passed every check with ``NUM_CORES=3``, and the sequencer passed at ``ddca224`` (``make pnr-seq``, 14 minutes). The write data path's fourth attempt, with ``HOLD_SLACK_MARGIN`` 20, found 1,794 hold endpoints at clock tree synthesis and inserted 4,444 buffers. Its detailed routing was killed by the kernel at 10.4 GB and at 13.0 GB beside test builds and other layouts, and a third start was stopped by hand at the end of the session, so it gave no figure. The refresh engine and timing engine runs at ``ddca224`` were stopped with it.
+At ``46496ff`` the ECC merge step (``make pnr-ecc_merge``, 23 minutes), the read return path (``make pnr-rdret``, 32 minutes, router peak 5.5 GB) and the check WR unit at 12 write entries (``make pnr-ecc_wcheck_reduced``, 65 minutes, router peak 6.8 GB) each passed every check with ``NUM_CORES=3``, and the sequencer passed at ``ddca224`` (``make pnr-seq``, 14 minutes). The write data path's fourth attempt, with ``HOLD_SLACK_MARGIN`` 20, found 1,794 hold endpoints at clock tree synthesis and inserted 4,444 buffers. Its detailed routing was killed by the kernel at 10.4 GB and at 13.0 GB beside test builds and other layouts. Its third start from the same global route ran 44 minutes and passed every check, with +399.7 ps of setup slack at WC and +824.6 ps at BC and +42.7 ps and +15.8 ps of hold slack, and the unit's RTL is unchanged up to ``d683075``.
 
 ``6c1ca13`` adds the refresh engine's REFAB floor, its ACT hold before an urgent REFPB and ``CHAN_STATUS.REF_LIMIT_LOW``, and the channel's arrival hold near the end of the sequence number span. Its ``make synth`` run started from cleaned netlists and took 61 minutes beside ``make gls`` and layout runs: 31 minutes for the channel netlist, 10 for the port, 2 for the glue, 2 to link the assembly and 16 for the timing of the assembly, which peaked at 9.1 GB resident. Each synthesis step runs on one core and peaks at about 1 GB (the channel), and the timing uses ``NUM_CORES=2``. ``make synth-channel`` then reused the channel netlist and took 9 minutes at 1.9 GB. The run at ``9070052`` took 66 minutes and the first run at ``10cf268`` 54 minutes. At ``9f7a478``, whose RTL differs from ``9070052`` only in a status field of the package, the sources were newer than the netlist, so ``make synth-channel`` synthesized the channel again before its report and took 40 minutes. ``919a65c``, the RTL of release 1.0, differs from ``6c1ca13`` only in the reset value of the flop behind ``CHAN_STATUS.REF_LIMIT_LOW`` in the refresh credit. Its ``make synth`` run from cleaned netlists gave the same cells, area and slack as ``6c1ca13`` and took 36 minutes with ``NUM_CORES=2`` beside two layout runs and a CI run: 22 minutes for the channel netlist, 5 for the port, 1 for the glue 1 to link the assembly at 4.1 GB resident and 7 for its timing, whose memory was not recorded. ``make synth-channel`` then reused the channel netlist and gave +101.3 ps for 292,216 cells.
 
@@ -1594,6 +1594,13 @@ The third attempt ran at ``acde919`` with ``NUM_CORES=4``, beside test builds an
      - 3,542
      - +415.1 / +819.0 ps
      - +20.1 / -1.8 ps
+   * - Write data path, ``46496ff``
+     - 10,044, 1,297, 768, 26, 2, 2, 1, 1, 0
+     - 44 min
+     - 12.7 GB
+     - 4,444
+     - +399.7 / +824.6 ps
+     - +42.7 / +15.8 ps
 
 A floorplan setting in ``syn/config.mk`` is not a make dependency, so a unit's layout steps must be cleaned before a changed setting takes effect. The SDC is a dependency of synthesis, so a change to it starts every unit's layout again from synthesis. The detailed router took 6.1 GB for the timing engine (14,062 cells), 11.0 GB for the tag table and 16.6 GB for the ECC cache, so two routers of the larger units do not fit in 24 GB beside other work. The router memory given is the router's own peak figure.
 
@@ -1606,7 +1613,7 @@ Gate-level check
 
 Icarus does not pass a netlist port's value to an array of packed structs, so both checks use harnesses of plain vectors. The test's harness (``syn/gls/ydm_gls_tb.sv``) keeps the signal names of ``dv/tb/ydm_tb.sv`` for the small build. The port monitors read the payloads of all ports of an AXI channel as one vector. On Icarus the response flops of a port stay at X until the port first answers, and the AXI masters drive their request payloads X until their first transfer. The harness therefore shows the monitors each port's payload only while its valid is asserted, and the netlist receives the request payloads as driven. Write data bytes that the mask disables can also be X, for example bytes of a write data buffer entry that no strobe has written, and the harness gives them to the PHY model as zero. A payload whose valid is asserted, an unmasked data byte and the mask reach the testbench unchanged, so an unknown bit in any of them still fails the test. Icarus also neither parses an assignment pattern with member names nor elaborates a part-select of a struct member, so the package avoids both.
 
-At ``b8aa2a0`` the synthesis step of ``make gls`` wrote the netlist, but Icarus could not read the package, so no check ran. ``9381754`` and ``a21b446`` rewrite two functions of the package, with the same results, so that Icarus reads them, and ``7ad7bfe`` and ``2eef074`` change only the harness. Two runs of ``make gls`` at ``9381754`` and a synthesis at ``a21b446`` were killed when the machine ran out of memory beside layout runs, and ``syn/gls/run.py`` then passed at ``2eef074`` on the netlist of ``b8aa2a0`` in 20 minutes. The table gives the whole ``make gls`` run at ``3cac7a6``, which took about 35 minutes with ``NUM_CORES=2`` beside layout runs, with the same cycle counts and figures as the run at ``2eef074``. The start from X and ``NetlistInitTraffic`` also passed on that netlist at ``a21b446`` and ``7ad7bfe``. ``NetlistEccTraffic`` failed there 3 cycles into its traffic at ``a21b446``, because a port monitor read a request payload that an AXI master still drove X, and in cycle 2,813 at ``7ad7bfe``, because the PHY model read write data with an unknown bit. The test passes at ``2eef074``, so the unknown bits lay only in masked bytes. On Verilator the same test passes on the RTL of ``a21b446`` in the same 3,190 cycles, with the same command counts.
+At ``b8aa2a0`` the synthesis step of ``make gls`` wrote the netlist, but Icarus could not read the package, so no check ran. ``9381754`` and ``a21b446`` rewrite two functions of the package, with the same results, so that Icarus reads them, and ``7ad7bfe`` and ``2eef074`` change only the harness. Two runs of ``make gls`` at ``9381754`` and a synthesis at ``a21b446`` were killed when the machine ran out of memory beside layout runs, and ``syn/gls/run.py`` then passed at ``2eef074`` on the netlist of ``b8aa2a0`` in 20 minutes. The whole ``make gls`` run at ``3cac7a6`` took about 35 minutes with ``NUM_CORES=2`` beside layout runs, and gave a netlist of 456,191 cells (63,938.6 µm²) and the same cycle counts as the run at ``2eef074``, 726 for ``NetlistInitTraffic`` and 3,190 for ``NetlistEccTraffic``. The table gives the run at ``d683075``, the RTL after the mends of the load step, the PHY read delay, the refresh round, the derating fall, the kept row and the insertion block. It took 36 minutes with ``NUM_CORES=1`` beside four layout runs: 15 minutes of synthesis at 1.8 GB peak, 2.6 minutes for the start from X, 3.7 minutes for ``NetlistInitTraffic`` and 13.2 minutes for ``NetlistEccTraffic``. A cycle count is the simulated time at 2,000 ps per cycle. The start from X and ``NetlistInitTraffic`` also passed on that netlist at ``a21b446`` and ``7ad7bfe``. ``NetlistEccTraffic`` failed there 3 cycles into its traffic at ``a21b446``, because a port monitor read a request payload that an AXI master still drove X, and in cycle 2,813 at ``7ad7bfe``, because the PHY model read write data with an unknown bit. The test passes at ``2eef074``, so the unknown bits lay only in masked bytes. On Verilator the same test passes on the RTL of ``a21b446`` in the same 3,190 cycles, with the same command counts.
 
 Earlier runs of ``make gls`` passed at ``10cf268``, ``9070052``, ``6c1ca13`` and ``919a65c`` with ``NetlistInitTraffic`` alone, in 726 cycles each. At ``919a65c``, the RTL of release 1.0, the netlist had 292,054 cells (34 register-file macros, 42,277.1 µm²), and the run took 25 minutes with ``NUM_CORES=2`` beside two layout runs: 17 minutes of synthesis at 1.6 GB peak, 3 minutes for the start from X and 5 minutes for the test. The Verilator row is an earlier run of ``NetlistInitTraffic``, in which Verilator ran out of memory. It was not tried again with other options, because the tests complete on Icarus in minutes.
 
@@ -1616,18 +1623,18 @@ Earlier runs of ``make gls`` passed at ``10cf268``, ``9070052``, ``6c1ca13`` and
    * - Run
      - Result
      - Time
-   * - Synthesis of the small build at ``3cac7a6``
-     - Netlist written, 456,191 cells (34 register-file macros), 63,938.6 µm²
+   * - Synthesis of the small build at ``d683075``
+     - Netlist written, 460,909 cells (34 register-file macros), 64,699.2 µm²
      - 15 min on one core at 1.8 GB peak, beside other runs
    * - Start from X on Icarus
      - Passed, 400 cycles
-     - 2.7 min for compile and simulation
+     - 2.6 min for compile and simulation
    * - ``NetlistInitTraffic`` on Icarus
-     - Passed in 726 cycles, every one of the 24 reads matching the reference model
-     - 3.3 min for compile and simulation
+     - Passed in 729 cycles, every one of the 24 reads matching the reference model
+     - 3.7 min for compile and simulation
    * - ``NetlistEccTraffic`` on Icarus
-     - Passed in 3,190 cycles, 2,657 of them before the traffic. The traffic wrote 20 words whole and 16 in part, and all 43 read pieces matched the reference model. The 896 data pieces held by the device model matched the reference model, every written word matched its check byte, and the command check saw 913 data WRs, 120 check WRs, 57 data RDs and 4 check RDs with no rule broken
-     - 13.5 min simulation
+     - Passed in 3,159 cycles, 2,657 of them before the traffic. The traffic wrote 20 words whole and 16 in part, and all 43 read pieces matched the reference model. The 896 data pieces held by the device model matched the reference model, every written word matched its check byte, and the command check saw 913 data WRs, 120 check WRs, 57 data RDs and 4 check RDs with no rule broken
+     - 13.2 min simulation
    * - ``NetlistInitTraffic`` on Verilator 5.052
      - Not completed, because Verilator was killed when the machine ran out of memory, 50 min into its front end with 7.1 GB resident and before any C++ was written
      - 50 min

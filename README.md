@@ -123,21 +123,21 @@ With inline ECC built, the channel and the assembled large build meet 480 MHz at
 |---|---|---|---|---|---|---|---|---|
 | operating-point coordinator | `NUM_CHANNELS` 4, `NUM_PORTS` 6 | 97 | not recorded | +1,143.1 / +1,197.4 ps | +82.8 / +37.5 ps | 0 | `make pnr-opctl` | `9c405f0` |
 | counters | `RDQ_DEPTH` 64, `WRQ_DEPTH` 48 | 4,358 | not recorded | +1,277.1 / +1,503.6 ps | +48.8 / +37.0 ps | 0 | `make pnr-counters` | `9c405f0` |
-| refresh engine | none | 7,527 | 5,772.6 | +292.1 / +1,025.8 ps | +78.8 / +36.1 ps | 0 | `make pnr-refresh` | `a5e38ef` |
+| refresh engine | none | 7,466 | 5,727.6 | +311.8 / +985.3 ps | +76.2 / +37.1 ps | 0 | `make pnr-refresh` | `d683075` |
 | address map | `NUM_CHANNELS` 4 | 1,557 | 369.6 | +591.5 / +950.9 ps | +280.4 / +243.7 ps | 0 | `make pnr-addr_map` | `f1bcf95` |
 | B response FIFO | `DEPTH` 4 | 284 | 96.6 | +1,210.7 / +1,460.4 ps | +89.8 / +40.8 ps | 0 | `make pnr-port_bresp` | `9c405f0` |
 | sequencer | `CHANNEL_INDEX` 0 | 5,825 | 6,582.9 | +836.4 / +1,114.7 ps | +88.6 / +39.2 ps | 0 | `make pnr-seq` | `ddca224` |
 | W staging | defaults | 14,571 | 5,050.1 | +531.4 / +1,128.7 ps | +50.7 / +38.9 ps | 0 | `make pnr-port_wstage` | `20c5357` |
 | burst splitter | defaults | 1,304 | 359.3 | +43.6 / +695.5 ps | +82.6 / +37.2 ps | 0 | `make pnr-port_split` | `95ad5f7` |
 | port arbiter | `NUM_PORTS` 6 | 6,765 | 2,662.3 | +51.9 / +700.2 ps | +87.4 / +39.1 ps | 0 | `make pnr-port_arb` | `f1bcf95` |
-| timing engine | defaults | 14,243 | 5,050.1 | +362.5 / +854.1 ps | +47.5 / +30.5 ps | 0 | `make pnr-timing` | `8658f0d` |
+| timing engine | defaults | 14,078 | 5,023.3 | +391.4 / +857.7 ps | +44.3 / +32.2 ps | 0 | `make pnr-timing` | `d683075` |
 | PHY interface | none | 57,272 | 19,192.5 | +101.6 / +736.6 ps | +80.0 / +31.0 ps | 0 | `make pnr-phy_if` | `f1bcf95` |
 | read return path | defaults, eight `fakeregfile_64x64` macros | 4,473 | 9,364.0 | +550.2 / +906.7 ps | +57.4 / +40.3 ps | 0 | `make pnr-rdret` | `46496ff` |
 | R sequencer | `NUM_CHANNELS` 4 | 9,796 | 3,697.1 | +492.6 / +1,078.1 ps | +45.0 / +37.8 ps | 0 | `make pnr-port_rseq` | `f1bcf95` |
 | queues at reduced depths | `RDQ_DEPTH` 16, `WRQ_DEPTH` 12 | 25,428 | 10,488.0 | +400.4 / +1,026.0 ps | +62.6 / +36.8 ps | 0 | `make pnr-txq_reduced` | `c3cb168` |
 | scheduler at reduced depths | `RDQ_DEPTH` 16, `WRQ_DEPTH` 12 | 21,016 | 6,875.2 | +79.6 / +678.1 ps | +35.9 / +34.5 ps | 0 | `make pnr-sched_reduced` | `8658f0d` |
 | registers | `NUM_CHANNELS` 4, `NUM_PORTS` 6, `RDQ_DEPTH` 64, `WRQ_DEPTH` 48 | 26,361 | 9,669.6 | +623.8 / +1,121.3 ps | +52.7 / +38.3 ps | 0 | `make pnr-regs` | `f1bcf95` |
-| write data path | defaults, nine `fakeregfile_64x64` and thirteen `fakeregfile_32x46` macros | 23,230 | 15,641.0 | +399.1 / +845.3 ps | +60.0 / +8.7 ps | 0 | `make pnr-wrdata` | `32c2669`, before inline ECC (K4) |
+| write data path | defaults, nine `fakeregfile_64x64` and thirteen `fakeregfile_32x46` macros | 27,094 | 16,894.3 | +399.7 / +824.6 ps | +42.7 / +15.8 ps | 0 | `make pnr-wrdata` | `46496ff` |
 | tag table | `PORT_INDEX` 0, `NUM_CHANNELS` 4 | 26,563 | 10,377.7 | +26.7 / +703.8 ps | +60.7 / +36.5 ps | 0 | `make pnr-port_tags` | `209cfdf` |
 | ECC cache | defaults (`MAX_READS` 64) | 53,437 | 18,239.6 | +450.7 / +891.0 ps | +81.5 / +36.4 ps | 0 | `make pnr-ecc_cache` | `209cfdf` |
 | ECC decoder, one 256-bit beat | defaults (one-bit tag) | 3,313 | 1,104.7 | +768.8 / +1,009.1 ps | +84.3 / +37.8 ps | 0 | `make pnr-ecc_dec` | `c3aecf1` |
@@ -151,11 +151,11 @@ The unit layouts share one SDC, so they leave three things about the assembled b
 
 ### Gate-level check
 
-`make gls` synthesizes the small build with the same config and runs `syn/gls/run.py` on the netlist in Icarus Verilog 13, with every flop starting at X. The cells are simulated with the flow's ASAP7 RVT models and the register-file macros with the project's own models in `rtl/prim/asap7`. The figures below are of `3cac7a6`, with inline ECC built, and the run took about 35 minutes (15 of them in synthesis) beside layout runs.
+`make gls` synthesizes the small build with the same config and runs `syn/gls/run.py` on the netlist in Icarus Verilog 13, with every flop starting at X. The cells are simulated with the flow's ASAP7 RVT models and the register-file macros with the project's own models in `rtl/prim/asap7`. The figures below are of `d683075`, with inline ECC built, and the run took 36 minutes (15 of them in synthesis) beside layout runs.
 
 | check | result | make target | test |
 |---|---|---|---|
-| synthesis of the small build | 456,191 cells, 63,938.6 µm², 34 register-file macros | `make gls` | synthesis only |
+| synthesis of the small build | 460,909 cells, 64,699.2 µm², 34 register-file macros | `make gls` | synthesis only |
 | start from X | passed, every control output known in each of 400 cycles after reset is released | `make gls` | `syn/gls/ydm_gls_x.sv` |
-| initialization, then eight 64-byte writes and twelve 64-byte reads on each of the two ports | passed in 726 cycles, every one of the 24 reads matching the reference model | `make gls` | `NetlistInitTraffic` (`syn/gls/gls_tests.py`) |
-| inline ECC on, zero fill of one row, then random whole and partial writes and reads on both ports over three ECC groups | passed in 3,190 cycles, every one of the 43 read pieces and the 896 written pieces in the device model matching the reference model, with no ECC command rule broken | `make gls` | `NetlistEccTraffic` (`syn/gls/gls_tests.py`) |
+| initialization, then eight 64-byte writes and twelve 64-byte reads on each of the two ports | passed in 729 cycles, every one of the 24 reads matching the reference model | `make gls` | `NetlistInitTraffic` (`syn/gls/gls_tests.py`) |
+| inline ECC on, zero fill of one row, then random whole and partial writes and reads on both ports over three ECC groups | passed in 3,159 cycles, every one of the 43 read pieces and the 896 written pieces in the device model matching the reference model, with no ECC command rule broken | `make gls` | `NetlistEccTraffic` (`syn/gls/gls_tests.py`) |
