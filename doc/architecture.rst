@@ -98,7 +98,7 @@ The scheduler issues the RD, and the PHY interface pushes the owner (port, tag, 
 
 The owner reaches every port's tag table in the cycle of the last read data, so the path from the in-order FIFO to the ports starts at flops. The FIFO (``ydm_fifo_head``) presents its head from a register, which is loaded from the array entry behind the head when the head leaves, or from the push when that entry is written in the same cycle. The parts of a piece arrive in consecutive cycles and every piece has at least two, so the PHY interface registers one cycle ahead that the next read data completes a piece, and the head entry does not change in between. The return line's valid is registered in the same way. Nine flop copies of it select between the read fill and a forward fill in the return buffer, one for the owner and the flags and one for each 64 bits of data, and synthesis keeps them apart. None of this adds a cycle to a read.
 
-The timing engine's data counter ends RL + n cycles after a RD and cannot see a delay that the PHY adds. The PHY interface therefore gives ``rd_expect_o``, high while its in-order FIFO holds an entry, taken from the FIFO's count register. The timing engine folds it into its data idle flag (``data_idle_o``), its idle flag (``idle_o``) and its power-state ready bit. The sequencer's load step waits for ``data_idle_o``, and the frequency request and the idle launch of power-down wait for ``idle_o``, as the update arbiter already waited for the FIFO. The load only enables the flops of the active set and its derived spacings, which are computed from the programmed set, so the load condition is not on the adder paths. Assertions check that a piece starts no earlier than RL cycles after its RD and that the active set changes only in a cycle after one without data in flight.
+The timing engine's data counter ends RL + n cycles after a RD and cannot see a delay that the PHY adds. The PHY interface therefore gives ``rd_expect_o``, high while its in-order FIFO holds an entry, taken from the FIFO's count register. The timing engine folds it into its data idle flag (``data_idle_o``), its idle flag (``idle_o``) and its power-state ready bit. The sequencer's load step waits for ``data_idle_o``, and the frequency request and the idle launch of power-down wait for ``idle_o``. The update arbiter waits for the FIFO itself. The load only enables the flops of the active set and its derived spacings, which are computed from the programmed set, so the load condition is not on the adder paths. Assertions check that a piece starts no earlier than RL cycles after its RD and that the active set changes only in a cycle after one without data in flight.
 
 Write path
 ----------
@@ -173,7 +173,7 @@ The refresh engine earns one credit every derated tREFIpb once initialization ha
 
 The timing engine counts a REFPB toward tRRD and tFAW like an ACT, so an ACT issued a cycle before the REFPB's tPBR2PBR ends pushes the REFPB back by a cycle, and four ACTs inside tFAW push it back further. Urgent REFPBs at tPBR2PBR spacing would then miss their step. Once the bank of an urgent REFPB is closed, ``ydm_refresh`` therefore raises ``act_block_o`` from tFAW + 2 cycles before the spacing ends, which covers the two-cycle lookahead of the ready vectors, until the REFPB issues. The channel clears the ACT-ready vector with it, so the scheduler and the fast path issue no ACT in that time. Traffic keeps its CAS commands.
 
-The threshold lies ``G`` credits below the postpone limit, where ``G`` is the number of credits that accrue during the longest wait of an urgent refresh (``D_ref``) at the hottest entry of the derating table. An urgent refresh can wait that long for a bank with a recent write, a REFAB in progress and the temperature read and calibration that go ahead of it, and ``D_ref`` is longer than a credit interval at every derating. A refresh made urgent only at the limit would let the debt pass it by several credits. ``ydm_refresh_credit`` registers ``D_ref`` from the active set in two adder stages and finds ``G = ceil(D_ref / R_hot)`` by a restoring division that takes one quotient bit a cycle and starts again as soon as it ends. The result changes only with the set or the table, so a seven-cycle division is enough, and the request logic compares the debt with a registered threshold, as it compared it with the limit before. ``CHAN_STATUS.REF_LIMIT_LOW`` is registered beside the threshold from the same difference of the limit and ``G``, and the channel puts it into the sequencer's status word.
+The threshold lies ``G`` credits below the postpone limit, where ``G`` is the number of credits that accrue during the longest wait of an urgent refresh (``D_ref``) at the hottest entry of the derating table. An urgent refresh can wait that long for a bank with a recent write, a REFAB in progress and the temperature read and calibration that go ahead of it, and ``D_ref`` is longer than a credit interval at every derating. A refresh made urgent only at the limit would let the debt pass it by several credits. ``ydm_refresh_credit`` registers ``D_ref`` from the active set in two adder stages and finds ``G = ceil(D_ref / R_hot)`` by a restoring division that takes one quotient bit a cycle and starts again as soon as it ends. The result changes only with the set or the table, so a seven-cycle division is enough, and the request logic compares the debt with a registered threshold. ``CHAN_STATUS.REF_LIMIT_LOW`` is registered beside the threshold from the same difference of the limit and ``G``, and the channel puts it into the sequencer's status word.
 
 The round is a vector of one bit per bank, set by the bank's REFPB and cleared once every bit is set. A REFAB resets every bank's age but leaves the vector alone. Restarting the round at a REFAB would send the next REFPBs to the low banks again, and a bank late in the bank order would lose its turn at every repayment after a PHY hold.
 

@@ -70,7 +70,7 @@ The microarchitecture was reviewed before design work by reviewers who had no pa
    * - DR12
      - A switch with full queues and debt at its limit pays the refreshes after the drain, so with a long PHY lock the overhead exceeds 150 cycles.
      - target miss
-     - Refresh debt is paid during the drain, and the headroom of DR7 covers the lock.
+     - Refresh goes on between the CAS commands of the drain, and no refresh is added after the last one. The headroom of DR7 covers the lock.
      - ``test_switch_full_queues``
    * - R1
      - Partial write W1 to A is queued. Read R needs all of A, so it is held on W1. Partial write W2 to A follows and is chained behind W1 with no WAR bit for R. When W1 issues, W2 can issue before R, which then returns W2's bytes.
@@ -176,7 +176,7 @@ The top-level debt check found the refresh debt above the postpone limit in thre
      - A switch just after a self-refresh exit, with the channel in the all-bank fallback and empty queues. At the join it pulls in refreshes back to back, and when the join releases a REFAB still runs for tRFCab, which holds the precharge-all and the handshake of all four channels past the 150-cycle budget.
      - target miss (switch)
      - A channel at the join pulls in no refresh and issues only refreshes that fall due. The stated switch time includes at most one refresh in progress at the release.
-     - ``test_dr21_switch_after_self_refresh``, ``test_switch_long_drain``, ``test_dr21_switch_after_self_refresh_release`` and ``test_dr21_switch_after_self_refresh_paydown`` (K84)
+     - ``test_dr21_switch_after_self_refresh``, ``test_switch_long_drain``, ``test_dr21_switch_after_self_refresh_release`` and ``test_dr21_switch_after_self_refresh_paydown``
    * - DR22
      - All-bank mode at the highest derating, and a PHY hold fills the headroom of 4 rounds. Each REFAB repays a round while part of a round accrues, so the repayment takes about 6 REFABs (810 cycles) against the 540 cycles that the oldest urgent entry's bound allowed for it.
      - starvation

@@ -608,10 +608,10 @@ Each channel runs the microcode in the 64-word sequence table from the entry poi
      - Stop and restart the channel's intake of pieces
    * - ``OP_DRAIN``
      - 5
-     - Issue queued work until the queues are empty. Refresh continues, and the step ends whatever the refresh debt.
+     - Issue queued work until the queues are empty. Refresh continues.
    * - ``OP_HOLD``
      - 6
-     - Hold the queues, issuing no traffic command, from this step to ``OP_RELEASE`` or ``OP_END``. Refresh continues. The step itself takes its cycle and its wait, whatever the refresh debt.
+     - Hold the queues, issuing no traffic command, from this step to ``OP_RELEASE`` or ``OP_END``. Refresh continues.
    * - ``OP_PREA``, ``OP_REFAB``
      - 7, 8
      - Precharge all banks, or refresh all banks
@@ -1991,7 +1991,7 @@ A refresh is urgent while the debt is at or above the urgent threshold
 
 ``G`` is the number of credits that can accrue during ``D_ref`` at the highest derating in use. The settings must meet ``POSTPONE_LIMIT > G``. While they do not, ``CHAN_STATUS.REF_LIMIT_LOW`` is high, a refresh is urgent from a debt of 1, and outside the two cases below the debt stays at or below ``G + 1``, above the limit. ``R_hot`` is ``floor(T_REFI / 16) >> S`` of the active set, where ``S`` is the largest ``DERATE[i]`` while ``TEMP_ENABLE`` is set and 0 while it is clear. If the table is rewritten below the shift in force, ``S`` is that shift until a temperature read sets a new one. The engine takes up to 20 cycles to follow a change of the active set, of the table or of ``TEMP_ENABLE``. With the top point's test set ``G`` is 3 at a shift of 0, 5 at 1, 10 at 2 and 21 at 3, so with the reset ``POSTPONE_LIMIT`` of 32 a refresh becomes urgent at a debt of 29 when every table entry is 0, and at 11 when the table holds a shift of 3.
 
-An urgent refresh goes ahead of traffic and is not held for an idle read. In per-bank mode its bank is blocked to new ACTs and CAS commands and closed by a PRE if it is open. Once that bank is closed, ACTs to the other banks are held back from tFAW cycles before tPBR2PBR allows the REFPB until it is issued, so that tRRD and tFAW do not delay it. In all-bank mode every bank is blocked and closed by a PREA, and the REFAB follows even when the debt is below 16. The block lasts until that REFAB is issued, or until all-bank refresh is no longer wanted (a fall of the derating in per-bank mode). The first urgent refresh is issued within ``D_ref`` cycles of the credit that brought the debt to ``U``. While the debt stays at or above ``U``, every further one is issued within ``T`` cycles of the one before, with ``T`` as in the repayment table below (tRFCab in all-bank mode), and a temperature read or calibration command issued between them adds at most ``M``. Not counted are the cycles in which a sequence runs, a PHY update or retraining request has been taken and its acknowledge has not yet fallen, or the channel is in self-refresh.
+An urgent refresh goes ahead of traffic and is not held for an idle read. In per-bank mode its bank is blocked to new ACTs and CAS commands and closed by a PRE if it is open. Once that bank is closed, ACTs to the other banks are held back from tFAW cycles before tPBR2PBR allows the REFPB until it is issued, so that tRRD and tFAW do not delay it. In all-bank mode every bank is blocked and closed by a PREA, and the REFAB follows even when the debt is below 16. The block lasts until that REFAB is issued, or until all-bank refresh is no longer wanted, as after a fall of the derating into per-bank refresh. The first urgent refresh is issued within ``D_ref`` cycles of the credit that brought the debt to ``U``. While the debt stays at or above ``U``, every further one is issued within ``T`` cycles of the one before, with ``T`` as in the repayment table below (tRFCab in all-bank mode), and a temperature read or calibration command issued between them adds at most ``M``. Not counted are the cycles in which a sequence runs, a PHY update or retraining request has been taken and its acknowledge has not yet fallen, or the channel is in self-refresh.
 
 For per-bank refresh the settings must also meet ``A + tRP + 8 <= R`` at the highest derating in use, so that ``T`` is at most ``R``, as tRFCab is below ``16 * R`` for all-bank refresh. Every project set meets it (42 to 49 cycles against an ``R`` of 58 at a shift of 1). With these settings, a ``POSTPONE_LIMIT`` above ``G``, and ``TEMP_INTERVAL`` and ``CAL_INTERVAL`` of at least ``D_ref`` each, the debt is never above ``POSTPONE_LIMIT`` apart from the two cases given in Refresh (PHY interface): after a PHY hold that began below the limit, and by one credit after a power-down entry and exit, each until the debt is next below the limit. The first urgent refresh comes before the credit that would pass the limit, because ``G * R_hot >= D_ref``, and every further one pays a credit at least as fast as one accrues. A hold requested at the limit therefore waits at most ``D_ref`` cycles for the debt to fall below it.
 

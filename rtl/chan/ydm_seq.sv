@@ -151,7 +151,7 @@ module ydm_seq
         done_wait = WAIT_W'(instr_q.wait_cycles) + 1'b1;
       end
       OP_WAIT_T: done_wait = WAIT_W'(instr_q.wait_cycles) + wait_param;
-      // Refresh debt is paid down only while the drain has queued work, because a REFPB every
+      // The drain ends with empty queues whatever the refresh debt, because a REFPB every
       // tPBR2PBR after the last CAS would take the switch past its time.
       OP_DRAIN: done = chan_idle_i;
       OP_FREQ: done = freq_req_q && phy_freq_ack_i;
