@@ -233,8 +233,9 @@ module ydm_sched_mode
       (gap_q < t_rc_i);
 
   // Once an ACT has opened a row for the other queue, the change of mode is kept. The mode ends
-  // when its own rows have had their CAS, or after MIN_BATCH more CASes or tRC, whatever its
-  // queue does, so a refilling queue cannot strand the row.
+  // when its own rows have had their CAS, or after MIN_BATCH more CASes or tRC, so a refilling
+  // queue cannot strand the row. Only a row that the mode before opened for this queue holds it
+  // longer.
   logic       committed_q;
   logic [5:0] commit_cas_q;
   logic [7:0] commit_run_q;

@@ -348,7 +348,7 @@ module ydm_txq_ins
 
   // Block for the next cycle, from the piece in stage 1. Its latest write then is the slot
   // that stage 2 writes now if that piece is a write to the same address, and otherwise the
-  // latest write that matches now.
+  // latest write that matches now, if it is open to the piece.
   logic [WRQ_DEPTH-1:0] ahead_slot;
   logic [WRQ_DEPTH-1:0] block_target;
   logic block_cover;
