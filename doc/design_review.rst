@@ -191,7 +191,7 @@ The top-level debt check found the refresh debt above the postpone limit in thre
 Review of the inline ECC plan
 -----------------------------
 
-The inline ECC plan (code and layout, data and check WRs with gathered check WRs, partial-word fills, the ECC cache with in-order fill and update, decode and errors) was reviewed in the same way before its specification was written. The specification (Interface specification, "Inline ECC") carries every fix below. The feature is only partly built (K93), so most of the tests in the last column are still to be written.
+The inline ECC plan (code and layout, data and check WRs with gathered check WRs, partial-word fills, the ECC cache with in-order fill and update, decode and errors) was reviewed in the same way before its specification was written. The specification (Interface specification, "Inline ECC") carries every fix below.
 
 .. list-table::
    :header-rows: 1
