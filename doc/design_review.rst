@@ -185,8 +185,8 @@ The top-level debt check found the refresh debt above the postpone limit in thre
    * - DR23
      - Read mode, the write high watermark is reached and an ACT opens a row for W1. The read queue still opens rows, the fast path too, and the batch of older row hits ends read mode before one such read's CAS. In write mode that row is kept for the other queue with no bound, and a refilling write queue keeps write mode going.
      - performance, starvation
-     - Once an ACT has been issued for the next mode's queue, the current queue opens no more rows, and the mode ends once its own opened rows have had their CAS, at the latest after the minimum batch or tRC.
-     - scheduler case ``dr23_refilling_write_queue_keeps_the_change``, ``test_switch_full_queues_after_hold``, ``kept_cas_bound_a`` in every test
+     - Once an ACT has been issued for the next mode's queue, the current queue opens no more rows, and the mode ends once its own opened rows have had their CAS, at the latest after the minimum batch or tRC. A row that the mode before opened for the current queue holds the mode longer, and ranks first once the mode has run for tRC.
+     - scheduler case ``dr23_refilling_write_queue_keeps_the_change``, ``test_switch_full_queues_after_hold``, ``test_kept_row_bound``, ``kept_cas_bound_a`` and ``cross_row_kept_a`` in every test
 
 Review of the inline ECC plan
 -----------------------------
