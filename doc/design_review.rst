@@ -70,7 +70,7 @@ The microarchitecture was reviewed before design work by reviewers who had no pa
    * - DR12
      - A switch with full queues and debt at its limit pays the refreshes after the drain, so with a long PHY lock the overhead exceeds 150 cycles.
      - target miss
-     - Refresh debt is paid during the drain, and the headroom of DR7 covers the lock.
+     - Refresh goes on between the CAS commands of the drain, and no refresh is added after the last one. The headroom of DR7 covers the lock.
      - ``test_switch_full_queues``
    * - R1
      - Partial write W1 to A is queued. Read R needs all of A, so it is held on W1. Partial write W2 to A follows and is chained behind W1 with no WAR bit for R. When W1 issues, W2 can issue before R, which then returns W2's bytes.
@@ -176,7 +176,7 @@ The top-level debt check found the refresh debt above the postpone limit in thre
      - A switch just after a self-refresh exit, with the channel in the all-bank fallback and empty queues. At the join it pulls in refreshes back to back, and when the join releases a REFAB still runs for tRFCab, which holds the precharge-all and the handshake of all four channels past the 150-cycle budget.
      - target miss (switch)
      - A channel at the join pulls in no refresh and issues only refreshes that fall due. The stated switch time includes at most one refresh in progress at the release.
-     - ``test_dr21_switch_after_self_refresh``, ``test_switch_long_drain``, ``test_dr21_switch_after_self_refresh_release`` and ``test_dr21_switch_after_self_refresh_paydown`` (K84)
+     - ``test_dr21_switch_after_self_refresh``, ``test_switch_long_drain``, ``test_dr21_switch_after_self_refresh_release`` and ``test_dr21_switch_after_self_refresh_paydown``
    * - DR22
      - All-bank mode at the highest derating, and a PHY hold fills the headroom of 4 rounds. Each REFAB repays a round while part of a round accrues, so the repayment takes about 6 REFABs (810 cycles) against the 540 cycles that the oldest urgent entry's bound allowed for it.
      - starvation
@@ -185,13 +185,13 @@ The top-level debt check found the refresh debt above the postpone limit in thre
    * - DR23
      - Read mode, the write high watermark is reached and an ACT opens a row for W1. The read queue still opens rows, the fast path too, and the batch of older row hits ends read mode before one such read's CAS. In write mode that row is kept for the other queue with no bound, and a refilling write queue keeps write mode going.
      - performance, starvation
-     - Once an ACT has been issued for the next mode's queue, the current queue opens no more rows, and the mode ends once its own opened rows have had their CAS, at the latest after the minimum batch or tRC.
-     - scheduler case ``dr23_refilling_write_queue_keeps_the_change``, ``test_switch_full_queues_after_hold``, ``kept_cas_bound_a`` in every test
+     - Once an ACT has been issued for the next mode's queue, the current queue opens no more rows, and the mode ends once its own opened rows have had their CAS, at the latest after the minimum batch or tRC. A row that the mode before opened for the current queue holds the mode longer, and ranks first once the mode has run for tRC.
+     - scheduler case ``dr23_refilling_write_queue_keeps_the_change``, ``test_switch_full_queues_after_hold``, ``test_kept_row_bound``, ``kept_cas_bound_a`` and ``cross_row_kept_a`` in every test
 
 Review of the inline ECC plan
 -----------------------------
 
-The inline ECC plan (code and layout, data and check WRs with gathered check WRs, partial-word fills, the ECC cache with in-order fill and update, decode and errors) was reviewed in the same way before its specification was written. The specification (Interface specification, "Inline ECC") carries every fix below. The feature is only partly built (K93), so most of the tests in the last column are still to be written.
+The inline ECC plan (code and layout, data and check WRs with gathered check WRs, partial-word fills, the ECC cache with in-order fill and update, decode and errors) was reviewed in the same way before its specification was written. The specification (Interface specification, "Inline ECC") carries every fix below.
 
 .. list-table::
    :header-rows: 1
