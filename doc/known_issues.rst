@@ -73,8 +73,8 @@ Weaknesses
      - With ECC on, a read whose cache line is replaced before it becomes the oldest urgent entry issues a second check RD
      - A line is protected by issued data RDs and check RDs in flight, and the line of the channel's oldest urgent read or fill is kept from the cycle after it becomes the oldest urgent entry until its data RD (Inline ECC, "Reads"). An entry whose line is replaced earlier fetches its check piece again, which costs bandwidth only, because ``B_E`` counts one check RD from the cycle in which the entry becomes the oldest urgent entry. ``test_ecc_refetch_bound`` shows 19 of 1,088 reads refetched, none after they were the oldest urgent entry. ``test_ecc_oldest_urgent_line`` reached its case in 6 of 28 rounds, a refresh of the read's bank between its check RD and its data RD with 18 or 19 other groups fetched, and the read issued one check RD in each. That test keeps only rounds in which the refresh order puts the read's bank last, and it skips the others.
    * - K99
-     - The testbench's bound checks compute ``B_E`` and the partial-write term of the write bound in their earlier form
-     - The pipelined merge step changed both terms (Inline ECC, "Scheduling and bounds with ECC"), and the checks in ``dv/env/aging.py`` and ``dv/tests/progress_audit.py`` give the same values only while ``FILL_LINES`` is at most 4 for ``B_E`` and at most 7 for the reserve-line term. Every top-level test runs at the reset value 4.
+     - The testbench's bound checks compute ``B_E`` and the partial-write term of the write bound by a form that holds only at small ``FILL_LINES``
+     - The checks in ``dv/env/aging.py`` and ``dv/tests/progress_audit.py`` give the specification's values (Inline ECC, "Scheduling and bounds with ECC") only while ``FILL_LINES`` is at most 4 for ``B_E`` and at most 7 for the reserve-line term. Every top-level test runs at the reset value 4.
    * - K100
      - A refresh below the postpone limit can close a row with queued writes that wait for their check WR
      - In ``test_ecc_refresh_limit`` (seed 1) a REFPB of bank 3 issued at cycle 3791 with a debt of 1, and its PRE at cycle 3782 closed row 0 while six writes of that row waited for their check WR and about 22 more were queued, with banks 12 to 15 idle and not yet refreshed in that round. The specification prefers banks with no pending row hit (Refresh) but does not say whether a write that waits for its check WR counts as one, so this is not shown to break a rule. It costs a row cycle and the check WRs' turnarounds.
