@@ -46,6 +46,19 @@ SWEEP_ONLY = {
     "test_refresh_limit_per_bank[large]",
 }
 
+# seed sweeps of random switch variants, run by make sweep with every parameter set
+SWEEP_ONLY_FUNCTIONS = {
+    "test_switch_delay_sweep",
+    "test_switch_timing_sweep",
+    "test_phy_read_delay_power_sweep",
+    "test_switch_paydown_sweep",
+    "test_switch_paydown_low_limit_sweep",
+}
+
+
+def _sweep_only(item):
+    return item.name in SWEEP_ONLY or getattr(item, "originalname", None) in SWEEP_ONLY_FUNCTIONS
+
 
 def _known_failures():
     """Tests named in the "Failing tests" section of doc/known_issues.rst, with their line id."""
@@ -63,7 +76,7 @@ def _known_failures():
 
 def _select_sweep(config, items):
     sweep = os.environ.get("YDM_SWEEP") == "1"
-    kept = [item for item in items if (item.name in SWEEP_ONLY) == sweep]
+    kept = [item for item in items if _sweep_only(item) == sweep]
     if len(kept) < len(items):
         config.hook.pytest_deselected(items=[item for item in items if item not in kept])
         items[:] = kept

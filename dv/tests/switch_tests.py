@@ -1,3 +1,5 @@
+import dataclasses
+import math
 import random
 
 import cocotb
@@ -745,3 +747,102 @@ class SwitchPaydownAllBank(SwitchPaydown):
 
     per_bank = 0
     record_name = "test_switch_paydown_all_bank"
+
+
+def lengthened_sets(rng, sets):
+    """The project's timing sets with every core timing lengthened by up to half and RL and WL
+    by a few cycles, kept self-consistent. No value is shortened."""
+    fixed = ("ratio", "t_refi", "t_ccd_s", "t_ccd_l")
+    drawn = []
+    for timing in sets:
+        values = dataclasses.asdict(timing)
+        for name, value in values.items():
+            if name not in fixed + ("rl", "wl"):
+                values[name] = math.ceil(value * (1 + 0.5 * rng.random()))
+        values["rl"] += rng.randint(0, 6)
+        values["wl"] += rng.randint(0, 3)
+        values["t_rpab"] = max(values["t_rpab"], values["t_rp"])
+        values["t_rc"] = max(values["t_rc"], values["t_ras"] + values["t_rp"])
+        values["t_rfcab"] = max(values["t_rfcab"], values["t_rfcpb"])
+        values["t_pbr2pbr"] = max(values["t_pbr2pbr"], values["t_pbr2act"])
+        values["t_faw"] = max(values["t_faw"], values["t_rrd"])
+        values["t_xsr"] = max(values["t_xsr"], values["t_rfcab"] + timing.t_xsr - timing.t_rfcab)
+        # all-bank repayment, as with every project set
+        values["t_rfcab"] = min(values["t_rfcab"], 16 * values["t_pbr2pbr"] - 1)
+        result = type(timing)(**values)
+        values["t_rtw"] = max(values["t_rtw"], result.rl + result.n - result.wl)
+        result = type(timing)(**values)
+        assert not result.problems(), f"drawn timing set {result}: {result.problems()}"
+        drawn.append(result)
+    return drawn
+
+
+@pyuvm.test()
+class SwitchDelaySweep(SwitchReadsInFlight):
+    """SwitchReadsInFlight with the full switch sequence (PREA, mode-register writes and their
+    waits), a PHY read delay of 1 to 6 cycles drawn from the seed, and power-down and
+    self-refresh enabled, so the quiet time before a switch can put the channel to sleep."""
+
+    switches = 6
+    program = "switch"
+    pd_idle = 20
+    sr_idle = 60
+    record_name = "switch_delay_sweep"
+
+    def settings(self):
+        draw = random.Random(self.seed * 101 + 7)
+        self.read_delay = draw.randint(1, 6)
+        settings = super().settings()
+        settings.fields["POWER_CTRL"] = {"pd_enable": 1, "sr_enable": 1}
+        settings.fields["POWER_PD_IDLE"] = {"pd_idle": self.pd_idle}
+        settings.fields["POWER_SR_IDLE"] = {"sr_idle": self.sr_idle}
+        self.logger.info(f"read delay {self.read_delay}")
+        return settings
+
+
+@pyuvm.test()
+class SwitchTimingSweep(SwitchDelaySweep):
+    """SwitchDelaySweep with the timing set of every point lengthened at random from the
+    project's, so RL, WL, tRTP and tRPab differ between the points of a switch."""
+
+    record_name = "switch_timing_sweep"
+
+    def settings(self):
+        settings = super().settings()
+        settings.timing = lengthened_sets(random.Random(self.seed * 211 + 3), settings.timing)
+        for point, timing in enumerate(settings.timing):
+            self.logger.info(f"point {point}: {timing}")
+        return settings
+
+
+@pyuvm.test()
+class PhyReadDelayPowerSweep(PhyReadDelayPower):
+    """PhyReadDelayPower with a read delay of 1 to 6 cycles drawn from the seed."""
+
+    def settings(self):
+        self.read_delay = random.Random(self.seed * 101 + 7).randint(1, 6)
+        self.logger.info(f"read delay {self.read_delay}")
+        return super().settings()
+
+
+class DrawnSwitch:
+    """Target point of 1 to 3 and a PHY read delay of 0 to 6 cycles, drawn from the seed."""
+
+    def settings(self):
+        draw = random.Random(self.seed * 307 + 11)
+        self.target = draw.randint(1, 3)
+        self.read_delay = draw.randint(0, 6)
+        settings = super().settings()
+        settings.read_delay = self.read_delay
+        self.logger.info(f"target point {self.target}, read delay {self.read_delay}")
+        return settings
+
+
+@pyuvm.test()
+class SwitchPaydownSweep(DrawnSwitch, SwitchPaydown):
+    record_name = "switch_paydown_sweep"
+
+
+@pyuvm.test()
+class SwitchPaydownLowLimitSweep(DrawnSwitch, SwitchPaydownLowLimit):
+    record_name = "switch_paydown_low_limit_sweep"
