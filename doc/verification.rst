@@ -1102,7 +1102,7 @@ The loaded eight-core run was made at ``cfe6e92`` beside layout runs, the assemb
 
 The earlier runs took 25 minutes on six cores and 43 minutes on two. Lint and elaboration run beside the tests, so the whole run is about the sum of the test, coverage, formal and mutant steps.
 
-``make test`` leaves out five repeats of CI tests, which ``make sweep`` runs instead (``SWEEP_ONLY`` in ``dv/conftest.py``). Each rule that they check is still checked in CI by the test named beside it. Their times are of one run with coverage on, four tests at a time, on an eight-core machine with a load of about 11.
+``make test`` leaves out five repeats of CI tests and five seed sweeps of the switch rules, which ``make sweep`` runs instead (``SWEEP_ONLY`` and ``SWEEP_ONLY_FUNCTIONS`` in ``dv/conftest.py``). Each rule that they check is still checked in CI by the test named beside it. Their times are of one run with coverage on, four tests at a time, on an eight-core machine with a load of about 11.
 
 .. list-table::
    :header-rows: 1
@@ -1119,8 +1119,22 @@ The earlier runs took 25 minutes on six cores and 43 minutes on two. Lint and el
    * - ``test_refresh_limit_per_bank[large]``
      - 183 s
      - ``test_refresh_limit_per_bank[small]``, ``test_refresh_limit_per_bank_high`` and ``test_refresh_limit_per_bank_lowest`` for the per-bank rules, ``test_refresh_limit_all_bank[large]`` for the urgent refresh deadlines on the large build, and the debt checker of every large-build test with refresh
+   * - ``test_switch_delay_sweep``, small build at seeds 1 to 8 and large build at seeds 2 and 3
+     - 2 to 5 s small, 12 s large
+     - ``test_switch_reads_in_flight[build]`` and ``test_phy_read_delay_switch``, here with the full switch sequence, a PHY read delay of 1 to 6 cycles drawn from the seed, and power-down and self-refresh after 20 and 60 idle cycles
+   * - ``test_switch_timing_sweep``, same builds and seeds
+     - 2 to 5 s small, 12 s large
+     - ``test_switch_delay_sweep`` with every timing set lengthened from the project's by up to half, RL by up to 6 cycles and WL by up to 3, kept self-consistent
+   * - ``test_phy_read_delay_power_sweep``, seeds 1 to 8
+     - 3 s
+     - ``test_phy_read_delay_power`` with a read delay of 1 to 6 cycles drawn from the seed
+   * - ``test_switch_paydown_sweep`` and ``test_switch_paydown_low_limit_sweep``, small build at seeds 1 to 6 and large build at seeds 2 and 3
+     - 4 s small, 21 s large
+     - ``test_switch_paydown[build]`` and ``test_switch_paydown_low_limit``, here with a target point of 1 to 3 and a read delay of 0 to 6 cycles drawn from the seed
 
 Together they took 311 s of test time, so on eight cores they free about 40 s of the test step when the cores stay busy, and up to the 183 s of ``test_refresh_limit_per_bank[large]`` when it is among the last tests to finish. The other long tests are the target measurements (``test_target_random`` 170 s, ``test_target_sequential`` 156 s) and single cases, which stay in CI. The effect on the test step of ``.ci/run`` was not measured.
+
+The times of the seed sweeps are of runs with coverage off, one or two tests at a time, at a load of about 7, and the sweeps take about 270 s of test time together.
 
 Synthesis and layout runs
 -------------------------
