@@ -8,6 +8,7 @@ syn/config.mk and syn/ydm_synth.f, and the files of both hierarchies are listed.
 """
 
 import json
+import os
 import re
 import subprocess
 import sys
@@ -116,6 +117,7 @@ def main():
     if len(sys.argv) != 3:
         sys.exit(__doc__.strip().splitlines()[2])
     unit, revision = sys.argv[1:]
+    os.chdir(git("rev-parse", "--show-toplevel").stdout.strip())
     revision = git("rev-parse", "--short", f"{revision}^{{commit}}").stdout.strip()
     head = git("rev-parse", "--short", "HEAD").stdout.strip()
     old_top, old_params, old_files = unit_files(revision, unit)
