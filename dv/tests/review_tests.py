@@ -615,9 +615,10 @@ class Dr21SwitchAfterSelfRefresh(TargetComparison, SwitchLongDrain):
 
     Refresh is all-bank (PER_BANK clear). The specification states no all-bank fallback at
     a self-refresh exit, and the channel refreshes per bank after it, so all-bank mode is
-    programmed to give the join the REFABs of the fallback. PAYDOWN_THRESHOLD is the
-    postpone limit, so that the drain step adds no REFAB after the last RD or WR of the slow
-    channel.
+    programmed to give the join the REFABs of the fallback. The drain step ends once the
+    queues are empty, whatever the debt, so it adds no REFAB after the last RD or WR of the
+    slow channel. PAYDOWN_THRESHOLD, which has no effect, is programmed at the postpone
+    limit.
 
     A variant with a known shortfall names its listed worst switch time in `listed_worst`,
     above which it fails outright."""
@@ -756,8 +757,8 @@ class Dr19HeldSwitchShortWindow(Dr19HeldSwitchUpdate):
 
 @pyuvm.test()
 class Dr21SwitchAfterSelfRefreshPaydown(Dr21SwitchAfterSelfRefresh):
-    """As Dr21SwitchAfterSelfRefresh with the reset PAYDOWN_THRESHOLD of 4, so the drain step
-    of the slow channel may end with a REFAB after its last RD or WR."""
+    """As Dr21SwitchAfterSelfRefresh with the reset PAYDOWN_THRESHOLD of 4. The field has no
+    effect, so the drain step of the slow channel still ends with its last RD or WR."""
 
     paydown = 4
     listed_worst = 213

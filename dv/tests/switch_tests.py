@@ -211,11 +211,11 @@ class SwitchLongDrain(YdmTest):
     """A switch in which one channel drains for a long time, because a refilling write
     stream has filled its write queue with writes to one bank, each to a row of its own. The
     switch is requested while an update holds the command bus of every channel, once every
-    debt has reached the postpone limit, and PAYDOWN_THRESHOLD is the postpone limit, so the
-    other channels reach the join with the debt near the limit and wait there for the slow
-    channel. Their debt counted from the commands must stay within the limit while they wait,
-    the switch time must stay within 150 cycles beyond the drain and the PHY lock, and
-    nothing may be lost."""
+    debt has reached the postpone limit. The drain step ends once the queues are empty,
+    whatever the debt, so the other channels reach the join with the debt near the limit and
+    wait there for the slow channel. Their debt counted from the commands must stay within
+    the limit while they wait, the switch time must stay within 150 cycles beyond the drain
+    and the PHY lock, and nothing may be lost."""
 
     max_cycles = 60_000
     lock = 300

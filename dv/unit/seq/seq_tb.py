@@ -392,7 +392,7 @@ class Bench:
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def seq_init_and_switch(dut):
-    """Initialization, then switches with drain, debt pay-down and ignored requests."""
+    """Initialization, then switches that drain under refresh debt, and ignored requests."""
     bench = Bench(dut, 3)
     await bench.start()
     await bench.run(5)
@@ -409,7 +409,7 @@ async def seq_init_and_switch(dut):
 
     rng = random.Random(5)
     for point in (2, 3, 1, 0):
-        # queues still busy and debt above the threshold when the switch arrives
+        # queues still busy and debt above PAYDOWN_THRESHOLD when the switch arrives
         for c in range(NUM_CHANNELS):
             bench.chan_idle[c] = 0
             bench.debt[c] = PAYDOWN + 4
