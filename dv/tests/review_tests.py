@@ -723,17 +723,22 @@ class Dr21SwitchAfterSelfRefresh(TargetComparison, SwitchLongDrain):
                         f"between its SRX and its frequency request"
         # a REFAB falls due at the join from 16 or the urgent threshold, whichever is lower
         due = min(16, urgent_threshold(self.cfg))
-        assert sleeper["wait_debt_peak"] >= due - 1, \
-            f"precondition: channel {self.sleeper} waited at the join with the debt at most " \
-            f"{sleeper['wait_debt_peak']}, not near {due}, where a REFAB falls due"
+        fallen_due = [issued for issued, name, debt in sleeper["wait_refreshes"]
+                      if name == "REFAB" and debt is not None and debt >= due]
+        assert fallen_due, \
+            f"precondition: no REFAB fell due while channel {self.sleeper} waited at the join " \
+            f"(debt peak {sleeper['wait_debt_peak']}, due at {due}, refreshes " \
+            f"{sleeper['wait_refreshes']})"
         kinds = {name for _, name, _ in sleeper["wait_refreshes"]}
         assert kinds == {"REFAB"}, \
-            f"precondition: channel {self.sleeper} refreshed with {kinds or 'nothing'} at the " \
-            f"join, not all banks at once"
+            f"precondition: channel {self.sleeper} refreshed with {kinds} at the join, not all " \
+            f"banks at once"
         if self.release_refresh:
-            assert any(f["running_at_release"] for f in figures), \
-                f"precondition: no refresh of the join still running at the release in cycle " \
-                f"{release}"
+            running = [issued for issued, _, _ in sleeper["running_at_release"]]
+            assert set(fallen_due) & set(running), \
+                f"precondition: none of the REFABs that fell due at the join of channel " \
+                f"{self.sleeper} (cycles {fallen_due}) still ran at the release in cycle " \
+                f"{release}, running {sleeper['running_at_release']}"
         self.check_waits([f for f in figures if f["channel"] != self.slow])
         assert len(sleeper["running_at_release"]) <= 1, \
             f"channel {self.sleeper}: refreshes {sleeper['running_at_release']} still running " \
@@ -768,10 +773,13 @@ class Dr21SwitchAfterSelfRefreshPaydown(Dr21SwitchAfterSelfRefresh):
 @pyuvm.test()
 class Dr21SwitchAfterSelfRefreshRelease(Dr21SwitchAfterSelfRefresh):
     """As Dr21SwitchAfterSelfRefresh with fewer reads queued on the slow channel, so that the
-    join releases while the REFAB that the waiting channels issued at the join is still
-    running, and the slow channel finds its own urgent REFAB after the release."""
+    join releases while the REFAB that fell due at the join of channel 0 is still running,
+    and the slow channel finds its own urgent REFAB after the release."""
 
-    slow_reads = 28
+    # The REFAB must fall due less than tRFCab (135 cycles) before the release, a window of
+    # about 4 reads of the slow channel. At 24 reads none falls due and at 31 it has ended
+    # by the release, and 27 reads place it 63 cycles before the release.
+    slow_reads = 27
     release_refresh = True
     listed_worst = 205
     record_name = "test_dr21_switch_after_self_refresh_release"
