@@ -707,26 +707,36 @@ class SwitchPaydown(TargetComparison, YdmTest):
 
 @pyuvm.test()
 class SwitchPaydownLowLimit(SwitchPaydown):
-    """SwitchPaydown at a postpone limit of 8 and a PAYDOWN_THRESHOLD of 2. The hold leaves
-    an excess that takes more than one REFAB to repay, so the switch is requested between
-    the REFABs of the repayment, and the debt counted from the commands must stay within the
-    limit plus the credits of the hold through the switch."""
+    """SwitchPaydown in all-bank refresh at a postpone limit of 8 and a PAYDOWN_THRESHOLD of
+    0. The hold leaves an excess that takes more than one REFAB to repay, so the switch is
+    requested between the REFABs of the repayment. Below the limit a REFAB falls due only
+    at the urgent threshold of 5, so a drain step that waited for the debt to fall after its
+    last RD or WR would hold the switch until then, far past 150 cycles. The debt counted
+    from the commands must stay within the limit plus the credits of the hold through the
+    switch."""
 
     postpone = 8
+    per_bank = 0
     record_name = "test_switch_paydown_low_limit"
 
     def settings(self):
         settings = super().settings()
         settings.fields["REF_CTRL"] = {"enable": 1, "per_bank": self.per_bank,
-                                       "postpone_limit": self.postpone, "paydown_threshold": 2}
+                                       "postpone_limit": self.postpone, "paydown_threshold": 0}
         return settings
 
     def check_request(self, figure, threshold):
-        refabs = [c for c, _, cmd in self.env.commands[figure["channel"]]
+        channel = figure["channel"]
+        refabs = [c for c, _, cmd in self.env.commands[channel]
                   if cmd.name == "REFAB" and figure["request"] < c < figure["freq_request"]]
-        assert refabs, f"precondition: channel {figure['channel']} issued no REFAB of the " \
-                       f"repayment between the request in cycle {figure['request']} and its " \
-                       f"frequency request"
+        assert refabs, f"precondition: channel {channel} issued no REFAB of the repayment " \
+                       f"between the request in cycle {figure['request']} and its frequency " \
+                       f"request"
+        bound = self.postpone + self.hold_intervals
+        peak = peak_debt(self.env, channel, figure["request"], figure["first_command"])
+        assert peak <= bound, \
+            f"channel {channel}: refresh debt {peak} through the switch, above the limit " \
+            f"{self.postpone} plus the {self.hold_intervals} credits of the hold"
 
 
 @pyuvm.test()
