@@ -205,10 +205,12 @@ Top-level tests
      - Single reads 150 cycles apart on the small build, with power-down and then self-refresh after one idle cycle and read data 16 cycles after RL. No PDE or SRE may be issued while read data is still due at the PHY, and at least four of each must follow a read
    * - ``test_switch_paydown[build]``, ``test_switch_hold_paydown``, ``test_switch_paydown_all_bank``
      - A switch to point 1 at the reset refresh settings and the recommended scheduler settings, with a PHY lock of 300 cycles. Random 64-byte accesses, 60% writes, fill the queues during a PHY update of 36 tREFIpb. The first port of every channel sends only to that channel and offers no read while its reads are at the driver's limit, so every write queue is full by construction. The switch is requested once the repayment REFAB after it has issued, with the debt at least 12 credits above ``PAYDOWN_THRESHOLD`` (4). The switch program places ``OP_JOIN`` right after ``OP_DRAIN``, or after ``OP_HOLD`` in ``test_switch_hold_paydown``, and ``test_switch_paydown_all_bank`` runs the large build in all-bank refresh. The switch time must be at most 150 cycles beyond the drain and the PHY lock
+   * - ``test_switch_paydown_low_limit``
+     - As ``test_switch_paydown_all_bank`` at a postpone limit of 8 and a ``PAYDOWN_THRESHOLD`` of 0. The repayment of the hold takes more than one REFAB, and the switch is requested between them. A REFAB then falls due only at the urgent threshold of 5, so a drain step that waited for the debt after the last RD or WR would hold the switch until that REFAB. The switch time must be at most 150 cycles beyond the drain and the PHY lock, and the debt counted from the commands must stay within the limit plus the 36 credits of the hold. Run on the rtl/ tree of ``46496ff``, whose drain step waited for the debt, it fails because every channel issues a REFAB 454 cycles after the last WR and the switch takes 633 cycles
    * - ``test_dr19_update_retrain``, ``test_dr19_held_switch_update``, ``test_dr19_held_switch_short_window``
      - On the small build, an update that ends 8 credits above the limit followed at once by a retraining request and another update, and a held switch whose PHY lock alone takes the debt past the limit, with an update requested during the lock (``UPD_WINDOW`` 512 and 128). At every grant and frequency request the debt counted from the commands must be below the limit with no refresh running, the repayment must meet its stated cycle, and each grant must come within the stated window
    * - ``test_dr21_switch_after_self_refresh``, ``test_dr21_switch_after_self_refresh_release``, ``test_dr21_switch_after_self_refresh_paydown``
-     - On the large build channel 0 leaves self-refresh for a switch with empty queues and waits about 4,000 cycles at the join while channel 1 drains, with the debt reaching the point where a REFAB falls due. The variants release the join while a REFAB issued there still runs, in all-bank refresh, and set ``PAYDOWN_THRESHOLD`` to 4. The switch time is held to 150 cycles beyond drain and PHY lock
+     - On the large build channel 0 leaves self-refresh for a switch with empty queues and waits about 4,000 cycles at the join while channel 1 drains, with the debt reaching the point where a REFAB falls due. A REFAB must fall due at the join of channel 0, at a debt counted from the commands of 13 (the urgent threshold) or more. In the release variant that REFAB must still run when the join releases, and the 27 reads queued on channel 1 place it 63 cycles before the release, within tRFCab (135 cycles). The other variant sets ``PAYDOWN_THRESHOLD`` to 4, which has no effect. The switch time is held to 150 cycles beyond drain and PHY lock
    * - ``test_switch_full_queues_in_hold[build]``
      - As ``test_switch_full_queues`` and with its traffic, on both builds, with the switch requested while the PHY update still holds the command bus, once the debt read from the counters of every channel has reached the postpone limit. No write or refresh can issue before the sequence starts, so both conditions hold in the cycle in which it starts. The refresh debt peak through the switch must stay within the postpone limit plus the credits of the hold. The drain step ends once the queues are empty, whatever the debt. As the specification defines the switch time, the drain ends with the last RD or WR, and the time from the last refresh of the drain is reported beside it.
    * - ``test_reset_in_traffic[build]``, ``test_reset_in_power_down``, ``test_reset_in_self_refresh``, ``test_reset_in_switch[build]``
