@@ -910,3 +910,15 @@ class EccWholeAfterPartial(EccStates):
         assert states["fill or merge pending"], \
             f"precondition: no whole write arrived between the fill RD and the data WR of " \
             f"its partial write: {dict(states)}"
+
+
+@pyuvm.test()
+class EccWholeAfterPartialDrawn(EccWholeAfterPartial):
+    """EccWholeAfterPartial with each whole write 1 to 60 cycles after its partial write,
+    the gaps drawn from the seed."""
+
+    async def body(self):
+        draw = random.Random(self.seed * 2_750_159 + 11)
+        self.delays = [draw.randint(1, 60) for _ in range(21)]
+        self.logger.info(f"gaps: {self.delays}")
+        await super().body()

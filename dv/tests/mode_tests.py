@@ -305,6 +305,9 @@ class KeptRowBound(SchedTest):
     max_cycles = 40_000
     traffic_cycles = 10_000
     space = 256 << 10
+    expected_bound = 192
+    write_share = 0.2
+    hot_blocks = 48
 
     def settings(self):
         settings = super().settings()
@@ -319,7 +322,7 @@ class KeptRowBound(SchedTest):
         while self.running:
             beats = rng.randint(1, 16)
             count = (beats * 32 + 63) // 64
-            if rng.random() < 0.2:
+            if rng.random() < self.write_share:
                 while True:
                     start = rng.randrange(0, self.space, 64)
                     blocks = [start + 64 * k for k in range(count)]
@@ -340,11 +343,12 @@ class KeptRowBound(SchedTest):
         env = self.env
         timing = self.cfg.timing[self.cfg.init_point]
         bound = oldest_urgent_bound(self.cfg, self.cfg.init_point)
-        assert bound == 192, f"precondition: B is {bound} cycles, 192 expected"
+        assert self.expected_bound is None or bound == self.expected_bound, \
+            f"precondition: B is {bound} cycles, {self.expected_bound} expected"
         audit = ProgressAudit(env, self.cfg)
         watch = KeptRowWatch(env, audit, bound, self.cfg.field_value("SCHED_AGE", "age_cap"),
                              urgent_threshold(self.cfg), timing.t_rpab + timing.t_rfcab)
-        hot = [self.rng.randrange(0, self.space, 64) for _ in range(48)]
+        hot = [self.rng.randrange(0, self.space, 64) for _ in range(self.hot_blocks)]
         self.running = True
         for port in range(self.cfg.num_ports):
             env.agent(port).driver.limit = 16
@@ -364,3 +368,28 @@ class KeptRowBound(SchedTest):
         env.record("test_modes_kept_row_bound", **figures)
         self.logger.info(f"kept rows: {figures}")
         assert watch.checked, "precondition: no row was opened for the queue of the other mode"
+
+
+@pyuvm.test()
+class KeptRowBoundDrawn(KeptRowBound):
+    """KeptRowBound with the watermarks, MIN_BATCH, the write share (10% to 40%) and the
+    size of the hot pool drawn from the seed. B follows from the programmed settings."""
+
+    expected_bound = None
+
+    def settings(self):
+        settings = super().settings()
+        draw = random.Random(self.seed * 15_485_863 + 3)
+        depth = settings.regmap.wrq_depth
+        high = draw.randint(2, depth)
+        low = draw.randint(1, high - 1)
+        settings.fields["SCHED_WM"] = {"wr_high_wm": high, "wr_low_wm": low,
+                                       "min_batch": draw.choice((1, 2, 4, 8, 16, 32))}
+        self.write_share = draw.uniform(0.1, 0.4)
+        self.hot_blocks = draw.choice((8, 24, 48, 96))
+        return settings
+
+    async def body(self):
+        self.logger.info(f"drawn: {self.cfg.fields['SCHED_WM']}, write share "
+                         f"{self.write_share:.2f}, {self.hot_blocks} hot blocks")
+        await super().body()

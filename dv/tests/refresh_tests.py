@@ -5,9 +5,10 @@ import cocotb
 import pyuvm
 
 from env.base_test import YdmTest
+from env.env import REFRESH_WINDOW
 from env.sequences import play
-from model.refresh_debt import (COUNT_LEAD, close_wait, maintenance_wait, per_bank_holds,
-                                refresh_due_wait, refresh_interval, urgent_lead)
+from model.refresh_debt import (COUNT_LEAD, close_wait, hold_fits, maintenance_wait,
+                                per_bank_holds, refresh_due_wait, refresh_interval, urgent_lead)
 
 from feature_tests import RefreshAudit, after_init, mixed_traffic
 from limit_tests import hold_windows, urgent_waits
@@ -568,6 +569,11 @@ class RefreshRoundsAfterRepayment(YdmTest):
         settings.fields["REF_FALLBACK"] = {"fallback_cycles": 4096}
         return settings
 
+    async def repaid(self, fall):
+        env = self.env
+        while not any(c >= fall and cmd.name == "REFAB" for c, _, cmd in env.commands[0]):
+            await env.clocks(8)
+
     def since_refab(self):
         refpbs = 0
         for _, _, cmd in after_init(self.env.commands[0]):
@@ -626,9 +632,7 @@ class RefreshRoundsAfterRepayment(YdmTest):
             # the repayment REFAB follows the end of the hold, and can issue before the poll
             # above sees the grant's end
             fall = phy.grant_log[-1]["fall"]
-            while not any(c >= fall and cmd.name == "REFAB"
-                          for c, _, cmd in env.commands[0]):
-                await env.clocks(8)
+            await self.repaid(fall)
             bank, count, required, k = self.lag()
             figures.append({"round": index, "hold": hold, "cycle": env.cycle,
                             "intervals": k, "bank": bank, "refreshes": count,
@@ -643,6 +647,49 @@ class RefreshRoundsAfterRepayment(YdmTest):
         await traffic
         env.record("test_refresh_rounds_after_repayment", build=self.build,
                    rounds=figures, debt_peak=debt.peak, excess_peak=debt.peak_excess)
+
+
+@pyuvm.test()
+class RefreshRoundsDrawn(RefreshRoundsAfterRepayment):
+    """The rounds of RefreshRoundsAfterRepayment with settings drawn from the seed: the
+    postpone limit (8 to 56, with the longest hold inside the headroom), the pull-in limit,
+    FALLBACK_CYCLES (0 among them, so that the repayment is per-bank), the REFPBs of a round
+    (1 to 15) and the excess that the hold leaves (2 to 8 credits). The count rule is
+    checked after every repayment."""
+
+    rounds = 10
+
+    def settings(self):
+        settings = super().settings()
+        draw = random.Random(self.seed * 104_729 + 17)
+        timing = settings.timing[settings.init_point]
+        interval = refresh_interval(timing, 0)
+        self.excess = draw.randint(2, 8)
+        limits = [limit for limit in range(8, 57, 4)
+                  if hold_fits(timing, 0, (limit + self.excess) * interval, limit,
+                            REFRESH_WINDOW)]
+        self.refpbs_per_round = draw.randint(1, 15)
+        settings.fields["REF_CTRL"] = {"enable": 1, "per_bank": 1,
+                                       "postpone_limit": draw.choice(limits),
+                                       "pullin_limit": draw.randint(0, 8)}
+        self.fallback = draw.choice((0, 256, 1024, 4096, 20_000))
+        settings.fields["REF_FALLBACK"] = {"fallback_cycles": self.fallback}
+        return settings
+
+    async def body(self):
+        self.logger.info(f"drawn: {self.cfg.fields['REF_CTRL']}, fallback {self.fallback}, "
+                         f"{self.refpbs_per_round} REFPBs a round, excess {self.excess}")
+        await super().body()
+
+    async def repaid(self, fall):
+        if self.fallback:
+            await super().repaid(fall)
+            return
+        # with the fallback off the repayment is per-bank, so it ends when the debt is back
+        # at the limit
+        debt = self.env.debts[0]
+        while debt.debt is None or debt.debt > self.cfg.postpone_limit:
+            await self.env.clocks(8)
 
 
 class TrafficBesideRefresh:
@@ -805,3 +852,25 @@ class RefreshDerateFall(ProgressTest):
         assert falls, f"precondition: the derating never fell to per-bank refresh, shifts " \
                       f"{shifts}"
         assert watch.gaps, "precondition: no two REFPBs in a row were checked"
+
+
+@pyuvm.test()
+class RefreshDerateFallDrawn(RefreshDerateFall):
+    """RefreshDerateFall with a postpone limit of 24 to 40 drawn from the seed, and the
+    temperature value changing every 100 to 1,200 cycles, so that more reads see a change
+    and more falls meet an all-bank refresh in progress."""
+
+    def settings(self):
+        settings = super().settings()
+        limit = random.Random(self.seed * 7_727 + 5).choice((24, 28, 32, 36, 40))
+        settings.fields["REF_CTRL"]["postpone_limit"] = limit
+        return settings
+
+    async def temperatures(self):
+        env = self.env
+        value = 1
+        while self.running:
+            for device in env.devices:
+                device.set_temperature(value, self.shift_of[value])
+            await env.clocks(self.rng.randint(100, 1200))
+            value = self.rng.choice((0, 2)) if value == 1 else 1

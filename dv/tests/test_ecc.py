@@ -132,3 +132,8 @@ def test_ecc_refetch_bound():
 
 def test_ecc_whole_after_partial():
     run_top("EccWholeAfterPartial", "small", "ecc_flow_tests")
+
+
+@pytest.mark.parametrize("seed", range(11, 21))
+def test_ecc_whole_after_partial_drawn(seed):
+    run_top("EccWholeAfterPartialDrawn", "small", "ecc_flow_tests", seed=seed)

@@ -56,3 +56,17 @@ def test_refresh_rounds_after_repayment():
 
 def test_refresh_derate_fall():
     run_top("RefreshDerateFall", "small", "refresh_tests")
+
+
+# settings drawn from the seed, run by make sweep
+DRAWN_SEEDS = range(11, 21)
+
+
+@pytest.mark.parametrize("seed", DRAWN_SEEDS)
+def test_refresh_rounds_drawn(seed):
+    run_top("RefreshRoundsDrawn", "small", "refresh_tests", seed=seed)
+
+
+@pytest.mark.parametrize("seed", DRAWN_SEEDS)
+def test_refresh_derate_fall_drawn(seed):
+    run_top("RefreshDerateFallDrawn", "small", "refresh_tests", seed=seed)
