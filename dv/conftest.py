@@ -44,11 +44,11 @@ SWEEP_ONLY = {
     "test_progress_sweep[large-point1-seed9]",
     "test_progress_sweep[large-point3-seed11]",
     "test_refresh_limit_per_bank[large]",
-    *(f"test_refresh_rounds_drawn[{seed}]" for seed in range(11, 21)),
-    *(f"test_refresh_derate_fall_drawn[{seed}]" for seed in range(11, 21)),
-    *(f"test_kept_row_bound_drawn[small-{seed}]" for seed in range(11, 21)),
-    *(f"test_kept_row_bound_drawn[large-{seed}]" for seed in range(21, 24)),
-    *(f"test_ecc_whole_after_partial_drawn[{seed}]" for seed in range(11, 21)),
+    *(f"test_{name}_drawn[{build}-{seed}]"
+      for name in ("refresh_rounds", "refresh_derate_fall", "kept_row_bound",
+                   "ecc_whole_after_partial")
+      for build, first in (("small", 11), ("large", 41))
+      for seed in range(first, first + (30 if build == "small" else 3))),
 }
 
 

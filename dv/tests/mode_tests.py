@@ -309,6 +309,9 @@ class KeptRowBound(SchedTest):
     write_share = 0.2
     hot_blocks = 48
 
+    def figures_name(self):
+        return "test_modes_kept_row_bound"
+
     def settings(self):
         settings = super().settings()
         settings.fields["SCHED_WM"] = {"wr_high_wm": 24, "wr_low_wm": 22, "min_batch": 1}
@@ -365,7 +368,7 @@ class KeptRowBound(SchedTest):
         figures = {"build": self.build, "bound": bound, "checked": len(watch.checked),
                    "unclassified_acts": watch.unclassified,
                    "longest_wait": max(waits, default=None)}
-        env.record("test_modes_kept_row_bound", **figures)
+        env.record(self.figures_name(), **figures)
         self.logger.info(f"kept rows: {figures}")
         assert watch.checked, "precondition: no row was opened for the queue of the other mode"
 
@@ -376,6 +379,9 @@ class KeptRowBoundDrawn(KeptRowBound):
     size of the hot pool drawn from the seed. B follows from the programmed settings."""
 
     expected_bound = None
+
+    def figures_name(self):
+        return f"test_modes_kept_row_bound_drawn_{self.build}_{self.seed}"
 
     def settings(self):
         settings = super().settings()

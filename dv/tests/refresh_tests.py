@@ -562,6 +562,9 @@ class RefreshRoundsAfterRepayment(YdmTest):
     refpbs_per_round = 14
     excess = 8
 
+    def figures_name(self):
+        return "test_refresh_rounds_after_repayment"
+
     def settings(self):
         settings = super().settings()
         settings.fields["REF_CTRL"] = {"enable": 1, "per_bank": 1, "postpone_limit": 32,
@@ -645,7 +648,7 @@ class RefreshRoundsAfterRepayment(YdmTest):
                 f"{required}, per bank {refresh_counts(env.commands[0])}"
         self.running = False
         await traffic
-        env.record("test_refresh_rounds_after_repayment", build=self.build,
+        env.record(self.figures_name(), build=self.build,
                    rounds=figures, debt_peak=debt.peak, excess_peak=debt.peak_excess)
 
 
@@ -658,6 +661,9 @@ class RefreshRoundsDrawn(RefreshRoundsAfterRepayment):
     checked after every repayment."""
 
     rounds = 10
+
+    def figures_name(self):
+        return f"test_refresh_rounds_after_repayment_drawn_{self.build}_{self.seed}"
 
     def settings(self):
         settings = super().settings()
@@ -784,6 +790,9 @@ class RefreshDerateFall(ProgressTest):
     age_cap = 512
     traffic_cycles = 14_000
 
+    def figures_name(self):
+        return "test_refresh_derate_fall"
+
     def settings(self):
         settings = super().settings()
         self.hot_shift = self.rng.choice((2, 3))
@@ -847,7 +856,7 @@ class RefreshDerateFall(ProgressTest):
                   "temp_interval": self.cfg.field_value("REF_TEMP", "temp_interval"),
                   "falls": len(falls), "falls_after_prea": after_prea,
                   "refpbs": len(refpbs), "gaps_checked": watch.gaps, **figures}
-        env.record("test_refresh_derate_fall", **result)
+        env.record(self.figures_name(), **result)
         self.logger.info(f"derating falls: {result}")
         assert falls, f"precondition: the derating never fell to per-bank refresh, shifts " \
                       f"{shifts}"
@@ -859,6 +868,9 @@ class RefreshDerateFallDrawn(RefreshDerateFall):
     """RefreshDerateFall with a postpone limit of 24 to 40 drawn from the seed, and the
     temperature value changing every 100 to 1,200 cycles, so that more reads see a change
     and more falls meet an all-bank refresh in progress."""
+
+    def figures_name(self):
+        return f"test_refresh_derate_fall_drawn_{self.build}_{self.seed}"
 
     def settings(self):
         settings = super().settings()

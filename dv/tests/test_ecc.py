@@ -134,6 +134,9 @@ def test_ecc_whole_after_partial():
     run_top("EccWholeAfterPartial", "small", "ecc_flow_tests")
 
 
-@pytest.mark.parametrize("seed", range(11, 21))
-def test_ecc_whole_after_partial_drawn(seed):
-    run_top("EccWholeAfterPartialDrawn", "small", "ecc_flow_tests", seed=seed)
+
+# gaps drawn from the seed, run by make sweep (SWEEP_ONLY in dv/conftest.py)
+@pytest.mark.parametrize("build,seed", [("small", seed) for seed in range(11, 41)]
+                         + [("large", seed) for seed in range(41, 44)])
+def test_ecc_whole_after_partial_drawn(build, seed):
+    run_top("EccWholeAfterPartialDrawn", build, "ecc_flow_tests", seed=seed)

@@ -17,7 +17,9 @@ def test_kept_row_bound():
     run_top("KeptRowBound", "small", "mode_tests", seed=3)
 
 
-@pytest.mark.parametrize("build,seed", [("small", seed) for seed in range(11, 21)]
-                         + [("large", seed) for seed in range(21, 24)])
+
+# settings drawn from the seed, run by make sweep (SWEEP_ONLY in dv/conftest.py)
+@pytest.mark.parametrize("build,seed", [("small", seed) for seed in range(11, 41)]
+                         + [("large", seed) for seed in range(41, 44)])
 def test_kept_row_bound_drawn(build, seed):
     run_top("KeptRowBoundDrawn", build, "mode_tests", seed=seed)

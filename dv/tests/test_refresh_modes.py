@@ -58,15 +58,16 @@ def test_refresh_derate_fall():
     run_top("RefreshDerateFall", "small", "refresh_tests")
 
 
-# settings drawn from the seed, run by make sweep
-DRAWN_SEEDS = range(11, 21)
+
+# settings drawn from the seed, run by make sweep (SWEEP_ONLY in dv/conftest.py)
+DRAWN = [("small", seed) for seed in range(11, 41)] + [("large", seed) for seed in range(41, 44)]
 
 
-@pytest.mark.parametrize("seed", DRAWN_SEEDS)
-def test_refresh_rounds_drawn(seed):
-    run_top("RefreshRoundsDrawn", "small", "refresh_tests", seed=seed)
+@pytest.mark.parametrize("build,seed", DRAWN)
+def test_refresh_rounds_drawn(build, seed):
+    run_top("RefreshRoundsDrawn", build, "refresh_tests", seed=seed)
 
 
-@pytest.mark.parametrize("seed", DRAWN_SEEDS)
-def test_refresh_derate_fall_drawn(seed):
-    run_top("RefreshDerateFallDrawn", "small", "refresh_tests", seed=seed)
+@pytest.mark.parametrize("build,seed", DRAWN)
+def test_refresh_derate_fall_drawn(build, seed):
+    run_top("RefreshDerateFallDrawn", build, "refresh_tests", seed=seed)
