@@ -1102,7 +1102,7 @@ The loaded eight-core run was made at ``cfe6e92`` beside layout runs, the assemb
 
 The earlier runs took 25 minutes on six cores and 43 minutes on two. Lint and elaboration run beside the tests, so the whole run is about the sum of the test, coverage, formal and mutant steps.
 
-``make test`` leaves out five repeats of CI tests, which ``make sweep`` runs instead (``SWEEP_ONLY`` in ``dv/conftest.py``). Each rule that they check is still checked in CI by the test named beside it. Their times are of one run with coverage on, four tests at a time, on an eight-core machine with a load of about 11.
+``make test`` leaves out repeats of CI tests at other seeds, points, builds and settings, which ``make sweep`` runs instead (``SWEEP_ONLY`` in ``dv/conftest.py``). Each rule that they check is still checked in CI by the test named beside it. The times of the first five rows are of one run with coverage on, four tests at a time, on an eight-core machine with a load of about 11. Those of the drawn variants are of runs with coverage off, two tests at a time, at a load of about 7, and give the range over their seeds.
 
 .. list-table::
    :header-rows: 1
@@ -1119,8 +1119,20 @@ The earlier runs took 25 minutes on six cores and 43 minutes on two. Lint and el
    * - ``test_refresh_limit_per_bank[large]``
      - 183 s
      - ``test_refresh_limit_per_bank[small]``, ``test_refresh_limit_per_bank_high`` and ``test_refresh_limit_per_bank_lowest`` for the per-bank rules, ``test_refresh_limit_all_bank[large]`` for the urgent refresh deadlines on the large build, and the debt checker of every large-build test with refresh
+   * - ``test_refresh_rounds_drawn[build-seed]``
+     - ROUNDS_TIME
+     - ``test_refresh_rounds_after_repayment``, with the postpone limit (8 to 56, keeping the longest hold inside the headroom), the pull-in limit, ``FALLBACK_CYCLES`` (0, 256, 1,024, 4,096 or 20,000), the REFPBs of a round (1 to 15) and the excess left by each hold (2 to 8 credits) drawn from the seed, over 10 rounds
+   * - ``test_refresh_derate_fall_drawn[build-seed]``
+     - DERATE_TIME
+     - ``test_refresh_derate_fall``, with a postpone limit of 24 to 40 drawn from the seed and the temperature value changing every 100 to 1,200 cycles
+   * - ``test_kept_row_bound_drawn[build-seed]``
+     - KEPT_TIME
+     - ``test_kept_row_bound``, with ``WR_HIGH_WM``, ``WR_LOW_WM``, ``MIN_BATCH``, the write share (10% to 40%) and the hot pool (8 to 96 blocks) drawn from the seed, and ``B`` computed from the programmed settings
+   * - ``test_ecc_whole_after_partial_drawn[build-seed]``
+     - ECC_TIME
+     - ``test_ecc_whole_after_partial``, with the 21 gaps between the partial and the whole write drawn from 1 to 60 cycles
 
-Together they took 311 s of test time, so on eight cores they free about 40 s of the test step when the cores stay busy, and up to the 183 s of ``test_refresh_limit_per_bank[large]`` when it is among the last tests to finish. The other long tests are the target measurements (``test_target_random`` 170 s, ``test_target_sequential`` 156 s) and single cases, which stay in CI. The effect on the test step of ``.ci/run`` was not measured.
+The drawn variants run seeds 11 to 40 on the small build and 41 to 43 on the large build. The first five rows together took 311 s of test time, so on eight cores they free about 40 s of the test step when the cores stay busy, and up to the 183 s of ``test_refresh_limit_per_bank[large]`` when it is among the last tests to finish. The other long tests are the target measurements (``test_target_random`` 170 s, ``test_target_sequential`` 156 s) and single cases, which stay in CI. The effect on the test step of ``.ci/run`` was not measured.
 
 Synthesis and layout runs
 -------------------------

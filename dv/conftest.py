@@ -44,11 +44,13 @@ SWEEP_ONLY = {
     "test_progress_sweep[large-point1-seed9]",
     "test_progress_sweep[large-point3-seed11]",
     "test_refresh_limit_per_bank[large]",
-    *(f"test_{name}_drawn[{build}-{seed}]"
+    *(f"test_{name}_drawn[small-{seed}]"
       for name in ("refresh_rounds", "refresh_derate_fall", "kept_row_bound",
                    "ecc_whole_after_partial")
-      for build, first in (("small", 11), ("large", 41))
-      for seed in range(first, first + (30 if build == "small" else 3))),
+      for seed in range(11, 41)),
+    *(f"test_{name}_drawn[large-{seed}]"
+      for name in ("refresh_rounds", "refresh_derate_fall", "ecc_whole_after_partial")
+      for seed in range(41, 44)),
 }
 
 

@@ -685,6 +685,9 @@ class RefreshRoundsDrawn(RefreshRoundsAfterRepayment):
     async def body(self):
         self.logger.info(f"drawn: {self.cfg.fields['REF_CTRL']}, fallback {self.fallback}, "
                          f"{self.refpbs_per_round} REFPBs a round, excess {self.excess}")
+        # the checker's repayment figure is per bank when the fallback is disabled
+        for debt in self.env.debts:
+            debt.all_bank_repayment = self.fallback != 0
         await super().body()
 
     async def repaid(self, fall):

@@ -19,7 +19,7 @@ def test_kept_row_bound():
 
 
 # settings drawn from the seed, run by make sweep (SWEEP_ONLY in dv/conftest.py)
-@pytest.mark.parametrize("build,seed", [("small", seed) for seed in range(11, 41)]
-                         + [("large", seed) for seed in range(41, 44)])
+# the test places its traffic on channel 0 of the small build's map, so it has no large-build run
+@pytest.mark.parametrize("build,seed", [("small", seed) for seed in range(11, 41)])
 def test_kept_row_bound_drawn(build, seed):
     run_top("KeptRowBoundDrawn", build, "mode_tests", seed=seed)

@@ -59,6 +59,12 @@ def test_refresh_derate_fall():
 
 
 
+# a per-bank refresh run at postpone limit 36 in which traffic to other banks stopped between
+# two urgent REFPBs after the derating fell
+def test_refresh_derate_fall_limit36():
+    run_top("RefreshDerateFallDrawn", "small", "refresh_tests", seed=39)
+
+
 # settings drawn from the seed, run by make sweep (SWEEP_ONLY in dv/conftest.py)
 DRAWN = [("small", seed) for seed in range(11, 41)] + [("large", seed) for seed in range(41, 44)]
 
