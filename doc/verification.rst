@@ -273,6 +273,8 @@ Top-level tests
      - Per-bank refresh with the temperature read every 300 to 420 cycles, while the temperature value changes every 300 to 1,200 cycles between 1, whose table entry (shift 2 or 3, chosen by the seed) breaks the per-bank constraint, and 0 or 2 (shifts 0 and 1). Both ports send one-piece reads and writes to fresh blocks of every bank for 14,000 cycles, so a fall of the derating can come after the PREA of an all-bank refresh. Whenever a REFPB follows another REFPB with no temperature read, calibration command or REFAB between them, an ACT, RD or WR must have issued between the two while a read and a write to other banks were queued across the gap (a read from 8 cycles after its AR handshake, a write from its B handshake). The check runs as the commands issue. The progress audit of every tracked write and the aging check run as well
    * - ``test_refresh_derate_during_urgent``
      - Per-bank refresh at derating shift 1 with random reads and writes over every bank. In six rounds a PHY update holds the command bus until the debt is near the urgent threshold U (22), and the temperature read that falls due in the hold asks for shift 2, at which the per-bank constraint fails. In most rounds its data arrives while an urgent REFPB waits for tPBR2PBR with its bank closed. The debt checker, the device model, the progress audit of every tracked write and the aging check run throughout. No REFPB may issue later than D_ref after the new shift is in force, and from the end of the hold to the first REFAB every refresh must follow the one before within 135 cycles (tRFCab, the larger step of the two modes), plus M for each temperature read between. The time to the REFAB, the cycles without an ACT on the channel before and across it, and the wait for the next ACT of every bank closed before the rise with a piece queued to it are recorded (K91).
+   * - ``test_refresh_derate_fall_limit36``
+     - ``test_refresh_derate_fall`` at seed 39 with the settings of its drawn variant (postpone limit 36, the temperature value changing every 100 to 1,200 cycles), where two urgent REFPBs met the same check
    * - ``test_refresh_rounds_after_repayment``
      - Per-bank refresh at the reset limits (postpone limit 32, ``FALLBACK_CYCLES`` 4,096) with random traffic from both ports to banks 14 and 15, so that the other banks are the idle ones. In each of 16 rounds a PHY update is requested once 14 REFPBs have issued since the last REFAB, and it holds the command bus until the debt is 8 credits above the postpone limit, so a repayment REFAB cuts each round of REFPBs short. Every bank must keep the count rule of Refresh (at least ``floor((k - 1) / 16) - 8`` refreshes after ``k`` whole tREFIpb), which the device model checks in every cycle and the test checks again from the command log after each repayment
    * - ``test_refresh_pull_in``
@@ -1120,19 +1122,19 @@ The earlier runs took 25 minutes on six cores and 43 minutes on two. Lint and el
      - 183 s
      - ``test_refresh_limit_per_bank[small]``, ``test_refresh_limit_per_bank_high`` and ``test_refresh_limit_per_bank_lowest`` for the per-bank rules, ``test_refresh_limit_all_bank[large]`` for the urgent refresh deadlines on the large build, and the debt checker of every large-build test with refresh
    * - ``test_refresh_rounds_drawn[build-seed]``
-     - ROUNDS_TIME
+     - 4 to 15 s, large 44 to 321 s
      - ``test_refresh_rounds_after_repayment``, with the postpone limit (8 to 56, keeping the longest hold inside the headroom), the pull-in limit, ``FALLBACK_CYCLES`` (0, 256, 1,024, 4,096 or 20,000), the REFPBs of a round (1 to 15) and the excess left by each hold (2 to 8 credits) drawn from the seed, over 10 rounds
    * - ``test_refresh_derate_fall_drawn[build-seed]``
-     - DERATE_TIME
+     - 3 to 13 s, large 29 to 31 s
      - ``test_refresh_derate_fall``, with a postpone limit of 24 to 40 drawn from the seed and the temperature value changing every 100 to 1,200 cycles
    * - ``test_kept_row_bound_drawn[build-seed]``
-     - KEPT_TIME
+     - 7 to 9 s
      - ``test_kept_row_bound``, with ``WR_HIGH_WM``, ``WR_LOW_WM``, ``MIN_BATCH``, the write share (10% to 40%) and the hot pool (8 to 96 blocks) drawn from the seed, and ``B`` computed from the programmed settings
    * - ``test_ecc_whole_after_partial_drawn[build-seed]``
-     - ECC_TIME
+     - 3 to 4 s, large 9 to 10 s
      - ``test_ecc_whole_after_partial``, with the 21 gaps between the partial and the whole write drawn from 1 to 60 cycles
 
-The drawn variants run seeds 11 to 40 on the small build and 41 to 43 on the large build. The first five rows together took 311 s of test time, so on eight cores they free about 40 s of the test step when the cores stay busy, and up to the 183 s of ``test_refresh_limit_per_bank[large]`` when it is among the last tests to finish. The other long tests are the target measurements (``test_target_random`` 170 s, ``test_target_sequential`` 156 s) and single cases, which stay in CI. The effect on the test step of ``.ci/run`` was not measured.
+The drawn variants run seeds 11 to 40 on the small build and 41 to 43 on the large build, except the kept-row variant, whose traffic is placed on channel 0 of the small build's map and which runs on the small build only. In the derating runs the temperature value fell 278 times, and no fall came between the PREA of an all-bank refresh and its REFAB, so that case is not reached by them. The first five rows together took 311 s of test time, so on eight cores they free about 40 s of the test step when the cores stay busy, and up to the 183 s of ``test_refresh_limit_per_bank[large]`` when it is among the last tests to finish. The other long tests are the target measurements (``test_target_random`` 170 s, ``test_target_sequential`` 156 s) and single cases, which stay in CI. The effect on the test step of ``.ci/run`` was not measured.
 
 Synthesis and layout runs
 -------------------------
