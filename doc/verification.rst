@@ -274,7 +274,7 @@ Top-level tests
    * - ``test_refresh_derate_during_urgent``
      - Per-bank refresh at derating shift 1 with random reads and writes over every bank. In six rounds a PHY update holds the command bus until the debt is near the urgent threshold U (22), and the temperature read that falls due in the hold asks for shift 2, at which the per-bank constraint fails. In most rounds its data arrives while an urgent REFPB waits for tPBR2PBR with its bank closed. The debt checker, the device model, the progress audit of every tracked write and the aging check run throughout. No REFPB may issue later than D_ref after the new shift is in force, and from the end of the hold to the first REFAB every refresh must follow the one before within 135 cycles (tRFCab, the larger step of the two modes), plus M for each temperature read between. The time to the REFAB, the cycles without an ACT on the channel before and across it, and the wait for the next ACT of every bank closed before the rise with a piece queued to it are recorded (K91).
    * - ``test_refresh_derate_fall_limit36``
-     - ``test_refresh_derate_fall`` at seed 39 with the settings of its drawn variant (postpone limit 36, the temperature value changing every 100 to 1,200 cycles), where two urgent REFPBs met the same check
+     - The check of ``test_refresh_derate_fall`` at seed 39 with a postpone limit of 36 and the temperature value changing every 100 to 1,200 cycles (``RefreshDerateFallDrawn``)
    * - ``test_refresh_rounds_after_repayment``
      - Per-bank refresh at the reset limits (postpone limit 32, ``FALLBACK_CYCLES`` 4,096) with random traffic from both ports to banks 14 and 15, so that the other banks are the idle ones. In each of 16 rounds a PHY update is requested once 14 REFPBs have issued since the last REFAB, and it holds the command bus until the debt is 8 credits above the postpone limit, so a repayment REFAB cuts each round of REFPBs short. Every bank must keep the count rule of Refresh (at least ``floor((k - 1) / 16) - 8`` refreshes after ``k`` whole tREFIpb), which the device model checks in every cycle and the test checks again from the command log after each repayment
    * - ``test_refresh_pull_in``

@@ -59,8 +59,7 @@ def test_refresh_derate_fall():
 
 
 
-# a per-bank refresh run at postpone limit 36 in which traffic to other banks stopped between
-# two urgent REFPBs after the derating fell
+# postpone limit 36, where traffic to other banks stopped between two REFPBs at seed 39
 def test_refresh_derate_fall_limit36():
     run_top("RefreshDerateFallDrawn", "small", "refresh_tests", seed=39)
 
