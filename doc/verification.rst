@@ -273,6 +273,8 @@ Top-level tests
      - Per-bank refresh with the temperature read every 300 to 420 cycles, while the temperature value changes every 300 to 1,200 cycles between 1, whose table entry (shift 2 or 3, chosen by the seed) breaks the per-bank constraint, and 0 or 2 (shifts 0 and 1). Both ports send one-piece reads and writes to fresh blocks of every bank for 14,000 cycles, so a fall of the derating can come after the PREA of an all-bank refresh. Whenever a REFPB follows another REFPB with no temperature read, calibration command or REFAB between them, an ACT, RD or WR must have issued between the two while a read and a write to other banks were queued across the gap (a read from 8 cycles after its AR handshake, a write from its B handshake). The check runs as the commands issue. The progress audit of every tracked write and the aging check run as well
    * - ``test_refresh_derate_during_urgent``
      - Per-bank refresh at derating shift 1 with random reads and writes over every bank. In six rounds a PHY update holds the command bus until the debt is near the urgent threshold U (22), and the temperature read that falls due in the hold asks for shift 2, at which the per-bank constraint fails. In most rounds its data arrives while an urgent REFPB waits for tPBR2PBR with its bank closed. The debt checker, the device model, the progress audit of every tracked write and the aging check run throughout. No REFPB may issue later than D_ref after the new shift is in force, and from the end of the hold to the first REFAB every refresh must follow the one before within 135 cycles (tRFCab, the larger step of the two modes), plus M for each temperature read between. The time to the REFAB, the cycles without an ACT on the channel before and across it, and the wait for the next ACT of every bank closed before the rise with a piece queued to it are recorded (K91).
+   * - ``test_refresh_rounds_fallback_off``
+     - The rounds of ``test_refresh_rounds_after_repayment`` at seed 54 of ``RefreshRoundsDrawn``, with a postpone limit of 28, no pull-in, ``FALLBACK_CYCLES`` 0 and 7 REFPBs a round, so that each hold is repaid by per-bank refreshes. The debt checker must find the debt at or below the postpone limit from the last refresh of each repayment on
    * - ``test_refresh_derate_fall_limit36``
      - The check of ``test_refresh_derate_fall`` at seed 39 with a postpone limit of 36 and the temperature value changing every 100 to 1,200 cycles (``RefreshDerateFallDrawn``)
    * - ``test_refresh_rounds_after_repayment``

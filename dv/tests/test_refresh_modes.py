@@ -59,6 +59,11 @@ def test_refresh_derate_fall():
 
 
 
+# postpone limit 28 and FALLBACK_CYCLES 0, so that every hold is repaid by REFPBs
+def test_refresh_rounds_fallback_off():
+    run_top("RefreshRoundsDrawn", "small", "refresh_tests", seed=54)
+
+
 # postpone limit 36, where traffic to other banks stopped between two REFPBs at seed 39
 def test_refresh_derate_fall_limit36():
     run_top("RefreshDerateFallDrawn", "small", "refresh_tests", seed=39)
