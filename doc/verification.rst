@@ -1136,7 +1136,7 @@ The earlier runs took 25 minutes on six cores and 43 minutes on two. Lint and el
      - 3 to 4 s, large 9 to 10 s
      - ``test_ecc_whole_after_partial``, with the 21 gaps between the partial and the whole write drawn from 1 to 60 cycles
 
-The drawn variants run seeds 11 to 40 on the small build and 41 to 43 on the large build, except the kept-row variant, whose traffic is placed on channel 0 of the small build's map and which runs on the small build only. In the derating runs the temperature value fell 278 times, and no fall came between the PREA of an all-bank refresh and its REFAB, so that case is not reached by them. The first five rows together took 311 s of test time, so on eight cores they free about 40 s of the test step when the cores stay busy, and up to the 183 s of ``test_refresh_limit_per_bank[large]`` when it is among the last tests to finish. The other long tests are the target measurements (``test_target_random`` 170 s, ``test_target_sequential`` 156 s) and single cases, which stay in CI. The effect on the test step of ``.ci/run`` was not measured.
+The drawn variants run seeds 11 to 40 on the small build and 41 to 43 on the large build, except the kept-row variant, whose traffic is placed on channel 0 of the small build's map and which runs on the small build only. In the derating runs the temperature value fell 278 times, and no fall came between the PREA of an all-bank refresh and its REFAB, so that case is not reached by them. In the recorded sweep run every drawn run passed except the refresh rounds at seeds 37 and 43, the two that drew ``FALLBACK_CYCLES`` 0, and the derating fall at seed 39. ``test_refresh_rounds_fallback_off`` and ``test_refresh_derate_fall_limit36`` repeat those failures in CI. The first five rows together took 311 s of test time, so on eight cores they free about 40 s of the test step when the cores stay busy, and up to the 183 s of ``test_refresh_limit_per_bank[large]`` when it is among the last tests to finish. The other long tests are the target measurements (``test_target_random`` 170 s, ``test_target_sequential`` 156 s) and single cases, which stay in CI. The effect on the test step of ``.ci/run`` was not measured.
 
 Synthesis and layout runs
 -------------------------
