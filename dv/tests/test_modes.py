@@ -15,3 +15,11 @@ def test_qos_priority(qos):
 
 def test_kept_row_bound():
     run_top("KeptRowBound", "small", "mode_tests", seed=3)
+
+
+
+# settings drawn from the seed, run by make sweep (SWEEP_ONLY in dv/conftest.py)
+# the test places its traffic on channel 0 of the small build's map, so it has no large-build run
+@pytest.mark.parametrize("build,seed", [("small", seed) for seed in range(11, 41)])
+def test_kept_row_bound_drawn(build, seed):
+    run_top("KeptRowBoundDrawn", build, "mode_tests", seed=seed)

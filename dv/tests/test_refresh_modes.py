@@ -56,3 +56,28 @@ def test_refresh_rounds_after_repayment():
 
 def test_refresh_derate_fall():
     run_top("RefreshDerateFall", "small", "refresh_tests")
+
+
+
+# postpone limit 28 and FALLBACK_CYCLES 0, so that every hold is repaid by REFPBs
+def test_refresh_rounds_fallback_off():
+    run_top("RefreshRoundsDrawn", "small", "refresh_tests", seed=54)
+
+
+# postpone limit 36, where traffic to other banks stopped between two REFPBs at seed 39
+def test_refresh_derate_fall_limit36():
+    run_top("RefreshDerateFallDrawn", "small", "refresh_tests", seed=39)
+
+
+# settings drawn from the seed, run by make sweep (SWEEP_ONLY in dv/conftest.py)
+DRAWN = [("small", seed) for seed in range(11, 41)] + [("large", seed) for seed in range(41, 44)]
+
+
+@pytest.mark.parametrize("build,seed", DRAWN)
+def test_refresh_rounds_drawn(build, seed):
+    run_top("RefreshRoundsDrawn", build, "refresh_tests", seed=seed)
+
+
+@pytest.mark.parametrize("build,seed", DRAWN)
+def test_refresh_derate_fall_drawn(build, seed):
+    run_top("RefreshDerateFallDrawn", build, "refresh_tests", seed=seed)
