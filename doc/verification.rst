@@ -1108,7 +1108,7 @@ The loaded eight-core run was made at ``cfe6e92`` beside layout runs, the assemb
 
 The earlier runs took 25 minutes on six cores and 43 minutes on two. Lint and elaboration run beside the tests, so the whole run is about the sum of the test, coverage, formal and mutant steps.
 
-``make test`` leaves out repeats of CI tests at other seeds, points, builds and settings, and seed sweeps of the switch rules, which ``make sweep`` runs instead (``SWEEP_ONLY`` and ``SWEEP_ONLY_FUNCTIONS`` in ``dv/conftest.py``). Each rule that they check is still checked in CI by the test named beside it. The times of the first three rows and of the switch sweeps are of one run with coverage on, four tests at a time, on an eight-core machine with a load of about 11. Those of the drawn variants are of runs with coverage off, two tests at a time, at a load of about 7, and give the range over their seeds.
+``make test`` leaves out repeats of CI tests at other seeds, points, builds and settings, and seed sweeps of the switch rules, which ``make sweep`` runs instead (``SWEEP_ONLY`` and ``SWEEP_ONLY_FUNCTIONS`` in ``dv/conftest.py``). Each rule that they check is still checked in CI by the test named beside it. The times of the first three rows are of one run with coverage on, four tests at a time, on an eight-core machine with a load of about 11. Those of the switch sweeps and the drawn variants are of runs with at most two tests at a time beside layout runs, and give the range over their seeds.
 
 .. list-table::
    :header-rows: 1
