@@ -8,7 +8,7 @@ import pytest
 DV = Path(__file__).resolve().parent
 sys.path.insert(0, str(DV))
 
-from common.ydm_runner import DesignAssertionFailed, TargetMissed  # noqa: E402
+from common.ydm_runner import DesignAssertionFailed, SimulationFailed, TargetMissed  # noqa: E402
 
 KNOWN_ISSUES = DV.parent / "doc" / "known_issues.rst"
 
@@ -27,12 +27,21 @@ def assertion_stop(name):
     return accepts
 
 
+def check_failed(text):
+    def accepts(error):
+        return (isinstance(error, SimulationFailed) and "assertions" not in str(error)
+                and text in str(error))
+    return accepts
+
+
 # the one failure that each test of the "Failing tests" section may show
 EXPECTED = {
     "test_target_idle_latency": target_missed,
     "test_target_random": target_missed,
     "test_switch_hold_paydown": target_missed,
     "test_dr19_held_switch_short_window": assertion_stop("upd_window_a"),
+    "test_refresh_rounds_fallback_off": check_failed("refresh debt"),
+    "test_refresh_derate_fall_limit36": check_failed("no ACT, RD or WR between the REFPB"),
 }
 EXPECTED_KEY = pytest.StashKey()
 

@@ -121,7 +121,7 @@ With inline ECC built, the channel and the assembled large build meet 480 MHz at
 
 | unit | parameters | cells after synthesis | core area (µm²) | setup slack WC / BC | hold slack WC / BC | router violations | make target | revision |
 |---|---|---|---|---|---|---|---|---|
-| operating-point coordinator | `NUM_CHANNELS` 4, `NUM_PORTS` 6 | 97 | not recorded | +1,143.1 / +1,197.4 ps | +82.8 / +37.5 ps | 0 | `make pnr-opctl` | `9c405f0` |
+| operating-point coordinator | `NUM_CHANNELS` 4, `NUM_PORTS` 6 | 95 | 33.1 | +1,086.6 / +1,173.5 ps | +80.4 / +35.8 ps | 0 | `make pnr-opctl` | `d683075` |
 | counters | `RDQ_DEPTH` 64, `WRQ_DEPTH` 48 | 4,358 | not recorded | +1,277.1 / +1,503.6 ps | +48.8 / +37.0 ps | 0 | `make pnr-counters` | `9c405f0` |
 | refresh engine | none | 7,466 | 5,727.6 | +311.8 / +985.3 ps | +76.2 / +37.1 ps | 0 | `make pnr-refresh` | `d683075` |
 | address map | `NUM_CHANNELS` 4 | 1,557 | 369.6 | +591.5 / +950.9 ps | +280.4 / +243.7 ps | 0 | `make pnr-addr_map` | `f1bcf95` |
@@ -135,7 +135,7 @@ With inline ECC built, the channel and the assembled large build meet 480 MHz at
 | read return path | defaults, eight `fakeregfile_64x64` macros | 4,473 | 9,364.0 | +550.2 / +906.7 ps | +57.4 / +40.3 ps | 0 | `make pnr-rdret` | `46496ff` |
 | R sequencer | `NUM_CHANNELS` 4 | 9,796 | 3,697.1 | +492.6 / +1,078.1 ps | +45.0 / +37.8 ps | 0 | `make pnr-port_rseq` | `f1bcf95` |
 | queues at reduced depths | `RDQ_DEPTH` 16, `WRQ_DEPTH` 12 | 25,428 | 10,488.0 | +400.4 / +1,026.0 ps | +62.6 / +36.8 ps | 0 | `make pnr-txq_reduced` | `c3cb168` |
-| scheduler at reduced depths | `RDQ_DEPTH` 16, `WRQ_DEPTH` 12 | 21,016 | 6,875.2 | +79.6 / +678.1 ps | +35.9 / +34.5 ps | 0 | `make pnr-sched_reduced` | `8658f0d` |
+| scheduler at reduced depths | `RDQ_DEPTH` 16, `WRQ_DEPTH` 12 | 22,027 | 7,155.6 | +72.0 / +680.4 ps | +37.4 / +34.4 ps | 0 | `make pnr-sched_reduced` | `d683075` |
 | registers | `NUM_CHANNELS` 4, `NUM_PORTS` 6, `RDQ_DEPTH` 64, `WRQ_DEPTH` 48 | 26,361 | 9,669.6 | +623.8 / +1,121.3 ps | +52.7 / +38.3 ps | 0 | `make pnr-regs` | `f1bcf95` |
 | write data path | defaults, nine `fakeregfile_64x64` and thirteen `fakeregfile_32x46` macros | 27,094 | 16,894.3 | +399.7 / +824.6 ps | +42.7 / +15.8 ps | 0 | `make pnr-wrdata` | `46496ff` |
 | tag table | `PORT_INDEX` 0, `NUM_CHANNELS` 4 | 26,563 | 10,377.7 | +26.7 / +703.8 ps | +60.7 / +36.5 ps | 0 | `make pnr-port_tags` | `209cfdf` |
