@@ -134,7 +134,7 @@ With inline ECC built, the channel and the assembled large build meet 480 MHz at
 | PHY interface | none | 57,272 | 19,192.5 | +101.6 / +736.6 ps | +80.0 / +31.0 ps | 0 | `make pnr-phy_if` | `f1bcf95` |
 | read return path | defaults, eight `fakeregfile_64x64` macros | 4,473 | 9,364.0 | +550.2 / +906.7 ps | +57.4 / +40.3 ps | 0 | `make pnr-rdret` | `46496ff` |
 | R sequencer | `NUM_CHANNELS` 4 | 9,796 | 3,697.1 | +492.6 / +1,078.1 ps | +45.0 / +37.8 ps | 0 | `make pnr-port_rseq` | `f1bcf95` |
-| queues at reduced depths | `RDQ_DEPTH` 16, `WRQ_DEPTH` 12 | 25,428 | 10,488.0 | +400.4 / +1,026.0 ps | +62.6 / +36.8 ps | 0 | `make pnr-txq_reduced` | `c3cb168` |
+| queues at reduced depths | `RDQ_DEPTH` 16, `WRQ_DEPTH` 12 | 25,849 | 10,610.0 | +425.1 / +1,027.2 ps | +64.2 / +36.7 ps | 0 | `make pnr-txq_reduced` | `d683075` |
 | scheduler at reduced depths | `RDQ_DEPTH` 16, `WRQ_DEPTH` 12 | 22,027 | 7,155.6 | +72.0 / +680.4 ps | +37.4 / +34.4 ps | 0 | `make pnr-sched_reduced` | `d683075` |
 | registers | `NUM_CHANNELS` 4, `NUM_PORTS` 6, `RDQ_DEPTH` 64, `WRQ_DEPTH` 48 | 26,361 | 9,669.6 | +623.8 / +1,121.3 ps | +52.7 / +38.3 ps | 0 | `make pnr-regs` | `f1bcf95` |
 | write data path | defaults, nine `fakeregfile_64x64` and thirteen `fakeregfile_32x46` macros | 27,094 | 16,894.3 | +399.7 / +824.6 ps | +42.7 / +15.8 ps | 0 | `make pnr-wrdata` | `46496ff` |
