@@ -167,7 +167,7 @@ On the small build with RL 12 and tCCD_L 4, ``test_ecc_queue_idle_latency`` (``m
 With ECC off
 ~~~~~~~~~~~~
 
-With ``ECC_EN`` clear every added stage is bypassed, and every command, response and cycle at the AXI ports and the PHY interface is that of release 1.0. The target tests run with ECC off. Run again on the RTL of ``b8aa2a0``, they gave every target figure of release 1.0 (Measured results) unchanged, the misses of K32 and K84 included, with one correction. The switch after self-refresh with a pay-down REFAB at the end of the drain takes 213 cycles, at ``42d2d5a`` as at ``b8aa2a0``, and not the 223 cycles given for release 1.0, which were recorded at ``6d83d6a`` before the release. The ECC logic is present in the netlist whether or not it is used, so the synthesis, layout and gate-level figures of release 1.0 do not carry over. The read fill's path into the ports, which inline ECC had lengthened, starts at flops again, so no read takes a cycle more than in release 1.0 and the large build meets 480 MHz after synthesis (Timing and layout).
+With ``ECC_EN`` clear every added stage is bypassed, and every command, response and cycle at the AXI ports and the PHY interface is that of release 1.0, apart from the faults of release 1.0 mended since (Fixed from release 1.0). The target tests run with ECC off. Run again on the RTL of ``b8aa2a0``, they gave every target figure of release 1.0 (Measured results) unchanged, the misses of K32 and K84 included, with one correction. The switch after self-refresh with a pay-down REFAB at the end of the drain takes 213 cycles, at ``42d2d5a`` as at ``b8aa2a0``, and not the 223 cycles given for release 1.0, which were recorded at ``6d83d6a`` before the release. The ECC logic is present in the netlist whether or not it is used, so the synthesis, layout and gate-level figures of release 1.0 do not carry over. The read fill's path into the ports, which inline ECC had lengthened, starts at flops again, so no read takes a cycle more than in release 1.0 and the large build meets 480 MHz after synthesis (Timing and layout).
 
 Fixed from release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -175,6 +175,16 @@ Fixed from release 1.0
 After a drain to the configuration state, a page-policy PRE could issue between ``phy_init_start_o`` and ``phy_init_done_i`` of a following ``CTRL.INIT``, and the timing engine kept the drained banks open across the handshake, which resets the devices. ``test_ecc_zero_fill_again`` found it with ECC on, but the fault does not depend on ECC. PREs are now held from the start of an initialization sequence to its end, and every bank is taken as closed after the handshake (Interface specification, "Initialization").
 
 ``CHAN_STATUS.RDQ_EMPTY`` and ``CHAN_STATUS.WRQ_EMPTY`` were both the channel's idle flag, so each read 0 while the other queue held an entry. Each now shows its own queue, and a piece in its grant cycle counts in the queue that it enters (a partial write's fill in the read queue). ``test_ecc_write_queue_status`` found it with ECC on, where software waits for ``WRQ_EMPTY`` before it reads a corrupted piece.
+
+These faults of release 1.0 are also mended, each with a unit test and a top-level test that fails on the RTL before the mend:
+
+* ``OP_LOAD`` waits until no read or write data is in flight, so the data of a RD issued before a switch's load is taken at the ratio and read latency that it was issued with. Before, the data of the drain's last reads could be assembled at the new point's ratio and latency.
+* The PHY may delay read data by a fixed number of cycles. The frequency request, PDE and SRE are raised only once the PHY interface expects no more read data, and no assertion checks the exact return cycle.
+* A REFAB keeps the round of per-bank refreshes, so no bank loses its turn when REFABs repay a debt.
+* The all-bank block of the refresh engine ends once no all-bank refresh is wanted, for example after a fall of the temperature derating.
+* ``OP_HOLD`` ends after its cycle and wait, and ``OP_DRAIN`` ends when the queues are empty whatever the refresh debt. ``PAYDOWN_THRESHOLD`` has no effect.
+* A row opened for the queue of the other mode holds that mode until its RD or WR and ranks first once the mode has run for tRC, so it gets its CAS within the bound ``B``.
+* With inline ECC, a whole write soon after a partial write of the same piece stopped the design on an assertion of the insertion block. The block and the assertion share one rule for which queued writes can take a merge.
 
 Verification
 ~~~~~~~~~~~~

@@ -145,7 +145,7 @@ With inline ECC built, the channel and the assembled large build meet 480 MHz at
 | ECC merge step | defaults (`WRQ_DEPTH` 48) | 14,551 | 5,138.7 | +594.9 / +1,162.9 ps | +41.7 / +37.9 ps | 0 | `make pnr-ecc_merge` | `46496ff` |
 | check WR unit at reduced depth | `WRQ_DEPTH` 12 | 16,186 | 5,053.9 | +201.0 / +737.2 ps | +48.1 / +47.6 ps | 0 | `make pnr-ecc_wcheck_reduced` | `46496ff` |
 
-Every unit in the table has no unrouted net. The PHY interface, the read return path and the R sequencer place a pin on every track of four layers, and the reduced queues, the reduced scheduler, the registers and the write data path on every second track of those layers, so their dies are sized by their cells rather than by their pins. The reduced scheduler's cells are padded by two sites in global placement and one in detailed placement. The first two rows were checked before the DRC report's lines and the router's count were compared. A revision in the last column is the one laid out, or for runs made before revisions were noted, the commit that recorded the run. The refresh engine's RTL changed after `a5e38ef` only in the reset value of one status flop. Every unit was laid out whole at its default parameters, which are those of the large build. The scheduler and the queues are laid out at reduced depths (16 read and 12 write entries, `sched_reduced` and `txq_reduced`), because at full depth each is past 40,000 cells. Inline ECC changed the RTL of most units, and every unit it changed was laid out again at the revision given, except the write data path. The last fixes of inline ECC then changed the PHY interface, the read return path, the reduced queues, the ECC cache and the sequencer. The read return path and the sequencer were laid out again at the revisions given. The fixes of the load step, the PHY read delay, the refresh round, the derating fall, the kept row and the insertion block then changed the PHY interface, the timing engine, the refresh engine, the reduced scheduler and the reduced queues, whose rows are of earlier RTL and which have not been laid out since (K4). The ECC merge step is laid out whole and the check WR unit at 12 write entries, because at 48 it is past 40,000 cells. Its row is the layout of release 1.0. With ECC built its third attempt routed with no violation but left -1.8 ps of hold slack at the fast corner (K4). The PHY interface's router needs 20.1 GB, so it passed only with no other large job beside it. The ECC decoder and encoder were laid out at `c3aecf1`, whose RTL is that of `d76ce43`. The ECC cache was taken to global routing at `d76ce43` and routed and checked at `209cfdf`, which changes only the tag table's budget and timing repair. It is laid out whole at 53,437 cells, past the 40,000 at which other units are reduced, and its router needs 16.6 GB. The tag table passed at `209cfdf`, whose RTL is that of `d76ce43`, with its cells spread over a 35% core, the output budget above and a timing repair that aims 50 ps above zero slack (`doc/verification.rst`, Synthesis and layout runs). The assembled large build is timed by `make synth` and is not laid out whole (K4).
+Every unit in the table has no unrouted net. The PHY interface, the read return path and the R sequencer place a pin on every track of four layers, and the reduced queues, the reduced scheduler, the registers and the write data path on every second track of those layers, so their dies are sized by their cells rather than by their pins. The reduced scheduler's cells are padded by two sites in global placement and one in detailed placement. The first two rows were checked before the DRC report's lines and the router's count were compared. A revision in the last column is the one laid out, or for runs made before revisions were noted, the commit that recorded the run. `syn/layout_sources.py <unit> <revision>` elaborates a unit at a revision and at the current one and lists the source files of its hierarchy and whether each differs. Every unit is laid out whole at its default parameters, which are those of the large build, except three that are past 40,000 cells at full size: the scheduler and the queues are laid out at 16 read and 12 write entries (`sched_reduced` and `txq_reduced`) and the check WR unit at 12 write entries (`ecc_wcheck_reduced`). The ECC cache (53,437 cells) and the PHY interface (57,482 cells) are laid out whole. The write data path's register files are placed by hand in columns in the middle of its core (`syn/wrdata_macros.tcl`), its clock pin is kept to the middle of the top edge (`syn/wrdata_pins.tcl`), and its hold repair aims 20 ps above zero slack. The tag table's cells are spread over a 35% core, with the output budget above and a timing repair that aims 50 ps above zero slack. The detailed routers of the PHY interface and the ECC cache need about 20 GB and 16.6 GB, so each is run with no other large job beside it (`doc/verification.rst`, Synthesis and layout runs). The assembled large build is timed by `make synth` and is not laid out whole (K4).
 
 The unit layouts share one SDC, so they leave three things about the assembled build unshown. Every unit input and output has a maximum delay of 20% of the period (416.6 ps), so each half of a path from one laid-out unit into another is checked against 1,666.4 ps and the two halves together against 3,332.8 ps, not against the 2,083 ps period. Such paths are timed whole only by `make synth`, with ideal clocks and no wire parasitics. For hold, each unit assumes that its inputs change no earlier than 208.3 ps (10% of the period) after its clock edge, while the sending unit is checked with a minimum output delay of 0. A path across a unit boundary is therefore not checked for hold where the sender's earliest output, plus the clock skew between the two units, comes sooner than 208.3 ps. At the fast corner the write data path's own clock tree reached its flops 188 to 239 ps after the clock pin, and no clock tree spans two units in any run. Finally, recovery and removal of the synchronized reset are timed in each unit layout from that unit's `rst_ni` input, with the same 20% budget, but the report of the assembled build turns them off (`syn/data_pins_only.tcl`), because the reset fans out unbuffered before placement, so the reset net from the top's synchronizer to the units is timed in no run. These are listed in K4.
 
