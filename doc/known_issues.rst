@@ -28,8 +28,8 @@ Layout
      - Item
      - Reason
    * - K4
-     - Six units changed since their last layout, the write data path has not passed layout with inline ECC, and the large build is not laid out whole
-     - The PHY interface, the timing engine, the refresh engine, the reduced scheduler, the reduced queues and the ECC cache have RTL newer than their last layout (README, Layout). The write data path's fourth attempt, with hold repair aimed 20 ps above zero, added 4,444 hold buffers at clock tree synthesis, and its detailed routing was stopped three times, twice by the kernel for lack of memory at 10.4 and 13.0 GB beside other jobs and once by hand, so it gave no figure. The PHY interface and the ECC cache need 20.1 GB and 16.6 GB in detailed routing, so each must run with no other large job beside it. The write data path has 27,094 cells with ECC (``make pnr-wrdata``). With its release 1.0 floorplan global routing stopped with 3,821 overflows (GRT-0116), 1,911 of them on M6, because macros set against the core edge blocked the pins' escape routes. With its register files placed by hand in the middle, hold repair at clock tree synthesis stopped at the flow's buffer limit, at best with -2.5 ps of hold slack left at 40% utilization after 8,099 buffers (-89.3 ps at 30%). Every one of those hold violations started at an input port, because the pin placer had put ``clk_i`` in a corner of the die and the flops got the clock 375 to 407 ps after the edge at WC. In the third attempt, at ``acde919``, the clock pin is kept to the middle of the top edge and hold repair aims 10 ps above zero. It added 3,542 buffers, and the unit routed with no violation (9,946, 1,232, 685, 11 and 0 after the five passes), with setup slack +415.1 ps at WC and +819.0 ps at BC and hold slack +20.1 ps at WC, but -1.8 ps of hold slack at BC on four data inputs of one in-flight register file, whose clock wire from its leaf buffer is 58.5 ps long after routing. That is its best figure, and its row in the README is the layout of release 1.0. The large build is timed by ``make synth`` but not laid out whole, so the unit layouts leave paths between units checked only against each unit's 20% port budgets, hold across a unit boundary checked only against the receiver's 10% minimum input delay, and the synchronized reset's net between units untimed (README, Layout).
+     - The ECC cache has RTL newer than its layout, and the large build is not laid out whole
+     - The ECC cache's row in the README is its layout at ``209cfdf``, before the inputs that keep the line of the oldest urgent read from replacement (``keep_i`` and ``keep_line_i``). It has not been laid out since, because its detailed router needs 16.6 GB and that of the PHY interface about 20 GB, so each must run alone on the machine, and the round ended before its turn. Every other unit of the README's layout table passed at a revision whose sources differ from the current ones at most in comments and in package items that the unit does not use (``syn/layout_sources.py``). The large build is timed by ``make synth`` but not laid out whole, so the unit layouts leave paths between units checked only against each unit's 20% port budgets, hold across a unit boundary checked only against the receiver's 10% minimum input delay, and the synchronized reset's net between units untimed (README, Layout).
 
 Failing tests
 -------------

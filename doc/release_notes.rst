@@ -4,7 +4,7 @@ Release notes
 Release 1.1
 -----------
 
-Release 1.1 is not yet made. It adds inline ECC to release 1.0 (Interface specification, "Inline ECC"). Both builds contain it, and it is off after reset. It waits for the layout of the units that the last fixes of inline ECC changed (Known issues).
+Release 1.1 is not yet made. It adds inline ECC to release 1.0 (Interface specification, "Inline ECC"). Both builds contain it, and it is off after reset. It waits for the layout of the ECC cache (Known issues, K4).
 
 Inline ECC
 ~~~~~~~~~~
@@ -194,12 +194,12 @@ Inline ECC has unit testbenches of its codec, cache, read side, read queue, zero
 Timing and layout
 ~~~~~~~~~~~~~~~~~
 
-With inline ECC built, ``make synth-channel`` gives 505,086 cells and +81.4 ps at the slow corner, and ``make synth`` gives 2,408,770 cells for the assembled large build and +29.4 ps, both at ``9515c0c`` with no failing endpoint. The read fill's path into the ports starts at flops, since the in-order FIFO presents its head from a register and a read fill carries its fill bit from its RD. The write data path routed with no violation in its third attempt but has -1.8 ps of hold slack at the fast corner, and the PHY interface, the read return path, the reduced queues, the ECC cache and the sequencer have not been laid out since the last fixes changed them (K4). ``make gls`` ran a top-level test with ECC on, a zero fill and whole and partial writes, on the netlist of the small build at ``3cac7a6`` (README, Gate-level check), and it has not been run on the current RTL.
+With inline ECC built, ``make synth-channel`` gives 509,365 cells and +93.5 ps at the slow corner at ``66759ca``, and ``make synth`` gives 2,425,886 cells for the assembled large build and +42.0 ps at ``d683075``, both with no failing endpoint and on the same RTL. The read fill's path into the ports starts at flops, since the in-order FIFO presents its head from a register and a read fill carries its fill bit from its RD. Every unit of the README's layout table passed ``make pnr-<unit>`` with inline ECC built, the write data path in its fourth attempt, except that the ECC cache's layout is older than its last change (K4). ``make gls`` passed on the netlist of the small build at ``d683075``, with a top-level test with ECC on, a zero fill and whole and partial writes (README, Gate-level check).
 
 Known issues
 ~~~~~~~~~~~~
 
-The lines below are those of Known issues that inline ECC adds or that its tests found. Every line of release 1.0 still stands.
+The lines below are those of Known issues that inline ECC adds or that its tests found, and those found in release 1.0's RTL since it was made. K77 of release 1.0 is closed, since its scheduler case meets its ACT share. K84 now stands for one case, a switch requested while a repayment REFAB runs (172 cycles beyond drain and PHY lock against 150). Every other line of release 1.0 still stands.
 
 .. list-table::
    :header-rows: 1
@@ -210,7 +210,7 @@ The lines below are those of Known issues that inline ECC adds or that its tests
      - Summary
    * - K4
      - layout miss
-     - The PHY interface, the read return path, the reduced queues, the ECC cache and the sequencer have changed since their last layout, the write data path has not passed layout with inline ECC, and the large build is not laid out whole
+     - The ECC cache has changed since its last layout, and the large build is not laid out whole
    * - K93
      - weakness
      - Parts of inline ECC are checked only by an assertion, a unit test or a bounded proof (listed below)
@@ -219,10 +219,28 @@ The lines below are those of Known issues that inline ECC adds or that its tests
      - A read whose cache line is replaced before it becomes the oldest urgent entry issues a second check RD, which costs bandwidth only
    * - K99
      - weakness
-     - The testbench's bound checks use the earlier form of ``B_E`` and of the partial-write term, which agree with the specification at the reset ``FILL_LINES``
+     - The testbench's bound checks compute ``B_E`` and the partial-write term by a form that agrees with the specification only at small ``FILL_LINES``, the reset value included
    * - K100
      - weakness
      - A refresh below the postpone limit can close a row with writes that wait for their check WR
+   * - K101
+     - target miss
+     - Uniform random traffic over every bank keeps 60.7% to 61.3% of each channel's data bus busy at point 0 with tRRD of 3 cycles, against 65%
+   * - K102
+     - weakness
+     - ``make formal`` proves the harnesses' own statements of the properties, not the modules' concurrent assertions
+   * - K103
+     - weakness
+     - A refresh of the old refresh mode can issue one cycle after a change of the derating takes effect
+   * - K104
+     - weakness
+     - The kept-row bound rests on one urgent change of mode between the ACT and the CAS
+   * - K105
+     - weakness of the specification
+     - With the all-bank fallback off, the debt is one above the postpone limit for up to tPBR2PBR after a per-bank repayment, which one reading of the specification allows
+   * - K106
+     - weakness of the specification
+     - Write mode can hold the channel idle for up to tRFCpb when every queued write waits for a refresh of its bank or behind a row kept for reads
 
 K93 lists these limits of the design:
 

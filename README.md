@@ -14,7 +14,7 @@ Yarker-DMC is a four-channel LPDDR5X-class memory controller for x16 devices, wr
  APB4 -> registers (timing sets, map, sequence table, ECC, counters)
 ```
 
-Release 1.0 is revision `42d2d5a`. Release 1.1, not yet made, adds inline ECC (interface specification, "Inline ECC"), which is off after reset. Both are described in the [release notes](doc/release_notes.rst). Inline ECC is built and runs in the unit and top-level tests and in the gate-level check. With it built, the channel and the assembled large build meet 480 MHz after synthesis at the slow corner, whatever `ECC_EN` holds, and with it off the controller behaves as release 1.0. Release 1.1 waits for the layout of the write data path and of the five units that the fixes of inline ECC changed (K4).
+Release 1.0 is revision `42d2d5a`. Release 1.1, not yet made, adds inline ECC (interface specification, "Inline ECC"), which is off after reset. Both are described in the [release notes](doc/release_notes.rst). Inline ECC is built and runs in the unit and top-level tests and in the gate-level check. With it built, the channel and the assembled large build meet 480 MHz after synthesis at the slow corner, whatever `ECC_EN` holds, and with it off the controller behaves as release 1.0 apart from the faults of release 1.0 mended since (release notes, Fixed from release 1.0). Release 1.1 waits for the layout of the ECC cache (K4).
 
 ## Features
 
@@ -105,15 +105,16 @@ Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libr
 
 | design | revision | make target | cells | area (µm²) | worst setup slack (WC) | failing endpoints |
 |---|---|---|---|---|---|---|
+| large build, assembled | `d683075` | `make synth` | 2,425,886 (120 macros) | 335,175.4 | +42.0 ps | 0 |
 | large build, assembled | `9515c0c` | `make synth` | 2,408,770 (120 macros) | 333,648.3 | +29.4 ps | 0 |
 | channel | `66759ca` | `make synth-channel` | 509,365 (30 macros) | 70,721.2 | +93.5 ps | 0 |
 | channel | `9515c0c` | `make synth-channel` | 505,086 (30 macros) | 70,339.4 | +81.4 ps | 0 |
-| port | `9515c0c` | `make synth` | 58,795 | 8,003.0 | no failing endpoint in the assembly | 0 |
-| top-level glue | `9515c0c` | `make synth` | 35,666 | 4,272.8 | no failing endpoint in the assembly | 0 |
+| port | `d683075` | `make synth` | 58,795 | 8,003.0 | no failing endpoint in the assembly | 0 |
+| top-level glue | `d683075` | `make synth` | 35,666 | 4,272.8 | no failing endpoint in the assembly | 0 |
 | port arbiter | `1a7a221` | `make synth-port_arb` | 4,520 | 574.9 | +377.2 ps | 0 |
 | refresh engine, with the urgent threshold | `35ad4cb` | `make synth-refresh` | 7,250 | 832.1 | +604.8 ps | 0 |
 
-With inline ECC built, the channel and the assembled large build meet 480 MHz at the slow corner after synthesis. The channel at `66759ca`, the current channel RTL, meets it with +93.5 ps, on a path from the refresh engine's request into the write queue's count. The assembly was last timed at `9515c0c`, and the port and glue RTL has not changed since. The tightest path of the assembly (+29.4 ps) runs from a port's read request (`s_axi_arvalid_i`, with its 20% input budget) through the channel's fast path into the scheduler's mask of the previous cycle's ACTs, and the tightest path from a channel into a port has +112.5 ps. The read fill's cut-through path into the ports, which missed by 416.8 ps at `cfe6e92`, now starts at flops: the PHY interface's in-order FIFO presents its head from a register, a read fill carries its fill bit from its RD instead of a lookup of its line, and the selects that reach the ports come from nine flop copies of the fill valid (`doc/architecture.rst`, Read path). At `919a65c`, the RTL of release 1.0, the assembled large build met the clock with +80.2 ps and the channel with +101.3 ps (release notes). The port arbiter and the refresh engine were last synthesized alone at the revisions given. At `10cf268` the channel and the large build missed the clock by 37 ps on a path from insertion stage 2 through the port arbiter to the return buffer's quota flags, which the return buffer now forms on both sides of the grant. The earlier runs are listed in `doc/verification.rst` (Synthesis and layout runs). No timing exception is set apart from the false path on the asynchronous assertion of `rst_ni` at the top, which the reset synchronizer re-times. The registers and the operating-point coordinator are timed inside the glue of the assembly.
+With inline ECC built, the channel and the assembled large build meet 480 MHz at the slow corner after synthesis. The channel at `66759ca`, whose RTL is that of `d683075`, meets it with +93.5 ps, on a path from the refresh engine's request into the write queue's count. The assembly at `d683075`, built from that channel netlist, meets it with +42.0 ps. Its tightest path runs from a port's read request (`s_axi_arvalid_i`, with its 20% input budget) through the channel's fast path into the scheduler's mask of the previous cycle's ACTs, and the tightest path from a channel into a port has +136.8 ps. The read fill's cut-through path into the ports, which missed by 416.8 ps at `cfe6e92`, now starts at flops: the PHY interface's in-order FIFO presents its head from a register, a read fill carries its fill bit from its RD instead of a lookup of its line, and the selects that reach the ports come from nine flop copies of the fill valid (`doc/architecture.rst`, Read path). At `919a65c`, the RTL of release 1.0, the assembled large build met the clock with +80.2 ps and the channel with +101.3 ps (release notes). The port arbiter and the refresh engine were last synthesized alone at the revisions given. At `10cf268` the channel and the large build missed the clock by 37 ps on a path from insertion stage 2 through the port arbiter to the return buffer's quota flags, which the return buffer now forms on both sides of the grant. The earlier runs are listed in `doc/verification.rst` (Synthesis and layout runs). No timing exception is set apart from the false path on the asynchronous assertion of `rst_ni` at the top, which the reset synchronizer re-times. The registers and the operating-point coordinator are timed inside the glue of the assembly.
 
 ### Layout
 
@@ -131,7 +132,7 @@ With inline ECC built, the channel and the assembled large build meet 480 MHz at
 | burst splitter | defaults | 1,304 | 359.3 | +43.6 / +695.5 ps | +82.6 / +37.2 ps | 0 | `make pnr-port_split` | `95ad5f7` |
 | port arbiter | `NUM_PORTS` 6 | 6,765 | 2,662.3 | +51.9 / +700.2 ps | +87.4 / +39.1 ps | 0 | `make pnr-port_arb` | `f1bcf95` |
 | timing engine | defaults | 14,078 | 5,023.3 | +391.4 / +857.7 ps | +44.3 / +32.2 ps | 0 | `make pnr-timing` | `d683075` |
-| PHY interface | none | 57,272 | 19,192.5 | +101.6 / +736.6 ps | +80.0 / +31.0 ps | 0 | `make pnr-phy_if` | `f1bcf95` |
+| PHY interface | none | 57,482 | 19,508.0 | +110.8 / +710.8 ps | +73.1 / +30.4 ps | 0 | `make pnr-phy_if` | `d683075` |
 | read return path | defaults, eight `fakeregfile_64x64` macros | 4,473 | 9,364.0 | +550.2 / +906.7 ps | +57.4 / +40.3 ps | 0 | `make pnr-rdret` | `46496ff` |
 | R sequencer | `NUM_CHANNELS` 4 | 9,796 | 3,697.1 | +492.6 / +1,078.1 ps | +45.0 / +37.8 ps | 0 | `make pnr-port_rseq` | `f1bcf95` |
 | queues at reduced depths | `RDQ_DEPTH` 16, `WRQ_DEPTH` 12 | 25,849 | 10,610.0 | +425.1 / +1,027.2 ps | +64.2 / +36.7 ps | 0 | `make pnr-txq_reduced` | `d683075` |
@@ -145,7 +146,7 @@ With inline ECC built, the channel and the assembled large build meet 480 MHz at
 | ECC merge step | defaults (`WRQ_DEPTH` 48) | 14,551 | 5,138.7 | +594.9 / +1,162.9 ps | +41.7 / +37.9 ps | 0 | `make pnr-ecc_merge` | `46496ff` |
 | check WR unit at reduced depth | `WRQ_DEPTH` 12 | 16,186 | 5,053.9 | +201.0 / +737.2 ps | +48.1 / +47.6 ps | 0 | `make pnr-ecc_wcheck_reduced` | `46496ff` |
 
-Every unit in the table has no unrouted net. The PHY interface, the read return path and the R sequencer place a pin on every track of four layers, and the reduced queues, the reduced scheduler, the registers and the write data path on every second track of those layers, so their dies are sized by their cells rather than by their pins. The reduced scheduler's cells are padded by two sites in global placement and one in detailed placement. The first two rows were checked before the DRC report's lines and the router's count were compared. A revision in the last column is the one laid out, or for runs made before revisions were noted, the commit that recorded the run. `syn/layout_sources.py <unit> <revision>` elaborates a unit at a revision and at the current one and lists the source files of its hierarchy and whether each differs. Every unit is laid out whole at its default parameters, which are those of the large build, except three that are past 40,000 cells at full size: the scheduler and the queues are laid out at 16 read and 12 write entries (`sched_reduced` and `txq_reduced`) and the check WR unit at 12 write entries (`ecc_wcheck_reduced`). The ECC cache (53,437 cells) and the PHY interface (57,482 cells) are laid out whole. The write data path's register files are placed by hand in columns in the middle of its core (`syn/wrdata_macros.tcl`), its clock pin is kept to the middle of the top edge (`syn/wrdata_pins.tcl`), and its hold repair aims 20 ps above zero slack. The tag table's cells are spread over a 35% core, with the output budget above and a timing repair that aims 50 ps above zero slack. The detailed routers of the PHY interface and the ECC cache need about 20 GB and 16.6 GB, so each is run with no other large job beside it (`doc/verification.rst`, Synthesis and layout runs). The assembled large build is timed by `make synth` and is not laid out whole (K4).
+Every unit in the table has no unrouted net. The PHY interface, the read return path and the R sequencer place a pin on every track of four layers, and the reduced queues, the reduced scheduler, the registers and the write data path on every second track of those layers, so their dies are sized by their cells rather than by their pins. The reduced scheduler's cells are padded by two sites in global placement and one in detailed placement. The first two rows were checked before the DRC report's lines and the router's count were compared. A revision in the last column is the one laid out, or for runs made before revisions were noted, the commit that recorded the run. `syn/layout_sources.py <unit> <revision>` elaborates a unit at a revision and at the current one and lists the source files of its hierarchy and whether each differs. Every unit is laid out whole at its default parameters, which are those of the large build, except three that are past 40,000 cells at full size: the scheduler and the queues are laid out at 16 read and 12 write entries (`sched_reduced` and `txq_reduced`) and the check WR unit at 12 write entries (`ecc_wcheck_reduced`). The ECC cache (53,437 cells) and the PHY interface (57,482 cells) are laid out whole. The write data path's register files are placed by hand in columns in the middle of its core (`syn/wrdata_macros.tcl`), its clock pin is kept to the middle of the top edge (`syn/wrdata_pins.tcl`), and its hold repair aims 20 ps above zero slack. The tag table's cells are spread over a 35% core, with the output budget above and a timing repair that aims 50 ps above zero slack. The detailed routers of the PHY interface and the ECC cache need 17.7 GB (with two threads) and 16.6 GB, so each is run with no other large job beside it (`doc/verification.rst`, Synthesis and layout runs). The assembled large build is timed by `make synth` and is not laid out whole (K4).
 
 The unit layouts share one SDC, so they leave three things about the assembled build unshown. Every unit input and output has a maximum delay of 20% of the period (416.6 ps), so each half of a path from one laid-out unit into another is checked against 1,666.4 ps and the two halves together against 3,332.8 ps, not against the 2,083 ps period. Such paths are timed whole only by `make synth`, with ideal clocks and no wire parasitics. For hold, each unit assumes that its inputs change no earlier than 208.3 ps (10% of the period) after its clock edge, while the sending unit is checked with a minimum output delay of 0. A path across a unit boundary is therefore not checked for hold where the sender's earliest output, plus the clock skew between the two units, comes sooner than 208.3 ps. At the fast corner the write data path's own clock tree reached its flops 188 to 239 ps after the clock pin, and no clock tree spans two units in any run. Finally, recovery and removal of the synchronized reset are timed in each unit layout from that unit's `rst_ni` input, with the same 20% budget, but the report of the assembled build turns them off (`syn/data_pins_only.tcl`), because the reset fans out unbuffered before placement, so the reset net from the top's synchronizer to the units is timed in no run. These are listed in K4.
 
