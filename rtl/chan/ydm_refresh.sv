@@ -276,6 +276,7 @@ module ydm_refresh
   logic [NUM_BANKS-1:0] closed_free;
   logic [NUM_BANKS-1:0] open_free;
   logic [NUM_BANKS-1:0] round_pool;
+  logic [NUM_BANKS-1:0] owed_forced;
   logic [NUM_BANKS-1:0] urgent_pool;
   logic [BANK_W:0] urgent_pick;
   logic [BANK_W:0] closed_pick;
@@ -286,7 +287,10 @@ module ydm_refresh
   assign closed_free = ~bank_open_i & ~pending_hits & ~in_refresh;
   assign open_free   = bank_open_i & ~pending_hits & ~in_refresh;
   assign round_pool  = ~round_done & ~in_refresh;
-  assign urgent_pool = (forced != '0) ? forced : round_pool;
+  // forced banks that the round still owes go first, because a REFPB to a bank already
+  // refreshed in the round does not count toward it and the banks still owed fall behind
+  assign owed_forced = forced & round_pool;
+  assign urgent_pool = (owed_forced != '0) ? owed_forced : ((forced != '0) ? forced : round_pool);
   assign closed_pick = first_bank(round_pool & closed_free);
   assign open_pick   = first_bank(round_pool & open_free);
 
