@@ -401,8 +401,9 @@ module ydm_phy_if
 
   // update and retraining arbiter
   assign req_any = phy_upd_req_i || phy_retrain_req_i;
-  // a refresh due at the postpone limit goes first, and an earlier hold's excess is repaid
-  assign can_hold = !seq_busy_i && (power_i != PWR_SR) && !refresh_limit_i;
+  // a refresh due at the postpone limit goes first, and an earlier hold's excess is repaid;
+  // in power-down or self-refresh the request waits for the exit, which it asks for
+  assign can_hold = !seq_busy_i && (power_i == PWR_ACTIVE) && !refresh_limit_i;
   assign kind_req = retrain_q ? phy_retrain_req_i : phy_upd_req_i;
   assign other_req = retrain_q ? phy_upd_req_i : phy_retrain_req_i;
   assign quiet = timing_idle_i && idle_o && !any_cmd && (!retrain_q || (bank_open_i == '0));

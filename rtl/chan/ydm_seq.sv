@@ -179,7 +179,7 @@ module ydm_seq
   logic sr_fire;
   logic refresh_owed;
 
-  assign wake_pd = req_pending_i || maint_req_i || maint_due_i || !chan_idle_i;
+  assign wake_pd = req_pending_i || upd_pending_i || maint_req_i || maint_due_i || !chan_idle_i;
   assign wake_sr = req_pending_i || upd_pending_i || !chan_idle_i;
   // Power-down entry and exit do not restart the idle count. A refresh that wakes the
   // channel from power-down would otherwise keep it out of self-refresh.
