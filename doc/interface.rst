@@ -532,7 +532,7 @@ The controller raises ``phy_freq_req_o`` with ``phy_freq_point_o`` and ``phy_fre
 Update and retraining
 ~~~~~~~~~~~~~~~~~~~~~
 
-The PHY raises ``phy_upd_req_i`` (or ``phy_retrain_req_i``) and holds it until its work is done. The controller raises the matching acknowledge once every issued command has completed, refreshes included, and all data has been transferred. For retraining every bank is also closed. The acknowledge stays high while the request is high, and is low from the first cycle in which the request is low. No command is issued while an acknowledge is high or in the cycle after it falls. The acknowledge is raised within ``PHY_CFG.UPD_WINDOW`` cycles of the request, except when the request arrives during a sequence (initialization, operating-point switch or power-state change), in self-refresh, or while the refresh debt is at or above the postpone limit. Then the window starts when the sequence or the self-refresh exit ends, or in the cycle after the debt falls below the limit, whichever comes last. A pending request is a reason to leave self-refresh. The debt falls below the limit within ``D_ref`` cycles (Registers, Refresh), or, after an earlier hold, within that hold's repayment time, so a request that follows a hold at once is acknowledged within ``UPD_WINDOW`` plus the repayment time of that hold. The acknowledge may also come before the sequence ends, for example during the drain of a switch, whenever the conditions above hold.
+The PHY raises ``phy_upd_req_i`` (or ``phy_retrain_req_i``) and holds it until its work is done. The controller raises the matching acknowledge once every issued command has completed, refreshes included, and all data has been transferred. For retraining every bank is also closed. The acknowledge stays high while the request is high, and is low from the first cycle in which the request is low. No command is issued while an acknowledge is high or in the cycle after it falls. The acknowledge is raised within ``PHY_CFG.UPD_WINDOW`` cycles of the request, except when the request arrives during a sequence (initialization, operating-point switch or power-state change), in power-down or self-refresh, or while the refresh debt is at or above the postpone limit. Then the window starts when the sequence or the exit from power-down or self-refresh ends, or in the cycle after the debt falls below the limit, whichever comes last. A pending request is a reason to leave power-down and self-refresh. A refresh in progress when the window starts, or issued in its first cycle, adds the rest of its tRFCab or tRFCpb to the window. The debt falls below the limit within ``D_ref`` cycles (Registers, Refresh), or, after an earlier hold, within that hold's repayment time, so a request that follows a hold at once is acknowledged within ``UPD_WINDOW`` plus the repayment time of that hold. The acknowledge may also come before the sequence ends, for example during the drain of a switch, whenever the conditions above hold.
 
 Initialization
 ~~~~~~~~~~~~~~
