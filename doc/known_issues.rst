@@ -54,7 +54,7 @@ Each test below fails and stays in the suite as an expected failure of ``make te
      - Weakness of the specification. With ``UPD_WINDOW`` of 128 cycles, shorter than tRFCab, the acknowledge after a repayment REFAB cannot come within the window that the specification starts when the debt falls below the limit, because the acknowledge also waits for the REFAB to complete. The assertion ``upd_window_a`` stops the test. The specification gives ``UPD_WINDOW`` no lower limit.
    * - K101
      - ``test_target_random``
-     - Target missed. Six ports of uniform random 64-byte accesses over every bank of every channel, two reads per write, keep 60.7% to 61.3% of each channel's data bus busy at point 0 over the 20,116-cycle window, against 65%, at the scheduler settings recommended for bandwidth. With tRRD of 3 cycles the data bus can be busy in at most two thirds of the cycles, because every piece needs its own ACT, so 65% needs 97.5% of the ACT opportunities. The channels use 91.0% to 91.9% of them, with refresh and about 155 read-write turnarounds per channel in the window.
+     - Target missed. Six ports of uniform random 64-byte accesses over every bank of every channel, two reads per write, keep 60.7% to 61.3% of each channel's data bus busy at point 0 over the 20,116-cycle window in the test's one stream, in which each port takes IDs 0 to 15 in turn, issues its accesses in the fixed order read, read, write and keeps up to 128 bursts outstanding. The figure holds for that stream only, and other streams of the same workload were not measured by ``make test``. The target is 65%, and the figure is taken at the scheduler settings recommended for bandwidth. With tRRD of 3 cycles the data bus can be busy in at most two thirds of the cycles, because every piece needs its own ACT, so 65% needs 97.5% of the ACT opportunities. The channels use 91.0% to 91.9% of them, with refresh and about 155 read-write turnarounds per channel in the window.
    * - K105
      - ``test_refresh_rounds_fallback_off``
      - Weakness of the specification. With ``FALLBACK_CYCLES`` 0 and a postpone limit of 28 (seed 54), a PHY hold leaves debt above the limit and the engine repays it per bank. Its last repayment REFPB (cycle 5504) leaves the debt at the limit, and the next credit takes it to 29 before the next REFPB may issue (cycle 5520). Interface, Refresh says the debt is at or below the postpone limit from the K-th refresh on, and Registers, Refresh allows it above the limit after a PHY hold until it is next below the limit. The testbench's debt check applies the first reading, under which the RTL is at fault, while under the second the check is too strict.

@@ -225,7 +225,7 @@ The lines below are those of Known issues that inline ECC adds or that its tests
      - A refresh below the postpone limit can close a row with writes that wait for their check WR
    * - K101
      - target miss
-     - Uniform random traffic over every bank keeps 60.7% to 61.3% of each channel's data bus busy at point 0 with tRRD of 3 cycles, against 65%
+     - Uniform random traffic over every bank keeps 60.7% to 61.3% of each channel's data bus busy in the one stream measured at point 0 with tRRD of 3 cycles, against 65%
    * - K102
      - weakness
      - ``make formal`` proves the harnesses' own statements of the properties, not the modules' concurrent assertions

@@ -552,7 +552,7 @@ Figures measured by the tests below on the stated build, with the seeds of the s
      - none, reported
      - 444 AR and 108 AW handshakes, 504 answered
 
-``test_target_random`` measured the following per channel over its 20,116-cycle window at point 0 with tRRD of 3 cycles, with ``AGE_CAP`` 2,048, ``WR_HIGH_WM`` 46, ``WR_LOW_WM`` 30, ``MIN_BATCH`` 8, the adaptive page policy and the fast path on, on the RTL of ``46496ff``. Every channel misses the target of 65% (K101). No ACT was closed again before a CAS, and the controller held off an offered AR or AW in 81% to 92% of the window cycles at each port, so the queues, not the stimulus, set the rate.
+``test_target_random`` measured the following per channel over its 20,116-cycle window, in its one stream (each port takes IDs 0 to 15 in turn and issues read, read, write in that order), at point 0 with tRRD of 3 cycles, with ``AGE_CAP`` 2,048, ``WR_HIGH_WM`` 46, ``WR_LOW_WM`` 30, ``MIN_BATCH`` 8, the adaptive page policy and the fast path on, on the RTL of ``46496ff``. Every channel misses the target of 65% (K101). No ACT was closed again before a CAS, and the controller held off an offered AR or AW in 81% to 92% of the window cycles at each port, so the queues, not the stimulus, set the rate.
 
 .. list-table::
    :header-rows: 1

@@ -83,7 +83,7 @@ Every target was measured on the large build with inline ECC off, in the test na
 | target | requirement | measured | timing set | make target | test |
 |---|---|---|---|---|---|
 | sequential 64-byte reads, one port, one channel, refresh running, 20,000 cycles | at least 90% data-bus utilization | 100% | point 0: tCCD_S 2, RL 12, tREFI 1,872, tRFCpb 68. Map: `COL_POS` 2, `BG_POS0` 0, `BG_POS1` 1, `BA_POS0` 8, `BA_POS1` 9, `ROW_POS` 12 and the reset channel positions, so consecutive pieces take the four bank groups in turn | `make test` | `test_target_sequential` |
-| six ports, uniform random 64-byte accesses, two reads per write | at least 65% per channel | 60.7% to 61.3% (missed, K101), with 91.0% to 91.9% of the ACT opportunities used, at the scheduler settings recommended for bandwidth | point 0: tRRD 3, tFAW 10, tRCD 9, tRP 9, tRAS 21 | `make test` | `test_target_random` |
+| six ports, uniform random 64-byte accesses, two reads per write | at least 65% per channel | 60.7% to 61.3% (missed, K101) in the test's one stream (IDs 0 to 15 in turn and the fixed order read, read, write at each port), with 91.0% to 91.9% of the ACT opportunities used, at the scheduler settings recommended for bandwidth | point 0: tRRD 3, tFAW 10, tRCD 9, tRP 9, tRAS 21 | `make test` | `test_target_random` |
 | operating-point switch with full queues, beyond drain and PHY lock | at most 150 cycles | 135 cycles, with the debt above the postpone limit at the request, and 135 cycles with the switch requested while a PHY update holds the bus (`test_switch_full_queues_in_hold`). A refresh in progress at the request adds the rest of its tRFCab, 172 cycles after a repayment REFAB (missed, K84) | point 0 to point 1, PHY lock 300 cycles | `make test` | `test_switch_full_queues` |
 | idle read to a closed bank, AR handshake to first R beat | at most RL + 14 = 26 cycles | 26 cycles in 29 of 30 samples, 29 in one where a REFPB of another bank issues in the cycle of the AR handshake (missed, K32) | point 0: RL 12, tRCD 9, tPBR2ACT 4 | `make test` | `test_target_idle_latency` |
 
