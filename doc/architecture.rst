@@ -175,7 +175,7 @@ The timing engine counts a REFPB toward tRRD and tFAW like an ACT, so an ACT iss
 
 The threshold lies ``G`` credits below the postpone limit, where ``G`` is the number of credits that accrue during the longest wait of an urgent refresh (``D_ref``) at the hottest entry of the derating table. An urgent refresh can wait that long for a bank with a recent write, a REFAB in progress and the temperature read and calibration that go ahead of it, and ``D_ref`` is longer than a credit interval at every derating. A refresh made urgent only at the limit would let the debt pass it by several credits. ``ydm_refresh_credit`` registers ``D_ref`` from the active set in two adder stages and finds ``G = ceil(D_ref / R_hot)`` by a restoring division that takes one quotient bit a cycle and starts again as soon as it ends. The result changes only with the set or the table, so a seven-cycle division is enough, and the request logic compares the debt with a registered threshold. ``CHAN_STATUS.REF_LIMIT_LOW`` is registered beside the threshold from the same difference of the limit and ``G``, and the channel puts it into the sequencer's status word.
 
-The round is a vector of one bit per bank, set by the bank's REFPB and cleared once every bit is set. A REFAB resets every bank's age but leaves the vector alone. Restarting the round at a REFAB would send the next REFPBs to the low banks again, and a bank late in the bank order would lose its turn at every repayment after a PHY hold.
+The round is a vector of one bit per bank, set by the bank's REFPB and cleared once every bit is set. A REFAB resets every bank's age but leaves the vector alone. Restarting the round at a REFAB would send the next REFPBs to the low banks again, and a bank late in the bank order would lose its turn at every repayment after a PHY hold. The urgent pick takes the banks at their own deadline that the round still owes before any other bank. A long PHY hold takes every bank past its deadline, and a REFPB to a bank already refreshed in the round does not count toward it, so the banks still owed would otherwise fall behind by a refresh at every hold.
 
 The per-bank constraint is registered from the derated interval, so the mode follows a change of the derating three cycles after the MRR data. The all-bank block (``all_block_q``) is set with the request of an urgent all-bank refresh and cleared by the REFAB or as soon as no all-bank refresh is wanted (fallback, repayment or all-bank urgency). A request of the other mode that is still waiting for its grant is withdrawn when the mode changes: a PREA or REFAB on a return to per-bank refresh, and a PRE or REFPB that is not urgent on a change to all-bank refresh. An urgent REFPB keeps its request, because withdrawing it would leave its bank blocked until the next REFAB. The block must end with the want, because a fall of the derating between the PREA and the REFAB would otherwise keep every bank blocked while the per-bank REFPBs that follow pay the debt down, one every tPBR2PBR with no traffic between them.
 

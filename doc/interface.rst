@@ -1951,7 +1951,7 @@ Refresh is disabled after reset. Debt limits count per-bank refresh credits. No 
 
 The debt of a channel is zero until its first initialization sequence has completed, so the REFAB of that sequence pays nothing. From then on, one credit is added every derated tREFIpb outside self-refresh (which here lasts from SRE until tXSR after SRX), every REFPB pays one credit and every REFAB pays 16, whichever sequence or engine issues it. A REFPB never takes the debt below minus ``PULLIN_LIMIT``, and a REFAB never below minus ``max(PULLIN_LIMIT, 15)``. A payment beyond the floor is dropped. A REFAB refreshes every bank at once and may be issued at a debt as low as 1 (an urgent or falling-due REFAB, the fallback, or a sequence's REFAB), so with the floor at minus ``PULLIN_LIMIT`` alone a small pull-in limit would drop most of its payment, the credits that accrue during its tRFCab would bring the debt straight back to the urgent threshold and REFABs would follow one another with no traffic between them. A negative debt is set to zero at a self-refresh exit.
 
-In per-bank mode a refresh is requested whenever the debt is above zero. While the channel is idle, further refreshes are pulled in, one after another as the timing set allows, until the debt reaches minus ``PULLIN_LIMIT``. The channel is idle while its read and write queues are empty and no piece is being inserted. A refresh that is not urgent goes to a bank not yet refreshed in the current round, and a closed bank without a pending row hit is preferred. A round ends once every bank has had a REFPB in it. A REFAB refreshes every bank once and leaves the round as it is, so the banks still owed a REFPB in the current round keep their turn however REFABs and REFPBs alternate. An open bank without a pending row hit is closed by a PRE first. A pulled-in request that has not been granted when traffic arrives is withdrawn.
+In per-bank mode a refresh is requested whenever the debt is above zero. While the channel is idle, further refreshes are pulled in, one after another as the timing set allows, until the debt reaches minus ``PULLIN_LIMIT``. The channel is idle while its read and write queues are empty and no piece is being inserted. Every REFPB of the engine goes to a bank not yet refreshed in the current round. An urgent one goes first to such a bank that has reached its own deadline, and one that is not urgent prefers a closed bank without a pending row hit. A round ends once every bank has had a REFPB in it. A REFAB refreshes every bank once and leaves the round as it is, so the banks still owed a REFPB in the current round keep their turn however REFABs and REFPBs alternate. An open bank without a pending row hit is closed by a PRE first. A pulled-in request that has not been granted when traffic arrives is withdrawn.
 
 In all-bank mode a REFAB is requested once the debt reaches 16, or the urgent threshold below if that is lower. While the channel is idle it is also pulled in, as long as the debt after it is not below minus ``PULLIN_LIMIT``, and open banks are then closed by a PREA first. During power-down, and while an idle channel waits to enter it, only urgent refreshes are requested (Power-down and self-refresh). No refresh is requested in self-refresh.
 

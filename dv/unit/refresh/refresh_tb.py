@@ -720,9 +720,7 @@ class Bench:
             self.stats["refpb"] += 1
             if model.age[bank] >= cfg.deadline:
                 self.stats["forced"] += 1
-            else:
-                assert not model.round[bank], \
-                    f"cycle {now}: bank {bank} refreshed twice in one round"
+            assert not model.round[bank], f"cycle {now}: bank {bank} refreshed twice in one round"
         elif cmd == CMD_REFAB:
             self.stats["refab"] += 1
             if cfg.per_bank and all(per_bank_ok):
@@ -1588,6 +1586,101 @@ async def refresh_rounds_across_repayments(dut):
                   bench.refreshes, bench.model.ticks, bench.keep_up_worst)
     assert stats["repay_refab"] >= 30, f"precondition: {stats['repay_refab']} repayment REFABs"
     assert stats["refpb"] > 10 * NUM_BANKS, "precondition: few per-bank refreshes"
+
+
+@cocotb.test(timeout_time=1, timeout_unit="ms")
+async def refresh_rounds_after_forced_repayment(dut):
+    """Twelve PHY holds under traffic, each begun while the round still owes some banks and
+    long enough to take every bank past its own deadline. With the fallback disabled the
+    excess is repaid by urgent REFPBs. Counted from the issued commands, no bank may have a
+    second REFPB in a round before every bank still owed has had its first, and every bank
+    keeps floor((k - 1) / 16) - P refreshes after k whole tREFIpb. The testbench window is
+    64 tREFIpb, which with the postpone limit of 8 leaves a hold headroom of 40 and gives P 3."""
+    cfg = Config(postpone=8, pullin=2, derate=[0] * 8, fallback=0)
+    assert not cfg.refab_repays_faster()
+    window = 64
+    headroom = window - NUM_BANKS - cfg.postpone
+    allowance = -(-(cfg.postpone + headroom) // NUM_BANKS)
+    bench = Bench(dut, cfg, 197)
+    await bench.start()
+    rng = random.Random(197)
+
+    # round and refresh counts kept from the slot commands
+    done = set()
+    seen = 0
+    refreshes = [0] * NUM_BANKS
+    margins = []
+
+    def audit():
+        nonlocal seen
+        for cycle, cmd, bank, _ in bench.slot_log[seen:]:
+            if cmd == CMD_REFAB:
+                refreshes[:] = [count + 1 for count in refreshes]
+            if cmd != CMD_REFPB:
+                continue
+            owed = sorted(set(range(NUM_BANKS)) - done)
+            assert bank not in done, \
+                f"cycle {cycle}: second REFPB of the round to bank {bank} while banks {owed} " \
+                f"are still owed, ages {bench.model.age}"
+            refreshes[bank] += 1
+            done.add(bank)
+            if len(done) == NUM_BANKS:
+                done.clear()
+        seen = len(bench.slot_log)
+        ticks = bench.model.ticks
+        needed = (ticks - 1) // NUM_BANKS - allowance
+        margins.append(min(refreshes) - needed)
+        assert min(refreshes) >= needed, \
+            f"cycle {bench.now}: {min(refreshes)} refreshes of bank " \
+            f"{refreshes.index(min(refreshes))} after {ticks} tREFIpb, {needed} needed, " \
+            f"counts {refreshes}"
+
+    async def run(cycles):
+        for _ in range(cycles):
+            await bench.cycle()
+            audit()
+
+    bench.chan_idle = False
+    for _ in range(12):
+        bench.traffic = rng.choice(["mixed", "stream"])
+        await run(rng.randint(200, 1500))
+        wanted = rng.randint(8, 14)
+        waited = 0
+        while len(done) < wanted:
+            assert waited < 2000, f"precondition: round stuck at {sorted(done)}"
+            await run(1)
+            waited += 1
+
+        # hold for a number of credits, so that every bank passes its deadline
+        credits = rng.randint(cfg.deadline + 2, headroom - 2)
+        start = bench.model.ticks
+        bench.stall = True
+        bench.debt_relax = WATCHDOG
+        while bench.model.ticks - start < credits:
+            await run(1)
+        bench.debt_relax = 1
+        bench.stall = False
+        assert min(bench.model.age) >= cfg.deadline, \
+            f"precondition: ages {bench.model.age} after the hold, deadline {cfg.deadline}"
+        owed_at_hold = set(range(NUM_BANKS)) - done
+        assert done, "precondition: the round owes every bank at the end of the hold"
+
+        # per-bank repayment
+        excess = bench.model.debt - cfg.postpone
+        assert excess > 0, f"precondition: hold of {credits} tREFIpb left no excess"
+        first = len(bench.slot_log)
+        while bench.model.debt > cfg.postpone:
+            await run(1)
+        repaid = [e for e in bench.slot_log[first:] if e[1] in (CMD_REFPB, CMD_REFAB)]
+        assert repaid and all(cmd == CMD_REFPB for _, cmd, _, _ in repaid), repaid
+        dut._log.info("hold of %d tREFIpb with banks %s owed: excess %d repaid by REFPBs to %s",
+                      credits, sorted(owed_at_hold), excess, [b for _, _, b, _ in repaid])
+    await run(1000)
+    assert refreshes == bench.refreshes, \
+        f"counts {refreshes} against the bench's {bench.refreshes}"
+    dut._log.info("refreshes %s after %d tREFIpb, least margin %d, stats %s", refreshes,
+                  bench.model.ticks, min(margins), bench.stats)
+    assert bench.stats["refab"] == 0, "precondition: an all-bank refresh was issued"
 
 
 @cocotb.test(timeout_time=1, timeout_unit="ms")
