@@ -56,8 +56,8 @@ Each test below fails and stays in the suite as an expected failure of ``make te
      - ``test_target_random``
      - Target missed. Six ports of uniform random 64-byte accesses over every bank of every channel, two reads per write, keep 60.7% to 61.3% of each channel's data bus busy at point 0 over the 20,116-cycle window, against 65%, at the scheduler settings recommended for bandwidth. With tRRD of 3 cycles the data bus can be busy in at most two thirds of the cycles, because every piece needs its own ACT, so 65% needs 97.5% of the ACT opportunities. The channels use 91.0% to 91.9% of them, with refresh and about 155 read-write turnarounds per channel in the window.
    * - K105
-     - ``test_refresh_rounds_fallback_off``
-     - Weakness of the specification. With ``FALLBACK_CYCLES`` 0 and a postpone limit of 28 (seed 54), a PHY hold leaves debt above the limit and the engine repays it per bank. Its last repayment REFPB (cycle 5504) leaves the debt at the limit, and the next credit takes it to 29 before the next REFPB may issue (cycle 5520). Interface, Refresh says the debt is at or below the postpone limit from the K-th refresh on, and Registers, Refresh allows it above the limit after a PHY hold until it is next below the limit. The testbench's debt check applies the first reading, under which the RTL is at fault, while under the second the check is too strict.
+     - ``test_refresh_rounds_fallback_off``, ``test_refresh_rounds_long_holds``
+     - Weakness of the specification. With ``FALLBACK_CYCLES`` 0 and a postpone limit of 28 (seed 54), a PHY hold leaves debt above the limit and the engine repays it per bank. Its last repayment REFPB (cycle 5504) leaves the debt at the limit, and the next credit takes it to 29 before the next REFPB may issue (cycle 5520). ``test_refresh_rounds_long_holds`` (postpone limit 12) meets the same case at the end of the repayment of its first hold, where the REFPB of cycle 10995 leaves the debt at 12 and a credit takes it to 13 less than tPBR2PBR later. Registers, Refresh says the debt is at or below the postpone limit from the K-th refresh on, and Interface, Refresh allows it above the limit after a PHY hold until it is next below the limit. The testbench's debt check applies the first reading, under which the RTL is at fault, while under the second the check is too strict.
    * - K106
      - ``test_refresh_derate_fall_limit36``
      - Weakness of the specification. At a postpone limit of 36 (seed 39) no ACT, RD or WR issues between the REFPB of bank 10 in cycle 3271 and that of bank 0 in cycle 3315, while 35 reads and 5 writes to other banks are queued. Neither REFPB is urgent and the refresh engine blocks no bank. The channel is in write mode with 7 writes queued against a ``WR_LOW_WM`` of 6, so the mode cannot end. The writes to banks 9 and 11 wait behind rows kept for reads, and those to bank 10 wait for its REFPB. Read and write modes counts an entry to a bank under refresh as eligible, so write mode holds the channel idle for up to tRFCpb (68 cycles), and reads may not activate in it. Excluding an entry to a bank under refresh from the eligible entries, with the refresh engine's per-bank busy flags brought to the scheduler, removed the stall in a trial that was not kept. The derating fall itself plays no part.

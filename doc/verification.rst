@@ -45,7 +45,7 @@ Every test has a fixed seed and a cycle watchdog. The device model fails a test 
 
 The reference model checks each read piece at its RLAST. The bytes it shows must come from one arrival order in which each write piece that arrived is seen whole. A write is known to have arrived when its B came before the AR, when an earlier read of the same port or a read answered before the AR saw it, or when a known write of the same port follows it. A byte that only one write can give means that write arrived after every other arrived write of that byte, so the model adds that order, and it fails the read when the orders added for its bytes form a cycle, because then the read mixes bytes of two writes. A byte that no arrived write can explain rules its writes out, so none of their bytes may show. Bytes that several writes can give, because the writes hold equal values there, are then tried one write at a time, with each choice followed through the other bytes. The search stops after 20,000 states for one piece, and a read still undecided then fails. In a run of every top-level test no piece needed more than 2 states. The orders that every explanation of a read shares are kept for later reads. When writes retire, each byte whose last writers agree takes their value, and the last writers of a byte whose order is still open stay pending with that byte alone, so a later read must still see each of them whole.
 
-The device model checks every bank against the device's refresh window, 144 tREFIpb of the timing set and derating in force, restarted at SRX. The controller's own debt is counted from the command log by the rule of the specification's refresh registers section and must stay at or below the postpone limit, except for the credits that accrue while an update or retraining acknowledge or a frequency handshake holds the command bus, and one credit from a PDE until the end of the exit that follows it. A credit is counted every R cycles (``floor(T_REFI / 16)`` shifted right by the derating), and a new derating counts from the third cycle after the data of the temperature read that set it. After a hold the checker takes h, E, C, T, s and K as the specification's refresh registers section gives them, and the debt must be back at the limit by h + C + (K - 1) * T, plus M for every temperature read or calibration command issued in between. Before the first refresh of the repayment the debt may rise only by the credits of the close, and a second hold before the repayment ends fails. The excess of a power-down is held to the same deadline, with h taken tXP and 8 cycles after the PDX. A frequency request must be raised with the debt below the limit. The cycle in which an update or retraining request is taken cannot be seen at the ports, so for those only the acknowledge is followed. No credit of slack is allowed where the specification states the bound. With a postpone limit above G and temperature read and calibration intervals of at least D_ref the bound is the limit. A lower limit breaks the specification's rule, and the debt is then held to G + 1, as the specification states. With a shorter interval one credit of slack is allowed (K89). G is taken at the largest derating table entry, for the timing set in use in the ``test_refresh_limit_*`` tests and for the largest of the four sets elsewhere. A REFPB pays down to minus the pull-in limit and a REFAB to minus the larger of the pull-in limit and 15, and a payment that would pass its floor is recorded. The refresh unit test holds the debt to the limit without slack. The count starts when the REFAB of initialization has had its tRFCab, and the sequence ends a few instructions later. The specification also leaves open whether the cycle in which initialization completes counts toward the first credit interval. Every credit is therefore held against the allowance only 5 cycles after it is counted (``COUNT_LEAD``). A refresh that issues in those cycles is not taken for a breach, and a debt that stays above the allowance for longer is. The ``test_refresh_limit_*`` tests measure the lead from the first cycle in which ARREADY is high, which the specification places in the cycle after initialization completes, and fail unless it is between 0 and 4 cycles. It is 4 in every channel of every run so far. ``dv/model/test_refresh_debt.py`` checks the checker against the specification's worked example, and shows that it fails a debt one credit above the limit, a refresh 6 cycles after the credit that brought the debt past the limit, and a power-down that leaves the debt two credits above it. The specification does not say whether the tXSR after SRX counts as self-refresh, and the count adds no credit in it. The check runs in every top-level test with refresh enabled, and ``test_review_sr_debt`` also compares the count with ``REFRESH_DEBT`` at its end.
+The device model checks every bank against the device's refresh window, 144 tREFIpb of the timing set and derating in force, restarted at SRX. The controller's own debt is counted from the command log by the rule of the specification's refresh registers section and must stay at or below the postpone limit, except for the credits that accrue while an update or retraining acknowledge or a frequency handshake holds the command bus, and one credit from a PDE until the end of the exit that follows it. A credit is counted every R cycles (``floor(T_REFI / 16)`` shifted right by the derating), and a new derating counts from the third cycle after the data of the temperature read that set it. After a hold the checker takes h, E, C, T, s and K as the specification's refresh registers section gives them, and the debt must be back at the limit by h + C + (K - 1) * T, plus M for every temperature read or calibration command issued in between. Before the first refresh of the repayment the debt may rise only by the credits of the close, and a second hold before the repayment ends fails. The excess of a power-down is held to the same deadline, with h taken tXP and 8 cycles after the PDX. A frequency request must be raised with the debt below the limit. The cycle in which an update or retraining request is taken cannot be seen at the ports, so for those only the acknowledge is followed. No credit of slack is allowed where the specification states the bound. With a postpone limit above G and temperature read and calibration intervals of at least D_ref the bound is the limit. A lower limit breaks the specification's rule, and the debt is then held to G + 1, as the specification states. With a shorter interval one credit of slack is allowed (K89). G is taken at the largest derating table entry, for the timing set in use in the ``test_refresh_limit_*`` tests and for the largest of the four sets elsewhere. A REFPB pays down to minus the pull-in limit and a REFAB to minus the larger of the pull-in limit and 15, and a payment that would pass its floor is recorded. The refresh unit test holds the debt to the limit without slack. The count starts when the REFAB of initialization has had its tRFCab, and the sequence ends a few instructions later. The specification also leaves open whether the cycle in which initialization completes counts toward the first credit interval. Every credit is therefore held against the allowance only 5 cycles after it is counted (``COUNT_LEAD``). A refresh that issues in those cycles is not taken for a breach, and a debt that stays above the allowance for longer is. The ``test_refresh_limit_*`` tests measure the lead from the first cycle in which ARREADY is high, which the specification places in the cycle after initialization completes, and fail unless it is between 0 and 4 cycles. It is 4 in every channel of every run so far. ``dv/model/test_refresh_debt.py`` checks the checker against the specification's worked example, and shows that it fails a debt one credit above the limit, a refresh 6 cycles after the credit that brought the debt past the limit, and a power-down that leaves the debt two credits above it. The specification does not say whether the tXSR after SRX counts as self-refresh, and the count adds no credit in it. The check runs in every top-level test with refresh enabled, and ``test_review_sr_debt`` also compares the count with ``REFRESH_DEBT`` at its end. A rounds checker (``RefreshRounds`` in ``dv/model/refresh_debt.py``) follows the per-bank rounds of Registers, Refresh from the command log of a test that attaches it. The first round begins when the first initialization after a reset completes, a REFAB leaves the round as it is, and a REFPB to a bank that the current round has already refreshed fails while other banks are still owed theirs. The rule is applied to every REFPB, the urgent ones of a repayment included, although the specification states it outright only for a refresh that is not urgent and otherwise says that the owed banks keep their turn. It does not say what a self-refresh or a later initialization does to the round, so the checker stops at SRE and at a later initialization until the next reset. ``dv/model/test_refresh_debt.py`` shows that it passes rounds in any order with REFABs between them and fails a second REFPB to a bank before the owed banks, also across a REFAB.
 
 Test timing sets
 ----------------
@@ -281,6 +281,8 @@ Top-level tests
      - The check of ``test_refresh_derate_fall`` at seed 39 with a postpone limit of 36 and the temperature value changing every 100 to 1,200 cycles (``RefreshDerateFallDrawn``)
    * - ``test_refresh_rounds_after_repayment``
      - Per-bank refresh at the reset limits (postpone limit 32, ``FALLBACK_CYCLES`` 4,096) with random traffic from both ports to banks 14 and 15, so that the other banks are the idle ones. In each of 16 rounds a PHY update is requested once 14 REFPBs have issued since the last REFAB, and it holds the command bus until the debt is 8 credits above the postpone limit, so a repayment REFAB cuts each round of REFPBs short. Every bank must keep the count rule of Refresh (at least ``floor((k - 1) / 16) - 8`` refreshes after ``k`` whole tREFIpb), which the device model checks in every cycle and the test checks again from the command log after each repayment
+   * - ``test_refresh_rounds_long_holds``
+     - Per-bank refresh with ``FALLBACK_CYCLES`` 0, a postpone limit of 12 and a pull-in limit of 8, under random traffic from both ports over every bank. Twelve times over, 200 to 2,500 cycles after the debt is back below the limit, a PHY update or retraining request holds the command bus for 14 to 60 tREFIpb, inside the hold headroom of 116, and the excess is repaid by urgent REFPBs. At least four holds must take every bank more than 28 tREFIpb (the postpone limit and one round) without a refresh while the round owes some but not all banks. Every bank must keep the count rule of Refresh, which the device model checks in every cycle and the test again at every tREFIpb from the command log, and the rounds checker must find no REFPB to a bank that the current round has already refreshed while other banks are still owed theirs (Registers, Refresh). The smallest count margin, the banks owed at each hold and the refreshes of every bank after each repayment are recorded
    * - ``test_refresh_pull_in``
      - Traffic and then three tREFI of idle time with a pull-in limit of 8. At least one REFPB must run ahead of its credit, and none by more than the limit.
    * - ``test_refresh_fallback[on]``, ``test_refresh_fallback[off]``

@@ -446,3 +446,80 @@ class RefreshDebt:
                 break
             value = debt
         return value
+
+
+class RefreshRounds:
+    """Per-bank refresh rounds of one channel, followed from its command log by the rule of
+    the specification (Registers, Refresh): a round ends once every bank has had a REFPB in
+    it, a REFAB leaves the round as it is, and the banks still owed a REFPB in the current
+    round keep their turn. A REFPB to a bank that the current round has already refreshed
+    while other banks are still owed one therefore fails. The rule is applied to every
+    REFPB, the urgent ones of a repayment included.
+
+    The first round begins when the first initialization after a reset completes. The
+    specification does not say what a self-refresh or a later initialization does to the
+    round, so the check stops at SRE and at a later initialization, and starts again after
+    the next reset. ``rounds`` keeps the (first cycle, last cycle) of every completed round
+    and ``outside`` every REFPB that failed, as (cycle, bank, banks still owed)."""
+
+    def __init__(self, device):
+        self.device = device
+        self.rounds = []
+        self.outside = []
+        self.stopped = None
+        self._stop()
+        device.watchers.append(self)
+
+    def _stop(self):
+        self.owed = None
+        self.begun = None
+        self._initialized = False
+
+    def owed_banks(self):
+        """Banks still owed a REFPB in the current round, in bank order."""
+        return sorted(self.owed) if self.owed is not None else None
+
+    # device events
+
+    def init_start(self, cycle):
+        pass
+
+    def init_done(self, cycle):
+        if self._initialized:
+            self.owed = None
+            self.stopped = (cycle, "later initialization")
+            return
+        self._initialized = True
+        self.owed = set(range(NUM_BANKS))
+        self.begun = cycle
+
+    def reset(self, cycle):
+        self._stop()
+        self.stopped = None
+
+    def advance(self, cycle):
+        pass
+
+    def command(self, cycle, cmd):
+        if self.owed is None:
+            return
+        if cmd.cmd == SRE:
+            self.owed = None
+            self.stopped = (cycle, "SRE")
+            return
+        if cmd.cmd != REFPB:
+            return
+        bank = cmd.bank
+        if bank not in self.owed:
+            owed = sorted(self.owed)
+            self.outside.append((cycle, bank, owed))
+            self.device.fail(cycle, "refresh round",
+                             f"REFPB to bank {bank}, already refreshed in the round that began "
+                             f"in cycle {self.begun}, while banks {owed} are still owed their "
+                             f"REFPB of that round")
+            return
+        self.owed.discard(bank)
+        if not self.owed:
+            self.rounds.append((self.begun, cycle))
+            self.owed = set(range(NUM_BANKS))
+            self.begun = cycle + 1

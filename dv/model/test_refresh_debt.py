@@ -3,7 +3,7 @@ from math import floor
 import pytest
 
 from model.device import CMD_NAMES, Command, DeviceError, DeviceModel
-from model.refresh_debt import (COUNT_LEAD, RefreshDebt, bound_for_set, limit_low,
+from model.refresh_debt import (COUNT_LEAD, RefreshDebt, RefreshRounds, bound_for_set, limit_low,
                                 maintenance_wait, refresh_due_wait, repayment, temperature_wait)
 from model.timing import load_timing_sets
 
@@ -402,3 +402,52 @@ def test_bound_set_for_the_point_in_use_fails_one_above():
     debt.set_bound(bound_for_set(TOP, 1, 6))
     with pytest.raises(DeviceError, match="refresh debt: debt 7"):
         Controller(device, 8).run(START, START + 400 * REFI_PB)
+
+
+def rounds_device():
+    device = DeviceModel(0, SETS)
+    rounds = RefreshRounds(device)
+    device.init(0, True)
+    device.init(4, False)
+    device.command(INIT_REFAB, 0, command("REFAB"))
+    return device, rounds
+
+
+def refresh_banks(device, banks, start, step=TOP.t_pbr2pbr + 1):
+    for index, bank in enumerate(banks):
+        device.command(start + index * step, 0, command("REFPB", bank))
+    return start + len(banks) * step
+
+
+def test_rounds_in_any_order_with_refabs_pass():
+    device, rounds = rounds_device()
+    cycle = refresh_banks(device, [5, 3, 0, 9, 12, 1, 2, 4], START)
+    device.command(cycle, 0, command("REFAB"))
+    cycle = refresh_banks(device, [6, 7, 8, 10, 11, 13, 14, 15], cycle + TOP.t_rfcab)
+    cycle = refresh_banks(device, list(range(16)), cycle)
+    assert len(rounds.rounds) == 2
+    assert rounds.owed_banks() == list(range(16))
+    assert not device.errors
+
+
+def test_second_refpb_before_the_owed_banks_fails():
+    device, rounds = rounds_device()
+    cycle = refresh_banks(device, [11, 0, 2, 4], START)
+    with pytest.raises(DeviceError, match="refresh round"):
+        refresh_banks(device, [0], cycle)
+    assert rounds.outside == [(cycle, 0, [1, 3] + list(range(5, 11)) + list(range(12, 16)))]
+
+
+def test_refab_leaves_the_round_as_it_is():
+    device, rounds = rounds_device()
+    cycle = refresh_banks(device, list(range(8)), START)
+    device.command(cycle, 0, command("REFAB"))
+    with pytest.raises(DeviceError, match="bank 3, already refreshed"):
+        refresh_banks(device, [3], cycle + TOP.t_rfcab)
+
+
+def test_rounds_stop_at_self_refresh():
+    device, rounds = rounds_device()
+    cycle = refresh_banks(device, [0, 1], START)
+    device.command(cycle + TOP.t_rfcpb, 0, command("SRE"))
+    assert rounds.owed_banks() is None and rounds.stopped[1] == "SRE"

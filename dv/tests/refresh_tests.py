@@ -7,8 +7,9 @@ import pyuvm
 from env.base_test import YdmTest
 from env.env import REFRESH_WINDOW
 from env.sequences import play
-from model.refresh_debt import (COUNT_LEAD, close_wait, hold_fits, maintenance_wait,
-                                per_bank_holds, refresh_due_wait, refresh_interval, urgent_lead)
+from model.refresh_debt import (COUNT_LEAD, RefreshRounds, close_wait, hold_fits,
+                                maintenance_wait, per_bank_holds, refresh_due_wait,
+                                refresh_interval, urgent_lead)
 
 from feature_tests import RefreshAudit, after_init, mixed_traffic
 from limit_tests import hold_windows, urgent_waits
@@ -699,6 +700,148 @@ class RefreshRoundsDrawn(RefreshRoundsAfterRepayment):
         debt = self.env.debts[0]
         while debt.debt is None or debt.debt > self.cfg.postpone_limit:
             await self.env.clocks(8)
+
+
+@pyuvm.test()
+class RefreshRoundsLongHolds(YdmTest):
+    """Per-bank refresh with FALLBACK_CYCLES 0, a postpone limit of 12 and a pull-in limit of
+    8, under random traffic from both ports over every bank. Twelve times over, 200 to 2,500
+    cycles after the debt is back below the limit, a PHY update or retraining request holds
+    the command bus for 14 to 60 tREFIpb, inside the hold headroom of 116 tREFIpb (Refresh).
+    The excess is then repaid by urgent REFPBs. In most holds every bank goes more than the
+    postpone limit and one round of 16 tREFIpb without a refresh while the round still owes
+    some banks, so the repayment meets banks that the round has already refreshed.
+
+    Two rules are checked from the device model's view of the commands. After every whole
+    tREFIpb each bank must have had at least floor((k - 1) / 16) - P refreshes, with P of 8
+    for the testbench window (Refresh), which the device model checks in every cycle and the
+    test again at every interval. A REFPB to a bank that the current round has already
+    refreshed, while other banks are still owed theirs, fails (Registers, Refresh), as the
+    rounds checker of model.refresh_debt follows it."""
+
+    max_cycles = 150_000
+    holds = 12
+    postpone = 12
+    pullin = 8
+    shortest = 14
+    longest = 60
+    # holds that must take every bank past the postpone limit and a round mid-round
+    deep_holds = 4
+
+    def settings(self):
+        settings = super().settings()
+        settings.fields["REF_CTRL"] = {"enable": 1, "per_bank": 1,
+                                       "postpone_limit": self.postpone,
+                                       "pullin_limit": self.pullin}
+        settings.fields["REF_FALLBACK"] = {"fallback_cycles": 0}
+        return settings
+
+    async def during_reset(self):
+        self.rounds = RefreshRounds(self.env.devices[0])
+        self.counts = [0] * 16
+        self.last_refresh = [None] * 16
+        self.env.phys[0].listeners.append(self.refreshed)
+
+    def refreshed(self, cycle, slot, cmd):
+        banks = [cmd.bank] if cmd.name == "REFPB" else range(16) if cmd.name == "REFAB" else []
+        for bank in banks:
+            self.counts[bank] += 1
+            self.last_refresh[bank] = cycle
+
+    async def count_watch(self, interval):
+        """Hold every bank to the count rule at every whole tREFIpb and keep the smallest
+        margin."""
+        env = self.env
+        device = env.devices[0]
+        while self.running:
+            await env.clocks(interval)
+            k = floor(device.intervals(env.phys[0].cycle))
+            required = (k - 1) // 16 - device.lag_rounds
+            bank = min(range(16), key=lambda b: self.counts[b])
+            margin = self.counts[bank] - required
+            if self.margin is None or margin < self.margin[0]:
+                self.margin = (margin, bank, k)
+            if margin < 0:
+                env.fail(f"bank {bank} has {self.counts[bank]} refreshes after {k} tREFIpb, "
+                         f"the count rule requires floor(({k} - 1) / 16) - "
+                         f"{device.lag_rounds} = {required}, per bank {self.counts}")
+
+    async def body(self):
+        env = self.env
+        timing = self.cfg.timing[self.cfg.init_point]
+        interval = refresh_interval(timing, 0)
+        device, debt, phy = env.devices[0], env.debts[0], env.phys[0]
+        assert device.lag_rounds == 8, \
+            f"precondition: P is {device.lag_rounds}, the specification gives 8 for the " \
+            f"testbench window"
+        for timing_set in self.cfg.timing:
+            assert hold_fits(timing_set, 0, self.longest * interval, self.postpone,
+                             REFRESH_WINDOW), \
+                f"precondition: a hold of {self.longest} tREFIpb does not fit the headroom"
+        # the checker's repayment figure is per bank when the fallback is disabled
+        debt.all_bank_repayment = False
+
+        self.running = True
+        self.margin = None
+        blocks = self.blocks(64, channel=0)
+
+        def stream(rng):
+            traffic = mixed_traffic(rng, blocks)
+            while self.running:
+                yield traffic.item()
+        for port in range(self.cfg.num_ports):
+            env.agent(port).driver.limit = 12
+        traffic = cocotb.start_soon(play(env, {p: stream(random.Random(self.rng.random()))
+                                               for p in range(self.cfg.num_ports)}))
+        watch = cocotb.start_soon(self.count_watch(interval))
+
+        figures = []
+        deadline = (self.postpone + 16) * interval
+        for index in range(self.holds):
+            await env.clocks(self.rng.randint(200, 2500))
+            while debt.debt is None or debt.debt >= self.postpone:
+                await env.clocks(8)
+            kind = self.rng.choice(("update", "retrain"))
+            length = self.rng.randint(self.shortest, self.longest)
+            grants = len(phy.grant_log)
+            phy.request(kind, length * interval)
+            while not phy._requests.get(kind, {}).get("grant"):
+                await env.clocks(1)
+            # no command issues while the acknowledge is high, so the round stands
+            owed = self.rounds.owed_banks()
+            last = list(self.last_refresh)
+            while len(phy.grant_log) == grants:
+                await env.clocks(8)
+            entry = phy.grant_log[-1]
+            fall = entry["fall"]
+            shortest_wait = min(fall - cycle for cycle in last)
+            deep = 0 < len(owed) < 16 and shortest_wait > deadline
+            while debt.debt > self.postpone:
+                await env.clocks(8)
+            figures.append({"hold": index, "kind": kind, "intervals": length,
+                            "grant": entry["grant"], "fall": fall, "owed_banks": owed,
+                            "shortest_wait_at_fall": shortest_wait, "deep": deep,
+                            "repaid_by": env.cycle, "counts": list(self.counts)})
+            self.logger.info(f"hold {index}: {kind} of {length} tREFIpb from cycle "
+                             f"{entry['grant']} to {fall}, round owes banks {owed}, every bank "
+                             f"unrefreshed for at least {shortest_wait} cycles, repaid by cycle "
+                             f"{env.cycle}, refreshes {self.counts}")
+
+        self.running = False
+        await traffic
+        await watch
+        rounds = self.rounds.rounds
+        env.record("test_refresh_rounds_long_holds", build=self.build, holds=figures,
+                   rounds=len(rounds), smallest_count_margin=self.margin,
+                   debt_peak=debt.peak, excess_peak=debt.peak_excess)
+        self.logger.info(f"{len(rounds)} rounds completed, smallest count margin "
+                         f"{self.margin} (margin, bank, tREFIpb)")
+        deep = sum(1 for hold in figures if hold["deep"])
+        assert deep >= self.deep_holds, \
+            f"precondition: only {deep} holds took every bank past {deadline} cycles " \
+            f"without a refresh with the round owing some banks, {self.deep_holds} needed"
+        assert self.margin is not None and debt.peak_excess > 0, \
+            "precondition: no count checked or no excess repaid"
 
 
 class TrafficBesideRefresh:

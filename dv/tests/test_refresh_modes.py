@@ -58,6 +58,11 @@ def test_refresh_derate_fall():
     run_top("RefreshDerateFall", "small", "refresh_tests")
 
 
+# long PHY holds with FALLBACK_CYCLES 0, repaid by REFPBs that meet the round
+def test_refresh_rounds_long_holds():
+    run_top("RefreshRoundsLongHolds", "small", "refresh_tests")
+
+
 
 # postpone limit 28 and FALLBACK_CYCLES 0, so that every hold is repaid by REFPBs
 def test_refresh_rounds_fallback_off():
