@@ -61,6 +61,9 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K106
      - ``test_refresh_derate_fall_limit36``
      - Weakness of the specification. At a postpone limit of 36 (seed 39) no ACT, RD or WR issues between the REFPB of bank 10 in cycle 3271 and that of bank 0 in cycle 3315, while 35 reads and 5 writes to other banks are queued. Neither REFPB is urgent and the refresh engine blocks no bank. The channel is in write mode with 7 writes queued against a ``WR_LOW_WM`` of 6, so the mode cannot end. The writes to banks 9 and 11 wait behind rows kept for reads, and those to bank 10 wait for its REFPB. Read and write modes counts an entry to a bank under refresh as eligible, so write mode holds the channel idle for up to tRFCpb (68 cycles), and reads may not activate in it. Excluding an entry to a bank under refresh from the eligible entries, with the refresh engine's per-bank busy flags brought to the scheduler, removed the stall in a trial that was not kept. The derating fall itself plays no part.
+   * - K107
+     - ``test_update_refresh_at_request``, ``test_update_refresh_all_bank_at_request``
+     - The assertion ``upd_window_a`` stops the test. With ``UPD_WINDOW`` 64, a request raised in the cycle before a REFPB (REFAB) issues is acknowledged 70 (137) cycles later, once the refresh has completed. Interface, Update and retraining adds the rest of a refresh issued in the first cycle of the window to the window, and the assertion holds the acknowledge to ``UPD_WINDOW`` alone.
 
 Weaknesses
 ----------

@@ -241,6 +241,9 @@ The lines below are those of Known issues that inline ECC adds or that its tests
    * - K106
      - weakness of the specification
      - Write mode can hold the channel idle for up to tRFCpb when every queued write waits for a refresh of its bank or behind a row kept for reads
+   * - K107
+     - failing test
+     - The assertion ``upd_window_a`` holds an acknowledge to ``UPD_WINDOW`` without the rest of a refresh issued as the request arrives, which the specification adds to the window
 
 K93 lists these limits of the design:
 

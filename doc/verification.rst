@@ -31,7 +31,7 @@ The top-level testbench (``dv/tb/ydm_tb.sv``) wraps ``ydm_top`` for either build
      - One per channel with refresh enabled. The debt counted from the command log, held to the postpone limit, the credits of PHY holds and one credit across a power-down
    * - PHY model
      - ``dv/model/phy.py``
-     - Read data at RL plus the device model's fixed read delay (0 unless a test sets one), write data capture at WL, frequency, initialization, update and retraining handshakes
+     - Read data at RL plus the device model's fixed read delay (0 unless a test sets one), write data capture at WL, frequency, initialization, update and retraining handshakes. An update or retraining acknowledge must come within ``UPD_WINDOW`` plus the rest of a refresh running in the window's first cycle or issued in it, and never with the device in power-down or self-refresh, and a request pending in either must bring the exit within ``UPD_WINDOW``
    * - Consistency check
      - ``dv/model/consistency.py``
      - Applies every queued write in arrival order to a copy of the device memory and compares the result with the reference model
@@ -237,6 +237,10 @@ Top-level tests
      - Every counter of every channel against the device model's command log, the update grants and the stimulus, over windows whose snapshots fall in mid-traffic, and with a known set of reads and writes held in the queues by an update grant for occupancy, peaks, the clear and a snapshot written together with a clear
    * - ``test_power_wake``
      - Reads arriving in power-down, in self-refresh and during an update grant
+   * - ``test_retrain_in_power_down_open_rows``, ``test_update_in_power_down_closed``
+     - Per-bank refresh and temperature reads on, ``UPD_WINDOW`` 512. A retraining request is raised in power-down entered with rows open in banks 3 and 7 (open page policy), and in the second test an update and then a retraining request are each raised in power-down with every bank closed. PDX must be the first command after each request and every open bank must be closed before the retraining acknowledge. The PHY model counts the window from tXP after the PDX and fails an acknowledge raised in power-down
+   * - ``test_update_refresh_at_request``, ``test_update_refresh_all_bank_at_request``
+     - Update and retraining requests on an idle channel with ``UPD_WINDOW`` 64, shorter than tRFCpb and tRFCab, each raised one cycle before, in the cycle of, or two cycles before the REFPB (REFAB in the all-bank test) that the refreshes before it predict. The PHY model allows the rest of a refresh running in the window's first cycle or issued in it, and at least one acknowledge must come later than ``UPD_WINDOW`` after its request
    * - ``test_qos_aging``
      - Five ports at QoS 15 keep both queues of channel 0 full while a port at QoS 0 keeps one read and one write in flight (``AGE_LIMIT`` 64, ``AGE_CAP`` 512). A write has arrived in its queue by its B handshake, so every WR must follow its B within D + S, the queue term of the specification's aging bound. The waits of the QoS 0 port at the arbiter (AW to B) and from AR to RD are reported, and the environment holds every request to the port bounds
    * - ``test_return_path_stall``

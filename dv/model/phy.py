@@ -20,10 +20,13 @@ Handshakes answered:
 * update and retraining: ``upd_schedule`` holds ``(cycle, kind, hold)`` entries, ``kind``
   being "update" or "retrain". The request rises in ``cycle`` and drops ``hold`` cycles after
   the acknowledge. The acknowledge must come with no data in flight (and every bank closed for
-  retraining), within ``upd_window`` cycles of the request, and fall in the cycle after the
-  request drops. The window restarts while a sequence that the PHY can see runs (initialization,
-  frequency handshake, tXP after PDX and tXSR after SRX) or while ``sequence_active()``
-  returns True, if given. A request pending in self-refresh must bring SRX within the window.
+  retraining), with the device neither in power-down nor in self-refresh, within
+  ``upd_window`` cycles of the request, and fall in the cycle after the request drops. The
+  window restarts while a sequence that the PHY can see runs (initialization, frequency
+  handshake, tXP after PDX and tXSR after SRX) or while ``sequence_active()`` returns True, if
+  given. A refresh still running in the first cycle of the window (the cycle after the request
+  or the sequence), or issued in it, adds the rest of its tRFCpb or tRFCab. A request pending
+  in power-down or self-refresh must bring PDX or SRX within the window.
   ``check_end`` fails for a request never granted and then runs the device's final checks.
 
 Read data is driven as the device model returns it, at RL plus the device model's
@@ -40,7 +43,7 @@ from pathlib import Path
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from model.device import PDX, SRE, SRX, Command
+from model.device import ACTIVE, PDE, PDX, REFAB, REFPB, SRE, SRX, Command
 
 PKG = Path(__file__).resolve().parents[2] / "rtl" / "pkg" / "ydm_pkg.sv"
 PHY_DATA_W = 256
@@ -228,6 +231,7 @@ class PhyModel:
                        "phy_upd_req_i": 0, "phy_retrain_req_i": 0, "phy_init_done_i": 0}
         self._window_floor = 0
         self._exit_until = None
+        self._refreshes = deque(maxlen=16)
 
     def start(self):
         self._write_inputs(force=True)
@@ -323,15 +327,16 @@ class PhyModel:
         if busy:
             self._window_floor = cycle
 
-        # a pending request must wake the channel from self-refresh within the window
-        if self.device.power == "self-refresh":
+        # a pending request must wake the channel within the window
+        power = self.device.power
+        if power != ACTIVE:
             for kind, state in self._requests.items():
                 if state["grant"] is None and not state.get("late") \
                         and cycle - max(state["request"], self._window_floor) > self.upd_window:
                     state["late"] = True
                     self.device.fail(cycle, f"{kind} grant",
                                      f"request of cycle {state['request']} has not woken the "
-                                     f"channel from self-refresh in {self.upd_window} cycles")
+                                     f"channel from {power} in {self.upd_window} cycles")
 
     def _after_command(self, cycle, slot, command):
         for listener in self.listeners:
@@ -343,8 +348,12 @@ class PhyModel:
             self._exit_until = cycle + self.device.t.t_xsr
         elif command.cmd == PDX:
             self._exit_until = cycle + self.device.t.t_xp
-        elif command.cmd == SRE:
+        elif command.cmd in (SRE, PDE):
             self._window_floor = cycle
+        elif command.cmd == REFPB:
+            self._refreshes.append((cycle, cycle + self.device.t.t_rfcpb))
+        elif command.cmd == REFAB:
+            self._refreshes.append((cycle, cycle + self.device.t.t_rfcab))
 
     # initialization
 
@@ -429,12 +438,19 @@ class PhyModel:
             if state["grant"] is None:
                 if not ack:
                     continue
-                waited = cycle - max(state["request"], self._window_floor)
-                if waited > self.upd_window:
+                opened = max(state["request"], self._window_floor)
+                waited = cycle - opened
+                window = self.upd_window + self._refresh_rest(opened + 1)
+                if waited > window:
                     device.fail(cycle, f"{kind} grant",
                                 f"acknowledge {waited} cycles after the request of cycle "
                                 f"{state['request']} or the end of a sequence, window "
-                                f"{self.upd_window}")
+                                f"{window}")
+                # a pending request is a reason to leave power-down and self-refresh, and no
+                # command may follow the acknowledge (Interface, Update and retraining)
+                if device.power != ACTIVE:
+                    device.fail(cycle, f"{kind} grant",
+                                f"acknowledge with the device in {device.power}")
                 if device.data_in_flight(cycle):
                     device.fail(cycle, f"{kind} grant", "acknowledge with data in flight")
                 if kind == "retrain" and not device.all_banks_closed():
@@ -457,6 +473,10 @@ class PhyModel:
                                                     f"the request dropped in cycle "
                                                     f"{state['dropped']}")
                 self._finish_grant(cycle, kind, state)
+
+    def _refresh_rest(self, first):
+        """Cycles of tRFC left in cycle `first` of refreshes issued by then."""
+        return max([end - first for issued, end in self._refreshes if issued <= first] + [0])
 
     def _finish_grant(self, cycle, kind, state):
         self.device.update_grant(cycle, False, kind)

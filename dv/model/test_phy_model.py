@@ -5,7 +5,8 @@ import pytest
 from model.addrmap import AddressMap
 from model.consistency import (ConsistencyError, Entry, NotQuiet, arrival_order, check,
                                SEQ_MODULUS, decode_addr)
-from model.device import ACT, MRR, PRE, RD, WR, DeviceError, DeviceModel
+from model.device import (ACT, MRR, PDE, PDX, PRE, RD, REFPB, WR, DeviceError,
+                          DeviceModel)
 from model.pattern import initial_piece
 from model.phy import (PHY_CMD_FIELDS, PHY_CMD_W, PhyModel, decode_slot, decode_slots,
                        encode_slot, phy_cmd_fields)
@@ -442,6 +443,77 @@ def test_update_wakes_self_refresh():
 def test_update_left_in_self_refresh():
     with pytest.raises(DeviceError, match="has not woken the channel from self-refresh"):
         self_refresh_update(exit_after=150)
+
+
+def power_down_update(exit_after, ack_after_exit=True):
+    """Update requested in power-down, PDX `exit_after` cycles later (never if None), ack
+    after tXP or, with `ack_after_exit` False, while still in power-down."""
+    top, device, phy = setup(upd_schedule=[(30, "update", 4)], upd_window=100)
+    cycle = initialize(top, phy)
+    top.slots(1, dict(cmd=PDE))
+    phy.step(cycle)
+    top.slots(1)
+    pdx = None if exit_after is None else 30 + exit_after
+    ack = 0
+    for c in range(cycle + 1, 30 + 250):
+        top.slots(1, dict(cmd=PDX) if c == pdx else None)
+        request = top.get("phy_upd_req_i", 1)
+        if ack_after_exit:
+            ack = int(request and pdx is not None and c > pdx + TOP.t_xp)
+        else:
+            ack = request
+        top.put("phy_upd_ack_o", 1, 1, ack)
+        phy.step(c)
+    phy.check_end(c)
+    return phy
+
+
+def test_update_wakes_power_down():
+    phy = power_down_update(exit_after=50)
+    assert phy.grant_log[0]["grant"] == 30 + 50 + TOP.t_xp + 1
+
+
+def test_update_left_in_power_down():
+    with pytest.raises(DeviceError, match="has not woken the channel from power-down"):
+        power_down_update(exit_after=None)
+
+
+def test_update_acknowledged_in_power_down():
+    with pytest.raises(DeviceError, match="acknowledge with the device in power-down"):
+        power_down_update(exit_after=None, ack_after_exit=False)
+
+
+def refresh_at_request(refresh_at, ack_after_refresh, window=8):
+    """Retraining requested in cycle 30 with a REFPB in `refresh_at`, acknowledged
+    `ack_after_refresh` cycles after the REFPB has completed."""
+    top, device, phy = setup(upd_schedule=[(30, "retrain", 4)], upd_window=window)
+    cycle = initialize(top, phy)
+    ack_at = refresh_at + TOP.t_rfcpb + ack_after_refresh
+    for c in range(cycle, ack_at + 20):
+        top.slots(1, dict(cmd=REFPB, ba=1) if c == refresh_at else None)
+        top.put("phy_retrain_ack_o", 1, 1, int(top.get("phy_retrain_req_i", 1) and c >= ack_at))
+        phy.step(c)
+    return phy
+
+
+def test_update_window_adds_refresh_in_progress():
+    phy = refresh_at_request(refresh_at=20, ack_after_refresh=7)
+    assert phy.grant_log[0]["grant"] == 30 + 8 + (20 + TOP.t_rfcpb - 31)
+
+
+def test_update_window_adds_refresh_of_first_cycle():
+    phy = refresh_at_request(refresh_at=31, ack_after_refresh=7)
+    assert phy.grant_log[0]["grant"] == 30 + 8 + TOP.t_rfcpb
+
+
+def test_update_window_refresh_after_first_cycle():
+    with pytest.raises(DeviceError, match="window 8"):
+        refresh_at_request(refresh_at=32, ack_after_refresh=7)
+
+
+def test_update_window_refresh_rest_exceeded():
+    with pytest.raises(DeviceError, match="retrain grant: acknowledge"):
+        refresh_at_request(refresh_at=31, ack_after_refresh=8)
 
 
 def test_consistency_covers_reference_blocks():
