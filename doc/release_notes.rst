@@ -181,6 +181,8 @@ These faults of release 1.0 are also mended, each with a unit test and a top-lev
 * ``OP_LOAD`` waits until no read or write data is in flight, so the data of a RD issued before a switch's load is taken at the ratio and read latency that it was issued with. Before, the data of the drain's last reads could be assembled at the new point's ratio and latency.
 * The PHY may delay read data by a fixed number of cycles. The frequency request, PDE and SRE are raised only once the PHY interface expects no more read data, and no assertion checks the exact return cycle.
 * A REFAB keeps the round of per-bank refreshes, so no bank loses its turn when REFABs repay a debt.
+* An urgent REFPB goes first to a bank that the round still owes, so no bank falls behind the refresh count when a per-bank repayment follows a long PHY hold.
+* A PHY update or retraining request that arrives in power-down wakes the channel and is taken once the exit has ended. Before, such a request was acknowledged with the device in power-down, and a retraining request with a row open stopped the channel for good.
 * The all-bank block of the refresh engine ends once no all-bank refresh is wanted, for example after a fall of the temperature derating.
 * ``OP_HOLD`` ends after its cycle and wait, and ``OP_DRAIN`` ends when the queues are empty whatever the refresh debt. ``PAYDOWN_THRESHOLD`` has no effect.
 * A row opened for the queue of the other mode holds that mode until its RD or WR and ranks first once the mode has run for tRC, so it gets its CAS within the bound ``B``.
