@@ -1617,6 +1617,16 @@ Inline ECC changed the RTL of the reduced queues and scheduler, the read return 
      - 89 min
      - 17.7 GB
      - 4,386
+   * - Refresh engine, ``1f5fc9b``
+     - 1,961, 189, 52, 4, 4, 0
+     - 37 min
+     - 4.2 GB
+     - 0
+   * - Sequencer, ``1f5fc9b``
+     - 1,537, 178, 87, 0
+     - 31 min
+     - 4.6 GB
+     - 0
 
 The PHY interface now holds the ECC fields of its in-order FIFO and the check WR payload, and has 57,272 cells after synthesis where it had 9,367. At its unchanged floorplan (40%, 19,192.5 µm² core, pins on every track of four layers) clock tree synthesis added 3,629 hold buffers. Its router was killed by the kernel for lack of memory in its first two runs, while other routers and the assembled synthesis ran beside it: 20% into its first pass with no violation counted yet at 12.6 GB, and 70% into its first pass with 4,224 violations at 14.2 GB. The third run took the same global route (``f1bcf95``) through detailed routing with no other large job on the machine and passed every check, with 11,291, 837, 307, 4 and 0 violations after its five passes, 21 minutes of detailed routing and a router peak of 20.1 GB. Setup slack is +101.6 ps at WC and +736.6 ps at BC, and hold slack +80.0 ps and +31.0 ps. ``ydm_phy_if.sv`` has not changed since ``f1bcf95``. The package functions that it uses were rewritten since for Icarus, field by field, to give the same group, which was read and not checked by an equivalence run.
 

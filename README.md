@@ -124,10 +124,10 @@ With inline ECC built, the channel and the assembled large build meet 480 MHz at
 |---|---|---|---|---|---|---|---|---|
 | operating-point coordinator | `NUM_CHANNELS` 4, `NUM_PORTS` 6 | 95 | 33.1 | +1,086.6 / +1,173.5 ps | +80.4 / +35.8 ps | 0 | `make pnr-opctl` | `d683075` |
 | counters | `RDQ_DEPTH` 64, `WRQ_DEPTH` 48 | 4,358 | not recorded | +1,277.1 / +1,503.6 ps | +48.8 / +37.0 ps | 0 | `make pnr-counters` | `9c405f0` |
-| refresh engine | none | 7,466 | 5,727.6 | +311.8 / +985.3 ps | +76.2 / +37.1 ps | 0 | `make pnr-refresh` | `d683075` |
+| refresh engine | none | 7,475 | 5,727.6 | +230.3 / +1,006.7 ps | +79.2 / +34.8 ps | 0 | `make pnr-refresh` | `1f5fc9b` |
 | address map | `NUM_CHANNELS` 4 | 1,557 | 369.6 | +591.5 / +950.9 ps | +280.4 / +243.7 ps | 0 | `make pnr-addr_map` | `f1bcf95` |
 | B response FIFO | `DEPTH` 4 | 284 | 96.6 | +1,210.7 / +1,460.4 ps | +89.8 / +40.8 ps | 0 | `make pnr-port_bresp` | `9c405f0` |
-| sequencer | `CHANNEL_INDEX` 0 | 5,825 | 6,582.9 | +836.4 / +1,114.7 ps | +88.6 / +39.2 ps | 0 | `make pnr-seq` | `ddca224` |
+| sequencer | `CHANNEL_INDEX` 0 | 5,651 | 6,365.6 | +851.6 / +1,078.6 ps | +82.8 / +37.4 ps | 0 | `make pnr-seq` | `1f5fc9b` |
 | W staging | defaults | 14,571 | 5,050.1 | +531.4 / +1,128.7 ps | +50.7 / +38.9 ps | 0 | `make pnr-port_wstage` | `20c5357` |
 | burst splitter | defaults | 1,304 | 359.3 | +43.6 / +695.5 ps | +82.6 / +37.2 ps | 0 | `make pnr-port_split` | `95ad5f7` |
 | port arbiter | `NUM_PORTS` 6 | 6,765 | 2,662.3 | +51.9 / +700.2 ps | +87.4 / +39.1 ps | 0 | `make pnr-port_arb` | `f1bcf95` |
