@@ -459,7 +459,6 @@ module ydm_phy_if
   // checks
 `ifdef YDM_ASSERT_ON
   logic [LINE_LEN-1:0] rd_line_q;
-  logic [WINDOW_W-1:0] hold_cycles_q;
   logic [$bits(rd_order_t)-1:0] ecc_fields;
 
   always_comb begin
@@ -493,14 +492,80 @@ module ydm_phy_if
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_line_q     <= '0;
-      hold_cycles_q <= '0;
+      rd_line_q <= '0;
     end else begin
       rd_line_q <= rd_line_d;
-      if (upd_state_q != UPD_HOLD) begin
-        hold_cycles_q <= '0;
-      end else if (hold_cycles_q != '1) begin
-        hold_cycles_q <= hold_cycles_q + 1'b1;
+    end
+  end
+
+  // refresh still in progress, in cycles from this one on
+  localparam int unsigned REST_W = $bits(tset_i.t_rfcab);
+  logic [REST_W-1:0] refresh_issued;
+  logic [REST_W-1:0] refresh_rest;
+  logic [REST_W-1:0] refresh_rest_q;
+
+  always_comb begin
+    refresh_issued = '0;
+    for (int s = 0; s < 2; s++) begin
+      logic [REST_W-1:0] length;
+      length = '0;
+      if (slot_i[s].cmd.valid && (slot_i[s].cmd.cmd == CMD_REFAB)) begin
+        length = tset_i.t_rfcab;
+      end else if (slot_i[s].cmd.valid && (slot_i[s].cmd.cmd == CMD_REFPB)) begin
+        length = tset_i.t_rfcpb;
+      end
+      if (length > refresh_issued) begin
+        refresh_issued = length;
+      end
+    end
+  end
+
+  assign refresh_rest = (refresh_issued > refresh_rest_q) ? refresh_issued : refresh_rest_q;
+
+  // update window
+  // The window of a request starts after the cycle in which its hold can start, and a refresh
+  // in progress in the window's first cycle, or issued in it, adds the rest of its tRFC. A
+  // request that falls before its acknowledge ends the window, and one still pending opens the
+  // next.
+  localparam int unsigned SPAN_W = WINDOW_W + 2;
+  logic upd_req_q;
+  logic retrain_req_q;
+  logic upd_acked;
+  logic upd_wanted;
+  logic window_start;
+  logic window_end;
+  logic window_open_q;
+  logic [SPAN_W-1:0] window_age_q;
+  logic [SPAN_W-1:0] window_limit_q;
+
+  assign upd_acked = phy_upd_ack_o || phy_retrain_ack_o;
+  assign upd_wanted = (phy_upd_req_i && !phy_upd_ack_o) ||
+      (phy_retrain_req_i && !phy_retrain_ack_o);
+  assign window_start = !window_open_q && upd_wanted && !upd_acked && !seq_busy_i &&
+      (power_i == PWR_ACTIVE) && !refresh_limit_i;
+  assign window_end = upd_acked || !upd_wanted || (upd_req_q && !phy_upd_req_i) ||
+      (retrain_req_q && !phy_retrain_req_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refresh_rest_q <= '0;
+      upd_req_q      <= 1'b0;
+      retrain_req_q  <= 1'b0;
+      window_open_q  <= 1'b0;
+      window_age_q   <= '0;
+      window_limit_q <= '0;
+    end else begin
+      refresh_rest_q <= (refresh_rest != '0) ? refresh_rest - 1'b1 : '0;
+      upd_req_q      <= phy_upd_req_i;
+      retrain_req_q  <= phy_retrain_req_i;
+      window_open_q  <= window_start || (window_open_q && !window_end);
+      if (window_start) begin
+        window_age_q <= SPAN_W'(1);
+      end else if (window_open_q && (window_age_q != '1)) begin
+        window_age_q <= window_age_q + 1'b1;
+      end
+      if (window_open_q && (window_age_q == SPAN_W'(1))) begin
+        window_limit_q <= SPAN_W'(phy_cfg_i.upd_window) + SPAN_W'(refresh_rest);
       end
     end
   end
@@ -521,8 +586,8 @@ module ydm_phy_if
   `YDM_ASSERT(retrain_ack_with_req_a, phy_retrain_ack_o |-> phy_retrain_req_i)
   `YDM_ASSERT(quiet_during_ack_a, (phy_upd_ack_o || phy_retrain_ack_o) |-> !any_cmd)
   `YDM_ASSERT(retrain_banks_closed_a, phy_retrain_ack_o |-> (bank_open_i == '0))
-  `YDM_ASSERT(upd_window_a,
-              (phy_cfg_i.upd_window != '0) |-> (hold_cycles_q <= phy_cfg_i.upd_window))
+  `YDM_ASSERT(upd_window_a, (phy_cfg_i.upd_window != '0) && window_open_q &&
+                            (window_age_q > SPAN_W'(1)) |-> (window_age_q <= window_limit_q))
   `YDM_ASSERT(one_cas_order_a, !((|rd_on_slot) && (|check_wr_on_slot)))
   `YDM_ASSERT(check_wr_room_a, (|check_wr_on_slot) |-> 32'(check_wr_count) < CHECK_WR_DEPTH)
   `YDM_ASSERT(check_wr_no_data_a, check_wr_head |-> !phy_rddata_valid_i)

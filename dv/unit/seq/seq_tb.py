@@ -846,3 +846,69 @@ async def seq_due_maintenance_wakes_power_down(dut):
         "power-down entered again while maintenance was due"
     bench.maint_due[0] = 0
     await bench.run_until(lambda: trace[-1]["power"] == PWR_PD and not trace[-1]["busy"], 100)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def seq_update_wakes_power_down(dut):
+    """A pending PHY update or retraining wakes the channel from power-down and keeps it out
+    of power-down. Raised in the cycle in which the idle timer would start power-down entry, it
+    starts none, and raised during the power-down exit that leads to self-refresh, it keeps
+    the channel active."""
+    pd_idle, sr_idle = 60, 400
+    bench = Bench(dut, 12)
+    await bench.start(pd=(1, pd_idle), sr=(1, sr_idle))
+    bench.chan_idle[1] = 0
+    await bench.init()
+    trace = bench.trace[0]
+
+    # the request wakes the channel from power-down
+    await bench.run_until(lambda: trace[-1]["power"] == PWR_PD and not trace[-1]["busy"], 400)
+    await bench.run(20)
+    bench.upd_pending[0] = 1
+    wake = bench.now
+    await bench.run_until(lambda: trace[-1]["power"] == PWR_ACTIVE and not trace[-1]["busy"], 200)
+    assert bench.busy_rise(0, wake - 5) == wake + 1, "a pending update did not wake the channel"
+    bench.check_sequence(0, SEQ_PDX, wake + 2, 0)
+    await bench.run(3 * pd_idle)
+    assert all(r["power"] == PWR_ACTIVE and not r["busy"] for r in trace[-2 * pd_idle:]), \
+        "power-down entered while an update is pending"
+
+    # the idle count starts again when the request is served, and entry follows it
+    bench.upd_pending[0] = 0
+    drop = bench.now
+    await bench.run_until(lambda: trace[-1]["power"] == PWR_PD and not trace[-1]["busy"], 400)
+    launch = bench.busy_rise(0, drop) - 1
+    offset = launch - drop
+    assert offset >= pd_idle, f"power-down entry {offset} cycles after the request dropped"
+
+    # the same wake and drop again, with a request in the cycle of the launch
+    bench.upd_pending[0] = 1
+    wake = bench.now
+    await bench.run_until(lambda: trace[-1]["power"] == PWR_ACTIVE and not trace[-1]["busy"], 200)
+    bench.check_sequence(0, SEQ_PDX, wake + 2, 0)
+    await bench.run(3 * pd_idle)
+    bench.upd_pending[0] = 0
+    drop = bench.now
+    await bench.run(offset)
+    bench.upd_pending[0] = 1
+    await bench.run(2 * pd_idle)
+    assert not any(trace[t]["busy"] for t in range(drop, bench.now)), \
+        f"power-down entry launched with a request raised in cycle {drop + offset}"
+    bench.upd_pending[0] = 0
+
+    # a request during the exit that leads to self-refresh keeps the channel active
+    await bench.run_until(lambda: trace[-1]["power"] == PWR_PD and not trace[-1]["busy"], 400)
+    exit_rise = None
+    for _ in range(2 * sr_idle):
+        await bench.cycle()
+        if trace[-1]["busy"]:
+            exit_rise = bench.now - 1
+            break
+    assert exit_rise is not None, "no exit towards self-refresh"
+    bench.upd_pending[0] = 1
+    await bench.run_until(lambda: not trace[-1]["busy"], 200)
+    bench.check_sequence(0, SEQ_PDX, exit_rise + 1, 0)
+    await bench.run(sr_idle)
+    assert all(r["power"] == PWR_ACTIVE for r in trace[-sr_idle:]), "self-refresh entered"
+    assert not any(r["busy"] for r in trace[-sr_idle:]), "a sequence ran with the request pending"
+    bench.upd_pending[0] = 0
