@@ -166,7 +166,7 @@ The top-level debt check found the refresh debt above the postpone limit in thre
      - The debt is at the limit and an update hold raises it 4 credits above. The PHY then asks for retraining, the longest hold, while the excess is repaid at about one credit per 70 cycles. The grant comes after one refresh, so the second hold starts 2 credits above the limit and ends 18 above, past the headroom and the device window. A held switch followed by an update requested mid-switch does the same.
      - refresh window breach
      - No update or retraining grant and no frequency handshake while the debt is above the postpone limit. The stated grant window adds the repayment of the previous hold, and the headroom is sized at the highest derating in use.
-     - ``test_dr19_update_retrain``, ``test_dr19_held_switch_update``, ``test_dr19_held_switch_short_window`` (K85), the assertions ``hold_below_limit_a`` and ``freq_req_below_limit_a``
+     - ``test_dr19_update_retrain``, ``test_dr19_held_switch_update``, ``test_dr19_held_switch_short_window``, the assertions ``hold_below_limit_a`` and ``freq_req_below_limit_a``
    * - DR20
      - A read R0 is held behind write Wh. The change to write mode opens bank B for write W1. Wh issues, R0 becomes the oldest urgent entry and read mode returns, but R0's bank holds the row kept for W1, so R0 counts as not eligible and read mode ends at once, again and again, until W1 ages.
      - starvation

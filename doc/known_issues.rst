@@ -49,9 +49,6 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K84
      - ``test_switch_hold_paydown``
      - Target missed when a refresh is in progress at the request. The switch is requested 4 cycles after a repayment REFAB issued, and it takes 172 cycles beyond drain and PHY lock against 150, of which 131 are the rest of that REFAB (tRFCab is 135 cycles at point 0). The specification counts the rest of a refresh in progress when ``OP_HOLD`` or ``OP_DRAIN`` ends (Operating points), and no mode-register write or frequency change can start while the device refreshes. Without that refresh the switch takes 41 cycles, which the test asserts as an ordinary check.
-   * - K85
-     - ``test_dr19_held_switch_short_window``
-     - Weakness of the specification. With ``UPD_WINDOW`` of 128 cycles, shorter than tRFCab, the acknowledge after a repayment REFAB cannot come within the window that the specification starts when the debt falls below the limit, because the acknowledge also waits for the REFAB to complete. The assertion ``upd_window_a`` stops the test. The specification gives ``UPD_WINDOW`` no lower limit.
    * - K101
      - ``test_target_random``
      - Target missed. Six ports of uniform random 64-byte accesses over every bank of every channel, two reads per write, keep 60.7% to 61.3% of each channel's data bus busy at point 0 over the 20,116-cycle window, against 65%, at the scheduler settings recommended for bandwidth. With tRRD of 3 cycles the data bus can be busy in at most two thirds of the cycles, because every piece needs its own ACT, so 65% needs 97.5% of the ACT opportunities. The channels use 91.0% to 91.9% of them, with refresh and about 155 read-write turnarounds per channel in the window.

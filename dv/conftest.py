@@ -39,7 +39,6 @@ EXPECTED = {
     "test_target_idle_latency": target_missed,
     "test_target_random": target_missed,
     "test_switch_hold_paydown": target_missed,
-    "test_dr19_held_switch_short_window": assertion_stop("upd_window_a"),
     "test_refresh_rounds_fallback_off": check_failed("refresh debt"),
     "test_refresh_derate_fall_limit36": check_failed("no ACT, RD or WR between the REFPB"),
 }

@@ -86,7 +86,7 @@ class UpdateModel:
         other_req = upd if self.retrain else retrain
         quiet = quiet_base and (banks_closed or not self.retrain)
         # no hold begins while the refresh debt is at the postpone limit or above it
-        can_hold = not seq_busy and power != PWR_SR and not at_limit
+        can_hold = not seq_busy and power == PWR_ACTIVE and not at_limit
         if self.state == UPD_IDLE:
             if (upd or retrain) and can_hold:
                 self.state = UPD_HOLD
@@ -556,7 +556,7 @@ class Datapath:
         self.last_upd_ack = upd_ack
         self.last_retrain_ack = retrain_ack
         if (self.upd_req or self.retrain_req) and not hold and self.refresh_limit \
-                and not self.seq_busy and self.power != PWR_SR:
+                and not self.seq_busy and self.power == PWR_ACTIVE:
             self.stats["limit_waits"] = self.stats.get("limit_waits", 0) + 1
         self.upd.step(self.upd_req, self.retrain_req, self.seq_busy, self.power,
                       self.timing_idle and idle and not driven["any_cmd"], self.bank_open == 0,
