@@ -129,7 +129,7 @@ The hardest units have testbenches of their own, each with an independent Python
      - Microcode walker with a PHY handshake model, which also checks the point and ratio presented with the PHY initialization start, and that the precharge hold follows bus ownership in initialization sequences only. A data-in-flight input held low past the precharge-all of a switch must hold the load step and ``CHAN_STATUS.POINT`` until the first cycle in which it is high. A pending PHY update or retraining must wake the channel from power-down, start no power-down entry when it rises in the cycle of the launch, and keep the channel active when it rises during the exit that leads to self-refresh
    * - PHY interface and timing engine
      - ``dv/unit/phy_if``
-     - The test plays the scheduler on slot 0 from the ready bits and a PHY that returns read data 0 to 6 cycles after RL, with the four project timing sets loaded in turn once no data is in flight. Every piece and mode-register value is compared with the bytes that the PHY sent, at the ratio of its RD. In every cycle the data idle and idle flags must equal the absence of data in flight (read data as received), and the power-state ready bit must be high exactly when the last read data arrived at least one cycle before and write data ends within one cycle. A second bench joins the PHY interface, the timing engine, the sequencer and the issue stage of one channel, and plays the refresh engine on the maintenance port. A retraining request in power-down with rows open must be followed by exactly a PDX, a PREA and the acknowledge, and an update request by a PDX and the acknowledge. Every acknowledge must come within the window computed from the commands on the slots (Interface, Update and retraining), also with a REFPB or REFAB issued in the window's first cycle or in progress then, and with the debt at the postpone limit at the request. Two overruns planted in the bench, which holds the timing engine busy for the update arbiter, must each stop the simulation by ``upd_window_a`` in the first cycle after the window
+     - The test plays the scheduler on slot 0 from the ready bits and a PHY that returns read data 0 to 6 cycles after RL, with the four project timing sets loaded in turn once no data is in flight. Every piece and mode-register value is compared with the bytes that the PHY sent, at the ratio of its RD. In every cycle the data idle and idle flags must equal the absence of data in flight (read data as received), and the power-state ready bit must be high exactly when the last read data arrived at least one cycle before and write data ends within one cycle. A second bench joins the PHY interface, the timing engine, the sequencer and the issue stage of one channel, and plays the refresh engine on the maintenance port. A retraining request in power-down with rows open, or in the first cycle of the power-down entry, must be followed by exactly the rest of the entry, a PDX, a PREA and the acknowledge, and an update request by the same without the PREA. Every acknowledge must come within the window computed from the commands on the slots (Interface, Update and retraining), also with a REFPB or REFAB issued in the window's first cycle or in progress then, and with the debt at the postpone limit at the request. Two overruns planted in the bench, which holds the timing engine busy for the update arbiter, must each stop the simulation by ``upd_window_a`` in the first cycle after the window
    * - Registers and counters
      - ``dv/unit/regs``
      - Register file model built from the register map

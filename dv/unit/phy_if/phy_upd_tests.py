@@ -170,13 +170,17 @@ async def power_down(bench):
     await bench.run(15)
 
 
-async def request_in_power_down(dut, kind):
+async def request_in_power_down(dut, kind, entry=False):
     bench = Bench(dut)
     await bench.start()
     await bench.command(CMD_ACT, bank=3, row=0x155)
     await bench.command(CMD_ACT, bank=7, row=0x2AA)
-    await power_down(bench)
-    assert bench.trace[-1]["open"] == (1 << 3) | (1 << 7), "rows not open in power-down"
+    if entry:
+        # the request comes in the first cycle of the entry sequence, before its PDE
+        await bench.run_until(lambda r: r["busy"], 400)
+    else:
+        await power_down(bench)
+        assert bench.trace[-1]["open"] == (1 << 3) | (1 << 7), "rows not open in power-down"
 
     request = bench.now
     bench.inputs[f"phy_{kind}_req_i"] = 1
@@ -187,7 +191,7 @@ async def request_in_power_down(dut, kind):
 
     # the exit comes first, then for retraining the precharge-all, then the acknowledge
     issued = [cmd for _, cmd, _ in bench.issued(request, ack)]
-    expected = [CMD_PDX, CMD_PREA] if kind == "retrain" else [CMD_PDX]
+    expected = [CMD_PDE] * entry + ([CMD_PDX, CMD_PREA] if kind == "retrain" else [CMD_PDX])
     assert issued == expected, \
         f"{kind} request in power-down: {[NAMES[c] for c in issued]} before the acknowledge"
     assert all(bench.trace[t]["power"] == PWR_ACTIVE for t in range(ack, bench.now - 10))
@@ -213,6 +217,14 @@ async def update_in_power_down(dut):
     """An update request in power-down wakes the channel before the acknowledge, and the open
     rows stay open."""
     await request_in_power_down(dut, "upd")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+@cocotb.parametrize(kind=["retrain", "upd"])
+async def request_during_entry(dut, kind):
+    """A request that arrives while the power-down entry sequence runs waits for the entry and
+    the exit, and its window starts after the exit."""
+    await request_in_power_down(dut, kind, entry=True)
 
 
 async def refresh_at_request(bench, kind, refresh, lead):
