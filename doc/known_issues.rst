@@ -49,9 +49,6 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K84
      - ``test_switch_hold_paydown``
      - Target missed when a refresh is in progress at the request. The switch is requested 4 cycles after a repayment REFAB issued, and it takes 172 cycles beyond drain and PHY lock against 150, of which 131 are the rest of that REFAB (tRFCab is 135 cycles at point 0). The specification counts the rest of a refresh in progress when ``OP_HOLD`` or ``OP_DRAIN`` ends (Operating points), and no mode-register write or frequency change can start while the device refreshes. Without that refresh the switch takes 41 cycles, which the test asserts as an ordinary check.
-   * - K85
-     - ``test_dr19_held_switch_short_window``
-     - Weakness of the specification. With ``UPD_WINDOW`` of 128 cycles, shorter than tRFCab, the acknowledge after a repayment REFAB cannot come within the window that the specification starts when the debt falls below the limit, because the acknowledge also waits for the REFAB to complete. The assertion ``upd_window_a`` stops the test. The specification gives ``UPD_WINDOW`` no lower limit.
    * - K101
      - ``test_target_random``
      - Target missed. Six ports of uniform random 64-byte accesses over every bank of every channel, two reads per write, keep 60.7% to 61.3% of each channel's data bus busy at point 0 over the 20,116-cycle window in the test's one stream, in which each port takes IDs 0 to 15 in turn, issues its accesses in the fixed order read, read, write and keeps up to 128 bursts outstanding. The figure holds for that stream only, and other streams of the same workload were not measured by ``make test``. The target is 65%, and the figure is taken at the scheduler settings recommended for bandwidth. With tRRD of 3 cycles the data bus can be busy in at most two thirds of the cycles, because every piece needs its own ACT, so 65% needs 97.5% of the ACT opportunities. The channels use 91.0% to 91.9% of them, with refresh and about 155 read-write turnarounds per channel in the window.
@@ -61,9 +58,6 @@ Each test below fails and stays in the suite as an expected failure of ``make te
    * - K106
      - ``test_refresh_derate_fall_limit36``
      - Weakness of the specification. At a postpone limit of 36 (seed 39) no ACT, RD or WR issues between the REFPB of bank 10 in cycle 3271 and that of bank 0 in cycle 3315, while 35 reads and 5 writes to other banks are queued. Neither REFPB is urgent and the refresh engine blocks no bank. The channel is in write mode with 7 writes queued against a ``WR_LOW_WM`` of 6, so the mode cannot end. The writes to banks 9 and 11 wait behind rows kept for reads, and those to bank 10 wait for its REFPB. Read and write modes counts an entry to a bank under refresh as eligible, so write mode holds the channel idle for up to tRFCpb (68 cycles), and reads may not activate in it. Excluding an entry to a bank under refresh from the eligible entries, with the refresh engine's per-bank busy flags brought to the scheduler, removed the stall in a trial that was not kept. The derating fall itself plays no part.
-   * - K107
-     - ``test_update_refresh_at_request``, ``test_update_refresh_all_bank_at_request``
-     - The assertion ``upd_window_a`` stops the test. With ``UPD_WINDOW`` 64, a request raised in the cycle before a REFPB (REFAB) issues is acknowledged 70 (137) cycles later, once the refresh has completed. Interface, Update and retraining adds the rest of a refresh issued in the first cycle of the window to the window, and the assertion holds the acknowledge to ``UPD_WINDOW`` alone.
 
 Weaknesses
 ----------

@@ -201,7 +201,7 @@ With inline ECC built, ``make synth-channel`` gives 509,365 cells and +93.5 ps a
 Known issues
 ~~~~~~~~~~~~
 
-The lines below are those of Known issues that inline ECC adds or that its tests found, and those found in release 1.0's RTL since it was made. K77 of release 1.0 is closed, since its scheduler case meets its ACT share. K84 now stands for one case, a switch requested while a repayment REFAB runs (172 cycles beyond drain and PHY lock against 150). Every other line of release 1.0 still stands.
+The lines below are those of Known issues that inline ECC adds or that its tests found, and those found in release 1.0's RTL since it was made. K77 of release 1.0 is closed, since its scheduler case meets its ACT share. K84 now stands for one case, a switch requested while a repayment REFAB runs (172 cycles beyond drain and PHY lock against 150). K85 is closed, because the update window now takes in the rest of a refresh in progress as it starts (Interface specification, "Update and retraining"). Every other line of release 1.0 still stands.
 
 .. list-table::
    :header-rows: 1
@@ -243,9 +243,6 @@ The lines below are those of Known issues that inline ECC adds or that its tests
    * - K106
      - weakness of the specification
      - Write mode can hold the channel idle for up to tRFCpb when every queued write waits for a refresh of its bank or behind a row kept for reads
-   * - K107
-     - failing test
-     - The assertion ``upd_window_a`` holds an acknowledge to ``UPD_WINDOW`` without the rest of a refresh issued as the request arrives, which the specification adds to the window
 
 K93 lists these limits of the design:
 

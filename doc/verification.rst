@@ -126,10 +126,10 @@ The hardest units have testbenches of their own, each with an independent Python
      - Debt, rounds and per-bank refresh age, no credit before initialization, pull-in up to the limit after it, the hold for an idle read on its way in, temperature data taken only from the latest temperature read, the urgent threshold, and urgent refreshes granted only in the last cycle that the specification allows with the debt held to the postpone limit in every cycle
    * - Sequencer and coordinator
      - ``dv/unit/seq``
-     - Microcode walker with a PHY handshake model, which also checks the point and ratio presented with the PHY initialization start, and that the precharge hold follows bus ownership in initialization sequences only. A data-in-flight input held low past the precharge-all of a switch must hold the load step and ``CHAN_STATUS.POINT`` until the first cycle in which it is high
+     - Microcode walker with a PHY handshake model, which also checks the point and ratio presented with the PHY initialization start, and that the precharge hold follows bus ownership in initialization sequences only. A data-in-flight input held low past the precharge-all of a switch must hold the load step and ``CHAN_STATUS.POINT`` until the first cycle in which it is high. A pending PHY update or retraining must wake the channel from power-down, start no power-down entry when it rises in the cycle of the launch, and keep the channel active when it rises during the exit that leads to self-refresh
    * - PHY interface and timing engine
      - ``dv/unit/phy_if``
-     - The test plays the scheduler on slot 0 from the ready bits and a PHY that returns read data 0 to 6 cycles after RL, with the four project timing sets loaded in turn once no data is in flight. Every piece and mode-register value is compared with the bytes that the PHY sent, at the ratio of its RD. In every cycle the data idle and idle flags must equal the absence of data in flight (read data as received), and the power-state ready bit must be high exactly when the last read data arrived at least one cycle before and write data ends within one cycle
+     - The test plays the scheduler on slot 0 from the ready bits and a PHY that returns read data 0 to 6 cycles after RL, with the four project timing sets loaded in turn once no data is in flight. Every piece and mode-register value is compared with the bytes that the PHY sent, at the ratio of its RD. In every cycle the data idle and idle flags must equal the absence of data in flight (read data as received), and the power-state ready bit must be high exactly when the last read data arrived at least one cycle before and write data ends within one cycle. A second bench joins the PHY interface, the timing engine, the sequencer and the issue stage of one channel, and plays the refresh engine on the maintenance port. A retraining request in power-down with rows open, or in the first cycle of the power-down entry, must be followed by exactly the rest of the entry, a PDX, a PREA and the acknowledge, and an update request by the same without the PREA. Every acknowledge must come within the window computed from the commands on the slots (Interface, Update and retraining), also with a REFPB or REFAB issued in the window's first cycle or in progress then, and with the debt at the postpone limit at the request. Two overruns planted in the bench, which holds the timing engine busy for the update arbiter, must each stop the simulation by ``upd_window_a`` in the first cycle after the window
    * - Registers and counters
      - ``dv/unit/regs``
      - Register file model built from the register map
@@ -1044,7 +1044,7 @@ Debt kept through self-refresh
 CI runs
 -------
 
-A test listed under "Failing tests" in ``doc/known_issues.rst`` is marked in ``dv/conftest.py`` as a strict expected failure that accepts exactly the failure its line states, so ``make test`` fails when such a test passes or fails in any other way. A target test raises ``TargetMissed`` only at its comparison with the requirement's figure, after every other check, and ``run_top`` carries that exception type from the cocotb results file into pytest. A simulation stopped by an RTL assertion is reported with the names of the assertions from the simulator's log (``build/sim/<build>/<test>/<pytest name>.log``). The tests of K32, K84 and K101 accept only ``TargetMissed`` and also fail outright above the worst figure listed there (29 cycles, 150 cycles without the refresh in progress at the request, and 60.67% per channel), ``test_target_idle_latency`` also on a late sample without a REFPB of another bank in the cycle of the AR handshake, and the test of K85 accepts only a stop by ``upd_window_a``. A line in that section with no stated failure in ``dv/conftest.py`` stops the collection. ``make coverage`` fails below 90% of lines or branches whatever the known-issues list holds.
+A test listed under "Failing tests" in ``doc/known_issues.rst`` is marked in ``dv/conftest.py`` as a strict expected failure that accepts exactly the failure its line states, so ``make test`` fails when such a test passes or fails in any other way. A target test raises ``TargetMissed`` only at its comparison with the requirement's figure, after every other check, and ``run_top`` carries that exception type from the cocotb results file into pytest. A simulation stopped by an RTL assertion is reported with the names of the assertions from the simulator's log (``build/sim/<build>/<test>/<pytest name>.log``). The tests of K32, K84 and K101 accept only ``TargetMissed`` and also fail outright above the worst figure listed there (29 cycles, 150 cycles without the refresh in progress at the request, and 60.67% per channel), and ``test_target_idle_latency`` also on a late sample without a REFPB of another bank in the cycle of the AR handshake. A line in that section with no stated failure in ``dv/conftest.py`` stops the collection. ``make coverage`` fails below 90% of lines or branches whatever the known-issues list holds.
 
 ``.ci/run`` runs lint and elaboration beside the tests and writes each step's wall time and CPU time (summed over its processes) to ``build/ci_times.txt``. Each test model is compiled once per run, with coverage on, and shared by the tests that use it, and the 20,000-cycle target tests run on the large build only. Verilator splits the generated functions at 300 statements and compiles them at ``-O1``, and ccache keeps the Verilator run-time objects. The last clean-clone runs of ``.ci/run`` were these, each with ``CI=true`` and an empty home directory, beside layout runs and other builds on the same eight-core machine. The two-core run was pinned with ``taskset -c 6,7`` and made at ``d683075`` while four unit layouts, the gate-level check and four helpers' simulations ran on the other cores, so it bounds the time on an idle two-core machine from above. Every step passed, with 552 tests passing and 4 expected failures, coverage at 97.0% of lines and 98.0% of branches, 97 of 97 cover properties, and 51 mutants killed and 2 waived. The six-core run, pinned with ``taskset -c 2-7``, is of an earlier suite and passed every step.
 
