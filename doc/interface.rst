@@ -532,7 +532,7 @@ The controller raises ``phy_freq_req_o`` with ``phy_freq_point_o`` and ``phy_fre
 Update and retraining
 ~~~~~~~~~~~~~~~~~~~~~
 
-The PHY raises ``phy_upd_req_i`` (or ``phy_retrain_req_i``) and holds it until its work is done. The controller raises the matching acknowledge once every issued command has completed, refreshes included, and all data has been transferred. For retraining every bank is also closed. The acknowledge stays high while the request is high, and is low from the first cycle in which the request is low. No command is issued while an acknowledge is high or in the cycle after it falls. The acknowledge is raised within ``PHY_CFG.UPD_WINDOW`` cycles of the request, except when the request arrives during a sequence (initialization, operating-point switch or power-state change), in power-down or self-refresh, or while the refresh debt is at or above the postpone limit. Then the window starts when the sequence or the exit from power-down or self-refresh ends, or in the cycle after the debt falls below the limit, whichever comes last. A pending request is a reason to leave power-down and self-refresh. A refresh in progress when the window starts, or issued in its first cycle, adds the rest of its tRFCab or tRFCpb to the window. The debt falls below the limit within ``D_ref`` cycles (Registers, Refresh), or, after an earlier hold, within that hold's repayment time, so a request that follows a hold at once is acknowledged within ``UPD_WINDOW`` plus the repayment time of that hold. The acknowledge may also come before the sequence ends, for example during the drain of a switch, whenever the conditions above hold.
+The PHY raises ``phy_upd_req_i`` (or ``phy_retrain_req_i``) and holds it until its work is done. The controller raises the matching acknowledge once every issued command has completed, refreshes included, and all data has been transferred. For retraining every bank is also closed. The acknowledge stays high while the request is high, and is low from the first cycle in which the request is low. No command is issued while an acknowledge is high or in the cycle after it falls. The acknowledge is raised within ``PHY_CFG.UPD_WINDOW`` cycles after the cycle in which the request can be taken. That is the cycle of the request, unless the request arrives during a sequence (initialization, operating-point switch or power-state change), in power-down or self-refresh, while the refresh debt is at or above the postpone limit, or while the acknowledge of the other kind is high. It is then the first later cycle in which no sequence runs or waits to run, the channel is out of power-down and self-refresh, the debt is below the limit and no acknowledge is high. A pending request is a reason to leave power-down and self-refresh. A refresh in progress in the first cycle of the window, or issued in it, adds the rest of its tRFCab or tRFCpb, counted from that cycle, to the window. The debt falls below the limit within ``D_ref`` cycles (Registers, Refresh), or, after an earlier hold, within that hold's repayment time, so a request that follows a hold at once is acknowledged within ``UPD_WINDOW`` plus the repayment time of that hold.
 
 Initialization
 ~~~~~~~~~~~~~~
@@ -2062,7 +2062,7 @@ Power-down and self-refresh are disabled after reset.
      - 11:0
      - UPD_WINDOW
      - 512
-     - Cycles within which a PHY update or retraining request is granted.
+     - Cycles within which a PHY update or retraining request is granted (Update and retraining).
    * - PHY_LOCK
      - 15:0
      - LOCK_TIMEOUT

@@ -132,6 +132,9 @@ Weaknesses
    * - K104
      - The kept-row bound rests on one urgent change of mode between the ACT and the CAS
      - A row opened for the queue of the other mode holds that queue's mode until its CAS, and its hits rank first once the mode has run for tRC. The other queue's oldest urgent entry may end the mode after tRC. By reasoning, a run of such urgent changes, each ending the mode before the row is served, could keep the row past ``B``. No run has shown it. ``test_kept_row_bound`` checks only the ACTs whose mode a later CAS shows, because the mode in force at an ACT between two modes' CASes cannot be seen at the PHY interface.
+   * - K107
+     - A retraining acknowledge can come before the PREA that closed the last open bank has had its tRPab
+     - In ``test_retrain_in_power_down_open_rows`` the PREA after the power-down exit issues in cycle 723 and the acknowledge rises in cycle 725, with tRPab of 11 cycles. Update and retraining asks for every issued command to have completed, and does not say whether a precharge completes when it issues or after tRPab. No check of the testbench covers it.
 
 Weaknesses of the protocol models
 ---------------------------------

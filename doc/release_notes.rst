@@ -243,6 +243,9 @@ The lines below are those of Known issues that inline ECC adds or that its tests
    * - K106
      - weakness of the specification
      - Write mode can hold the channel idle for up to tRFCpb when every queued write waits for a refresh of its bank or behind a row kept for reads
+   * - K107
+     - weakness of the specification
+     - A retraining acknowledge can come before the last PREA has had its tRPab
 
 K93 lists these limits of the design:
 
