@@ -56,11 +56,20 @@ Each test below fails and stays in the suite as an expected failure of ``make te
      - ``test_target_random``
      - Target missed. Six ports of uniform random 64-byte accesses over every bank of every channel, two reads per write, keep 60.7% to 61.3% of each channel's data bus busy at point 0 over the 20,116-cycle window, against 65%, at the scheduler settings recommended for bandwidth. With tRRD of 3 cycles the data bus can be busy in at most two thirds of the cycles, because every piece needs its own ACT, so 65% needs 97.5% of the ACT opportunities. The channels use 91.0% to 91.9% of them, with refresh and about 155 read-write turnarounds per channel in the window.
    * - K105
-     - ``test_refresh_rounds_fallback_off``
-     - Weakness of the specification. With ``FALLBACK_CYCLES`` 0 and a postpone limit of 28 (seed 54), a PHY hold leaves debt above the limit and the engine repays it per bank. Its last repayment REFPB (cycle 5504) leaves the debt at the limit, and the next credit takes it to 29 before the next REFPB may issue (cycle 5520). Interface, Refresh says the debt is at or below the postpone limit from the K-th refresh on, and Registers, Refresh allows it above the limit after a PHY hold until it is next below the limit. The testbench's debt check applies the first reading, under which the RTL is at fault, while under the second the check is too strict.
+     - ``test_refresh_rounds_fallback_off``, ``test_power_hold_probe_repaid_per_bank``
+     - Weakness of the specification. With ``FALLBACK_CYCLES`` 0 and a postpone limit of 28 (seed 54), a PHY hold leaves debt above the limit and the engine repays it per bank. Its last repayment REFPB (cycle 5504) leaves the debt at the limit, and the next credit takes it to 29 before the next REFPB may issue (cycle 5520). The power and hold probe shows the same at seed 151 (postpone limit 44, excess 4 after a retraining hold that ends in cycle 6829), where the REFPB of cycle 7006 leaves the debt at 44 and the credit of cycle 7035 takes it to 45. Five of the 60 drawn probe runs end in this way, all with ``FALLBACK_CYCLES`` 0. Interface, Refresh says the debt is at or below the postpone limit from the K-th refresh on, and Registers, Refresh allows it above the limit after a PHY hold until it is next below the limit. The testbench's debt check applies the first reading, under which the RTL is at fault, while under the second the check is too strict.
    * - K106
      - ``test_refresh_derate_fall_limit36``
      - Weakness of the specification. At a postpone limit of 36 (seed 39) no ACT, RD or WR issues between the REFPB of bank 10 in cycle 3271 and that of bank 0 in cycle 3315, while 35 reads and 5 writes to other banks are queued. Neither REFPB is urgent and the refresh engine blocks no bank. The channel is in write mode with 7 writes queued against a ``WR_LOW_WM`` of 6, so the mode cannot end. The writes to banks 9 and 11 wait behind rows kept for reads, and those to bank 10 wait for its REFPB. Read and write modes counts an entry to a bank under refresh as eligible, so write mode holds the channel idle for up to tRFCpb (68 cycles), and reads may not activate in it. Excluding an entry to a bank under refresh from the eligible entries, with the refresh engine's per-bank busy flags brought to the scheduler, removed the stall in a trial that was not kept. The derating fall itself plays no part.
+   * - K107
+     - ``test_power_hold_probe_pde_after_hold``
+     - A channel enters power-down in the first cycle after a PHY acknowledge falls, with the refresh debt above the postpone limit. At seed 130 (all-bank refresh, postpone limit 16, ``PD_IDLE`` 70) the idle channel issues PDE in cycle 2851, an update request comes in cycle 2857, PDX follows in cycle 2862 and the acknowledge in cycle 2872. The hold lasts 1,970 cycles and ends with the debt at 21, and PDE issues in cycle 4844 instead of the repayment. Power-down and self-refresh states that power-down is not entered while the refresh debt is at or above the postpone limit. Fifteen of the 60 drawn probe runs fail in this way, in per-bank and all-bank refresh, with the debt 0 to 31 credits above the limit at the PDE, and in each the idle count had passed ``PD_IDLE`` before the hold. Without the probe's check of each PDE, the debt check failed in 6 of these 15 runs, later in the run.
+   * - K108
+     - ``test_power_hold_probe_pde_at_limit``
+     - A channel in power-down with per-bank refresh at a derating shift of 1 (tREFIpb 58 cycles) wakes for one urgent REFPB at a time and powers down again 68 cycles after it, so each PDE, PDX and REFPB takes 90 cycles and pays one credit. At seed 108 (postpone limit 16) the debt rises from 13 in cycle 12984 to 16 in cycle 13504, and PDE issues in cycle 13524 with the debt at the limit, where Power-down and self-refresh allows no entry.
+   * - K109
+     - ``test_power_hold_probe_repaid_all_bank``
+     - Weakness of the specification. With the all-bank repayment, the last REFAB of a repayment can leave the debt at or just below the postpone limit, and the credits of its tRFCab then take the debt above the limit before any refresh may issue. At seed 159 (per-bank refresh, postpone limit 20) an update hold ends in cycle 8524 with the debt at 49. REFABs issue in cycles 8525 and 8664, the second leaves the debt at 19, and the credits of cycles 8669 and 8786 take it to 21 while that REFAB runs until cycle 8799. Registers, Refresh gives ``K`` = 3 for this repayment, so the debt is at or below the limit from the third refresh on (due by cycle 8839), while Refresh allows the excess only until the debt is next below the limit. The testbench's debt check ends the allowance when the debt is first back at the limit. Four of the 60 drawn probe runs end in this way, two of them with a self-refresh within the repayment.
 
 Weaknesses
 ----------

@@ -31,7 +31,7 @@ The top-level testbench (``dv/tb/ydm_tb.sv``) wraps ``ydm_top`` for either build
      - One per channel with refresh enabled. The debt counted from the command log, held to the postpone limit, the credits of PHY holds and one credit across a power-down
    * - PHY model
      - ``dv/model/phy.py``
-     - Read data at RL plus the device model's fixed read delay (0 unless a test sets one), write data capture at WL, frequency, initialization, update and retraining handshakes
+     - Read data at RL plus the device model's fixed read delay (0 unless a test sets one), write data capture at WL, frequency, initialization, update and retraining handshakes. For a request that arrives in a sequence, in power-down or self-refresh, or with the debt at the postpone limit, the update window starts once the sequence or exit has ended and the debt counted by the debt checker is below the limit. A refresh in progress when the window starts adds its rest. A pending request must bring PDX or SRX within the window, and no acknowledge may rise in power-down or self-refresh
    * - Consistency check
      - ``dv/model/consistency.py``
      - Applies every queued write in arrival order to a copy of the device memory and compares the result with the reference model
@@ -243,6 +243,8 @@ Top-level tests
      - Port 0 holds RREADY low for about 3,900 cycles with reads up to its return-buffer quota (16 lines) in every channel, while ports 1 to 5 stream reads through the same channels. Their R beats per cycle must reach at least 90% of what they reach with port 0 idle, and port 0's data is checked once RREADY rises.
    * - ``test_power_idle_refresh``
      - Power-down on its idle timer with refresh running and refreshes issued from power-down, then an AR and an AW each presented in the first cycle after a PDE and after an SRE
+   * - ``test_power_hold_probe``, ``test_power_hold_probe_pde_after_hold``, ``test_power_hold_probe_pde_at_limit``, ``test_power_hold_probe_repaid_per_bank``, ``test_power_hold_probe_repaid_all_bank``
+     - Power-down and self-refresh on short idle timers (``PD_IDLE`` 4 to 96, ``SR_IDLE`` 150 to 1,500, self-refresh in four runs of five), per-bank or all-bank refresh, temperature reads and calibration, and bursts of random traffic from both ports with idle gaps of up to 3,000 cycles, all drawn from the seed (``PowerHoldProbe``). The postpone limit (8 to 56), the pull-in limit, ``FALLBACK_CYCLES`` (0, 256, 1,024 or 4,096), the derating table (shift 0 or 1), ``UPD_WINDOW`` (192 to 1,024) and the longest hold (2 to 60 tREFIpb, inside the headroom) are drawn too. 10 to 20 update and retraining requests of 1 to 40 cycles, 60 to 1,200 cycles or up to the longest hold are raised in power-down, in self-refresh, at a PDE, SRE, PDX or SRX, at a refresh credit, at the urgent threshold, in the cycle after a hold ends or in traffic. Beside the PHY model's window, the probe holds every PDE to the entry rule of Power-down and self-refresh (no refresh in progress, debt below the postpone limit). The first test runs seed 144, and the others seeds 130, 108, 151 and 159, which fail (K107, K108, K105 and K109)
    * - ``test_switch_in_self_refresh``
      - An operating-point switch requested while channel 0 is in self-refresh, on both builds. On the large build the other channels carry traffic meanwhile
    * - ``test_refresh_before_init``
@@ -1149,8 +1151,11 @@ The earlier runs took 25 minutes on six cores and 43 minutes on two. Lint and el
    * - ``test_ecc_whole_after_partial_drawn[build-seed]``
      - 3 to 4 s, large 9 to 10 s
      - ``test_ecc_whole_after_partial``, with the 21 gaps between the partial and the whole write drawn from 1 to 60 cycles
+   * - ``test_power_hold_probe_drawn[small-seed]``
+     - 3 to 21 s
+     - ``test_power_hold_probe`` and the four failing seeds beside it, at seeds 101 to 160
 
-The drawn variants run seeds 11 to 40 on the small build and 41 to 43 on the large build, except the kept-row variant, whose traffic is placed on channel 0 of the small build's map and which runs on the small build only. In the derating runs the temperature value fell 278 times, and no fall came between the PREA of an all-bank refresh and its REFAB, so that case is not reached by them. In the recorded sweep run every drawn run passed except the refresh rounds at seeds 37 and 43, the two that drew ``FALLBACK_CYCLES`` 0, and the derating fall at seed 39. ``test_refresh_rounds_fallback_off`` and ``test_refresh_derate_fall_limit36`` repeat those failures in CI. The first five rows together took 311 s of test time, so on eight cores they free about 40 s of the test step when the cores stay busy, and up to the 183 s of ``test_refresh_limit_per_bank[large]`` when it is among the last tests to finish. The other long tests are the target measurements (``test_target_random`` 170 s, ``test_target_sequential`` 156 s) and single cases, which stay in CI. The effect on the test step of ``.ci/run`` was not measured.
+The drawn variants run seeds 11 to 40 on the small build and 41 to 43 on the large build, except the kept-row variant, whose traffic is placed on channel 0 of the small build's map and which runs on the small build only. In the derating runs the temperature value fell 278 times, and no fall came between the PREA of an all-bank refresh and its REFAB, so that case is not reached by them. In the recorded sweep run every drawn run passed except the refresh rounds at seeds 37 and 43, the two that drew ``FALLBACK_CYCLES`` 0, and the derating fall at seed 39. ``test_refresh_rounds_fallback_off`` and ``test_refresh_derate_fall_limit36`` repeat those failures in CI. Of the 60 power and hold probe runs at the current RTL, 35 passed, 15 failed by K107, one by K108, five by K105 and four by K109. The first five rows together took 311 s of test time, so on eight cores they free about 40 s of the test step when the cores stay busy, and up to the 183 s of ``test_refresh_limit_per_bank[large]`` when it is among the last tests to finish. The other long tests are the target measurements (``test_target_random`` 170 s, ``test_target_sequential`` 156 s) and single cases, which stay in CI. The effect on the test step of ``.ci/run`` was not measured.
 
 The times of the seed sweeps are of runs with coverage off, one or two tests at a time, at a load of about 7, and the sweeps take about 270 s of test time together.
 

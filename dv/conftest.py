@@ -42,6 +42,10 @@ EXPECTED = {
     "test_dr19_held_switch_short_window": assertion_stop("upd_window_a"),
     "test_refresh_rounds_fallback_off": check_failed("refresh debt"),
     "test_refresh_derate_fall_limit36": check_failed("no ACT, RD or WR between the REFPB"),
+    "test_power_hold_probe_pde_after_hold": check_failed("power-down entry: PDE with the refresh"),
+    "test_power_hold_probe_pde_at_limit": check_failed("power-down entry: PDE with the refresh"),
+    "test_power_hold_probe_repaid_per_bank": check_failed("refresh debt"),
+    "test_power_hold_probe_repaid_all_bank": check_failed("refresh debt"),
 }
 EXPECTED_KEY = pytest.StashKey()
 
@@ -60,6 +64,7 @@ SWEEP_ONLY = {
     *(f"test_{name}_drawn[large-{seed}]"
       for name in ("refresh_rounds", "refresh_derate_fall", "ecc_whole_after_partial")
       for seed in range(41, 44)),
+    *(f"test_power_hold_probe_drawn[small-{seed}]" for seed in range(101, 161)),
 }
 
 # seed sweeps of random switch variants, run by make sweep with every parameter set

@@ -88,9 +88,11 @@ class YdmEnv(uvm_env):
             self.phys.append(phy)
             if refresh:
                 bound, slack = debt_bound(settings)
-                self.debts.append(RefreshDebt(
-                    device, settings.postpone_limit,
-                    settings.field_value("REF_CTRL", "pullin_limit"), bound=bound, slack=slack))
+                debt = RefreshDebt(device, settings.postpone_limit,
+                                   settings.field_value("REF_CTRL", "pullin_limit"),
+                                   bound=bound, slack=slack)
+                self.debts.append(debt)
+                phy.debt_high = self._debt_high(debt, settings.postpone_limit)
         self.ecc_checks = []
         if settings.ecc_enabled:
             self.ecc_checks = [EccCommandCheck(device) for device in self.devices]
@@ -124,6 +126,12 @@ class YdmEnv(uvm_env):
             await during_reset()
         dut.rst_ni.value = 1
         await RisingEdge(dut.clk_i)
+
+    @staticmethod
+    def _debt_high(debt, limit):
+        def high():
+            return debt.debt is not None and debt.debt >= limit
+        return high
 
     def _recorder(self, channel):
         log = self.commands[channel]

@@ -22,8 +22,13 @@ Handshakes answered:
   the acknowledge. The acknowledge must come with no data in flight (and every bank closed for
   retraining), within ``upd_window`` cycles of the request, and fall in the cycle after the
   request drops. The window restarts while a sequence that the PHY can see runs (initialization,
-  frequency handshake, tXP after PDX and tXSR after SRX) or while ``sequence_active()``
-  returns True, if given. A request pending in self-refresh must bring SRX within the window.
+  frequency handshake, tXP after PDX and tXSR after SRX, each with ``exit_tail`` cycles for the
+  instructions after the wait) or while ``sequence_active()`` returns True, if given. For a
+  request that arrives in such a sequence, in power-down or self-refresh, or while
+  ``debt_high()`` returns True (the refresh debt at or above the postpone limit, if given), the
+  window also waits until ``debt_high()`` is False. A refresh in progress when the window
+  starts, or issued in its first cycle, adds the rest of its tRFCpb or tRFCab to the window. A request pending in power-down or self-refresh must bring
+  PDX or SRX within the window, and no acknowledge may rise while the device is in either.
   ``check_end`` fails for a request never granted and then runs the device's final checks.
 
 Read data is driven as the device model returns it, at RL plus the device model's
@@ -40,7 +45,7 @@ from pathlib import Path
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from model.device import PDX, SRE, SRX, Command
+from model.device import PDX, REFAB, REFPB, SRE, SRX, Command
 
 PKG = Path(__file__).resolve().parents[2] / "rtl" / "pkg" / "ydm_pkg.sv"
 PHY_DATA_W = 256
@@ -188,7 +193,8 @@ class PhyModel:
                        "phy_retrain_ack_o", "phy_init_start_o")
 
     def __init__(self, dut, channel, device, lock_cycles, upd_schedule=None, *, clock=None,
-                 reset=None, init_delay=8, upd_window=512, sequence_active=None, names=None):
+                 reset=None, init_delay=8, upd_window=512, sequence_active=None, names=None,
+                 debt_high=None, exit_tail=4):
         self.dut = dut
         self.channel = channel
         self.device = device
@@ -196,6 +202,8 @@ class PhyModel:
         self.init_delay = init_delay
         self.upd_window = upd_window
         self.sequence_active = sequence_active
+        self.debt_high = debt_high
+        self.exit_tail = exit_tail
         names = dict(names or {})
         self.ports = {}
         self.index = {}
@@ -228,6 +236,7 @@ class PhyModel:
                        "phy_upd_req_i": 0, "phy_retrain_req_i": 0, "phy_init_done_i": 0}
         self._window_floor = 0
         self._exit_until = None
+        self._refreshes = deque(maxlen=4)
 
     def start(self):
         self._write_inputs(force=True)
@@ -323,15 +332,32 @@ class PhyModel:
         if busy:
             self._window_floor = cycle
 
-        # a pending request must wake the channel from self-refresh within the window
-        if self.device.power == "self-refresh":
+        # a request that arrives in a sequence, in power-down or self-refresh, or at the
+        # postpone limit has its window start only once the debt is below the limit
+        high = self.debt_high is not None and self.debt_high()
+        for state in self._requests.values():
+            if state["grant"] is None and state["exceptional"] and high:
+                state["floor"] = cycle
+
+        # a pending request must wake the channel from power-down or self-refresh in the window
+        if self.device.power in ("power-down", "self-refresh"):
             for kind, state in self._requests.items():
                 if state["grant"] is None and not state.get("late") \
-                        and cycle - max(state["request"], self._window_floor) > self.upd_window:
+                        and cycle - max(state["request"], self._window_floor,
+                                        state["floor"]) > self.upd_window:
                     state["late"] = True
                     self.device.fail(cycle, f"{kind} grant",
                                      f"request of cycle {state['request']} has not woken the "
-                                     f"channel from self-refresh in {self.upd_window} cycles")
+                                     f"channel from {self.device.power} in {self.upd_window} "
+                                     f"cycles")
+
+    def _refresh_rest(self, start):
+        """Cycles of a refresh in progress in cycle `start`, or issued in it, still to run."""
+        rest = 0
+        for issued, end in self._refreshes:
+            if issued <= start and end > start:
+                rest = max(rest, end - start)
+        return rest
 
     def _after_command(self, cycle, slot, command):
         for listener in self.listeners:
@@ -340,9 +366,13 @@ class PhyModel:
                 and self.freq_log[-1]["end"] is not None:
             self.freq_log[-1]["first_command"] = cycle
         if command.cmd == SRX:
-            self._exit_until = cycle + self.device.t.t_xsr
+            self._exit_until = cycle + self.device.t.t_xsr + self.exit_tail
         elif command.cmd == PDX:
-            self._exit_until = cycle + self.device.t.t_xp
+            self._exit_until = cycle + self.device.t.t_xp + self.exit_tail
+        elif command.cmd == REFPB:
+            self._refreshes.append((cycle, cycle + self.device.t.t_rfcpb))
+        elif command.cmd == REFAB:
+            self._refreshes.append((cycle, cycle + self.device.t.t_rfcab))
         elif command.cmd == SRE:
             self._window_floor = cycle
 
@@ -417,8 +447,10 @@ class PhyModel:
             if kind in self._requests:
                 break
             self._upcoming.popleft()
+            exceptional = (self._window_floor >= cycle - 1 or device.power != "active"
+                           or (self.debt_high is not None and self.debt_high()))
             self._requests[kind] = {"request": cycle, "hold": hold, "grant": None,
-                                    "dropped": None}
+                                    "dropped": None, "exceptional": exceptional, "floor": 0}
             self._drive[self._request_port(kind)] = 1
         for kind, ack in acks.items():
             state = self._requests.get(kind)
@@ -429,12 +461,16 @@ class PhyModel:
             if state["grant"] is None:
                 if not ack:
                     continue
-                waited = cycle - max(state["request"], self._window_floor)
-                if waited > self.upd_window:
+                start = max(state["request"], self._window_floor, state["floor"])
+                waited = cycle - start
+                window = self.upd_window + self._refresh_rest(start + 1)
+                if waited > window:
                     device.fail(cycle, f"{kind} grant",
                                 f"acknowledge {waited} cycles after the request of cycle "
                                 f"{state['request']} or the end of a sequence, window "
-                                f"{self.upd_window}")
+                                f"{window}")
+                if device.power != "active":
+                    device.fail(cycle, f"{kind} grant", f"acknowledge in {device.power}")
                 if device.data_in_flight(cycle):
                     device.fail(cycle, f"{kind} grant", "acknowledge with data in flight")
                 if kind == "retrain" and not device.all_banks_closed():
