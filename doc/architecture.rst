@@ -183,7 +183,7 @@ The credit interval, the debt, the fallback timer and the per-bank rounds, ages 
 
 The sequencer ends ``OP_DRAIN`` on the channel's idle flag alone and ``OP_HOLD`` after its own cycle and wait. The refresh engine knows nothing of the drain and refreshes between its CAS commands as it does under any traffic. A pay-down after the last CAS would cost one REFPB per tPBR2PBR (44 cycles at every project point) or a REFAB of tRFCab, which a switch time of 150 cycles cannot absorb, so none is made. The rise of the debt during the PHY lock is covered by the hold headroom, as for an update.
 
-The update arbiter in ``ydm_phy_if`` takes a request only while the channel is active, no sequence runs or waits to run, and the debt is below the postpone limit. A hold keeps every command off the slots except the arbiter's own PREA for a retraining, and neither that PREA nor a power-down exit could issue under a hold taken in power-down. A request in power-down or self-refresh is therefore only pending (``upd_pending_o``), which wakes the channel through the exit sequence, and the request can be taken in the first cycle after the exit. The idle timers launch no entry sequence while a request is pending, also in the cycle in which it rises. The first command of an entry sequence launched while an acknowledge is high waits for the hold to end. The hold starts in the cycle after the request is taken, and a command granted in the cycle of the request still reaches the slots, a refresh included. ``upd_window_a`` therefore counts the window from the cycle after the one in which the request can be taken, and lengthens it by the rest of a REFPB or REFAB in progress in that first cycle or issued in it.
+The update arbiter in ``ydm_phy_if`` takes a request only while the channel is active, no sequence runs or waits to run, and the debt is below the postpone limit. A hold keeps every command off the slots except the arbiter's own PREA for a retraining, and neither that PREA nor a power-down exit could issue under a hold taken in power-down. A request in power-down or self-refresh is therefore only pending (``upd_pending_o``), which wakes the channel through the exit sequence, and the request can be taken in the first cycle after the exit. The idle timers launch no entry sequence while a request is pending, also in the cycle in which it rises. The sequencer also takes the arbiter's hold (``upd_hold_o``) and stops its idle count for the whole hold. An entry launched while an acknowledge is high would wait for the hold to end and then power the channel down with whatever refresh debt the hold left. The hold starts in the cycle after the request is taken, and a command granted in the cycle of the request still reaches the slots, a refresh included. ``upd_window_a`` therefore counts the window from the cycle after the one in which the request can be taken, and lengthens it by the rest of a REFPB or REFAB in progress in that first cycle or issued in it.
 
 An idle read would lose its fast-path ACT to any refresh issued in the few cycles before it, because tPBR2ACT applies to every other bank. The top level therefore tells every channel of an AR handshake at any port in its cycle, and, a cycle later, the channel that the first piece maps to, which keeps the indication while the piece waits at the arbiter. While it is present and the channel is idle, the refresh engine withholds a request that is not urgent from the scheduler, for at most 6 cycles in a row. The address map is too slow to reach the maintenance grant in the handshake cycle, so the channel's own indication is registered and only the handshake itself, a few gates from the AXI inputs, is used in that cycle.
 

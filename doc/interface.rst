@@ -559,7 +559,7 @@ The switch time runs from the request to the first command at the new point. Bey
 Power-down and self-refresh
 ---------------------------
 
-When enabled, a channel with no queued work enters power-down after ``POWER_CFG.PD_IDLE`` idle cycles and self-refresh after ``POWER_CFG.SR_IDLE`` idle cycles, through the sequences at their entry points. A request for the channel at a port, a refresh that falls due in power-down, a temperature read or calibration command that falls due in power-down, a pending PHY update or retraining, or a switch wakes the channel through the exit sequence. Power-down is not entered while the refresh debt is at or above the postpone limit, a refresh is in progress, or a temperature read or calibration command is due, so a channel woken for one of them issues it before it powers down again. Once the idle count has reached ``POWER_CFG.PD_IDLE``, the refresh engine starts no refresh that is not urgent and pulls in none, so that the refreshes in progress end and the channel can enter power-down. A channel woken for an urgent refresh therefore issues that refresh, waits for it to end and powers down again. Refresh debt owed at self-refresh entry is kept and repaid after exit. Power-down entry and exit, and the refreshes issued between them, do not restart the idle count, so an idle channel that wakes from power-down only to refresh still reaches self-refresh.
+When enabled, a channel with no queued work enters power-down after ``POWER_CFG.PD_IDLE`` idle cycles and self-refresh after ``POWER_CFG.SR_IDLE`` idle cycles, through the sequences at their entry points. A request for the channel at a port, a refresh that falls due in power-down, a temperature read or calibration command that falls due in power-down, a pending PHY update or retraining, or a switch wakes the channel through the exit sequence. Power-down is not entered while the refresh debt is at or above the postpone limit, a refresh is in progress, or a temperature read or calibration command is due, so a channel woken for one of them issues it before it powers down again. Once the idle count has reached ``POWER_CFG.PD_IDLE``, the refresh engine starts no refresh that is not urgent and pulls in none, so that the refreshes in progress end and the channel can enter power-down. A channel woken for an urgent refresh therefore issues that refresh, waits for it to end and powers down again. Refresh debt owed at self-refresh entry is kept and repaid after exit. Power-down entry and exit, and the refreshes issued between them, do not restart the idle count, so an idle channel that wakes from power-down only to refresh still reaches self-refresh. A cycle in which a PHY update or retraining request is high, acknowledged or not, is not idle, so the idle count starts again when the acknowledge falls.
 
 Sequence table
 --------------

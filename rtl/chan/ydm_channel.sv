@@ -623,6 +623,7 @@ module ydm_channel
     .maint_due_i     (maint_due),
     .refresh_limit_i (refresh_limit),
     .upd_pending_i   (upd_pending),
+    .upd_hold_i      (upd_hold),
     .timing_idle_i   (timing_idle),
     .data_idle_i     (data_idle),
     .pd_wait_o       (pd_wait),

@@ -31,6 +31,7 @@ module ydm_seq
     input logic maint_due_i,
     input logic refresh_limit_i,
     input logic upd_pending_i,
+    input logic upd_hold_i,
     input logic timing_idle_i,
     input logic data_idle_i,
     output logic pd_wait_o,
@@ -184,8 +185,10 @@ module ydm_seq
   // Power-down entry and exit do not restart the idle count. A refresh that wakes the
   // channel from power-down would otherwise keep it out of self-refresh.
   assign power_step = running && ((entry_q == SEQ_PDE) || (entry_q == SEQ_PDX));
+  // An entry launched while an update or retraining is acknowledged waits for the hold and
+  // would then issue whatever debt the hold left, so the idle count stops for the whole hold.
   assign idle_now = init_done_q && (!running || power_step) && !pend_valid_q && chan_idle_i
-      && !req_pending_i && !upd_pending_i;
+      && !req_pending_i && !upd_pending_i && !upd_hold_i;
   // The refresh request drops for a few cycles after each grant, so the debt itself keeps
   // the channel out of power-down until the refreshes due at the postpone limit are issued.
   assign refresh_owed = refresh_cfg_i.enable && (refresh_debt_i != '0)

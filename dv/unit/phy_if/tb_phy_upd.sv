@@ -126,6 +126,7 @@ module tb_phy_upd
       .maint_due_i     (1'b0),
       .refresh_limit_i (refresh_limit_i),
       .upd_pending_i   (upd_pending),
+      .upd_hold_i      (upd_hold),
       .timing_idle_i   (timing_idle),
       .data_idle_i     (data_idle),
       .pd_wait_o       (),

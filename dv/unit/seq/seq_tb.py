@@ -55,6 +55,7 @@ class Bench:
         self.maint_due = [0] * NUM_CHANNELS
         self.limit = [0] * NUM_CHANNELS
         self.upd_pending = [0] * NUM_CHANNELS
+        self.upd_hold = [0] * NUM_CHANNELS
         self.port_idle = (1 << NUM_PORTS) - 1
         self.gnt_wait = [None] * NUM_CHANNELS
         self.ack = [0] * NUM_CHANNELS
@@ -109,6 +110,7 @@ class Bench:
         dut.maint_due_i.value = self.vec(self.maint_due)
         dut.refresh_limit_i.value = self.vec(self.limit)
         dut.upd_pending_i.value = self.vec(self.upd_pending)
+        dut.upd_hold_i.value = self.vec(self.upd_hold)
         dut.timing_idle_i.value = self.vec([int(b == 0 and d == 0) for b, d in
                                             zip(self.busy_after_gnt, self.data_busy)])
         dut.data_idle_i.value = self.vec([int(d == 0) for d in self.data_busy])
@@ -198,7 +200,7 @@ class Bench:
                        data_idle=int(self.data_busy[c] == 0), release=glob["release"],
                        req_pending=self.req_pending[c], maint_req=self.maint_req[c],
                        maint_due=self.maint_due[c], limit=self.limit[c],
-                       upd=self.upd_pending[c])
+                       upd=self.upd_pending[c], upd_hold=self.upd_hold[c])
             self.trace[c].append(row)
             if self.data_busy[c]:
                 self.data_busy[c] -= 1
@@ -536,7 +538,7 @@ def idle_launch(trace, begin, threshold, power_down=False):
     for t in range(begin, len(trace)):
         r = trace[t]
         idle = (r["init_done"] and (not r["busy"] or step[t]) and r["chan_idle"]
-                and not r["req_pending"] and not r["upd"])
+                and not r["req_pending"] and not r["upd"] and not r["upd_hold"])
         if count >= threshold and idle and not r["busy"] and not r["maint_req"] \
                 and (r["timing_idle"] or not power_down):
             return t
@@ -912,3 +914,34 @@ async def seq_update_wakes_power_down(dut):
     assert all(r["power"] == PWR_ACTIVE for r in trace[-sr_idle:]), "self-refresh entered"
     assert not any(r["busy"] for r in trace[-sr_idle:]), "a sequence ran with the request pending"
     bench.upd_pending[0] = 0
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def seq_idle_count_stops_in_hold(dut):
+    """The idle count stops while an update is acknowledged, so no power-down entry is launched
+    during the hold, and entry follows only PD_IDLE idle cycles after the hold ends."""
+    pd_idle = 60
+    bench = Bench(dut, 13)
+    await bench.start(pd=(1, pd_idle))
+    bench.chan_idle[1] = 0
+    await bench.init()
+    trace = bench.trace[0]
+
+    # woken from power-down by a request, which is then acknowledged and held
+    await bench.run_until(lambda: trace[-1]["power"] == PWR_PD and not trace[-1]["busy"], 400)
+    bench.upd_pending[0] = 1
+    await bench.run_until(lambda: trace[-1]["power"] == PWR_ACTIVE and not trace[-1]["busy"], 200)
+    await bench.run(4)
+    bench.upd_pending[0] = 0
+    bench.upd_hold[0] = 1
+    held = bench.now
+    await bench.run(3 * pd_idle)
+    launched = [t for t in range(held, bench.now) if trace[t]["busy"]]
+    assert not launched, f"power-down entry launched in cycle {launched[0]} during the hold"
+
+    # the count starts again at the end of the hold
+    bench.upd_hold[0] = 0
+    drop = bench.now
+    await bench.run_until(lambda: trace[-1]["power"] == PWR_PD and not trace[-1]["busy"], 400)
+    launch = bench.busy_rise(0, drop) - 1
+    assert launch - drop >= pd_idle, f"power-down entry {launch - drop} cycles after the hold"
