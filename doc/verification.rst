@@ -1708,18 +1708,18 @@ Earlier runs of ``make gls`` passed at ``10cf268``, ``9070052``, ``6c1ca13`` and
    * - Run
      - Result
      - Time
-   * - Synthesis of the small build at ``d683075``
-     - Netlist written, 460,909 cells (34 register-file macros), 64,699.2 µm²
-     - 15 min on one core at 1.8 GB peak, beside other runs
+   * - Synthesis of the small build at ``1f5fc9b``
+     - Netlist written, 461,069 cells (34 register-file macros), 64,714.6 µm²
+     - 18 min on one core, beside other runs
    * - Start from X on Icarus
      - Passed, 400 cycles
-     - 2.6 min for compile and simulation
+     - 3.1 min for compile and simulation
    * - ``NetlistInitTraffic`` on Icarus
      - Passed in 729 cycles, every one of the 24 reads matching the reference model
-     - 3.7 min for compile and simulation
+     - 4.4 min for compile and simulation
    * - ``NetlistEccTraffic`` on Icarus
      - Passed in 3,159 cycles, 2,657 of them before the traffic. The traffic wrote 20 words whole and 16 in part, and all 43 read pieces matched the reference model. The 896 data pieces held by the device model matched the reference model, every written word matched its check byte, and the command check saw 913 data WRs, 120 check WRs, 57 data RDs and 4 check RDs with no rule broken
-     - 13.2 min simulation
+     - 18.3 min simulation
    * - ``NetlistInitTraffic`` on Verilator 5.052
      - Not completed, because Verilator was killed when the machine ran out of memory, 50 min into its front end with 7.1 GB resident and before any C++ was written
      - 50 min

@@ -152,11 +152,11 @@ The unit layouts share one SDC, so they leave three things about the assembled b
 
 ### Gate-level check
 
-`make gls` synthesizes the small build with the same config and runs `syn/gls/run.py` on the netlist in Icarus Verilog 13, with every flop starting at X. The cells are simulated with the flow's ASAP7 RVT models and the register-file macros with the project's own models in `rtl/prim/asap7`. The figures below are of `d683075`, with inline ECC built, and the run took 36 minutes (15 of them in synthesis) beside layout runs.
+`make gls` synthesizes the small build with the same config and runs `syn/gls/run.py` on the netlist in Icarus Verilog 13, with every flop starting at X. The cells are simulated with the flow's ASAP7 RVT models and the register-file macros with the project's own models in `rtl/prim/asap7`. The figures below are of `1f5fc9b`, with inline ECC built, and the run took 45 minutes beside layout runs. The sequencer's idle count during a PHY hold (`5c45420`) changed later and has not been through `make gls`.
 
 | check | result | make target | test |
 |---|---|---|---|
-| synthesis of the small build | 460,909 cells, 64,699.2 µm², 34 register-file macros | `make gls` | synthesis only |
+| synthesis of the small build | 461,069 cells, 64,714.6 µm², 34 register-file macros | `make gls` | synthesis only |
 | start from X | passed, every control output known in each of 400 cycles after reset is released | `make gls` | `syn/gls/ydm_gls_x.sv` |
 | initialization, then eight 64-byte writes and twelve 64-byte reads on each of the two ports | passed in 729 cycles, every one of the 24 reads matching the reference model | `make gls` | `NetlistInitTraffic` (`syn/gls/gls_tests.py`) |
 | inline ECC on, zero fill of one row, then random whole and partial writes and reads on both ports over three ECC groups | passed in 3,159 cycles, every one of the 43 read pieces and the 896 written pieces in the device model matching the reference model, with no ECC command rule broken | `make gls` | `NetlistEccTraffic` (`syn/gls/gls_tests.py`) |
