@@ -1698,7 +1698,7 @@ Gate-level check
 
 Icarus does not pass a netlist port's value to an array of packed structs, so both checks use harnesses of plain vectors. The test's harness (``syn/gls/ydm_gls_tb.sv``) keeps the signal names of ``dv/tb/ydm_tb.sv`` for the small build. The port monitors read the payloads of all ports of an AXI channel as one vector. On Icarus the response flops of a port stay at X until the port first answers, and the AXI masters drive their request payloads X until their first transfer. The harness therefore shows the monitors each port's payload only while its valid is asserted, and the netlist receives the request payloads as driven. Write data bytes that the mask disables can also be X, for example bytes of a write data buffer entry that no strobe has written, and the harness gives them to the PHY model as zero. A payload whose valid is asserted, an unmasked data byte and the mask reach the testbench unchanged, so an unknown bit in any of them still fails the test. Icarus also neither parses an assignment pattern with member names nor elaborates a part-select of a struct member, so the package avoids both.
 
-At ``b8aa2a0`` the synthesis step of ``make gls`` wrote the netlist, but Icarus could not read the package, so no check ran. ``9381754`` and ``a21b446`` rewrite two functions of the package, with the same results, so that Icarus reads them, and ``7ad7bfe`` and ``2eef074`` change only the harness. Two runs of ``make gls`` at ``9381754`` and a synthesis at ``a21b446`` were killed when the machine ran out of memory beside layout runs, and ``syn/gls/run.py`` then passed at ``2eef074`` on the netlist of ``b8aa2a0`` in 20 minutes. The whole ``make gls`` run at ``3cac7a6`` took about 35 minutes with ``NUM_CORES=2`` beside layout runs, and gave a netlist of 456,191 cells (63,938.6 µm²) and the same cycle counts as the run at ``2eef074``, 726 for ``NetlistInitTraffic`` and 3,190 for ``NetlistEccTraffic``. The table gives the run at ``d683075``, the RTL after the mends of the load step, the PHY read delay, the refresh round, the derating fall, the kept row and the insertion block. It took 36 minutes with ``NUM_CORES=1`` beside four layout runs: 15 minutes of synthesis at 1.8 GB peak, 2.6 minutes for the start from X, 3.7 minutes for ``NetlistInitTraffic`` and 13.2 minutes for ``NetlistEccTraffic``. A cycle count is the simulated time at 2,000 ps per cycle. The start from X and ``NetlistInitTraffic`` also passed on that netlist at ``a21b446`` and ``7ad7bfe``. ``NetlistEccTraffic`` failed there 3 cycles into its traffic at ``a21b446``, because a port monitor read a request payload that an AXI master still drove X, and in cycle 2,813 at ``7ad7bfe``, because the PHY model read write data with an unknown bit. The test passes at ``2eef074``, so the unknown bits lay only in masked bytes. On Verilator the same test passes on the RTL of ``a21b446`` in the same 3,190 cycles, with the same command counts.
+At ``b8aa2a0`` the synthesis step of ``make gls`` wrote the netlist, but Icarus could not read the package, so no check ran. ``9381754`` and ``a21b446`` rewrite two functions of the package, with the same results, so that Icarus reads them, and ``7ad7bfe`` and ``2eef074`` change only the harness. Two runs of ``make gls`` at ``9381754`` and a synthesis at ``a21b446`` were killed when the machine ran out of memory beside layout runs, and ``syn/gls/run.py`` then passed at ``2eef074`` on the netlist of ``b8aa2a0`` in 20 minutes. The whole ``make gls`` run at ``3cac7a6`` took about 35 minutes with ``NUM_CORES=2`` beside layout runs, and gave a netlist of 456,191 cells (63,938.6 µm²) and the same cycle counts as the run at ``2eef074``, 726 for ``NetlistInitTraffic`` and 3,190 for ``NetlistEccTraffic``. The run at ``d683075``, the RTL after the mends of the load step, the PHY read delay, the refresh round, the derating fall, the kept row and the insertion block, gave 460,909 cells (64,699.2 µm²) and the cycle counts of the table, in 36 minutes beside four layout runs. The table gives the run at ``1f5fc9b``, after the mends of the urgent refresh pick and of PHY requests in power-down. It took 45 minutes beside two layout runs and test runs: 18 minutes of synthesis, 3.1 minutes for the start from X, 4.4 minutes for ``NetlistInitTraffic`` and 18.3 minutes for ``NetlistEccTraffic``. The sequencer's idle count during a PHY hold (``5c45420``) changed later and has not been through ``make gls``. A cycle count is the simulated time at 2,000 ps per cycle. The start from X and ``NetlistInitTraffic`` also passed on that netlist at ``a21b446`` and ``7ad7bfe``. ``NetlistEccTraffic`` failed there 3 cycles into its traffic at ``a21b446``, because a port monitor read a request payload that an AXI master still drove X, and in cycle 2,813 at ``7ad7bfe``, because the PHY model read write data with an unknown bit. The test passes at ``2eef074``, so the unknown bits lay only in masked bytes. On Verilator the same test passes on the RTL of ``a21b446`` in the same 3,190 cycles, with the same command counts.
 
 Earlier runs of ``make gls`` passed at ``10cf268``, ``9070052``, ``6c1ca13`` and ``919a65c`` with ``NetlistInitTraffic`` alone, in 726 cycles each. At ``919a65c``, the RTL of release 1.0, the netlist had 292,054 cells (34 register-file macros, 42,277.1 µm²), and the run took 25 minutes with ``NUM_CORES=2`` beside two layout runs: 17 minutes of synthesis at 1.6 GB peak, 3 minutes for the start from X and 5 minutes for the test. The Verilator row is an earlier run of ``NetlistInitTraffic``, in which Verilator ran out of memory. It was not tried again with other options, because the tests complete on Icarus in minutes.
 
