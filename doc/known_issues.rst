@@ -53,17 +53,11 @@ Each test below fails and stays in the suite as an expected failure of ``make te
      - ``test_target_random``
      - Target missed. Six ports of uniform random 64-byte accesses over every bank of every channel, two reads per write, keep 60.7% to 61.3% of each channel's data bus busy at point 0 over the 20,116-cycle window in the test's one stream, in which each port takes IDs 0 to 15 in turn, issues its accesses in the fixed order read, read, write and keeps up to 128 bursts outstanding. The figure holds for that stream only, and other streams of the same workload were not measured by ``make test``. The target is 65%, and the figure is taken at the scheduler settings recommended for bandwidth. With tRRD of 3 cycles the data bus can be busy in at most two thirds of the cycles, because every piece needs its own ACT, so 65% needs 97.5% of the ACT opportunities. The channels use 91.0% to 91.9% of them, with refresh and about 155 read-write turnarounds per channel in the window.
    * - K105
-     - ``test_refresh_rounds_fallback_off``, ``test_refresh_rounds_long_holds``, ``test_power_hold_probe_repaid_per_bank``
-     - Weakness of the specification. With ``FALLBACK_CYCLES`` 0 and a postpone limit of 28 (seed 54), a PHY hold leaves debt above the limit and the engine repays it per bank. Its last repayment REFPB (cycle 5504) leaves the debt at the limit, and the next credit takes it to 29 before the next REFPB may issue (cycle 5520). ``test_refresh_rounds_long_holds`` (postpone limit 12) meets the same case at the end of the repayment of its first hold, where the REFPB of cycle 10995 leaves the debt at 12 and a credit takes it to 13 less than tPBR2PBR later. The power and hold probe shows the same at seed 151 (postpone limit 44, excess 4 after a retraining hold that ends in cycle 6829), where the REFPB of cycle 7006 leaves the debt at 44 and the credit of cycle 7035 takes it to 45. Five of the 60 drawn probe runs end in this way, all with ``FALLBACK_CYCLES`` 0. Registers, Refresh says the debt is at or below the postpone limit from the K-th refresh on, and Interface, Refresh allows it above the limit after a PHY hold until it is next below the limit. The testbench's debt check applies the first reading, under which the RTL is at fault, while under the second the check is too strict.
+     - ``test_refresh_rounds_fallback_off``, ``test_refresh_rounds_long_holds``, ``test_power_hold_probe_repaid_per_bank``, ``test_power_hold_probe_pde_at_limit``
+     - Weakness of the specification. With ``FALLBACK_CYCLES`` 0 and a postpone limit of 28 (seed 54), a PHY hold leaves debt above the limit and the engine repays it per bank. Its last repayment REFPB (cycle 5504) leaves the debt at the limit, and the next credit takes it to 29 before the next REFPB may issue (cycle 5520). ``test_refresh_rounds_long_holds`` (postpone limit 12) meets the same case at the end of the repayment of its first hold, where the REFPB of cycle 10995 leaves the debt at 12 and a credit takes it to 13 less than tPBR2PBR later. The power and hold probe shows the same at seed 151 (postpone limit 44, excess 4 after a retraining hold that ends in cycle 6829), where the REFPB of cycle 7006 leaves the debt at 44 and the credit of cycle 7035 takes it to 45. At seed 108 (postpone limit 16, derating shift 1, so credits come every 58 cycles and REFPBs every 44) the repayment REFPB of cycle 17147 leaves the debt at the limit and a credit takes it to 17 in cycle 17158. Registers, Refresh says the debt is at or below the postpone limit from the K-th refresh on, and Interface, Refresh allows it above the limit after a PHY hold until it is next below the limit. The testbench's debt check applies the first reading, under which the RTL is at fault, while under the second the check is too strict.
    * - K106
      - ``test_refresh_derate_fall_limit36``
      - Weakness of the specification. At a postpone limit of 36 (seed 39) no ACT, RD or WR issues between the REFPB of bank 10 in cycle 3271 and that of bank 0 in cycle 3315, while 35 reads and 5 writes to other banks are queued. Neither REFPB is urgent and the refresh engine blocks no bank. The channel is in write mode with 7 writes queued against a ``WR_LOW_WM`` of 6, so the mode cannot end. The writes to banks 9 and 11 wait behind rows kept for reads, and those to bank 10 wait for its REFPB. Read and write modes counts an entry to a bank under refresh as eligible, so write mode holds the channel idle for up to tRFCpb (68 cycles), and reads may not activate in it. Excluding an entry to a bank under refresh from the eligible entries, with the refresh engine's per-bank busy flags brought to the scheduler, removed the stall in a trial that was not kept. The derating fall itself plays no part.
-   * - K107
-     - ``test_power_hold_probe_pde_after_hold``
-     - A channel enters power-down in the first cycle after a PHY acknowledge falls, with the refresh debt above the postpone limit. At seed 130 (all-bank refresh, postpone limit 16, ``PD_IDLE`` 70) the idle channel issues PDE in cycle 2851, an update request comes in cycle 2857, PDX follows in cycle 2862 and the acknowledge in cycle 2872. The hold lasts 1,970 cycles and ends with the debt at 21, and PDE issues in cycle 4844 instead of the repayment. Power-down and self-refresh states that power-down is not entered while the refresh debt is at or above the postpone limit. Fifteen of the 60 drawn probe runs fail in this way, in per-bank and all-bank refresh, with the debt 0 to 31 credits above the limit at the PDE, and in each the idle count had passed ``PD_IDLE`` before the hold. Without the probe's check of each PDE, the debt check failed in 6 of these 15 runs, later in the run.
-   * - K108
-     - ``test_power_hold_probe_pde_at_limit``
-     - A channel in power-down with per-bank refresh at a derating shift of 1 (tREFIpb 58 cycles) wakes for one urgent REFPB at a time and powers down again 68 cycles after it, so each PDE, PDX and REFPB takes 90 cycles and pays one credit. At seed 108 (postpone limit 16) the debt rises from 13 in cycle 12984 to 16 in cycle 13504, and PDE issues in cycle 13524 with the debt at the limit, where Power-down and self-refresh allows no entry.
    * - K109
      - ``test_power_hold_probe_repaid_all_bank``
      - Weakness of the specification. With the all-bank repayment, the last REFAB of a repayment can leave the debt at or just below the postpone limit, and the credits of its tRFCab then take the debt above the limit before any refresh may issue. At seed 159 (per-bank refresh, postpone limit 20) an update hold ends in cycle 8524 with the debt at 49. REFABs issue in cycles 8525 and 8664, the second leaves the debt at 19, and the credits of cycles 8669 and 8786 take it to 21 while that REFAB runs until cycle 8799. Registers, Refresh gives ``K`` = 3 for this repayment, so the debt is at or below the limit from the third refresh on (due by cycle 8839), while Refresh allows the excess only until the debt is next below the limit. The testbench's debt check ends the allowance when the debt is first back at the limit. Four of the 60 drawn probe runs end in this way, two of them with a self-refresh within the repayment.
@@ -141,6 +135,9 @@ Weaknesses
    * - K104
      - The kept-row bound rests on one urgent change of mode between the ACT and the CAS
      - A row opened for the queue of the other mode holds that queue's mode until its CAS, and its hits rank first once the mode has run for tRC. The other queue's oldest urgent entry may end the mode after tRC. By reasoning, a run of such urgent changes, each ending the mode before the row is served, could keep the row past ``B``. No run has shown it. ``test_kept_row_bound`` checks only the ACTs whose mode a later CAS shows, because the mode in force at an ACT between two modes' CASes cannot be seen at the PHY interface.
+   * - K108
+     - Power-down entry can follow a credit that takes the debt to the postpone limit
+     - The sequencer launches power-down entry while the debt is below the postpone limit, and a credit can arrive between the launch and the PDE. A channel in power-down with per-bank refresh at a derating shift of 1 (tREFIpb 58 cycles) wakes for one urgent REFPB at a time and powers down again 68 cycles after it, so each PDE, PDX and REFPB takes 90 cycles and pays one credit, and the debt climbs to the limit. At seed 108 of the power and hold probe the RTL before the sequencer's idle count stopped during PHY holds issued PDE in cycle 13524 with the debt at the limit, where Power-down and self-refresh allows no entry. With the current RTL that seed no longer reaches the case, and no test reaches it.
    * - K110
      - A retraining acknowledge can come before the PREA that closed the last open bank has had its tRPab
      - In ``test_retrain_in_power_down_open_rows`` the PREA after the power-down exit issues in cycle 723 and the acknowledge rises in cycle 725, with tRPab of 11 cycles. Update and retraining asks for every issued command to have completed, and does not say whether a precharge completes when it issues or after tRPab. No check of the testbench covers it.

@@ -183,6 +183,7 @@ These faults of release 1.0 are also mended, each with a unit test and a top-lev
 * A REFAB keeps the round of per-bank refreshes, so no bank loses its turn when REFABs repay a debt.
 * An urgent REFPB goes first to a bank that the round still owes, so no bank falls behind the refresh count when a per-bank repayment follows a long PHY hold.
 * A PHY update or retraining request that arrives in power-down wakes the channel and is taken once the exit has ended. Before, such a request was acknowledged with the device in power-down, and a retraining request with a row open stopped the channel for good.
+* The sequencer's idle count stops for the whole of a PHY update or retraining hold. Before, a power-down entry launched while an acknowledge was high issued once the hold ended, with whatever refresh debt the hold had left.
 * The all-bank block of the refresh engine ends once no all-bank refresh is wanted, for example after a fall of the temperature derating.
 * ``OP_HOLD`` ends after its cycle and wait, and ``OP_DRAIN`` ends when the queues are empty whatever the refresh debt. ``PAYDOWN_THRESHOLD`` has no effect.
 * A row opened for the queue of the other mode holds that mode until its RD or WR and ranks first once the mode has run for tRC, so it gets its CAS within the bound ``B``.
@@ -243,6 +244,12 @@ The lines below are those of Known issues that inline ECC adds or that its tests
    * - K106
      - weakness of the specification
      - Write mode can hold the channel idle for up to tRFCpb when every queued write waits for a refresh of its bank or behind a row kept for reads
+   * - K108
+     - weakness
+     - Power-down entry can follow a credit that takes the debt to the postpone limit between the launch and the PDE
+   * - K109
+     - weakness of the specification
+     - After an all-bank repayment, the credits of the last REFAB's tRFCab can take the debt above the postpone limit before any refresh may issue
    * - K110
      - weakness of the specification
      - A retraining acknowledge can come before the last PREA has had its tRPab

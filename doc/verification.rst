@@ -248,7 +248,7 @@ Top-level tests
    * - ``test_power_idle_refresh``
      - Power-down on its idle timer with refresh running and refreshes issued from power-down, then an AR and an AW each presented in the first cycle after a PDE and after an SRE
    * - ``test_power_hold_probe``, ``test_power_hold_probe_pde_after_hold``, ``test_power_hold_probe_pde_at_limit``, ``test_power_hold_probe_repaid_per_bank``, ``test_power_hold_probe_repaid_all_bank``
-     - Power-down and self-refresh on short idle timers (``PD_IDLE`` 4 to 96, ``SR_IDLE`` 150 to 1,500, self-refresh in four runs of five), per-bank or all-bank refresh, temperature reads and calibration, and bursts of random traffic from both ports with idle gaps of up to 3,000 cycles, all drawn from the seed (``PowerHoldProbe``). The postpone limit (8 to 56), the pull-in limit, ``FALLBACK_CYCLES`` (0, 256, 1,024 or 4,096), the derating table (shift 0 or 1), ``UPD_WINDOW`` (192 to 1,024) and the longest hold (2 to 60 tREFIpb, inside the headroom) are drawn too. 10 to 20 update and retraining requests of 1 to 40 cycles, 60 to 1,200 cycles or up to the longest hold are raised in power-down, in self-refresh, at a PDE, SRE, PDX or SRX, at a refresh credit, at the urgent threshold, in the cycle after a hold ends or in traffic. Beside the PHY model's window, the probe holds every PDE to the entry rule of Power-down and self-refresh (no refresh in progress, debt below the postpone limit). The first test runs seed 144, and the others seeds 130, 108, 151 and 159, which fail (K107, K108, K105 and K109)
+     - Power-down and self-refresh on short idle timers (``PD_IDLE`` 4 to 96, ``SR_IDLE`` 150 to 1,500, self-refresh in four runs of five), per-bank or all-bank refresh, temperature reads and calibration, and bursts of random traffic from both ports with idle gaps of up to 3,000 cycles, all drawn from the seed (``PowerHoldProbe``). The postpone limit (8 to 56), the pull-in limit, ``FALLBACK_CYCLES`` (0, 256, 1,024 or 4,096), the derating table (shift 0 or 1), ``UPD_WINDOW`` (192 to 1,024) and the longest hold (2 to 60 tREFIpb, inside the headroom) are drawn too. 10 to 20 update and retraining requests of 1 to 40 cycles, 60 to 1,200 cycles or up to the longest hold are raised in power-down, in self-refresh, at a PDE, SRE, PDX or SRX, at a refresh credit, at the urgent threshold, in the cycle after a hold ends or in traffic. Beside the PHY model's window, the probe holds every PDE to the entry rule of Power-down and self-refresh (no refresh in progress, debt below the postpone limit). The first test runs seed 144 and the second seed 130, at which a power-down entry followed a hold with the debt above the limit before the sequencer's idle count stopped during holds. The others run seeds 108, 151 and 159, which fail (K105, K105 and K109)
    * - ``test_switch_in_self_refresh``
      - An operating-point switch requested while channel 0 is in self-refresh, on both builds. On the large build the other channels carry traffic meanwhile
    * - ``test_refresh_before_init``

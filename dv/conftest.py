@@ -42,8 +42,7 @@ EXPECTED = {
     "test_refresh_rounds_fallback_off": check_failed("refresh debt"),
     "test_refresh_rounds_long_holds": check_failed("refresh debt"),
     "test_refresh_derate_fall_limit36": check_failed("no ACT, RD or WR between the REFPB"),
-    "test_power_hold_probe_pde_after_hold": check_failed("power-down entry: PDE with the refresh"),
-    "test_power_hold_probe_pde_at_limit": check_failed("power-down entry: PDE with the refresh"),
+    "test_power_hold_probe_pde_at_limit": check_failed("refresh debt"),
     "test_power_hold_probe_repaid_per_bank": check_failed("refresh debt"),
     "test_power_hold_probe_repaid_all_bank": check_failed("refresh debt"),
 }

@@ -12,7 +12,7 @@ def test_power_hold_probe_pde_after_hold():
     run_top("PowerHoldProbe", "small", "probe_tests", seed=130)
 
 
-# per-bank refresh at a derating shift of 1, woken from power-down for one REFPB at a time
+# per-bank refresh at a derating shift of 1, with credits every 58 cycles during a per-bank repayment
 def test_power_hold_probe_pde_at_limit():
     run_top("PowerHoldProbe", "small", "probe_tests", seed=108)
 
