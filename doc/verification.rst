@@ -1622,6 +1622,11 @@ Inline ECC changed the RTL of the reduced queues and scheduler, the read return 
      - 89 min
      - 17.7 GB
      - 4,386
+   * - PHY interface, ``1f5fc9b``
+     - 13,101, 1,410, 652, 13, 8, 8, 0
+     - 69 min
+     - 18.8 GB
+     - 4,352
    * - Refresh engine, ``1f5fc9b``
      - 1,961, 189, 52, 4, 4, 0
      - 37 min

@@ -132,7 +132,7 @@ With inline ECC built, the channel and the assembled large build meet 480 MHz at
 | burst splitter | defaults | 1,304 | 359.3 | +43.6 / +695.5 ps | +82.6 / +37.2 ps | 0 | `make pnr-port_split` | `95ad5f7` |
 | port arbiter | `NUM_PORTS` 6 | 6,765 | 2,662.3 | +51.9 / +700.2 ps | +87.4 / +39.1 ps | 0 | `make pnr-port_arb` | `f1bcf95` |
 | timing engine | defaults | 14,078 | 5,023.3 | +391.4 / +857.7 ps | +44.3 / +32.2 ps | 0 | `make pnr-timing` | `d683075` |
-| PHY interface | none | 57,482 | 19,508.0 | +110.8 / +710.8 ps | +73.1 / +30.4 ps | 0 | `make pnr-phy_if` | `d683075` |
+| PHY interface | none | 57,915 | 19,598.6 | +196.7 / +765.6 ps | +71.6 / +30.2 ps | 0 | `make pnr-phy_if` | `1f5fc9b` |
 | read return path | defaults, eight `fakeregfile_64x64` macros | 4,473 | 9,364.0 | +550.2 / +906.7 ps | +57.4 / +40.3 ps | 0 | `make pnr-rdret` | `46496ff` |
 | R sequencer | `NUM_CHANNELS` 4 | 9,796 | 3,697.1 | +492.6 / +1,078.1 ps | +45.0 / +37.8 ps | 0 | `make pnr-port_rseq` | `f1bcf95` |
 | queues at reduced depths | `RDQ_DEPTH` 16, `WRQ_DEPTH` 12 | 25,849 | 10,610.0 | +425.1 / +1,027.2 ps | +64.2 / +36.7 ps | 0 | `make pnr-txq_reduced` | `d683075` |
