@@ -1161,7 +1161,7 @@ The earlier runs took 25 minutes on six cores and 43 minutes on two. Lint and el
      - 3 to 21 s
      - ``test_power_hold_probe`` and the four failing seeds beside it, at seeds 101 to 160
 
-The drawn variants run seeds 11 to 40 on the small build and 41 to 43 on the large build, except the kept-row variant, whose traffic is placed on channel 0 of the small build's map and which runs on the small build only. In the derating runs the temperature value fell 278 times, and no fall came between the PREA of an all-bank refresh and its REFAB, so that case is not reached by them. In the recorded sweep run every drawn run passed except the refresh rounds at seeds 37 and 43, the two that drew ``FALLBACK_CYCLES`` 0, and the derating fall at seed 39. ``test_refresh_rounds_fallback_off`` and ``test_refresh_derate_fall_limit36`` repeat those failures in CI. Of the 60 power and hold probe runs at the current RTL, 35 passed, 15 failed by K107, one by K108, five by K105 and four by K109. The first five rows together took 311 s of test time, so on eight cores they free about 40 s of the test step when the cores stay busy, and up to the 183 s of ``test_refresh_limit_per_bank[large]`` when it is among the last tests to finish. The other long tests are the target measurements (``test_target_random`` 170 s, ``test_target_sequential`` 156 s) and single cases, which stay in CI. The effect on the test step of ``.ci/run`` was not measured.
+The drawn variants run seeds 11 to 40 on the small build and 41 to 43 on the large build, except the kept-row variant, whose traffic is placed on channel 0 of the small build's map and which runs on the small build only. In the derating runs the temperature value fell 278 times, and no fall came between the PREA of an all-bank refresh and its REFAB, so that case is not reached by them. In the recorded sweep run every drawn run passed except the refresh rounds at seeds 37 and 43, the two that drew ``FALLBACK_CYCLES`` 0, and the derating fall at seed 39. ``test_refresh_rounds_fallback_off`` and ``test_refresh_derate_fall_limit36`` repeat those failures in CI. Of the 60 power and hold probe runs at ``05c24b2``, 35 passed, 15 failed on a power-down entry after a hold with the debt above the postpone limit, one on an entry at the limit (K108), five by K105 and four by K109. At ``5c45420``, where the sequencer's idle count stops during holds, 44 passed and 16 failed, every one on the debt check with the debt one credit above the postpone limit, the form of K105 and K109. Seeds 114, 132 and 154, which passed before, are among the 16, and the 16 were not traced one by one. The first five rows together took 311 s of test time, so on eight cores they free about 40 s of the test step when the cores stay busy, and up to the 183 s of ``test_refresh_limit_per_bank[large]`` when it is among the last tests to finish. The other long tests are the target measurements (``test_target_random`` 170 s, ``test_target_sequential`` 156 s) and single cases, which stay in CI. The effect on the test step of ``.ci/run`` was not measured.
 
 The times of the seed sweeps are of runs with coverage off, one or two tests at a time, at a load of about 7, and the sweeps take about 270 s of test time together.
 
