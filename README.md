@@ -127,7 +127,7 @@ With inline ECC built, the channel and the assembled large build meet 480 MHz at
 | refresh engine | none | 7,475 | 5,727.6 | +230.3 / +1,006.7 ps | +79.2 / +34.8 ps | 0 | `make pnr-refresh` | `1f5fc9b` |
 | address map | `NUM_CHANNELS` 4 | 1,557 | 369.6 | +591.5 / +950.9 ps | +280.4 / +243.7 ps | 0 | `make pnr-addr_map` | `f1bcf95` |
 | B response FIFO | `DEPTH` 4 | 284 | 96.6 | +1,210.7 / +1,460.4 ps | +89.8 / +40.8 ps | 0 | `make pnr-port_bresp` | `9c405f0` |
-| sequencer | `CHANNEL_INDEX` 0 | 5,651 | 6,365.6 | +851.6 / +1,078.6 ps | +82.8 / +37.4 ps | 0 | `make pnr-seq` | `1f5fc9b` |
+| sequencer | `CHANNEL_INDEX` 0 | 5,703 | 6,482.5 | +613.4 / +1,098.7 ps | +86.9 / +38.9 ps | 0 | `make pnr-seq` | `5c45420` |
 | W staging | defaults | 14,571 | 5,050.1 | +531.4 / +1,128.7 ps | +50.7 / +38.9 ps | 0 | `make pnr-port_wstage` | `20c5357` |
 | burst splitter | defaults | 1,304 | 359.3 | +43.6 / +695.5 ps | +82.6 / +37.2 ps | 0 | `make pnr-port_split` | `95ad5f7` |
 | port arbiter | `NUM_PORTS` 6 | 6,765 | 2,662.3 | +51.9 / +700.2 ps | +87.4 / +39.1 ps | 0 | `make pnr-port_arb` | `f1bcf95` |
