@@ -470,7 +470,8 @@ class PhyModel:
                                 f"{state['request']} or the end of a sequence, window "
                                 f"{window}")
                 if device.power != "active":
-                    device.fail(cycle, f"{kind} grant", f"acknowledge in {device.power}")
+                    device.fail(cycle, f"{kind} grant",
+                                f"acknowledge with the device in {device.power}")
                 if device.data_in_flight(cycle):
                     device.fail(cycle, f"{kind} grant", "acknowledge with data in flight")
                 if kind == "retrain" and not device.all_banks_closed():
