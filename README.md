@@ -118,7 +118,7 @@ With inline ECC built, the channel and the assembled large build meet 480 MHz at
 
 ### Layout
 
-`make pnr-<unit>` runs the stock flow to the end on one unit of `PNR_UNITS` (`syn/Makefile.inc`) with the same config and SDC, and `syn/pnr_check.tcl` then checks the routed design with wire parasitics and propagated clocks. A unit passes with every net routed, no router DRC violation and no negative setup or hold slack at the slow (WC) and fast (BC) corners. `make pnr` runs every unit of the list. The tag table's `ct_walk_o` has an output budget of 15% of the period instead of 20%, because it is loaded straight into the R sequencer's `walk_q` register, which takes about 140 ps of it with setup before placement.
+`make pnr-<unit>` runs the stock flow to the end on one unit of `PNR_UNITS` (`syn/Makefile.inc`) with the same config and SDC, and `syn/pnr_check.tcl` then checks the routed design with wire parasitics and propagated clocks. A unit passes with every net routed, no router DRC violation and no negative setup or hold slack at the slow (WC) and fast (BC) corners. `make pnr` runs every unit of the list. The tag table's `ct_walk_o` has an output budget of 15% of the period instead of 20%, because it is loaded straight into the R sequencer's `walk_q` register, which takes about 140 ps of it with setup before placement. The PHY interface's RTL has changed since its laid-out revision only inside its assertion block, which synthesis leaves out.
 
 | unit | parameters | cells after synthesis | core area (µm²) | setup slack WC / BC | hold slack WC / BC | router violations | make target | revision |
 |---|---|---|---|---|---|---|---|---|
