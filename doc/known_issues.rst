@@ -29,7 +29,7 @@ Layout
      - Reason
    * - K4
      - The ECC cache has RTL newer than its layout, and the large build is not laid out whole
-     - The ECC cache's row in the README is its layout at ``209cfdf``, before the inputs that keep the line of the oldest urgent read from replacement (``keep_i`` and ``keep_line_i``). It has not been laid out since, because its detailed router needs 16.6 GB and that of the PHY interface about 20 GB, so each must run alone on the machine, and the round ended before its turn. Every other unit of the README's layout table passed at a revision whose sources differ from the current ones at most in comments and in package items that the unit does not use (``syn/layout_sources.py``). The large build is timed by ``make synth`` but not laid out whole, so the unit layouts leave paths between units checked only against each unit's 20% port budgets, hold across a unit boundary checked only against the receiver's 10% minimum input delay, and the synchronized reset's net between units untimed (README, Layout).
+     - The ECC cache's row in the README is its layout at ``209cfdf``, before the inputs that keep the line of the oldest urgent read from replacement (``keep_i`` and ``keep_line_i``). It has not been laid out since, because its detailed router needs 16.6 GB and must run alone on the machine, as the PHY interface's at 18.8 GB must too. Every other unit of the README's layout table passed at a revision whose sources differ from the current ones at most in comments, in assertion blocks and in package items that the unit does not use (``syn/layout_sources.py``). The large build is timed by ``make synth`` but not laid out whole, so the unit layouts leave paths between units checked only against each unit's 20% port budgets, hold across a unit boundary checked only against the receiver's 10% minimum input delay, and the synchronized reset's net between units untimed (README, Layout).
 
 Failing tests
 -------------
