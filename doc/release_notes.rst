@@ -197,7 +197,7 @@ Inline ECC has unit testbenches of its codec, cache, read side, read queue, zero
 Timing and layout
 ~~~~~~~~~~~~~~~~~
 
-With inline ECC built, ``make synth-channel`` gives 509,365 cells and +93.5 ps at the slow corner at ``66759ca``, and ``make synth`` gives 2,425,886 cells for the assembled large build and +42.0 ps at ``d683075``, both with no failing endpoint and on the same RTL. The read fill's path into the ports starts at flops, since the in-order FIFO presents its head from a register and a read fill carries its fill bit from its RD. Every unit of the README's layout table passed ``make pnr-<unit>`` with inline ECC built, the write data path in its fourth attempt, except that the ECC cache's layout is older than its last change (K4). ``make gls`` passed on the netlist of the small build at ``d683075``, with a top-level test with ECC on, a zero fill and whole and partial writes (README, Gate-level check).
+With inline ECC built, ``make synth-channel`` gives 509,472 cells and +55.1 ps at the slow corner at ``5c45420``, and ``make synth`` gives 2,426,314 cells for the assembled large build and +41.7 ps at the same revision, both with no failing endpoint. The read fill's path into the ports starts at flops, since the in-order FIFO presents its head from a register and a read fill carries its fill bit from its RD. Every unit of the README's layout table passed ``make pnr-<unit>`` with inline ECC built, the write data path in its fourth attempt, except that the ECC cache's layout is older than its last change (K4). ``make gls`` passed on the netlist of the small build at ``1f5fc9b``, before the sequencer's idle count change, with a top-level test with ECC on, a zero fill and whole and partial writes (README, Gate-level check).
 
 Known issues
 ~~~~~~~~~~~~

@@ -1337,7 +1337,7 @@ At ``46496ff`` the ECC merge step (``make pnr-ecc_merge``, 23 minutes), the read
 
 At ``d683075``, the RTL after the mends of the load step, the PHY read delay, the refresh round, the derating fall, the drain and hold steps, the kept row and the insertion block, the refresh engine, the timing engine, the reduced scheduler, the reduced queues, the operating-point coordinator and the PHY interface each passed every check of ``make pnr-<unit>`` (detailed routing in the table below). The first four ran side by side with ``NUM_CORES=2``, beside the gate-level check and test runs, and the reduced queues routed with ``NUM_CORES=3``. The PHY interface has 57,482 cells. Its clock tree synthesis found 5,753 hold endpoints and inserted 4,386 buffers, and its detailed routing ran alone with ``NUM_CORES=2`` for 89 minutes at a router peak of 17.7 GB. The coordinator's layout was older than the change that made ``switch_ignored_o`` follow ``switch_req_i`` in the same cycle. ``syn/layout_sources.py`` found that change and that the ECC cache's sources differ from its layout at ``209cfdf`` in the inputs that keep the line of the oldest urgent read. The ECC cache was taken to global routing at ``d683075`` and not routed (K4). ``make synth`` then linked the channel netlist of ``66759ca``, whose RTL is that of ``d683075``, with the port and glue netlists synthesized at ``d683075``. The assembly has 2,425,886 cells (120 macros) and 335,175.4 µm², and meets the clock with +42.0 ps and no failing endpoint, on a path from ``s_axi_arvalid_i`` into ``prev_bank_act_q``. The tightest paths between blocks are +93.5 ps from channel to channel, +136.8 ps from a channel into a port, +163.6 ps from port to port and +165.6 ps from a port into a channel. Its link and timing took 9 minutes.
 
-At ``1f5fc9b``, after the mends of the urgent refresh pick and of PHY requests in power-down, the refresh engine, the sequencer and the PHY interface each passed every check of ``make pnr-<unit>`` (detailed routing in the table below). The refresh engine and the sequencer ran side by side with ``NUM_CORES=1`` beside the PHY interface's placement. The PHY interface's clock tree synthesis found 5,910 hold endpoints and inserted 4,352 buffers, and its detailed routing ran with ``NUM_CORES=3`` beside test runs and the gate-level check for 69 minutes, at a router peak of 18.8 GB. Its RTL at the current revision differs from ``1f5fc9b`` only inside the assertion block, which synthesis leaves out. ``make synth`` at ``1f5fc9b`` synthesized the channel, the port and the glue and linked them into an assembly of 2,426,538 cells (120 macros) and 335,254.8 µm², which meets the clock with +41.4 ps and no failing endpoint, on a path from ``s_axi_arvalid_i`` into ``prev_bank_act_q``. The tightest paths between blocks are +55.1 ps from channel to channel, +136.8 ps from a channel into a port, +163.6 ps from port to port and +165.6 ps from a port into a channel. The three netlists took 37 minutes and the link and timing of the assembly 7.5 minutes. ``make synth-channel`` on the same channel netlist gives 509,528 cells and +55.1 ps, on a path from the refresh engine's hold bank (``hold_bank_q``) into the write queue's count. ``5c45420`` brings the PHY interface's hold into the sequencer, which stops its idle count for the whole hold, and the sequencer passed every check of ``make pnr-seq`` again at that revision, with ``NUM_CORES=2``.
+At ``1f5fc9b``, after the mends of the urgent refresh pick and of PHY requests in power-down, the refresh engine, the sequencer and the PHY interface each passed every check of ``make pnr-<unit>`` (detailed routing in the table below). The refresh engine and the sequencer ran side by side with ``NUM_CORES=1`` beside the PHY interface's placement. The PHY interface's clock tree synthesis found 5,910 hold endpoints and inserted 4,352 buffers, and its detailed routing ran with ``NUM_CORES=3`` beside test runs and the gate-level check for 69 minutes, at a router peak of 18.8 GB. Its RTL at the current revision differs from ``1f5fc9b`` only inside the assertion block, which synthesis leaves out. ``make synth`` at ``1f5fc9b`` synthesized the channel, the port and the glue and linked them into an assembly of 2,426,538 cells (120 macros) and 335,254.8 µm², which meets the clock with +41.4 ps and no failing endpoint, on a path from ``s_axi_arvalid_i`` into ``prev_bank_act_q``. The tightest paths between blocks are +55.1 ps from channel to channel, +136.8 ps from a channel into a port, +163.6 ps from port to port and +165.6 ps from a port into a channel. The three netlists took 37 minutes and the link and timing of the assembly 7.5 minutes. ``make synth-channel`` on the same channel netlist gives 509,528 cells and +55.1 ps, on a path from the refresh engine's hold bank (``hold_bank_q``) into the write queue's count. ``5c45420`` brings the PHY interface's hold into the sequencer, which stops its idle count for the whole hold, and the sequencer passed every check of ``make pnr-seq`` again at that revision, with ``NUM_CORES=2``. ``make synth`` at ``5c45420`` gives 2,426,314 cells (120 macros), 335,243.5 µm² and +41.7 ps on the same path from ``s_axi_arvalid_i``, with the same tightest paths between blocks, and ``make synth-channel`` gives 509,472 cells and +55.1 ps on the same path as before. That run took 33 minutes beside a CI run.
 
 ``6c1ca13`` adds the refresh engine's REFAB floor, its ACT hold before an urgent REFPB and ``CHAN_STATUS.REF_LIMIT_LOW``, and the channel's arrival hold near the end of the sequence number span. Its ``make synth`` run started from cleaned netlists and took 61 minutes beside ``make gls`` and layout runs: 31 minutes for the channel netlist, 10 for the port, 2 for the glue, 2 to link the assembly and 16 for the timing of the assembly, which peaked at 9.1 GB resident. Each synthesis step runs on one core and peaks at about 1 GB (the channel), and the timing uses ``NUM_CORES=2``. ``make synth-channel`` then reused the channel netlist and took 9 minutes at 1.9 GB. The run at ``9070052`` took 66 minutes and the first run at ``10cf268`` 54 minutes. At ``9f7a478``, whose RTL differs from ``9070052`` only in a status field of the package, the sources were newer than the netlist, so ``make synth-channel`` synthesized the channel again before its report and took 40 minutes. ``919a65c``, the RTL of release 1.0, differs from ``6c1ca13`` only in the reset value of the flop behind ``CHAN_STATUS.REF_LIMIT_LOW`` in the refresh credit. Its ``make synth`` run from cleaned netlists gave the same cells, area and slack as ``6c1ca13`` and took 36 minutes with ``NUM_CORES=2`` beside two layout runs and a CI run: 22 minutes for the channel netlist, 5 for the port, 1 for the glue 1 to link the assembly at 4.1 GB resident and 7 for its timing, whose memory was not recorded. ``make synth-channel`` then reused the channel netlist and gave +101.3 ps for 292,216 cells.
 

@@ -105,16 +105,16 @@ Synthesis uses the OpenROAD flow scripts on ASAP7 with the slow-corner (WC) libr
 
 | design | revision | make target | cells | area (µm²) | worst setup slack (WC) | failing endpoints |
 |---|---|---|---|---|---|---|
+| large build, assembled | `5c45420` | `make synth` | 2,426,314 (120 macros) | 335,243.5 | +41.7 ps | 0 |
 | large build, assembled | `1f5fc9b` | `make synth` | 2,426,538 (120 macros) | 335,254.8 | +41.4 ps | 0 |
-| large build, assembled | `d683075` | `make synth` | 2,425,886 (120 macros) | 335,175.4 | +42.0 ps | 0 |
+| channel | `5c45420` | `make synth-channel` | 509,472 (30 macros) | 70,738.2 | +55.1 ps | 0 |
 | channel | `1f5fc9b` | `make synth-channel` | 509,528 (30 macros) | 70,741.1 | +55.1 ps | 0 |
-| channel | `66759ca` | `make synth-channel` | 509,365 (30 macros) | 70,721.2 | +93.5 ps | 0 |
-| port | `1f5fc9b` | `make synth` | 58,795 | 8,003.0 | no failing endpoint in the assembly | 0 |
-| top-level glue | `1f5fc9b` | `make synth` | 35,666 | 4,272.8 | no failing endpoint in the assembly | 0 |
+| port | `5c45420` | `make synth` | 58,795 | 8,003.0 | no failing endpoint in the assembly | 0 |
+| top-level glue | `5c45420` | `make synth` | 35,666 | 4,272.8 | no failing endpoint in the assembly | 0 |
 | port arbiter | `1a7a221` | `make synth-port_arb` | 4,520 | 574.9 | +377.2 ps | 0 |
 | refresh engine, with the urgent threshold | `35ad4cb` | `make synth-refresh` | 7,250 | 832.1 | +604.8 ps | 0 |
 
-With inline ECC built, the channel and the assembled large build meet 480 MHz at the slow corner after synthesis. The channel at `1f5fc9b` meets it with +55.1 ps, on a path from the refresh engine's hold bank into the write queue's count. The assembly at `1f5fc9b` meets it with +41.4 ps. Its tightest path runs from a port's read request (`s_axi_arvalid_i`, with its 20% input budget) through the channel's fast path into the scheduler's mask of the previous cycle's ACTs, and the tightest path from a channel into a port has +136.8 ps. The read fill's cut-through path into the ports, which missed by 416.8 ps at `cfe6e92`, now starts at flops: the PHY interface's in-order FIFO presents its head from a register, a read fill carries its fill bit from its RD instead of a lookup of its line, and the selects that reach the ports come from nine flop copies of the fill valid (`doc/architecture.rst`, Read path). At `919a65c`, the RTL of release 1.0, the assembled large build met the clock with +80.2 ps and the channel with +101.3 ps (release notes). The port arbiter and the refresh engine were last synthesized alone at the revisions given. At `10cf268` the channel and the large build missed the clock by 37 ps on a path from insertion stage 2 through the port arbiter to the return buffer's quota flags, which the return buffer now forms on both sides of the grant. The earlier runs are listed in `doc/verification.rst` (Synthesis and layout runs). No timing exception is set apart from the false path on the asynchronous assertion of `rst_ni` at the top, which the reset synchronizer re-times. The registers and the operating-point coordinator are timed inside the glue of the assembly.
+With inline ECC built, the channel and the assembled large build meet 480 MHz at the slow corner after synthesis. The channel at `5c45420` meets it with +55.1 ps, on a path from the refresh engine's hold bank into the write queue's count. The assembly at `5c45420` meets it with +41.7 ps. Its tightest path runs from a port's read request (`s_axi_arvalid_i`, with its 20% input budget) through the channel's fast path into the scheduler's mask of the previous cycle's ACTs, and the tightest path from a channel into a port has +136.8 ps. The read fill's cut-through path into the ports, which missed by 416.8 ps at `cfe6e92`, now starts at flops: the PHY interface's in-order FIFO presents its head from a register, a read fill carries its fill bit from its RD instead of a lookup of its line, and the selects that reach the ports come from nine flop copies of the fill valid (`doc/architecture.rst`, Read path). At `919a65c`, the RTL of release 1.0, the assembled large build met the clock with +80.2 ps and the channel with +101.3 ps (release notes). The port arbiter and the refresh engine were last synthesized alone at the revisions given. At `10cf268` the channel and the large build missed the clock by 37 ps on a path from insertion stage 2 through the port arbiter to the return buffer's quota flags, which the return buffer now forms on both sides of the grant. The earlier runs are listed in `doc/verification.rst` (Synthesis and layout runs). No timing exception is set apart from the false path on the asynchronous assertion of `rst_ni` at the top, which the reset synchronizer re-times. The registers and the operating-point coordinator are timed inside the glue of the assembly.
 
 ### Layout
 
