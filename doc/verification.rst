@@ -179,6 +179,8 @@ Top-level tests
      - The design review cases DR1 to DR6 (``doc/design_review.rst``)
    * - ``test_static_registers``
      - Static settings written in and out of the configuration state
+   * - ``test_register_sweep[build]``
+     - PSLVERR and reset value of every word below 0x1800 and of a set above it, byte addresses, and unmapped writes with no effect, in the configuration state
    * - ``test_errors``
      - DECERR, SLVERR and exclusive accesses
    * - ``test_reset_mid_traffic``
