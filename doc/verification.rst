@@ -132,7 +132,7 @@ The hardest units have testbenches of their own, each with an independent Python
      - The test plays the scheduler on slot 0 from the ready bits and a PHY that returns read data 0 to 6 cycles after RL, with the four project timing sets loaded in turn once no data is in flight. Every piece and mode-register value is compared with the bytes that the PHY sent, at the ratio of its RD. In every cycle the data idle and idle flags must equal the absence of data in flight (read data as received), and the power-state ready bit must be high exactly when the last read data arrived at least one cycle before and write data ends within one cycle. A second bench joins the PHY interface, the timing engine, the sequencer and the issue stage of one channel, and plays the refresh engine on the maintenance port. A retraining request in power-down with rows open, or in the first cycle of the power-down entry, must be followed by exactly the rest of the entry, a PDX, a PREA and the acknowledge, and an update request by the same without the PREA. Every acknowledge must come within the window computed from the commands on the slots (Interface, Update and retraining), also with a REFPB or REFAB issued in the window's first cycle or in progress then, and with the debt at the postpone limit at the request. Two overruns planted in the bench, which holds the timing engine busy for the update arbiter, must each stop the simulation by ``upd_window_a`` in the first cycle after the window
    * - Registers and counters
      - ``dv/unit/regs``
-     - Register file model built from the register map
+     - Register file model built from the register map. Every word below 0x2000 that the map leaves unmapped, 0xFFFC, and the offsets of CTRL and the first counter of channel 0 with one of address bits 13 to 15 set must return PSLVERR on a read and on a write, and the writes must change no register
    * - Primitives
      - ``dv/unit/prim``
      - One model per primitive
@@ -1036,7 +1036,7 @@ Times are the process times that SymbiYosys reported in one run of ``formal/run.
 Mutants
 -------
 
-``dv/mutants/table.csv`` holds one-line faults drawn once across the units (30 at first, two more drawn later), half in control logic, and seventeen written by hand for the inline ECC units and the queue logic of inline ECC (M34 to M51, less M41). These are deliberate test bugs, applied only to a copy of the RTL. ``make mutants`` applies each to its own copy and runs the test named in its row (``dv/mutants/README.md``), a unit test folder or a single test (``test_page_adaptive`` for M26, the ECC queue unit test for M42, M43 and M51, the fill queue unit test for M46 and M47, and the decoder unit test for M44). A mutant is killed when that test fails, the testbench's cycle watchdog included. A copy that does not build or runs past the wall-clock limit is never a kill, and a row whose old text is gone from its file is reported as such. A survivor gets a new test or an equivalence proof with eqy, and at most two may be waived with a reason. The results of the current table are recorded in ``dv/mutants/README.md``. In the last CI run 30 of its 32 rows were killed, M33 among them, and the two survivors (M20 and M28) change logic that reaches no output and are waived. M23 left the table when its line was changed. Every row from M34 on was run outside CI and killed. M41 left the table when its line was changed for fills, and M51 makes the same fault on the new line.
+``dv/mutants/table.csv`` holds 54 one-line faults. Thirty of them were drawn once across the units (30 at first and two more later, less M12 and M23), half in control logic. The other 24 were written by hand: M33 for the forward copies, 14 for the inline ECC units and the queue logic of inline ECC (M34 to M51, less M41, M48, M49 and M50), eight for the fixes of inline ECC (M52 to M59), and M60 for the decode of the ECC counter block. These are deliberate test bugs, applied only to a copy of the RTL. ``make mutants`` applies each to its own copy and runs the test named in its row (``dv/mutants/README.md``), a unit test folder or a single test (``test_page_adaptive`` for M26, the ECC queue unit test for M42, M43 and M51, the fill queue unit test for M46 and M47, and the decoder unit test for M44). A mutant is killed when that test fails, the testbench's cycle watchdog included. A copy that does not build or runs past the wall-clock limit is never a kill, and a row whose old text is gone from its file is reported as such. A survivor gets a new test or an equivalence proof with eqy, and at most two may be waived with a reason. The results of the current table are recorded in ``dv/mutants/README.md``. The last run of the whole table was made with ``run.py --jobs 3`` pinned to three cores of a loaded eight-core machine, after M60 was added. It killed 52 of the 54 rows in 763 s, and the two survivors (M20 and M28) change logic that reaches no output and are waived. M12, M23, M41, M48, M49 and M50 left the table when their lines were changed, and M51 makes the fault of M41 on its new line.
 
 Debt kept through self-refresh
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -11,9 +11,12 @@ from cocotbext.apb import Apb4Bus, ApbMaster
 
 import pkg_layout as layout
 from regs_model import RegFileModel
-from common.ydm_regmap import RO, RW, RegMap
+from common.ydm_regmap import MAX_CHANNELS, NUM_POINTS, RO, RW, RegMap
 
 CLOCK_NS = 10
+ADDRESS_BITS = 16
+# every word below this is tried, which covers address bits [12:2]
+SCAN_END = 0x2000
 PULSE_NAMES = ["init_req_o", "switch_req_o", "drain_req_o", "snapshot_o", "counter_clear_o"]
 
 
@@ -271,35 +274,54 @@ class Bench:
 
     def unmapped_addresses(self):
         m = self.regmap
-        holes = [0x0014, 0x0018, 0x001C, 0x0030, 0x003C, 0x0040, 0x00FC, 0x0220, 0x023C,
-                 0x02D8, 0x030C, 0x0318, 0x0348, 0x0500, 0x0FFC, 0x1400, 0xFFFC]
-        holes += [m.tset_offset(p, 8) for p in range(4)] + [m.tset_offset(3, 15)]
-        holes += [0x0020 + 4 * c for c in range(m.num_channels, 4)]
-        holes += [0x0240 + 4 * n for n in range(m.num_ports, 16)]
-        holes += [m.counter_offset(c, 0x38) for c in range(m.num_channels)]
-        holes += [m.counter_offset(c) for c in range(m.num_channels, 4)]
+        holes = [a for a in range(0, SCAN_END, 4) if m.lookup(a) is None]
+        holes += [base | 1 << bit for base in (m.offset("CTRL"), m.counter_offset(0))
+                  for bit in range(SCAN_END.bit_length() - 1, ADDRESS_BITS)]
+        holes.append((1 << ADDRESS_BITS) - 4)
+
+        # words inside the blocks of the register summary that no register takes
+        inside = [m.tset_offset(p, w) for p in range(NUM_POINTS) for w in range(8, 16)]
+        inside += [0x0240 + 4 * n for n in range(m.num_ports, 16)]
+        inside += [m.ecc_counter_offset(c, 4 * w) for c in range(MAX_CHANNELS)
+                   for w in range(5, 8)]
+        inside += [m.counter_offset(c, 4 * w) for c in range(MAX_CHANNELS) for w in range(14, 64)]
+        for c in range(m.num_channels, MAX_CHANNELS):
+            inside += [0x0020 + 4 * c, 0x03A0 + 8 * c, 0x03A4 + 8 * c]
+            inside += [m.ecc_counter_offset(c, 4 * w) for w in range(8)]
+            inside += [m.counter_offset(c, 4 * w) for w in range(14)]
+        missing = sorted(set(inside) - set(holes))
+        assert not missing, f"mapped outside its block: {[hex(a) for a in missing]}"
         for a in holes:
             assert m.lookup(a) is None, f"{a:#x} is mapped"
         return holes
 
 
-@cocotb.test(timeout_time=200, timeout_unit="us")
+@cocotb.test(timeout_time=400, timeout_unit="us")
 async def reset_values(dut):
-    """Every register reads its documented reset value, and the outputs match."""
+    """Every register reads its documented reset value, and the outputs match. Every unmapped
+    word returns PSLVERR, and a write to it changes no register."""
     bench = Bench(dut, 11)
     await bench.start()
     await bench.check_cfg()
-    for reg in bench.regmap:
-        if reg.name in ("STATUS",) or reg.name.startswith(("CHAN_STATUS", "CNT")):
-            continue
-        value = await bench.read(reg.offset)
-        expected = sum(f.reset << f.lsb for f in reg.fields if f.access in (RW, RO))
-        assert value == expected, f"{reg.name} reads {value:#010x}, reset {expected:#010x}"
-    status = await bench.read(bench.regmap.offset("STATUS"))
-    assert status == 1, f"STATUS after reset {status:#x}"
-    for addr in bench.unmapped_addresses():
+    holes = bench.unmapped_addresses()
+    checked = [r for r in bench.regmap
+               if r.name != "STATUS" and not r.name.startswith(("CHAN_STATUS", "CNT"))]
+
+    async def read_reset_values():
+        for reg in checked:
+            value = await bench.read(reg.offset)
+            expected = sum(f.reset << f.lsb for f in reg.fields if f.access in (RW, RO))
+            assert value == expected, f"{reg.name} reads {value:#010x}, reset {expected:#010x}"
+        status = await bench.read(bench.regmap.offset("STATUS"))
+        assert status == 1, f"STATUS after reset {status:#x}"
+
+    await read_reset_values()
+    for addr in holes:
         await bench.read(addr)
-    await bench.finish(reads=100, errors=len(bench.unmapped_addresses()))
+    for addr in holes:
+        await bench.write(addr, bench.rng.getrandbits(32))
+    await read_reset_values()
+    await bench.finish(reads=2 * (len(checked) + 1), writes=len(holes), errors=2 * len(holes))
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
@@ -485,7 +507,7 @@ async def random_access(dut):
             await bench.write(addr, rng.getrandbits(32), strb)
         if n % 256 == 0:
             await bench.check_cfg()
-    await bench.finish(reads=1000, writes=1000, errors=300, pulses=20)
+    await bench.finish(reads=1000, writes=1000, errors=1000, pulses=20)
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")

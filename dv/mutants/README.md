@@ -25,6 +25,8 @@ In the clean-clone run of `.ci/run` after inline ECC was merged, M12 had lost it
 M48, M49 and M50, the three rows in the merge step, lost their lines when the merge step became a pipeline, so they left the table. 
 M52 to M59 were not drawn. They were written by hand for the logic added by the fixes of inline ECC after that, six in control logic and two in data, and the table held them before their first run: a left-out write that is never marked (M52), a kept cache line that is never set (M53) or is ignored by the victim choice (M54), a merge that loses a slot read granted before its line read (M55) or merges a slot whose write back is still in flight (M56), a registered FIFO head that misses a push into the slot behind it (M57), a read fill of a reserve line that also reaches the ports (M58), and a write queue status that a read in its grant cycle clears (M59). Run with `run.py --ids` beside other builds, every row was killed in 35 to 174 seconds. M59 first survived `test_ecc_write_queue_status`, whose status reads then fell only on cycles without a grant, and was killed once the test read the status at random gaps while both ports read.
 
+M60 was not drawn. It was written by hand as a decode fault of the ECC counter block, which takes its word index from address bits [3:2] instead of [4:2], so words 5 to 7 of every channel's block answer without PSLVERR. `run.py --ids M60` killed it in 15 seconds, and a run of the whole table with three jobs after that killed 52 of its 54 rows, with M20 and M28 surviving and waived.
+
 | id | unit | kind | file | result | caught by |
 |---|---|---|---|---|---|
 | M01 | regs | control | `ydm_regs.sv` | killed | register model mismatch |
@@ -81,3 +83,4 @@ M52 to M59 were not drawn. They were written by hand for the logic added by the 
 | M57 | prim | data | `ydm_fifo_head.sv` | killed | `fifo_random` |
 | M58 | datapath | control | `ydm_rdret.sv` | killed | `test_ecc_partial_writes`: RTL assertion fill_tag_waiting_a in the port's tag table |
 | M59 | regs | control | `ydm_channel.sv` | killed | `test_ecc_write_queue_status`: WRQ_EMPTY read 0 with no write queued |
+| M60 | regs | control | `ydm_regs.sv` | killed | `reset_values`: PSLVERR low on a read of 0x0814 |
