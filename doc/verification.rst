@@ -1050,7 +1050,7 @@ CI runs
 
 A test listed under "Failing tests" in ``doc/known_issues.rst`` is marked in ``dv/conftest.py`` as a strict expected failure that accepts exactly the failure its line states, so ``make test`` fails when such a test passes or fails in any other way. A target test raises ``TargetMissed`` only at its comparison with the requirement's figure, after every other check, and ``run_top`` carries that exception type from the cocotb results file into pytest. A simulation stopped by an RTL assertion is reported with the names of the assertions from the simulator's log (``build/sim/<build>/<test>/<pytest name>.log``). The tests of K32, K84 and K101 accept only ``TargetMissed`` and also fail outright above the worst figure listed there (29 cycles, 150 cycles without the refresh in progress at the request, and 60.67% per channel), and ``test_target_idle_latency`` also on a late sample without a REFPB of another bank in the cycle of the AR handshake. A line in that section with no stated failure in ``dv/conftest.py`` stops the collection. ``make coverage`` fails below 90% of lines or branches whatever the known-issues list holds.
 
-``.ci/run`` runs lint and elaboration beside the tests and writes each step's wall time and CPU time (summed over its processes) to ``build/ci_times.txt``. Each test model is compiled once per run, with coverage on, and shared by the tests that use it, and the 20,000-cycle target tests run on the large build only. Verilator splits the generated functions at 300 statements and compiles them at ``-O1``, and ccache keeps the Verilator run-time objects. The last clean-clone runs of ``.ci/run`` were these, each with ``CI=true`` and an empty home directory, beside layout runs and other builds on the same eight-core machine. The two-core run was pinned with ``taskset -c 6,7`` and made at ``d683075`` while four unit layouts, the gate-level check and four helpers' simulations ran on the other cores, so it bounds the time on an idle two-core machine from above. Every step passed, with 552 tests passing and 4 expected failures, coverage at 97.0% of lines and 98.0% of branches, 97 of 97 cover properties, and 51 mutants killed and 2 waived. The six-core run, pinned with ``taskset -c 0-5``, was made at ``80ed9e3`` while ``make synth`` ran on the other cores. Every step passed, with 573 tests passing and 9 expected failures, coverage at 97.2% of lines and 98.1% of branches, 97 of 97 cover properties, and 51 mutants killed and 2 waived.
+``.ci/run`` runs lint and elaboration beside the tests and writes each step's wall time and CPU time (summed over its processes) to ``build/ci_times.txt``. Each test model is compiled once per run, with coverage on, and shared by the tests that use it, and the 20,000-cycle target tests run on the large build only. Verilator splits the generated functions at 300 statements and compiles them at ``-O1``, and ccache keeps the Verilator run-time objects. The last clean-clone runs of ``.ci/run`` were these, each with ``CI=true`` and an empty home directory on the same eight-core machine. The two-core run was pinned with ``taskset -c 0,1`` and made at ``5bd7626`` with nothing else running on the machine. Every step passed, with 575 tests passing and 9 expected failures, coverage at 97.2% of lines and 98.2% of branches, 97 of 97 cover properties, and 52 mutants killed and 2 waived. The six-core run, pinned with ``taskset -c 0-5``, was made at ``80ed9e3`` while ``make synth`` ran on the other cores. Every step passed, with 573 tests passing and 9 expected failures, coverage at 97.2% of lines and 98.1% of branches, 97 of 97 cover properties, and 51 mutants killed and 2 waived.
 
 .. list-table::
    :header-rows: 1
@@ -1065,14 +1065,14 @@ A test listed under "Failing tests" in ``doc/known_issues.rst`` is marked in ``d
      - Whole run
      - CPU time
    * - 2
-     - 142 s
-     - 231 s
-     - 2,275 s
-     - 30 s
-     - 373 s
-     - 1,013 s
-     - 3,691 s
-     - 7,162 s
+     - 149 s
+     - 251 s
+     - 2,370 s
+     - 27 s
+     - 432 s
+     - 1,253 s
+     - 4,082 s
+     - 8,215 s
    * - 6
      - 81 s
      - 179 s
